@@ -1,0 +1,648 @@
+Redondo-DCLS interface specification
+====================================
+
+Redondo-DCLS sits between two identical two-wide RV64 cores and the SoC
+fabric. The main core runs exactly two cycles ahead of the checker core. Both
+see the same inputs, the checker two cycles later, and every output of the
+checker is compared with the main core's output of two cycles earlier. Nothing
+the cores produce reaches the fabric before that comparison. Stores leave the
+cores only on their retirement ports. They wait in a verified-store buffer
+until the interval that holds them has matching CRC-64 signatures from both
+cores. The architectural state at the end of the last verified interval is kept
+in a checkpoint store, so a transient fault is recovered by halting both cores,
+restoring that state and resuming, without reset.
+
+This document specifies everything seen at the ports and in the registers.
+Sizes and codes are named after the localparams of ``rtl/include/rdd_defs.vh``
+and the build's ``rdd_cfg.vh``. Figures are for the full build unless the
+section on the reduced build says otherwise.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one active-low asynchronous reset,
+``rst_n``. Reset is asserted asynchronously and released through a
+synchronizer, so the first active cycle is the third rising edge after
+``rst_n`` rises. While the block is in reset every ready it drives is low
+(retirement ready, the core AXI readies, ``fab_bready``, ``fab_rready``,
+``fab_inv_ready`` and ``pready``), every valid it drives is low, and ``halt``
+is high to both cores. No port accepts a transfer in reset.
+
+The block must be reset together with the fabric, or only while
+``fabric_idle`` is high. A reset with fabric transactions outstanding is
+outside this specification, because a late response could be taken as the
+answer to a new request. After reset release the boot self-test runs with both
+cores held in halt. Halt then falls without a resume pulse and the cores start
+from their own reset state. A transfer offered on any port in the first cycle
+after reset release is either accepted under the normal rules or held off by a
+low ready, never lost.
+
+Ports
+-----
+
+Core ports come in two identical groups, prefixed ``main_`` and ``chk_``.
+Lane vectors hold lane 0 in the low part. ``W`` in a width means the field
+width times two lanes.
+
+.. list-table:: Retirement port (per core, inputs unless stated)
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port
+     - width
+     - meaning
+   * - ``ret_valid``
+     - 2
+     - lane valid. Lane 1 is valid only with lane 0
+   * - ``ret_pc``
+     - 2 x 64
+     - architectural PC after the record (the resume address at a boundary)
+   * - ``ret_dst_class``
+     - 2 x 2
+     - destination class: 0 none, 1 integer, 2 FP, 3 restorable CSR
+   * - ``ret_dst_index``
+     - 2 x 5
+     - register number, or the restorable CSR index
+   * - ``ret_value``
+     - 2 x 64
+     - destination value
+   * - ``ret_store``
+     - 2
+     - the record carries a store
+   * - ``ret_st_addr``
+     - 2 x 40
+     - store address, doubleword aligned
+   * - ``ret_st_data``
+     - 2 x 64
+     - store data, in byte lanes of the doubleword
+   * - ``ret_st_mask``
+     - 2 x 8
+     - byte mask of the store
+   * - ``ret_flags``
+     - 2 x 7
+     - bit 0 continued, 1 boundary, 2 fence, 3 device, 4 atomic, 5
+       exclusive, 6 trap
+   * - ``ret_ready``
+     - 1, out
+     - records retire in a cycle where this is high
+
+.. list-table:: Core AXI4 (per core, the block is the slave)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - channel
+     - signals and use
+   * - AW
+     - ``awvalid``, ``awready`` (out), ``awid`` [3:0], ``awaddr`` [39:0],
+       ``awlen``, ``awsize``, ``awburst``, ``awlock``, ``awcache``,
+       ``awprot``, ``awuser`` [3:0]. Only atomics (``awuser`` holds the
+       opcode) and exclusive stores (``awlock`` = 1), single beat
+   * - W
+     - ``wvalid``, ``wready`` (out), ``wdata`` [127:0], ``wstrb`` [15:0],
+       ``wlast``
+   * - B
+     - ``bvalid`` (out), ``bready``, ``bid``, ``bresp``
+   * - AR
+     - ``arvalid``, ``arready`` (out), ``arid``, ``araddr``, ``arlen``,
+       ``arsize``, ``arburst``, ``arlock``, ``arcache``, ``arprot``. Reads,
+       including 64-byte line fills and exclusive loads (``arlock`` = 1)
+   * - R
+     - ``rvalid`` (out), ``rready``, ``rid``, ``rdata``, ``rresp``,
+       ``rlast``
+
+A request is a device access when ``AxCACHE[1]`` (modifiable) is 0. The
+atomic opcodes in ``awuser`` are 1 swap, 2 add, 3 xor, 4 and, 5 or, 6 min, 7
+max, 8 minu, 9 maxu. An atomic returns the old value on R with the AW's ID and
+then a B.
+
+.. list-table:: Other core-side ports (per core, outputs unless stated)
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - port
+     - width
+     - meaning
+   * - ``inv_valid``, ``inv_addr``, ``inv_ready`` (in)
+     - 1, 34, 1
+     - fabric invalidation of the 64-byte line ``inv_addr`` (address bits
+       [39:6])
+   * - ``irq``
+     - 16
+     - interrupt lines
+   * - ``st_drained``
+     - 1
+     - no store is buffered or waiting for its write response
+   * - ``halt``
+     - 1
+     - stop retiring and issuing
+   * - ``halt_ack`` (in)
+     - 1
+     - the core has stopped and abandoned its outstanding transactions
+   * - ``dc_inv``
+     - 1
+     - one-cycle pulse: invalidate the L1 data cache and reset all other
+       unrestored state
+   * - ``rst_we``
+     - 2
+     - restore write per lane
+   * - ``rst_class``, ``rst_index``
+     - 2 x 2 (in 4), 2 x 5 (in 10)
+     - entry to write, lane 0 low. Class 0 (none) with index 0 is the PC
+   * - ``rst_value``
+     - 2 x 64
+     - value to write
+   * - ``resume``
+     - 1
+     - one-cycle pulse in the cycle halt falls
+   * - ``resume_pc``
+     - 64
+     - PC to restart at, valid with ``resume``
+   * - ``resume_excl``
+     - 1
+     - valid with ``resume``: the oldest logged request is an exclusive store
+   * - ``restore_ack`` (in)
+     - 1
+     - one-cycle pulse: the core has restarted
+
+.. list-table:: Fabric and system ports
+   :header-rows: 1
+   :widths: 26 74
+
+   * - port
+     - meaning
+   * - ``fab_aw*``, ``fab_w*``, ``fab_b*``, ``fab_ar*``, ``fab_r*``
+     - AXI4 master, 40-bit address, 128-bit data, 5-bit ID, ``fab_awuser``
+       [3:0]
+   * - ``fab_inv_valid``, ``fab_inv_addr``, ``fab_inv_ready`` (out)
+     - invalidations from the fabric
+   * - ``irq_lines`` [15:0]
+     - interrupt inputs
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr`` [11:0], ``pwdata``,
+       ``pstrb``, ``pprot``, ``prdata``, ``pready``, ``pslverr``
+     - APB4 slave, 32-bit registers
+   * - ``fault_recovered``, ``fault_uncorr``, ``fault_latent``
+     - dual-rail fault pairs {p, n}: 10 asserted, 01 deasserted
+   * - ``fault_irq``
+     - interrupt, high while an enabled fault status bit is set
+   * - ``fabric_idle``
+     - no fabric transaction is outstanding and no write beat is owed
+
+Stagger
+-------
+
+Every core-side output of the block is driven from one registered bundle:
+``ret_ready``, ``awready``, ``wready``, the B and R channels, ``inv_valid``
+and ``inv_addr``, ``irq``, ``st_drained`` and the whole restore port. The main
+core gets the bundle directly and the checker gets it through two more
+registers. So every ``chk_`` output equals the ``main_`` output of exactly two
+cycles earlier, in every cycle, through stalls, rollbacks, self-test and
+uncorrectable halts. Stagger slip is any cycle where this does not hold, and
+must be zero.
+
+The checker's handshakes are made against its delayed readies and valids and
+are only compared. Responses toward the cores sit in FIFOs that the main
+core's ``rready``, ``bready`` and ``inv_ready`` pop, and the checker sees the
+same stream two cycles later. Fabric-side readies come from FIFO space only.
+
+Core contract
+-------------
+
+The cores must follow these rules. The testbench core models obey them.
+
+1. Both cores are cycle-deterministic. Given the main core's inputs two cycles
+   later, the checker produces the main core's outputs two cycles later.
+2. Lane 0 is older than lane 1, and lane 1 is valid only with lane 0. A record
+   retires in a cycle where ``ret_ready`` is high.
+3. An instruction that changes more than one restorable entry (a CSR
+   instruction with a destination, a trap) retires as several records in
+   order, all but the last with the continued flag.
+4. Before a fence, a device load or store, an atomic or an exclusive store,
+   the core retires a boundary record. It has no destination and no store,
+   counts as no instruction, and its PC is the address of the instruction it
+   announces. A device read, atomic or exclusive store is issued on AXI only
+   after its boundary record, is single-beat, and is the only such access
+   outstanding. The instruction retires after its response, with the device,
+   atomic or exclusive flag set.
+5. Stores leave only through retirement. The exclusive store and the atomic
+   also retire with their store fields (for the signature) but are not
+   buffered, because they went out on AXI.
+6. A fence does not complete, and no younger load executes, until
+   ``st_drained`` is high.
+7. On halt the core stops retiring and issuing requests, abandons its
+   outstanding transactions (it takes no response from then until resume),
+   and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
+   ``halt_ack`` high until resume.
+8. On ``dc_inv`` the core invalidates its L1 data cache and puts every other
+   state that is not restored but can change its outputs or timing
+   (instruction cache, TLBs, branch predictors, replacement state) into a
+   fixed state.
+9. Restore writes set the given entries. At ``resume`` the core restarts at
+   ``resume_pc`` with a clean bus interface and pulses ``restore_ack`` once
+   within ``RDD_RESTORE_ACK_MAX`` (64) cycles. With ``resume_excl`` set it
+   issues its next exclusive store on AXI whatever its local reservation
+   says, and takes the returned result.
+10. Boot code writes every restorable entry before relying on recovery. Until
+    a checkpoint holds every entry there is no recovery target, and a
+    mismatch is uncorrectable.
+
+Retirement records and entries
+------------------------------
+
+The 96 restorable entries are numbered as follows. Integer registers x1 to
+x31 are entries 0 to 30, FP registers f0 to f31 are entries 31 to 62, the
+restorable CSRs are entries 63 to 94 and the PC is entry 95. A record with
+destination none, or x0, changes no entry.
+
+.. list-table:: Restorable CSR index
+   :header-rows: 1
+   :widths: 20 80
+
+   * - index
+     - CSR
+   * - 0 to 11
+     - fcsr, mstatus, medeleg, mideleg, mie, mtvec, mcounteren, mscratch,
+       mepc, mcause, mtval, mip
+   * - 12 to 20
+     - stvec, scounteren, sscratch, sepc, scause, stval, satp, menvcfg,
+       senvcfg
+   * - 21 to 30
+     - pmpcfg0, pmpcfg2, pmpaddr0 to pmpaddr7
+   * - 31
+     - privilege mode
+
+For the signature each lane is one 255-bit word, from the most significant
+field down: PC (64), destination class (2), destination index (5), value (64),
+store bit (1), store address (40), store data (64), store mask (8) and flags
+(7). The field positions are the ``RDD_REC_*`` localparams (the valid bit is
+bit 255 and is not part of the word).
+
+Intervals and checkpoints
+-------------------------
+
+Retirement is cut into intervals. An interval's length counts instructions,
+which are records with neither the continued nor the boundary flag. The open
+interval closes after a record when one of these holds:
+
+- it has reached the programmed length ``IVL_LEN`` (32 to 1,024
+  instructions);
+- the record made the interval's 32nd store-buffer entry (see the store
+  buffer below for what makes an entry);
+- the record is a boundary record.
+
+A close never falls between the records of one instruction, so a length or
+store close waits for the instruction's last record. At most one close falls
+in a cycle. When a length or store close and a boundary record meet in one
+cycle, the close moves to after the boundary record, which adds no
+instruction and no store.
+
+Three closes are made in a cycle with no retirement, after the last retired
+record, and only when the open merged interval (everything retired after the
+newest kept checkpoint) holds at least one record:
+
+- a compared core read is held behind a buffered store and the open merged
+  interval holds buffered stores;
+- no record has retired for ``IDLE_CLOSE`` cycles and the open merged
+  interval holds buffered stores (a doorbell store followed by a wait for
+  interrupt);
+- retirement is stalled for pool slots and no pending interval exists.
+
+Every close takes a checkpoint of all 96 entries as they stand after the
+closing record. Up to four closed intervals can wait for their compare
+(pending intervals). If four are pending when a close is due, the oldest
+pending checkpoint is dropped and its interval merges with the next, so
+closing never stalls. The pool is short when the free slot count of either
+parity group falls below ``RESERVE``. While it is short and a pending
+checkpoint exists, the oldest pending checkpoint is dropped, one at a time,
+each after the slots freed by the previous drop have become visible. Only when
+no pending checkpoint is left does retirement stall, on both cores with the
+stagger. A checkpoint taken at a boundary record is never dropped while
+nothing has retired after it, because a device request may be waiting on it.
+
+Intervals are compared in close order. A match retires the oldest pending
+interval. If its checkpoint is still kept, the target moves to it, the old
+target's checkpoint is freed, the store buffer may release everything up to
+the new target, and the replay log frees entries up to it. If its checkpoint
+was dropped, the match is only recorded and the target moves at the next
+match that has a checkpoint. A mismatch stops all further compares until the
+rollback has discarded them. The target is recoverable once its checkpoint
+holds every entry written since reset. Before that, targets still move for
+store release, but a mismatch is uncorrectable.
+
+Signature timing
+----------------
+
+Each core's signature is a CRC-64 with the ECMA-182 polynomial
+(0x42F0E1EBA9EA3693), not reflected, seeded with all ones and without a final
+XOR. The 255-bit words of the interval's records are shifted in most
+significant bit first, lane 0 before lane 1, and the signature is the CRC
+register after the interval's last record. The next interval starts again
+from the seed.
+
+For a signature mismatch, cycle T is the cycle in which the checker's last
+record of the interval is on its retirement port. The cycle counts below are
+exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - cycle
+     - signature path
+     - output compare path
+   * - T
+     - checker's last record of the interval on its port
+     - checker drives an output that differs
+   * - T+1
+     - record registered, CRC updated
+     - checker output and held main copy in compare registers
+   * - T+2
+     - both signatures registered, compared and classified
+     - group mismatch flags registered
+   * - T+3
+     - rollback start registered
+     - fault outputs driven
+   * - T+4
+     - ``main_halt`` high, ``main_ret_ready`` low
+     -
+
+So a signature mismatch raises ``main_halt`` exactly 4 cycles after T, and an
+output mismatch changes the fault outputs exactly 3 cycles after T (and, when
+recoverable, raises ``main_halt`` in T+4). For an unmarked close there is no
+closing record. Its T is the checker-side cycle of the empty retirement cycle
+in which the close was made, two cycles after that cycle on the main side.
+
+Output compare
+--------------
+
+The checker's outputs are compared each cycle in seven groups: AR, AW, W,
+response readies (``rready``, ``bready``), retirement valids, acknowledgements
+(``halt_ack``, ``restore_ack``) and invalidation ready. A group's payload is
+compared only while its valid is high. Retirement contents are covered by the
+signatures, not by the output compare.
+
+Fabric port
+-----------
+
+The fabric port carries compared core requests and released stores. Core
+traffic uses ID {0, core ID}. Released stores use ID 16 (``5'b10000``), are
+single-beat 16-byte writes (``awsize`` 4, ``awlen`` 0, ``awburst`` INCR) with
+the buffer's byte mask in ``wstrb``, ``awcache`` 0011 for normal and 0000 for
+device stores, and their write responses return in order. These rules hold:
+
+- Released stores leave in program order, each exactly once.
+- A core read whose 64-byte line holds a buffered store waits until that
+  store has been released and its write response has returned.
+- After a fence retires, later core reads wait until every store before the
+  fence has its write response.
+- A device read, atomic or exclusive store waits until the target is the
+  boundary just before it (no pending interval and nothing retired since that
+  boundary), every store before it has its write response, and no other core
+  request is outstanding. It then goes out alone, and nothing else from the
+  cores goes out until its response has returned.
+- From a recoverable mismatch until resume no new core request goes out.
+  Requests not yet sent are dropped at halt.
+- Responses to requests accepted before a halt are dropped (the block counts
+  what is outstanding per ID), except that device, atomic and exclusive
+  results are still logged.
+- After the pair has been declared uncorrectable nothing new starts, owed
+  write beats are sent, and responses are accepted and dropped until the port
+  is idle.
+
+Outside these rules the order between released stores and core reads of other
+lines is free, and so is the order among core reads. Arbitration between the
+two sources is fair, so neither waits forever.
+
+Store buffer
+------------
+
+A retired store that is neither atomic nor exclusive goes into the buffer, a
+FIFO of 64 entries of one 16-byte granule each, with byte mask, interval tag
+and device flag. A store merges into the tail entry when the tail is open,
+holds the same granule and the same interval, and neither store is a device
+store. Otherwise it opens a new entry. The tail closes when an interval
+closes. For example, two 8-byte stores to 0x1000 and 0x1008 in one interval
+make one entry with mask 0xFFFF, but the same stores in two intervals make two
+entries. A granule's bytes hold the last value written to each. Entries are
+released in FIFO order once the target has passed them. A rollback discards
+every entry after the target in one cycle, while released and verified entries
+keep draining. A write error response is recorded with the granule address,
+sets the write-error status bit and raises the interrupt if enabled. It does
+not stop the buffer. Retirement ready falls when the buffer could not take the
+stores that may arrive before the ready change takes effect.
+
+Replay log
+----------
+
+The block logs the request and response of every device read, atomic and
+exclusive store that it sends to the fabric (16 entries). After a rollback the
+replay pointer returns to the oldest entry, and the interrupt lines to both
+cores are held low, with the stagger, until the pointer reaches the tail. A
+compared request that finds the pointer short of the tail is compared with
+that entry and answered from the log without reaching the fabric. If it
+differs from the entry, the pair is uncorrectable. An entry is freed only when
+its instruction has retired again since the last rollback and the target has
+passed the interval in which it retired. After a requested self-test the
+pointer moves back to the oldest entry whose instruction has not retired, so a
+request that the cores abandoned at the halt is answered from the log.
+
+Rollback
+--------
+
+A recoverable mismatch starts one fixed sequence, pausing only for the cores'
+acknowledgements:
+
+1. ``halt`` rises to the main core in T+4 (the checker two cycles later) and
+   retirement stops. Unsent core requests are dropped. Each core's own
+   ``halt_ack`` is awaited, each within 64 cycles of the rollback start.
+2. Everything after the target is discarded in one cycle: store buffer
+   entries, pending intervals, both accumulators and any compare in flight.
+3. ``dc_inv`` pulses.
+4. The target's 96 entries are written to both restore ports, two a cycle for
+   48 cycles (entries 2p and 2p+1 in cycle p), with the PC in the last cycle
+   as lane 1 with class 0.
+5. ``resume`` pulses with ``resume_pc`` and halt falls. Both ``restore_ack``
+   pulses are awaited, each within 64 cycles.
+
+The rollback length is the number of cycles from the rollback start (T+3) to
+the main core's ``resume`` at its port, less the cycles from the rollback
+start until the later of the two halt acknowledges has been seen by the block.
+It is the same for every rollback and at most 72. Its exact value is given in
+the rollback document and printed by ``make measure``.
+
+Errors and fault outputs
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - class
+   * - output or signature mismatch, with a recoverable target and no rollback
+       running
+     - recovered, rollback starts
+   * - mismatch with no recoverable target
+     - uncorrectable
+   * - mismatch between the rollback start and the second halt acknowledge
+     - after-effect: counted and recorded, not escalated
+   * - mismatch after both halt acknowledges of a rollback, until its end
+     - uncorrectable
+   * - a rollback to the same target as the previous rollback (a target
+       reached without retiring an instruction counts as the same)
+     - uncorrectable
+   * - the rollback that brings the count within the window to ``ESC_COUNT``
+     - uncorrectable
+   * - missing or late halt or restore acknowledge
+     - uncorrectable
+   * - SECDED single-bit error in a restore read
+     - latent (corrected)
+   * - SECDED double-bit error in a restore read
+     - uncorrectable
+   * - self-test miss
+     - latent
+   * - replayed request differing from its log entry
+     - uncorrectable
+   * - write error on a released store
+     - record and interrupt only
+
+The escalation window opens at a rollback and lasts ``ESC_WINDOW`` cycles.
+Rollbacks are counted from the one that opened it. When it expires, the next
+rollback opens a new window. Uncorrectable halts both cores with the stagger
+kept, releases nothing more, and holds until reset.
+
+Each fault output is a dual-rail pair, 10 while its status bit in ``FAULT`` is
+set and 01 otherwise. A status bit is set by its event and stays set until
+software writes 1 to it. ``fault_irq`` is high while any status bit enabled in
+``IRQ_EN`` is set. The block keeps the first and the latest error record
+(class, source, interval tag, address) and saturating event counters.
+
+Self-test
+---------
+
+Self-test runs after reset release, with both cores held in halt, and on
+request through ``CTRL``. A requested self-test halts the pair, waits for both
+halt acknowledges and for every pending interval to resolve, and then runs the
+same sequence as at boot. It forces a difference into each compare group and
+into the signature path, checks that each appears in exactly the expected
+cycle, and keeps the results out of the fault outputs. A miss is a latent
+fault. A requested self-test ends with a resume pulse carrying the live PC and
+no restore writes.
+
+Registers
+---------
+
+All registers are 32 bits wide. Accesses take no wait states. ``PSLVERR`` is
+returned for any access to an undefined address, a write to a read-only
+register, a write with ``pstrb`` other than 1111 to a configuration register,
+an out-of-range value (the register keeps its value), and, once ``LOCK`` is
+set, any write to a configuration register. Fault clearing and the self-test
+request remain allowed after lock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 16 50
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x52444C01
+     - block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] self-test request (write 1, reads 0), [1] lock (write 1, set until
+       reset)
+   * - 0x008
+     - IVL_LEN
+     - RW
+     - 256
+     - [10:0] interval length, 32 to 1,024
+   * - 0x00C
+     - RESERVE
+     - RW
+     - 16
+     - [7:0] pool reserve per parity group, 0 to 80
+   * - 0x010
+     - IDLE_CLOSE
+     - RW
+     - 64
+     - [15:0] idle cycles before an idle close, at least 1
+   * - 0x014
+     - ESC_COUNT
+     - RW
+     - 4
+     - [7:0] rollbacks within the window that make a fault uncorrectable,
+       at least 1
+   * - 0x018
+     - ESC_WINDOW
+     - RW
+     - 0x00100000
+     - [31:0] escalation window in cycles, at least 1
+   * - 0x01C
+     - IRQ_EN
+     - RW
+     - 0xF
+     - [3:0] interrupt enable per fault status bit
+   * - 0x020
+     - STATUS
+     - RO
+     - 0
+     - [0] running, [1] rollback active, [2] self-test active, [3]
+       uncorrectable, [4] recovery target present, [7:5] pending intervals,
+       [8] fabric idle, [9] self-test done, [10] last self-test passed, [11]
+       lock
+   * - 0x024
+     - FAULT
+     - W1C
+     - 0
+     - [0] recovered, [1] uncorrectable, [2] latent, [3] write error
+   * - 0x028
+     - ST_RESULT
+     - RO
+     - 0
+     - [6:0] compare group detected, [8] signature path detected
+   * - 0x030, 0x040
+     - FIRST_INFO, LAST_INFO
+     - RO
+     - 0
+     - [3:0] class, [12:8] source, [19:16] interval tag
+   * - 0x034, 0x044
+     - FIRST_ADDR_LO, LAST_ADDR_LO
+     - RO
+     - 0
+     - record address [31:0]
+   * - 0x038, 0x048
+     - FIRST_ADDR_HI, LAST_ADDR_HI
+     - RO
+     - 0
+     - [7:0] record address [39:32]
+   * - 0x050 to 0x068
+     - CNT_ROLLBACK, CNT_MISMATCH, CNT_AFTER, CNT_LATENT, CNT_WRERR,
+       CNT_VICTIM, CNT_CLOSE
+     - RO
+     - 0
+     - saturating counters of rollbacks, classified mismatches, after-effect
+       mismatches, latent faults, write errors, dropped checkpoints and
+       closes
+
+Record classes are 1 recovered, 2 uncorrectable, 3 latent, 4 write error and
+5 after-effect. Record sources are 0 to 6 for the compare groups in the order
+above, 8 signature, 9 SECDED single, 10 SECDED double, 11 self-test, 12
+replay, 13 write error, 14 halt acknowledge timeout, 15 restore acknowledge
+timeout, 16 escalation, 17 repeated target and 18 no target.
+
+Reduced build
+-------------
+
+The reduced build exists for formal proofs. It has 16 slots in four banks of
+four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
+pending intervals, an 8-entry store buffer that closes an interval at four
+entries, a 4-entry replay log, 3-bit interval tags and a reserve of at most 2.
+Its ports are those of the full build. Records with destinations outside its
+entries must not be driven. Everything else behaves as specified above.

@@ -1,0 +1,281 @@
+Redondo-DCLS microarchitecture
+==============================
+
+This document describes how the units of Redondo-DCLS fit together inside
+``rdd_top``. What is seen at the ports is specified in ``interface.rst``. The
+connection list in ``rtl/top/rdd_top.v`` is the authority for names and widths.
+All sizes, field positions and codes come from ``rtl/include/rdd_defs.vh``,
+which includes the build's ``rdd_cfg.vh`` (``rtl/include/full`` or
+``rtl/include/reduced``).
+
+Conventions
+-----------
+
+Cycle ``t`` is the cycle in which a main-core record is on the retirement port
+with ``main_ret_ready`` high. Stage suffixes count from there: ``_r1`` is
+``t+1``, ``_r2`` is ``t+2`` and so on. A signal ending in ``_q`` is a register
+output that is not tied to a retirement stage. Events are single-cycle pulses.
+Every crossing between units is registered on the source side unless the table
+says "comb", in which case the receiver must register before doing more than a
+little logic.
+
+Modules use non-ANSI port lists so that port widths can use the localparams of
+``rdd_defs.vh``, which is included inside each module body.
+
+Retirement path
+---------------
+
+``rdd_stg`` registers both retirement ports every cycle into
+``stg_main_rec_r1`` and ``stg_chk_rec_r1``. Each lane is one ``RDD_REC_W`` word
+laid out by the ``RDD_REC_*`` positions, lane 0 in the low half. The valid bit
+of a lane is already qualified by the retirement ready that was driven to that
+core in cycle ``t``.
+
+``rdd_ivl`` decodes the ``_r1`` records combinationally, decides the close
+position and slot needs, and registers them as ``_r2`` outputs. ``rdd_rcm``
+hands out slots from its queue heads in ``r2``. ``rdd_cps`` writes the live map
+and the pool holding registers in ``r2`` and reports the replaced slots in
+``r3``, when ``rdd_rcm`` moves the new slots from the allocation row into the
+live row and clears the replaced ones. ``rdd_vsb`` and ``rdd_rpl`` take their
+records from ``stg_main_rec_r1`` and the tags from ``ivl_lane_tag_r2``.
+
+The checker's records go only to ``rdd_sig``. The main accumulator folds the
+record in ``r2`` with ``ivl_close_r2``. The checker's record of the same
+retirement is on the checker port in ``t+2`` (called T in the timing targets),
+is in ``stg_chk_rec_r1`` in ``T+1``, and is folded in ``T+1`` with the close
+decision delayed by one more register. Both final signatures are registers in
+``T+2``. The compare is combinational in ``T+2`` and ``rdd_err`` registers the
+result, so ``err_rollback_start`` is high in ``T+3`` and the main core's halt
+rises in ``T+4``.
+
+Close encoding
+--------------
+
+``ivl_close_r2`` is one of ``RDD_CLOSE_NONE``, ``RDD_CLOSE_L0`` (close after
+lane 0; lane 1, if valid, opens the next interval), ``RDD_CLOSE_L1`` (close
+after lane 1, both lanes in the closing interval) and ``RDD_CLOSE_EMPTY`` (an
+unmarked close in a cycle with no record). A close after the last valid record
+is ``RDD_CLOSE_L1`` when lane 1 is valid and ``RDD_CLOSE_L0`` otherwise. Every
+close takes a snapshot into checkpoint map and row ``ivl_close_ckpt_r2``.
+
+Inter-unit signals
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 10 44
+
+   * - signal
+     - from
+     - to
+     - timing
+     - meaning
+   * - ``stg_main_rec_r1``, ``stg_chk_rec_r1``
+     - stg
+     - ivl, rcm, cps, vsb, rpl, sig
+     - r1
+     - registered retirement records, both lanes
+   * - ``stg_cmp_main_h2``
+     - stg
+     - cmp
+     - reg
+     - main core's compare vector from two cycles earlier, payload zeroed
+       while its valid is low
+   * - ``stg_cmp_chk``
+     - stg
+     - cmp
+     - comb
+     - checker's compare vector from its ports this cycle, same layout
+   * - ``cmp_mismatch_q``
+     - cmp
+     - err, stg, stc
+     - reg
+     - group mismatch flags, high in T+2 for a difference driven in T
+   * - ``stc_cmp_inject``
+     - stc
+     - cmp
+     - reg
+     - flips the lowest bit of a group in the checker compare register; a
+       bit set in cycle c gives ``cmp_mismatch_q`` in c+2
+   * - ``stg_*_halt_ack_q``, ``stg_*_restore_ack_q``
+     - stg
+     - rbk
+     - reg
+     - each core's acknowledgement, registered once at the port
+   * - ``stg_read_held``
+     - stg
+     - ivl
+     - reg
+     - a compared core read is waiting because its line hits an unreleased
+       or unacknowledged buffered store
+   * - ``stg_lookup_line`` / ``vsb_lookup_hit``
+     - stg / vsb
+     - vsb / stg
+     - reg / comb
+     - line lookup of the oldest waiting core read; the hit covers every
+       entry from the buffer's record pipeline to the write response
+   * - ``vsb_rel_*`` / ``stg_rel_ready``
+     - vsb / stg
+     - stg / vsb
+     - valid-ready
+     - released granule, one single-beat write each, in buffer order
+   * - ``stg_rel_bvalid``, ``stg_rel_berr``
+     - stg
+     - vsb
+     - reg
+     - write response of the oldest released store, in order
+   * - ``vsb_fence_hold``
+     - vsb
+     - stg
+     - reg
+     - a retired fence still has older stores that are not acknowledged
+   * - ``vsb_drained``
+     - vsb
+     - stg
+     - reg
+     - no store in the record pipeline or buffer and none awaiting a response
+   * - ``vsb_space_ok``, ``rcm_slot_ok``
+     - vsb, rcm
+     - stg
+     - reg
+     - the unit can take two more retirement cycles beyond those already in
+       flight; ``stg`` ANDs them into the ready register
+   * - ``vsb_wr_err_valid``, ``vsb_wr_err_addr``
+     - vsb
+     - err
+     - reg
+     - error response to a released store, with its granule address
+   * - ``stg_rpl_req_valid``, ``stg_rpl_req``
+     - stg
+     - rpl
+     - reg
+     - a compared device read, atomic or exclusive store, presented for
+       replay lookup
+   * - ``rpl_ans_*``
+     - rpl
+     - stg
+     - reg
+     - one cycle later: whether the log answered it, whether it matched, and
+       the logged response
+   * - ``stg_rpl_issue``
+     - stg
+     - rpl
+     - reg
+     - the request presented last was sent to the fabric; log it at the tail
+   * - ``stg_rpl_resp_valid``, ``stg_rpl_resp``
+     - stg
+     - rpl
+     - reg
+     - its complete response (R and B for an atomic)
+   * - ``rpl_replay_pending``, ``rpl_full``, ``rpl_head_excl``
+     - rpl
+     - stg, rbk
+     - reg
+     - replay pointer short of the tail; log full; the entry at the pointer
+       is an exclusive store
+   * - ``rpl_mismatch``
+     - rpl
+     - err
+     - reg
+     - a replayed request differed from its entry
+   * - ``sig_cmp_valid``, ``sig_cmp_mismatch``, ``sig_cmp_tag``,
+       ``sig_cmp_test``
+     - sig
+     - ivl, err, stc, stg
+     - comb, T+2
+     - compare of both final signatures of one interval, in close order;
+       ``test`` marks a self-test compare
+   * - ``ivl_close_r2``, ``ivl_close_tag_r2``, ``ivl_close_ckpt_r2``
+     - ivl
+     - sig, rcm, cps, vsb
+     - r2
+     - close position, tag of the closing interval, checkpoint index of the
+       snapshot
+   * - ``ivl_alloc_r2``, ``ivl_entry_r2``
+     - ivl
+     - rcm, cps
+     - r2
+     - lane needs a new slot for this entry
+   * - ``ivl_lane_tag_r2``
+     - ivl
+     - vsb, rpl
+     - r2
+     - interval tag of each lane's record
+   * - ``ivl_free_valid``, ``ivl_free_mask``
+     - ivl
+     - rcm
+     - reg
+     - clear these checkpoint rows (old target, victim, or every pending row
+       at a discard)
+   * - ``ivl_commit_valid``, ``ivl_commit_tag``
+     - ivl
+     - vsb, rpl
+     - reg
+     - the target has moved to the end of this interval, so it and every
+       older interval are verified
+   * - ``ivl_target_*``, ``ivl_pending_cnt``
+     - ivl
+     - rbk, cps, rcm, err, stc, vsb, rpl
+     - reg
+     - target state. ``recoverable`` means the target checkpoint holds every
+       entry; ``id`` changes only when the target moves past at least one
+       instruction
+   * - ``ivl_special_ok``
+     - ivl
+     - stg
+     - reg
+     - no pending interval, the open interval is empty and the target is the
+       boundary of the last boundary record
+   * - ``rcm_slot_r2``
+     - rcm
+     - cps
+     - comb
+     - the slot of each allocating lane in r2
+   * - ``rcm_short``
+     - rcm
+     - ivl
+     - reg
+     - a parity group's free count is below ``cfg_reserve``; reflects every
+       row change made ``RDD_RCM_SETTLE`` cycles earlier
+   * - ``cps_old_valid_r3``, ``cps_old_slot_r3``
+     - cps
+     - rcm
+     - r3
+     - slot each lane's write replaced in the live map
+   * - ``cps_ckpt_complete``, ``cps_live_complete``, ``cps_live_pc``
+     - cps
+     - ivl, rbk
+     - reg
+     - every entry written in that map; the live PC
+   * - ``rbk_rd_valid``, ``rbk_rd_pair`` / ``cps_rd_*``
+     - rbk / cps
+     - cps / rbk, err
+     - ``RDD_CPS_RD_LAT``
+     - restore read of entries 2p and 2p+1 of the target map through SECDED
+       correction
+   * - ``rbk_*`` restore port fields
+     - rbk
+     - stg
+     - comb
+     - halt, invalidate, restore writes and resume, registered by the bundle
+   * - ``rbk_discard``, ``rbk_restore_live``, ``rbk_rewind``, ``rbk_done``
+     - rbk
+     - all
+     - reg
+     - rollback steps 2 and 5 and the end of a rollback
+   * - ``rbk_busy``, ``rbk_window``, ``rbk_halted``
+     - rbk
+     - err, stg, stc
+     - reg
+     - rollback running; after-effect window; both halt acknowledges seen
+   * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
+     - err
+     - rbk, stg, vsb, ivl
+     - reg
+     - start pulse (T+3); uncorrectable, held until reset; a recoverable
+       fault is classified or a rollback runs, so ivl ignores compares
+   * - ``stc_st_*``, ``stc_boot_done``, ``stc_sig_test``
+     - stc
+     - rbk, err, sig, rpl
+     - reg
+     - self-test halt request, masking, end and miss; boot self-test done

@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# Builds and runs the unit and top-level simulations; prints "N passed, N failed".
+# usage: dv/run_tests.sh BUILD_DIR [unit/NAME | top/NAME]
+set -u
+out=${1:-build/sim}
+only=${2:-}
+jobs=$(nproc)
+vflags=(--binary --timing --assert --x-assign unique --x-initial unique
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j "$jobs" ${VFLAGS_EXTRA:-})
+mkdir -p "$out"
+pass=0
+fail=0
+known=0
+failed=()
+
+is_known() { grep -qE "^$1( |$)" dv/known_failures.txt 2>/dev/null; }
+
+record() {
+  local name=$1 ok=$2
+  if [ "$ok" = 1 ]; then
+    echo "PASS  $name"
+    pass=$((pass + 1))
+  elif is_known "$name"; then
+    echo "KNOWN $name (listed in dv/known_failures.txt)"
+    known=$((known + 1))
+  else
+    echo "FAIL  $name"
+    fail=$((fail + 1))
+    failed+=("$name")
+  fi
+}
+
+check_log() {
+  grep -q "TEST PASSED" "$1" && ! grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$1"
+}
+
+# Unit tests: dv/unit/NAME/test.f with top module tb_NAME
+for dir in dv/unit/*/; do
+  [ -f "$dir/test.f" ] || continue
+  name=unit/$(basename "$dir")
+  [ -z "$only" ] || [ "$only" = "$name" ] || continue
+  bdir=$out/$name
+  mkdir -p "$bdir"
+  seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
+  if ${VERILATOR:-verilator} "${vflags[@]}" -f "$dir/test.f" --top-module "tb_$(basename "$dir")" \
+      -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
+    timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$bdir/run.log" 2>&1
+    check_log "$bdir/run.log" && ok=1 || ok=0
+  else
+    echo "build error, see $bdir/build.log" >"$bdir/run.log"
+    ok=0
+  fi
+  record "$name" "$ok"
+done
+
+# Top-level tests: one build of dv/top/test.f, one run per line of dv/top/tests.txt
+if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]]; }; then
+  bdir=$out/top
+  mkdir -p "$bdir"
+  if ${VERILATOR:-verilator} "${vflags[@]}" -f dv/top/test.f --top-module tb_top \
+      -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
+    built=1
+  else
+    built=0
+  fi
+  while read -r tname args; do
+    case "$tname" in "" | \#*) continue ;; esac
+    name=top/$tname
+    [ -z "$only" ] || [ "$only" = "$name" ] || continue
+    if [ "$built" = 1 ]; then
+      # shellcheck disable=SC2086
+      timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1
+      check_log "$bdir/$tname.log" && ok=1 || ok=0
+    else
+      ok=0
+    fi
+    record "$name" "$ok"
+  done <dv/top/tests.txt
+fi
+
+if [ $((pass + fail + known)) = 0 ]; then
+  echo "no test ran"
+  exit 1
+fi
+[ ${#failed[@]} = 0 ] || printf 'failed: %s\n' "${failed[@]}"
+echo "known failures: $known"
+echo "$pass passed, $fail failed"
+[ "$fail" = 0 ]

@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/rdd.f

@@ -1,0 +1,2 @@
+rtl/lib/rdd_rst_sync.v
+rtl/top/rdd_top.v

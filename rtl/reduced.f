@@ -1,0 +1,3 @@
++incdir+rtl/include
++incdir+rtl/include/reduced
+-f rtl/rdd.f

@@ -1,0 +1,1076 @@
+// Redondo-DCLS top level: one lockstep core pair, its checkpoint store and its fabric port
+module rdd_top (
+    clk,
+    rst_n,
+    main_ret_valid,
+    main_ret_pc,
+    main_ret_dst_class,
+    main_ret_dst_index,
+    main_ret_value,
+    main_ret_store,
+    main_ret_st_addr,
+    main_ret_st_data,
+    main_ret_st_mask,
+    main_ret_flags,
+    main_ret_ready,
+    main_awvalid,
+    main_awready,
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser,
+    main_wvalid,
+    main_wready,
+    main_wdata,
+    main_wstrb,
+    main_wlast,
+    main_bvalid,
+    main_bready,
+    main_bid,
+    main_bresp,
+    main_arvalid,
+    main_arready,
+    main_arid,
+    main_araddr,
+    main_arlen,
+    main_arsize,
+    main_arburst,
+    main_arlock,
+    main_arcache,
+    main_arprot,
+    main_rvalid,
+    main_rready,
+    main_rid,
+    main_rdata,
+    main_rresp,
+    main_rlast,
+    main_inv_valid,
+    main_inv_addr,
+    main_inv_ready,
+    main_irq,
+    main_st_drained,
+    main_halt,
+    main_halt_ack,
+    main_dc_inv,
+    main_rst_we,
+    main_rst_class,
+    main_rst_index,
+    main_rst_value,
+    main_resume,
+    main_resume_pc,
+    main_resume_excl,
+    main_restore_ack,
+    chk_ret_valid,
+    chk_ret_pc,
+    chk_ret_dst_class,
+    chk_ret_dst_index,
+    chk_ret_value,
+    chk_ret_store,
+    chk_ret_st_addr,
+    chk_ret_st_data,
+    chk_ret_st_mask,
+    chk_ret_flags,
+    chk_ret_ready,
+    chk_awvalid,
+    chk_awready,
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser,
+    chk_wvalid,
+    chk_wready,
+    chk_wdata,
+    chk_wstrb,
+    chk_wlast,
+    chk_bvalid,
+    chk_bready,
+    chk_bid,
+    chk_bresp,
+    chk_arvalid,
+    chk_arready,
+    chk_arid,
+    chk_araddr,
+    chk_arlen,
+    chk_arsize,
+    chk_arburst,
+    chk_arlock,
+    chk_arcache,
+    chk_arprot,
+    chk_rvalid,
+    chk_rready,
+    chk_rid,
+    chk_rdata,
+    chk_rresp,
+    chk_rlast,
+    chk_inv_valid,
+    chk_inv_addr,
+    chk_inv_ready,
+    chk_irq,
+    chk_st_drained,
+    chk_halt,
+    chk_halt_ack,
+    chk_dc_inv,
+    chk_rst_we,
+    chk_rst_class,
+    chk_rst_index,
+    chk_rst_value,
+    chk_resume,
+    chk_resume_pc,
+    chk_resume_excl,
+    chk_restore_ack,
+    fab_awvalid,
+    fab_awready,
+    fab_awid,
+    fab_awaddr,
+    fab_awlen,
+    fab_awsize,
+    fab_awburst,
+    fab_awlock,
+    fab_awcache,
+    fab_awprot,
+    fab_awuser,
+    fab_wvalid,
+    fab_wready,
+    fab_wdata,
+    fab_wstrb,
+    fab_wlast,
+    fab_bvalid,
+    fab_bready,
+    fab_bid,
+    fab_bresp,
+    fab_arvalid,
+    fab_arready,
+    fab_arid,
+    fab_araddr,
+    fab_arlen,
+    fab_arsize,
+    fab_arburst,
+    fab_arlock,
+    fab_arcache,
+    fab_arprot,
+    fab_rvalid,
+    fab_rready,
+    fab_rid,
+    fab_rdata,
+    fab_rresp,
+    fab_rlast,
+    fab_inv_valid,
+    fab_inv_ready,
+    fab_inv_addr,
+    irq_lines,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    fault_recovered,
+    fault_uncorr,
+    fault_latent,
+    fault_irq,
+    fabric_idle
+);
+
+`include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // main core retirement
+  input wire [1:0] main_ret_valid;
+  input wire [2*RDD_XLEN-1:0] main_ret_pc;
+  input wire [3:0] main_ret_dst_class;
+  input wire [9:0] main_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] main_ret_value;
+  input wire [1:0] main_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] main_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] main_ret_st_data;
+  input wire [15:0] main_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] main_ret_flags;
+  output wire main_ret_ready;
+  // main core AXI4, block is the slave
+  input wire main_awvalid;
+  output wire main_awready;
+  input wire [RDD_CORE_ID_W-1:0] main_awid;
+  input wire [RDD_PADDR_W-1:0] main_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_awlen;
+  input wire [2:0] main_awsize;
+  input wire [1:0] main_awburst;
+  input wire main_awlock;
+  input wire [3:0] main_awcache;
+  input wire [2:0] main_awprot;
+  input wire [RDD_AXI_USER_W-1:0] main_awuser;
+  input wire main_wvalid;
+  output wire main_wready;
+  input wire [RDD_AXI_DATA_W-1:0] main_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] main_wstrb;
+  input wire main_wlast;
+  output wire main_bvalid;
+  input wire main_bready;
+  output wire [RDD_CORE_ID_W-1:0] main_bid;
+  output wire [1:0] main_bresp;
+  input wire main_arvalid;
+  output wire main_arready;
+  input wire [RDD_CORE_ID_W-1:0] main_arid;
+  input wire [RDD_PADDR_W-1:0] main_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_arlen;
+  input wire [2:0] main_arsize;
+  input wire [1:0] main_arburst;
+  input wire main_arlock;
+  input wire [3:0] main_arcache;
+  input wire [2:0] main_arprot;
+  output wire main_rvalid;
+  input wire main_rready;
+  output wire [RDD_CORE_ID_W-1:0] main_rid;
+  output wire [RDD_AXI_DATA_W-1:0] main_rdata;
+  output wire [1:0] main_rresp;
+  output wire main_rlast;
+  // main core invalidations, interrupts and store drain
+  output wire main_inv_valid;
+  output wire [RDD_LINE_W-1:0] main_inv_addr;
+  input wire main_inv_ready;
+  output wire [RDD_IRQ_W-1:0] main_irq;
+  output wire main_st_drained;
+  // main core restore port
+  output wire main_halt;
+  input wire main_halt_ack;
+  output wire main_dc_inv;
+  output wire [1:0] main_rst_we;
+  output wire [3:0] main_rst_class;
+  output wire [9:0] main_rst_index;
+  output wire [2*RDD_XLEN-1:0] main_rst_value;
+  output wire main_resume;
+  output wire [RDD_XLEN-1:0] main_resume_pc;
+  output wire main_resume_excl;
+  input wire main_restore_ack;
+  // chk core retirement
+  input wire [1:0] chk_ret_valid;
+  input wire [2*RDD_XLEN-1:0] chk_ret_pc;
+  input wire [3:0] chk_ret_dst_class;
+  input wire [9:0] chk_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] chk_ret_value;
+  input wire [1:0] chk_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] chk_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] chk_ret_st_data;
+  input wire [15:0] chk_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] chk_ret_flags;
+  output wire chk_ret_ready;
+  // chk core AXI4, block is the slave
+  input wire chk_awvalid;
+  output wire chk_awready;
+  input wire [RDD_CORE_ID_W-1:0] chk_awid;
+  input wire [RDD_PADDR_W-1:0] chk_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_awlen;
+  input wire [2:0] chk_awsize;
+  input wire [1:0] chk_awburst;
+  input wire chk_awlock;
+  input wire [3:0] chk_awcache;
+  input wire [2:0] chk_awprot;
+  input wire [RDD_AXI_USER_W-1:0] chk_awuser;
+  input wire chk_wvalid;
+  output wire chk_wready;
+  input wire [RDD_AXI_DATA_W-1:0] chk_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] chk_wstrb;
+  input wire chk_wlast;
+  output wire chk_bvalid;
+  input wire chk_bready;
+  output wire [RDD_CORE_ID_W-1:0] chk_bid;
+  output wire [1:0] chk_bresp;
+  input wire chk_arvalid;
+  output wire chk_arready;
+  input wire [RDD_CORE_ID_W-1:0] chk_arid;
+  input wire [RDD_PADDR_W-1:0] chk_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_arlen;
+  input wire [2:0] chk_arsize;
+  input wire [1:0] chk_arburst;
+  input wire chk_arlock;
+  input wire [3:0] chk_arcache;
+  input wire [2:0] chk_arprot;
+  output wire chk_rvalid;
+  input wire chk_rready;
+  output wire [RDD_CORE_ID_W-1:0] chk_rid;
+  output wire [RDD_AXI_DATA_W-1:0] chk_rdata;
+  output wire [1:0] chk_rresp;
+  output wire chk_rlast;
+  // chk core invalidations, interrupts and store drain
+  output wire chk_inv_valid;
+  output wire [RDD_LINE_W-1:0] chk_inv_addr;
+  input wire chk_inv_ready;
+  output wire [RDD_IRQ_W-1:0] chk_irq;
+  output wire chk_st_drained;
+  // chk core restore port
+  output wire chk_halt;
+  input wire chk_halt_ack;
+  output wire chk_dc_inv;
+  output wire [1:0] chk_rst_we;
+  output wire [3:0] chk_rst_class;
+  output wire [9:0] chk_rst_index;
+  output wire [2*RDD_XLEN-1:0] chk_rst_value;
+  output wire chk_resume;
+  output wire [RDD_XLEN-1:0] chk_resume_pc;
+  output wire chk_resume_excl;
+  input wire chk_restore_ack;
+  // Fabric AXI4, block is the master
+  output wire fab_awvalid;
+  input wire fab_awready;
+  output wire [RDD_FAB_ID_W-1:0] fab_awid;
+  output wire [RDD_PADDR_W-1:0] fab_awaddr;
+  output wire [RDD_AXI_LEN_W-1:0] fab_awlen;
+  output wire [2:0] fab_awsize;
+  output wire [1:0] fab_awburst;
+  output wire fab_awlock;
+  output wire [3:0] fab_awcache;
+  output wire [2:0] fab_awprot;
+  output wire [RDD_AXI_USER_W-1:0] fab_awuser;
+  output wire fab_wvalid;
+  input wire fab_wready;
+  output wire [RDD_AXI_DATA_W-1:0] fab_wdata;
+  output wire [RDD_AXI_STRB_W-1:0] fab_wstrb;
+  output wire fab_wlast;
+  input wire fab_bvalid;
+  output wire fab_bready;
+  input wire [RDD_FAB_ID_W-1:0] fab_bid;
+  input wire [1:0] fab_bresp;
+  output wire fab_arvalid;
+  input wire fab_arready;
+  output wire [RDD_FAB_ID_W-1:0] fab_arid;
+  output wire [RDD_PADDR_W-1:0] fab_araddr;
+  output wire [RDD_AXI_LEN_W-1:0] fab_arlen;
+  output wire [2:0] fab_arsize;
+  output wire [1:0] fab_arburst;
+  output wire fab_arlock;
+  output wire [3:0] fab_arcache;
+  output wire [2:0] fab_arprot;
+  input wire fab_rvalid;
+  output wire fab_rready;
+  input wire [RDD_FAB_ID_W-1:0] fab_rid;
+  input wire [RDD_AXI_DATA_W-1:0] fab_rdata;
+  input wire [1:0] fab_rresp;
+  input wire fab_rlast;
+  // Fabric invalidations and interrupt lines
+  input wire fab_inv_valid;
+  output wire fab_inv_ready;
+  input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [RDD_IRQ_W-1:0] irq_lines;
+  // APB4 register port
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [RDD_APB_ADDR_W-1:0] paddr;
+  input wire [RDD_APB_DATA_W-1:0] pwdata;
+  input wire [3:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [RDD_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  // Fault collection
+  output wire [1:0] fault_recovered;
+  output wire [1:0] fault_uncorr;
+  output wire [1:0] fault_latent;
+  output wire fault_irq;
+  output wire fabric_idle;
+
+  // Synchronized reset
+  wire rst_sync_n;
+
+  // Retirement records
+  wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
+  wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+
+  // Output compare
+  wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
+  wire [RDD_CMP_W-1:0] stg_cmp_chk;
+  wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+
+  // Core acknowledgements
+  wire stg_main_halt_ack_q;
+  wire stg_chk_halt_ack_q;
+  wire stg_main_restore_ack_q;
+  wire stg_chk_restore_ack_q;
+
+  // Fabric port status
+  wire stg_read_held;
+  wire stg_fabric_idle;
+  wire [RDD_LINE_W-1:0] stg_lookup_line;
+
+  // Store release
+  wire vsb_rel_valid;
+  wire [RDD_GRAN_W-1:0] vsb_rel_addr;
+  wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
+  wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
+  wire vsb_rel_device;
+  wire stg_rel_ready;
+  wire stg_rel_bvalid;
+  wire stg_rel_berr;
+  wire vsb_lookup_hit;
+  wire vsb_fence_hold;
+  wire vsb_drained;
+  wire vsb_space_ok;
+  wire vsb_wr_err_valid;
+  wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+
+  // Replay log
+  wire stg_rpl_req_valid;
+  wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
+  wire stg_rpl_issue;
+  wire stg_rpl_resp_valid;
+  wire [RDD_RPL_RESP_W-1:0] stg_rpl_resp;
+  wire rpl_ans_valid;
+  wire rpl_ans_match;
+  wire [RDD_RPL_RESP_W-1:0] rpl_ans_resp;
+  wire rpl_replay_pending;
+  wire rpl_full;
+  wire rpl_head_excl;
+  wire rpl_mismatch;
+
+  // Signatures
+  wire sig_cmp_valid;
+  wire sig_cmp_mismatch;
+  wire sig_cmp_test;
+  wire [RDD_TAG_W-1:0] sig_cmp_tag;
+
+  // Interval control
+  wire [1:0] ivl_close_r2;
+  wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
+  wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
+  wire [1:0] ivl_alloc_r2;
+  wire [2*RDD_ENTRY_W-1:0] ivl_entry_r2;
+  wire [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
+  wire ivl_free_valid;
+  wire [RDD_CKPTS-1:0] ivl_free_mask;
+  wire ivl_commit_valid;
+  wire [RDD_TAG_W-1:0] ivl_commit_tag;
+  wire ivl_target_valid;
+  wire ivl_target_recoverable;
+  wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
+  wire [RDD_TAG_W-1:0] ivl_target_tag;
+  wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  wire ivl_special_ok;
+  wire ivl_victim_evt;
+  wire ivl_close_evt;
+
+  // Slot supply
+  wire [2*RDD_SLOT_W-1:0] rcm_slot_r2;
+  wire rcm_slot_ok;
+  wire rcm_short;
+
+  // Checkpoint store
+  wire [1:0] cps_old_valid_r3;
+  wire [2*RDD_SLOT_W-1:0] cps_old_slot_r3;
+  wire [RDD_CKPTS-1:0] cps_ckpt_complete;
+  wire cps_live_complete;
+  wire [RDD_XLEN-1:0] cps_live_pc;
+  wire cps_wr_idle;
+  wire cps_rd_valid;
+  wire [RDD_PAIR_W-1:0] cps_rd_pair;
+  wire [2*RDD_XLEN-1:0] cps_rd_value;
+  wire [1:0] cps_rd_sbe;
+  wire [1:0] cps_rd_dbe;
+
+  // Rollback sequencer
+  wire rbk_halt_req;
+  wire rbk_dc_inv;
+  wire [1:0] rbk_rst_we;
+  wire [3:0] rbk_rst_class;
+  wire [9:0] rbk_rst_index;
+  wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  wire rbk_resume;
+  wire [RDD_XLEN-1:0] rbk_resume_pc;
+  wire rbk_resume_excl;
+  wire rbk_discard;
+  wire rbk_rd_valid;
+  wire [RDD_PAIR_W-1:0] rbk_rd_pair;
+  wire rbk_restore_live;
+  wire rbk_rewind;
+  wire rbk_busy;
+  wire rbk_window;
+  wire rbk_halted;
+  wire rbk_halt_timeout;
+  wire rbk_restore_timeout;
+  wire rbk_done;
+
+  // Error classification
+  wire err_rollback_start;
+  wire err_uncorr;
+  wire err_freeze;
+  wire [3:0] err_fault_status;
+  wire [31:0] err_first_info;
+  wire [RDD_PADDR_W-1:0] err_first_addr;
+  wire [31:0] err_last_info;
+  wire [RDD_PADDR_W-1:0] err_last_addr;
+  wire [31:0] err_cnt_rollback;
+  wire [31:0] err_cnt_mismatch;
+  wire [31:0] err_cnt_after;
+  wire [31:0] err_cnt_latent;
+  wire [31:0] err_cnt_wrerr;
+  wire [31:0] err_cnt_victim;
+  wire [31:0] err_cnt_close;
+
+  // Self-test and configuration
+  wire [10:0] cfg_ivl_len;
+  wire [7:0] cfg_reserve;
+  wire [15:0] cfg_idle_close;
+  wire [7:0] cfg_esc_count;
+  wire [31:0] cfg_esc_window;
+  wire [3:0] cfg_irq_en;
+  wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  wire stc_sig_test;
+  wire stc_st_active;
+  wire stc_st_halt;
+  wire stc_boot_done;
+  wire stc_st_miss;
+  wire stc_st_end;
+  wire [3:0] stc_fault_clear;
+
+  rdd_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_async_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  rdd_stg u_stg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .main_ret_valid(main_ret_valid),
+      .main_ret_pc(main_ret_pc),
+      .main_ret_dst_class(main_ret_dst_class),
+      .main_ret_dst_index(main_ret_dst_index),
+      .main_ret_value(main_ret_value),
+      .main_ret_store(main_ret_store),
+      .main_ret_st_addr(main_ret_st_addr),
+      .main_ret_st_data(main_ret_st_data),
+      .main_ret_st_mask(main_ret_st_mask),
+      .main_ret_flags(main_ret_flags),
+      .main_ret_ready(main_ret_ready),
+      .main_awvalid(main_awvalid),
+      .main_awready(main_awready),
+      .main_awid(main_awid),
+      .main_awaddr(main_awaddr),
+      .main_awlen(main_awlen),
+      .main_awsize(main_awsize),
+      .main_awburst(main_awburst),
+      .main_awlock(main_awlock),
+      .main_awcache(main_awcache),
+      .main_awprot(main_awprot),
+      .main_awuser(main_awuser),
+      .main_wvalid(main_wvalid),
+      .main_wready(main_wready),
+      .main_wdata(main_wdata),
+      .main_wstrb(main_wstrb),
+      .main_wlast(main_wlast),
+      .main_bvalid(main_bvalid),
+      .main_bready(main_bready),
+      .main_bid(main_bid),
+      .main_bresp(main_bresp),
+      .main_arvalid(main_arvalid),
+      .main_arready(main_arready),
+      .main_arid(main_arid),
+      .main_araddr(main_araddr),
+      .main_arlen(main_arlen),
+      .main_arsize(main_arsize),
+      .main_arburst(main_arburst),
+      .main_arlock(main_arlock),
+      .main_arcache(main_arcache),
+      .main_arprot(main_arprot),
+      .main_rvalid(main_rvalid),
+      .main_rready(main_rready),
+      .main_rid(main_rid),
+      .main_rdata(main_rdata),
+      .main_rresp(main_rresp),
+      .main_rlast(main_rlast),
+      .main_inv_valid(main_inv_valid),
+      .main_inv_addr(main_inv_addr),
+      .main_inv_ready(main_inv_ready),
+      .main_irq(main_irq),
+      .main_st_drained(main_st_drained),
+      .main_halt(main_halt),
+      .main_halt_ack(main_halt_ack),
+      .main_dc_inv(main_dc_inv),
+      .main_rst_we(main_rst_we),
+      .main_rst_class(main_rst_class),
+      .main_rst_index(main_rst_index),
+      .main_rst_value(main_rst_value),
+      .main_resume(main_resume),
+      .main_resume_pc(main_resume_pc),
+      .main_resume_excl(main_resume_excl),
+      .main_restore_ack(main_restore_ack),
+      .chk_ret_valid(chk_ret_valid),
+      .chk_ret_pc(chk_ret_pc),
+      .chk_ret_dst_class(chk_ret_dst_class),
+      .chk_ret_dst_index(chk_ret_dst_index),
+      .chk_ret_value(chk_ret_value),
+      .chk_ret_store(chk_ret_store),
+      .chk_ret_st_addr(chk_ret_st_addr),
+      .chk_ret_st_data(chk_ret_st_data),
+      .chk_ret_st_mask(chk_ret_st_mask),
+      .chk_ret_flags(chk_ret_flags),
+      .chk_ret_ready(chk_ret_ready),
+      .chk_awvalid(chk_awvalid),
+      .chk_awready(chk_awready),
+      .chk_awid(chk_awid),
+      .chk_awaddr(chk_awaddr),
+      .chk_awlen(chk_awlen),
+      .chk_awsize(chk_awsize),
+      .chk_awburst(chk_awburst),
+      .chk_awlock(chk_awlock),
+      .chk_awcache(chk_awcache),
+      .chk_awprot(chk_awprot),
+      .chk_awuser(chk_awuser),
+      .chk_wvalid(chk_wvalid),
+      .chk_wready(chk_wready),
+      .chk_wdata(chk_wdata),
+      .chk_wstrb(chk_wstrb),
+      .chk_wlast(chk_wlast),
+      .chk_bvalid(chk_bvalid),
+      .chk_bready(chk_bready),
+      .chk_bid(chk_bid),
+      .chk_bresp(chk_bresp),
+      .chk_arvalid(chk_arvalid),
+      .chk_arready(chk_arready),
+      .chk_arid(chk_arid),
+      .chk_araddr(chk_araddr),
+      .chk_arlen(chk_arlen),
+      .chk_arsize(chk_arsize),
+      .chk_arburst(chk_arburst),
+      .chk_arlock(chk_arlock),
+      .chk_arcache(chk_arcache),
+      .chk_arprot(chk_arprot),
+      .chk_rvalid(chk_rvalid),
+      .chk_rready(chk_rready),
+      .chk_rid(chk_rid),
+      .chk_rdata(chk_rdata),
+      .chk_rresp(chk_rresp),
+      .chk_rlast(chk_rlast),
+      .chk_inv_valid(chk_inv_valid),
+      .chk_inv_addr(chk_inv_addr),
+      .chk_inv_ready(chk_inv_ready),
+      .chk_irq(chk_irq),
+      .chk_st_drained(chk_st_drained),
+      .chk_halt(chk_halt),
+      .chk_halt_ack(chk_halt_ack),
+      .chk_dc_inv(chk_dc_inv),
+      .chk_rst_we(chk_rst_we),
+      .chk_rst_class(chk_rst_class),
+      .chk_rst_index(chk_rst_index),
+      .chk_rst_value(chk_rst_value),
+      .chk_resume(chk_resume),
+      .chk_resume_pc(chk_resume_pc),
+      .chk_resume_excl(chk_resume_excl),
+      .chk_restore_ack(chk_restore_ack),
+      .fab_awvalid(fab_awvalid),
+      .fab_awready(fab_awready),
+      .fab_awid(fab_awid),
+      .fab_awaddr(fab_awaddr),
+      .fab_awlen(fab_awlen),
+      .fab_awsize(fab_awsize),
+      .fab_awburst(fab_awburst),
+      .fab_awlock(fab_awlock),
+      .fab_awcache(fab_awcache),
+      .fab_awprot(fab_awprot),
+      .fab_awuser(fab_awuser),
+      .fab_wvalid(fab_wvalid),
+      .fab_wready(fab_wready),
+      .fab_wdata(fab_wdata),
+      .fab_wstrb(fab_wstrb),
+      .fab_wlast(fab_wlast),
+      .fab_bvalid(fab_bvalid),
+      .fab_bready(fab_bready),
+      .fab_bid(fab_bid),
+      .fab_bresp(fab_bresp),
+      .fab_arvalid(fab_arvalid),
+      .fab_arready(fab_arready),
+      .fab_arid(fab_arid),
+      .fab_araddr(fab_araddr),
+      .fab_arlen(fab_arlen),
+      .fab_arsize(fab_arsize),
+      .fab_arburst(fab_arburst),
+      .fab_arlock(fab_arlock),
+      .fab_arcache(fab_arcache),
+      .fab_arprot(fab_arprot),
+      .fab_rvalid(fab_rvalid),
+      .fab_rready(fab_rready),
+      .fab_rid(fab_rid),
+      .fab_rdata(fab_rdata),
+      .fab_rresp(fab_rresp),
+      .fab_rlast(fab_rlast),
+      .fab_inv_valid(fab_inv_valid),
+      .fab_inv_ready(fab_inv_ready),
+      .fab_inv_addr(fab_inv_addr),
+      .irq_lines(irq_lines),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_cmp_main_h2(stg_cmp_main_h2),
+      .stg_cmp_chk(stg_cmp_chk),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .stg_main_halt_ack_q(stg_main_halt_ack_q),
+      .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+      .stg_main_restore_ack_q(stg_main_restore_ack_q),
+      .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+      .stg_read_held(stg_read_held),
+      .stg_fabric_idle(stg_fabric_idle),
+      .stg_lookup_line(stg_lookup_line),
+      .vsb_lookup_hit(vsb_lookup_hit),
+      .vsb_rel_valid(vsb_rel_valid),
+      .vsb_rel_addr(vsb_rel_addr),
+      .vsb_rel_data(vsb_rel_data),
+      .vsb_rel_strb(vsb_rel_strb),
+      .vsb_rel_device(vsb_rel_device),
+      .stg_rel_ready(stg_rel_ready),
+      .stg_rel_bvalid(stg_rel_bvalid),
+      .stg_rel_berr(stg_rel_berr),
+      .vsb_fence_hold(vsb_fence_hold),
+      .vsb_drained(vsb_drained),
+      .vsb_space_ok(vsb_space_ok),
+      .rcm_slot_ok(rcm_slot_ok),
+      .stg_rpl_req_valid(stg_rpl_req_valid),
+      .stg_rpl_req(stg_rpl_req),
+      .stg_rpl_issue(stg_rpl_issue),
+      .stg_rpl_resp_valid(stg_rpl_resp_valid),
+      .stg_rpl_resp(stg_rpl_resp),
+      .rpl_ans_valid(rpl_ans_valid),
+      .rpl_ans_match(rpl_ans_match),
+      .rpl_ans_resp(rpl_ans_resp),
+      .rpl_replay_pending(rpl_replay_pending),
+      .rpl_full(rpl_full),
+      .ivl_special_ok(ivl_special_ok),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_dc_inv(rbk_dc_inv),
+      .rbk_rst_we(rbk_rst_we),
+      .rbk_rst_class(rbk_rst_class),
+      .rbk_rst_index(rbk_rst_index),
+      .rbk_rst_value(rbk_rst_value),
+      .rbk_resume(rbk_resume),
+      .rbk_resume_pc(rbk_resume_pc),
+      .rbk_resume_excl(rbk_resume_excl),
+      .rbk_busy(rbk_busy),
+      .rbk_discard(rbk_discard),
+      .err_uncorr(err_uncorr),
+      .stc_st_active(stc_st_active)
+  );
+
+  rdd_cmp u_cmp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_cmp_main_h2(stg_cmp_main_h2),
+      .stg_cmp_chk(stg_cmp_chk),
+      .stc_cmp_inject(stc_cmp_inject),
+      .cmp_mismatch_q(cmp_mismatch_q)
+  );
+
+  rdd_sig u_sig (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1(stg_chk_rec_r1),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_close_tag_r2(ivl_close_tag_r2),
+      .rbk_discard(rbk_discard),
+      .stc_sig_test(stc_sig_test),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_tag(sig_cmp_tag)
+  );
+
+  rdd_ivl u_ivl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .cfg_ivl_len(cfg_ivl_len),
+      .cfg_idle_close(cfg_idle_close),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_tag(sig_cmp_tag),
+      .rcm_slot_ok(rcm_slot_ok),
+      .rcm_short(rcm_short),
+      .cps_ckpt_complete(cps_ckpt_complete),
+      .cps_live_complete(cps_live_complete),
+      .stg_read_held(stg_read_held),
+      .err_freeze(err_freeze),
+      .rbk_discard(rbk_discard),
+      .rbk_done(rbk_done),
+      .stc_st_active(stc_st_active),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_close_tag_r2(ivl_close_tag_r2),
+      .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
+      .ivl_alloc_r2(ivl_alloc_r2),
+      .ivl_entry_r2(ivl_entry_r2),
+      .ivl_lane_tag_r2(ivl_lane_tag_r2),
+      .ivl_free_valid(ivl_free_valid),
+      .ivl_free_mask(ivl_free_mask),
+      .ivl_commit_valid(ivl_commit_valid),
+      .ivl_commit_tag(ivl_commit_tag),
+      .ivl_target_valid(ivl_target_valid),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_ckpt(ivl_target_ckpt),
+      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_id(ivl_target_id),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .ivl_special_ok(ivl_special_ok),
+      .ivl_victim_evt(ivl_victim_evt),
+      .ivl_close_evt(ivl_close_evt)
+  );
+
+  rdd_rcm u_rcm (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .ivl_alloc_r2(ivl_alloc_r2),
+      .ivl_entry_r2(ivl_entry_r2),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
+      .cps_old_valid_r3(cps_old_valid_r3),
+      .cps_old_slot_r3(cps_old_slot_r3),
+      .ivl_free_valid(ivl_free_valid),
+      .ivl_free_mask(ivl_free_mask),
+      .ivl_target_ckpt(ivl_target_ckpt),
+      .rbk_restore_live(rbk_restore_live),
+      .cfg_reserve(cfg_reserve),
+      .rcm_slot_r2(rcm_slot_r2),
+      .rcm_slot_ok(rcm_slot_ok),
+      .rcm_short(rcm_short)
+  );
+
+  rdd_cps u_cps (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .ivl_alloc_r2(ivl_alloc_r2),
+      .ivl_entry_r2(ivl_entry_r2),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
+      .rcm_slot_r2(rcm_slot_r2),
+      .ivl_target_ckpt(ivl_target_ckpt),
+      .rbk_rd_valid(rbk_rd_valid),
+      .rbk_rd_pair(rbk_rd_pair),
+      .rbk_restore_live(rbk_restore_live),
+      .cps_old_valid_r3(cps_old_valid_r3),
+      .cps_old_slot_r3(cps_old_slot_r3),
+      .cps_ckpt_complete(cps_ckpt_complete),
+      .cps_live_complete(cps_live_complete),
+      .cps_live_pc(cps_live_pc),
+      .cps_wr_idle(cps_wr_idle),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_value(cps_rd_value),
+      .cps_rd_sbe(cps_rd_sbe),
+      .cps_rd_dbe(cps_rd_dbe)
+  );
+
+  rdd_vsb u_vsb (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .ivl_lane_tag_r2(ivl_lane_tag_r2),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_commit_valid(ivl_commit_valid),
+      .ivl_commit_tag(ivl_commit_tag),
+      .ivl_target_tag(ivl_target_tag),
+      .rbk_discard(rbk_discard),
+      .err_uncorr(err_uncorr),
+      .stg_lookup_line(stg_lookup_line),
+      .vsb_lookup_hit(vsb_lookup_hit),
+      .vsb_rel_valid(vsb_rel_valid),
+      .vsb_rel_addr(vsb_rel_addr),
+      .vsb_rel_data(vsb_rel_data),
+      .vsb_rel_strb(vsb_rel_strb),
+      .vsb_rel_device(vsb_rel_device),
+      .stg_rel_ready(stg_rel_ready),
+      .stg_rel_bvalid(stg_rel_bvalid),
+      .stg_rel_berr(stg_rel_berr),
+      .vsb_fence_hold(vsb_fence_hold),
+      .vsb_drained(vsb_drained),
+      .vsb_space_ok(vsb_space_ok),
+      .vsb_wr_err_valid(vsb_wr_err_valid),
+      .vsb_wr_err_addr(vsb_wr_err_addr)
+  );
+
+  rdd_rpl u_rpl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .ivl_lane_tag_r2(ivl_lane_tag_r2),
+      .ivl_commit_valid(ivl_commit_valid),
+      .ivl_commit_tag(ivl_commit_tag),
+      .ivl_target_tag(ivl_target_tag),
+      .stg_rpl_req_valid(stg_rpl_req_valid),
+      .stg_rpl_req(stg_rpl_req),
+      .stg_rpl_issue(stg_rpl_issue),
+      .stg_rpl_resp_valid(stg_rpl_resp_valid),
+      .stg_rpl_resp(stg_rpl_resp),
+      .rbk_rewind(rbk_rewind),
+      .stc_st_end(stc_st_end),
+      .rpl_ans_valid(rpl_ans_valid),
+      .rpl_ans_match(rpl_ans_match),
+      .rpl_ans_resp(rpl_ans_resp),
+      .rpl_replay_pending(rpl_replay_pending),
+      .rpl_full(rpl_full),
+      .rpl_head_excl(rpl_head_excl),
+      .rpl_mismatch(rpl_mismatch)
+  );
+
+  rdd_rbk u_rbk (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .stg_main_halt_ack_q(stg_main_halt_ack_q),
+      .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+      .stg_main_restore_ack_q(stg_main_restore_ack_q),
+      .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+      .ivl_target_valid(ivl_target_valid),
+      .cps_wr_idle(cps_wr_idle),
+      .cps_live_pc(cps_live_pc),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_value(cps_rd_value),
+      .rpl_head_excl(rpl_head_excl),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_dc_inv(rbk_dc_inv),
+      .rbk_rst_we(rbk_rst_we),
+      .rbk_rst_class(rbk_rst_class),
+      .rbk_rst_index(rbk_rst_index),
+      .rbk_rst_value(rbk_rst_value),
+      .rbk_resume(rbk_resume),
+      .rbk_resume_pc(rbk_resume_pc),
+      .rbk_resume_excl(rbk_resume_excl),
+      .rbk_discard(rbk_discard),
+      .rbk_rd_valid(rbk_rd_valid),
+      .rbk_rd_pair(rbk_rd_pair),
+      .rbk_restore_live(rbk_restore_live),
+      .rbk_rewind(rbk_rewind),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done)
+  );
+
+  rdd_err u_err (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_tag(sig_cmp_tag),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_id(ivl_target_id),
+      .ivl_victim_evt(ivl_victim_evt),
+      .ivl_close_evt(ivl_close_evt),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_sbe(cps_rd_sbe),
+      .cps_rd_dbe(cps_rd_dbe),
+      .rpl_mismatch(rpl_mismatch),
+      .vsb_wr_err_valid(vsb_wr_err_valid),
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .stc_st_active(stc_st_active),
+      .stc_st_miss(stc_st_miss),
+      .stc_fault_clear(stc_fault_clear),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .err_freeze(err_freeze),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
+      .fault_recovered(fault_recovered),
+      .fault_uncorr(fault_uncorr),
+      .fault_latent(fault_latent),
+      .fault_irq(fault_irq)
+  );
+
+  rdd_stc u_stc (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .rbk_busy(rbk_busy),
+      .rbk_halted(rbk_halted),
+      .err_uncorr(err_uncorr),
+      .stg_fabric_idle(stg_fabric_idle),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
+      .cfg_ivl_len(cfg_ivl_len),
+      .cfg_reserve(cfg_reserve),
+      .cfg_idle_close(cfg_idle_close),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_sig_test(stc_sig_test),
+      .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .stc_st_miss(stc_st_miss),
+      .stc_st_end(stc_st_end),
+      .stc_fault_clear(stc_fault_clear)
+  );
+
+  assign fabric_idle = stg_fabric_idle;
+
+endmodule
