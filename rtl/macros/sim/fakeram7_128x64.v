@@ -1,0 +1,32 @@
+// Behavioral model of the ASAP7 fakeram7_128x64 macro, simulation only
+module fakeram7_128x64 (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [6:0] addr_in;
+  input wire [63:0] wd_in;
+  output reg [63:0] rd_out;
+
+  reg [63:0] mem[0:127];
+
+  // Read data is undefined after a write cycle, so nothing may use it there.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {64{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

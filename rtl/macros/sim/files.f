@@ -1,0 +1,1 @@
+rtl/macros/sim/fakeram7_128x64.v
