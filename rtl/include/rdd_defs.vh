@@ -105,7 +105,7 @@ localparam RDD_GRP_RET = 4;
 localparam RDD_GRP_ACK = 5;
 localparam RDD_GRP_INV = 6;
 
-// Compare vector, each group {valid, payload} with payload zero while valid is low
+// Compare vector, each group {payload, valid} with valid in bit 0 and payload zero while valid is low
 localparam RDD_CMP_AR_LSB = 0;
 localparam RDD_CMP_AR_W = 66;
 localparam RDD_CMP_AW_LSB = 66;

@@ -1,0 +1,392 @@
+// Bound checker of rdd_stg: stagger, compare-before-issue, AXI stability, queues
+module rdd_stg_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic main_ret_ready,
+    input logic main_awready,
+    input logic main_wready,
+    input logic main_arready,
+    input logic main_bvalid,
+    input logic [3:0] main_bid,
+    input logic [1:0] main_bresp,
+    input logic main_rvalid,
+    input logic [3:0] main_rid,
+    input logic [127:0] main_rdata,
+    input logic [1:0] main_rresp,
+    input logic main_rlast,
+    input logic main_inv_valid,
+    input logic [33:0] main_inv_addr,
+    input logic [15:0] main_irq,
+    input logic main_st_drained,
+    input logic main_halt,
+    input logic main_dc_inv,
+    input logic [1:0] main_rst_we,
+    input logic [3:0] main_rst_class,
+    input logic [9:0] main_rst_index,
+    input logic [127:0] main_rst_value,
+    input logic main_resume,
+    input logic [63:0] main_resume_pc,
+    input logic main_resume_excl,
+    input logic chk_ret_ready,
+    input logic chk_awready,
+    input logic chk_wready,
+    input logic chk_arready,
+    input logic chk_bvalid,
+    input logic [3:0] chk_bid,
+    input logic [1:0] chk_bresp,
+    input logic chk_rvalid,
+    input logic [3:0] chk_rid,
+    input logic [127:0] chk_rdata,
+    input logic [1:0] chk_rresp,
+    input logic chk_rlast,
+    input logic chk_inv_valid,
+    input logic [33:0] chk_inv_addr,
+    input logic [15:0] chk_irq,
+    input logic chk_st_drained,
+    input logic chk_halt,
+    input logic chk_dc_inv,
+    input logic [1:0] chk_rst_we,
+    input logic [3:0] chk_rst_class,
+    input logic [9:0] chk_rst_index,
+    input logic [127:0] chk_rst_value,
+    input logic chk_resume,
+    input logic [63:0] chk_resume_pc,
+    input logic chk_resume_excl,
+    input logic main_arvalid,
+    input logic [39:0] main_araddr,
+    input logic [3:0] main_arid,
+    input logic [7:0] main_arlen,
+    input logic [2:0] main_arsize,
+    input logic [1:0] main_arburst,
+    input logic main_arlock,
+    input logic [3:0] main_arcache,
+    input logic [2:0] main_arprot,
+    input logic main_awvalid,
+    input logic [39:0] main_awaddr,
+    input logic [3:0] main_awid,
+    input logic [7:0] main_awlen,
+    input logic [2:0] main_awsize,
+    input logic [1:0] main_awburst,
+    input logic main_awlock,
+    input logic [3:0] main_awcache,
+    input logic [2:0] main_awprot,
+    input logic [3:0] main_awuser,
+    input logic main_rready,
+    input logic main_bready,
+    input logic main_inv_ready,
+    input logic fab_arvalid,
+    input logic fab_arready,
+    input logic [4:0] fab_arid,
+    input logic [39:0] fab_araddr,
+    input logic [7:0] fab_arlen,
+    input logic [2:0] fab_arsize,
+    input logic [1:0] fab_arburst,
+    input logic fab_arlock,
+    input logic [3:0] fab_arcache,
+    input logic [2:0] fab_arprot,
+    input logic fab_awvalid,
+    input logic fab_awready,
+    input logic [4:0] fab_awid,
+    input logic [39:0] fab_awaddr,
+    input logic [7:0] fab_awlen,
+    input logic [2:0] fab_awsize,
+    input logic [1:0] fab_awburst,
+    input logic fab_awlock,
+    input logic [3:0] fab_awcache,
+    input logic [2:0] fab_awprot,
+    input logic [3:0] fab_awuser,
+    input logic fab_wvalid,
+    input logic fab_wready,
+    input logic [127:0] fab_wdata,
+    input logic [15:0] fab_wstrb,
+    input logic fab_wlast,
+    input logic fab_rready,
+    input logic fab_bready,
+    input logic fab_inv_ready,
+    input logic stg_rel_ready,
+    input logic [6:0] cmp_mismatch_q,
+    input logic err_uncorr,
+    input logic rq_push,
+    input logic rq_pop,
+    input logic rq_full,
+    input logic rq_empty,
+    input logic aw_push,
+    input logic aw_pop,
+    input logic aw_full,
+    input logic w_push,
+    input logic w_pop,
+    input logic w_full,
+    input logic r_push,
+    input logic r_pop,
+    input logic r_full,
+    input logic r_empty,
+    input logic b_push,
+    input logic b_pop,
+    input logic b_full,
+    input logic b_empty,
+    input logic inv_push,
+    input logic inv_pop,
+    input logic inv_full,
+    input logic inv_empty
+);
+
+  // Stagger: every checker input is the main input of two cycles earlier
+  logic [1:0] since_reset;
+  wire [410:0] main_bundle = {
+    main_ret_ready,
+    main_awready,
+    main_wready,
+    main_arready,
+    main_bvalid,
+    main_bid,
+    main_bresp,
+    main_rvalid,
+    main_rid,
+    main_rdata,
+    main_rresp,
+    main_rlast,
+    main_inv_valid,
+    main_inv_addr,
+    main_irq,
+    main_st_drained,
+    main_halt,
+    main_dc_inv,
+    main_rst_we,
+    main_rst_class,
+    main_rst_index,
+    main_rst_value,
+    main_resume,
+    main_resume_pc,
+    main_resume_excl
+  };
+  wire [410:0] chk_bundle = {
+    chk_ret_ready,
+    chk_awready,
+    chk_wready,
+    chk_arready,
+    chk_bvalid,
+    chk_bid,
+    chk_bresp,
+    chk_rvalid,
+    chk_rid,
+    chk_rdata,
+    chk_rresp,
+    chk_rlast,
+    chk_inv_valid,
+    chk_inv_addr,
+    chk_irq,
+    chk_st_drained,
+    chk_halt,
+    chk_dc_inv,
+    chk_rst_we,
+    chk_rst_class,
+    chk_rst_index,
+    chk_rst_value,
+    chk_resume,
+    chk_resume_pc,
+    chk_resume_excl
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 2'd0;
+    else if (since_reset != 2'd2) since_reset <= since_reset + 2'd1;
+  end
+
+  a_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == 2'd2 |-> chk_bundle == $past(
+      main_bundle, 2
+  ))
+  else $error("rdd_stg: stagger slip, checker input differs from main input of two cycles earlier");
+
+  // Compare before issue: main requests whose checker copy compared clean
+  typedef logic [64:0] ar_word_t;
+  typedef logic [68:0] aw_word_t;
+  ar_word_t ar_stage[1:4];
+  aw_word_t aw_stage[1:4];
+  logic [4:1] ar_live;
+  logic [4:1] aw_live;
+  ar_word_t clean_ar[$];
+  aw_word_t clean_aw[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_live <= '0;
+      aw_live <= '0;
+      clean_ar.delete();
+      clean_aw.delete();
+    end else begin
+      ar_live <= {ar_live[3:1], main_arvalid & main_arready};
+      aw_live <= {aw_live[3:1], main_awvalid & main_awready};
+      ar_stage[1] <= {
+        main_arid,
+        main_araddr,
+        main_arlen,
+        main_arsize,
+        main_arburst,
+        main_arlock,
+        main_arcache,
+        main_arprot
+      };
+      aw_stage[1] <= {
+        main_awid,
+        main_awaddr,
+        main_awlen,
+        main_awsize,
+        main_awburst,
+        main_awlock,
+        main_awcache,
+        main_awprot,
+        main_awuser
+      };
+      for (int s = 2; s <= 4; s++) begin
+        ar_stage[s] <= ar_stage[s-1];
+        aw_stage[s] <= aw_stage[s-1];
+      end
+      if (ar_live[4] && cmp_mismatch_q == '0) begin
+        clean_ar.push_back(ar_stage[4]);
+        if (clean_ar.size() > 64) clean_ar.pop_front();
+      end
+      if (aw_live[4] && cmp_mismatch_q == '0) begin
+        clean_aw.push_back(aw_stage[4]);
+        if (clean_aw.size() > 64) clean_aw.pop_front();
+      end
+      if (fab_arvalid && fab_arready && !fab_arid[4]) begin
+        automatic int found = -1;
+        automatic
+        ar_word_t
+        word = {
+          fab_arid[3:0],
+          fab_araddr,
+          fab_arlen,
+          fab_arsize,
+          fab_arburst,
+          fab_arlock,
+          fab_arcache,
+          fab_arprot
+        };
+        foreach (clean_ar[i]) if (found < 0 && clean_ar[i] == word) found = i;
+        if (found < 0) $error("rdd_stg: core read %h left without a clean compare", fab_araddr);
+        else clean_ar.delete(found);
+      end
+      if (fab_awvalid && fab_awready && !fab_awid[4]) begin
+        automatic int found = -1;
+        automatic
+        aw_word_t
+        word = {
+          fab_awid[3:0],
+          fab_awaddr,
+          fab_awlen,
+          fab_awsize,
+          fab_awburst,
+          fab_awlock,
+          fab_awcache,
+          fab_awprot,
+          fab_awuser
+        };
+        foreach (clean_aw[i]) if (found < 0 && clean_aw[i] == word) found = i;
+        if (found < 0) $error("rdd_stg: core write %h left without a clean compare", fab_awaddr);
+        else clean_aw.delete(found);
+      end
+    end
+  end
+
+  // Fabric channels: valid held until ready, payload stable
+  a_fab_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_arvalid && !fab_arready |=>
+                   fab_arvalid && $stable(
+      {fab_arid, fab_araddr, fab_arlen, fab_arsize,
+                                           fab_arburst, fab_arlock, fab_arcache, fab_arprot}
+  ));
+  a_fab_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_awvalid && !fab_awready |=>
+                   fab_awvalid && $stable(
+      {fab_awid, fab_awaddr, fab_awlen, fab_awsize,
+                                           fab_awburst, fab_awlock, fab_awcache, fab_awprot,
+                                           fab_awuser}
+  ));
+  a_fab_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_wvalid && !fab_wready |=>
+                   fab_wvalid && $stable(
+      {fab_wdata, fab_wstrb, fab_wlast}
+  ));
+
+  // Core channels: held until ready, except that a halt abandons them
+  a_core_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) main_rvalid && !main_rready |=>
+                   main_halt || (main_rvalid && $stable(
+      {main_rid, main_rdata, main_rresp, main_rlast}
+  )));
+  a_core_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) main_bvalid && !main_bready |=>
+                   main_halt || (main_bvalid && $stable(
+      {main_bid, main_bresp}
+  )));
+  a_core_inv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) main_inv_valid && !main_inv_ready |=>
+                   main_inv_valid && $stable(
+      main_inv_addr
+  ));
+
+  // Nothing new after the uncorrectable state
+  a_uncorr_no_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   err_uncorr && (!fab_arvalid || fab_arready) |=> !fab_arvalid);
+  a_uncorr_no_release :
+  assert property (@(posedge clk) disable iff (!rst_n) err_uncorr |-> !stg_rel_ready);
+
+  // Queues
+  a_rq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rq_push && rq_full && !rq_pop));
+  a_rq_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rq_pop && rq_empty));
+  a_aw_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(aw_push && aw_full && !aw_pop));
+  a_w_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(w_push && w_full && !w_pop));
+  a_r_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_push && r_full && !r_pop));
+  a_r_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_pop && r_empty));
+  a_b_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(b_push && b_full && !b_pop));
+  a_b_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(b_pop && b_empty));
+  a_inv_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(inv_push && inv_full && !inv_pop));
+  a_inv_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(inv_pop && inv_empty));
+
+  // No transfer accepted in reset
+  a_reset_readies :
+  assert property (@(posedge clk) !rst_n |-> !(main_ret_ready || main_arready || main_awready ||
+                                               main_wready || chk_ret_ready || chk_arready ||
+                                               chk_awready || chk_wready || fab_rready ||
+                                               fab_bready || fab_inv_ready || stg_rel_ready));
+
+endmodule
+
+bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
+    .*,
+    .rq_push(u_issue.u_read_queue.push),
+    .rq_pop(u_issue.u_read_queue.pop),
+    .rq_full(u_issue.u_read_queue.full),
+    .rq_empty(u_issue.u_read_queue.empty),
+    .aw_push(u_fabric.u_aw_queue.push),
+    .aw_pop(u_fabric.u_aw_queue.pop),
+    .aw_full(u_fabric.u_aw_queue.full),
+    .w_push(u_fabric.u_w_queue.push),
+    .w_pop(u_fabric.u_w_queue.pop),
+    .w_full(u_fabric.u_w_queue.full),
+    .r_push(u_fabric.u_r_queue.push),
+    .r_pop(u_fabric.u_r_queue.pop),
+    .r_full(u_fabric.u_r_queue.full),
+    .r_empty(u_fabric.u_r_queue.empty),
+    .b_push(u_fabric.u_b_queue.push),
+    .b_pop(u_fabric.u_b_queue.pop),
+    .b_full(u_fabric.u_b_queue.full),
+    .b_empty(u_fabric.u_b_queue.empty),
+    .inv_push(u_fabric.u_inv_queue.push),
+    .inv_pop(u_fabric.u_inv_queue.pop),
+    .inv_full(u_fabric.u_inv_queue.full),
+    .inv_empty(u_fabric.u_inv_queue.empty)
+);

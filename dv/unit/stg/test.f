@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/stg/files.f
+-f rtl/cmp/files.f
+dv/checkers/rdd_stg_chk.sv
+dv/checkers/rdd_cmp_chk.sv
+dv/unit/stg/tb_stg.sv

@@ -1,0 +1,1 @@
+rtl/cmp/rdd_cmp.v

@@ -1,0 +1,8 @@
+rtl/lib/rdd_fifo.v
+rtl/lib/rdd_rst_sync.v
+rtl/stg/rdd_stg_ret.v
+rtl/stg/rdd_stg_bundle.v
+rtl/stg/rdd_stg_hold.v
+rtl/stg/rdd_stg_issue.v
+rtl/stg/rdd_stg_fabric.v
+rtl/stg/rdd_stg.v

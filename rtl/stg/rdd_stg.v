@@ -1,0 +1,904 @@
+// Stagger unit: the registered input bundle of both cores, the checker delay
+// line, the output hold pipeline and the fabric AXI master.
+module rdd_stg (
+    clk,
+    rst_n,
+    main_ret_valid,
+    main_ret_pc,
+    main_ret_dst_class,
+    main_ret_dst_index,
+    main_ret_value,
+    main_ret_store,
+    main_ret_st_addr,
+    main_ret_st_data,
+    main_ret_st_mask,
+    main_ret_flags,
+    main_ret_ready,
+    main_awvalid,
+    main_awready,
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser,
+    main_wvalid,
+    main_wready,
+    main_wdata,
+    main_wstrb,
+    main_wlast,
+    main_bvalid,
+    main_bready,
+    main_bid,
+    main_bresp,
+    main_arvalid,
+    main_arready,
+    main_arid,
+    main_araddr,
+    main_arlen,
+    main_arsize,
+    main_arburst,
+    main_arlock,
+    main_arcache,
+    main_arprot,
+    main_rvalid,
+    main_rready,
+    main_rid,
+    main_rdata,
+    main_rresp,
+    main_rlast,
+    main_inv_valid,
+    main_inv_addr,
+    main_inv_ready,
+    main_irq,
+    main_st_drained,
+    main_halt,
+    main_halt_ack,
+    main_dc_inv,
+    main_rst_we,
+    main_rst_class,
+    main_rst_index,
+    main_rst_value,
+    main_resume,
+    main_resume_pc,
+    main_resume_excl,
+    main_restore_ack,
+    chk_ret_valid,
+    chk_ret_pc,
+    chk_ret_dst_class,
+    chk_ret_dst_index,
+    chk_ret_value,
+    chk_ret_store,
+    chk_ret_st_addr,
+    chk_ret_st_data,
+    chk_ret_st_mask,
+    chk_ret_flags,
+    chk_ret_ready,
+    chk_awvalid,
+    chk_awready,
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser,
+    chk_wvalid,
+    chk_wready,
+    chk_wdata,
+    chk_wstrb,
+    chk_wlast,
+    chk_bvalid,
+    chk_bready,
+    chk_bid,
+    chk_bresp,
+    chk_arvalid,
+    chk_arready,
+    chk_arid,
+    chk_araddr,
+    chk_arlen,
+    chk_arsize,
+    chk_arburst,
+    chk_arlock,
+    chk_arcache,
+    chk_arprot,
+    chk_rvalid,
+    chk_rready,
+    chk_rid,
+    chk_rdata,
+    chk_rresp,
+    chk_rlast,
+    chk_inv_valid,
+    chk_inv_addr,
+    chk_inv_ready,
+    chk_irq,
+    chk_st_drained,
+    chk_halt,
+    chk_halt_ack,
+    chk_dc_inv,
+    chk_rst_we,
+    chk_rst_class,
+    chk_rst_index,
+    chk_rst_value,
+    chk_resume,
+    chk_resume_pc,
+    chk_resume_excl,
+    chk_restore_ack,
+    fab_awvalid,
+    fab_awready,
+    fab_awid,
+    fab_awaddr,
+    fab_awlen,
+    fab_awsize,
+    fab_awburst,
+    fab_awlock,
+    fab_awcache,
+    fab_awprot,
+    fab_awuser,
+    fab_wvalid,
+    fab_wready,
+    fab_wdata,
+    fab_wstrb,
+    fab_wlast,
+    fab_bvalid,
+    fab_bready,
+    fab_bid,
+    fab_bresp,
+    fab_arvalid,
+    fab_arready,
+    fab_arid,
+    fab_araddr,
+    fab_arlen,
+    fab_arsize,
+    fab_arburst,
+    fab_arlock,
+    fab_arcache,
+    fab_arprot,
+    fab_rvalid,
+    fab_rready,
+    fab_rid,
+    fab_rdata,
+    fab_rresp,
+    fab_rlast,
+    fab_inv_valid,
+    fab_inv_ready,
+    fab_inv_addr,
+    irq_lines,
+    stg_main_rec_r1,
+    stg_chk_rec_r1,
+    stg_cmp_main_h2,
+    stg_cmp_chk,
+    cmp_mismatch_q,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    stg_main_halt_ack_q,
+    stg_chk_halt_ack_q,
+    stg_main_restore_ack_q,
+    stg_chk_restore_ack_q,
+    stg_read_held,
+    stg_fabric_idle,
+    stg_lookup_line,
+    vsb_lookup_hit,
+    vsb_rel_valid,
+    vsb_rel_addr,
+    vsb_rel_data,
+    vsb_rel_strb,
+    vsb_rel_device,
+    stg_rel_ready,
+    stg_rel_bvalid,
+    stg_rel_berr,
+    vsb_fence_hold,
+    vsb_drained,
+    vsb_space_ok,
+    rcm_slot_ok,
+    stg_rpl_req_valid,
+    stg_rpl_req,
+    stg_rpl_issue,
+    stg_rpl_resp_valid,
+    stg_rpl_resp,
+    rpl_ans_valid,
+    rpl_ans_match,
+    rpl_ans_resp,
+    rpl_replay_pending,
+    rpl_full,
+    ivl_special_ok,
+    rbk_halt_req,
+    rbk_dc_inv,
+    rbk_rst_we,
+    rbk_rst_class,
+    rbk_rst_index,
+    rbk_rst_value,
+    rbk_resume,
+    rbk_resume_pc,
+    rbk_resume_excl,
+    rbk_busy,
+    rbk_discard,
+    err_uncorr,
+    stc_st_active
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [1:0] main_ret_valid;
+  input wire [2*RDD_XLEN-1:0] main_ret_pc;
+  input wire [3:0] main_ret_dst_class;
+  input wire [9:0] main_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] main_ret_value;
+  input wire [1:0] main_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] main_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] main_ret_st_data;
+  input wire [15:0] main_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] main_ret_flags;
+  output wire main_ret_ready;
+  input wire main_awvalid;
+  output wire main_awready;
+  input wire [RDD_CORE_ID_W-1:0] main_awid;
+  input wire [RDD_PADDR_W-1:0] main_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_awlen;
+  input wire [2:0] main_awsize;
+  input wire [1:0] main_awburst;
+  input wire main_awlock;
+  input wire [3:0] main_awcache;
+  input wire [2:0] main_awprot;
+  input wire [RDD_AXI_USER_W-1:0] main_awuser;
+  input wire main_wvalid;
+  output wire main_wready;
+  input wire [RDD_AXI_DATA_W-1:0] main_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] main_wstrb;
+  input wire main_wlast;
+  output wire main_bvalid;
+  input wire main_bready;
+  output wire [RDD_CORE_ID_W-1:0] main_bid;
+  output wire [1:0] main_bresp;
+  input wire main_arvalid;
+  output wire main_arready;
+  input wire [RDD_CORE_ID_W-1:0] main_arid;
+  input wire [RDD_PADDR_W-1:0] main_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_arlen;
+  input wire [2:0] main_arsize;
+  input wire [1:0] main_arburst;
+  input wire main_arlock;
+  input wire [3:0] main_arcache;
+  input wire [2:0] main_arprot;
+  output wire main_rvalid;
+  input wire main_rready;
+  output wire [RDD_CORE_ID_W-1:0] main_rid;
+  output wire [RDD_AXI_DATA_W-1:0] main_rdata;
+  output wire [1:0] main_rresp;
+  output wire main_rlast;
+  output wire main_inv_valid;
+  output wire [RDD_LINE_W-1:0] main_inv_addr;
+  input wire main_inv_ready;
+  output wire [RDD_IRQ_W-1:0] main_irq;
+  output wire main_st_drained;
+  output wire main_halt;
+  input wire main_halt_ack;
+  output wire main_dc_inv;
+  output wire [1:0] main_rst_we;
+  output wire [3:0] main_rst_class;
+  output wire [9:0] main_rst_index;
+  output wire [2*RDD_XLEN-1:0] main_rst_value;
+  output wire main_resume;
+  output wire [RDD_XLEN-1:0] main_resume_pc;
+  output wire main_resume_excl;
+  input wire main_restore_ack;
+  input wire [1:0] chk_ret_valid;
+  input wire [2*RDD_XLEN-1:0] chk_ret_pc;
+  input wire [3:0] chk_ret_dst_class;
+  input wire [9:0] chk_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] chk_ret_value;
+  input wire [1:0] chk_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] chk_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] chk_ret_st_data;
+  input wire [15:0] chk_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] chk_ret_flags;
+  output wire chk_ret_ready;
+  input wire chk_awvalid;
+  output wire chk_awready;
+  input wire [RDD_CORE_ID_W-1:0] chk_awid;
+  input wire [RDD_PADDR_W-1:0] chk_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_awlen;
+  input wire [2:0] chk_awsize;
+  input wire [1:0] chk_awburst;
+  input wire chk_awlock;
+  input wire [3:0] chk_awcache;
+  input wire [2:0] chk_awprot;
+  input wire [RDD_AXI_USER_W-1:0] chk_awuser;
+  input wire chk_wvalid;
+  output wire chk_wready;
+  input wire [RDD_AXI_DATA_W-1:0] chk_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] chk_wstrb;
+  input wire chk_wlast;
+  output wire chk_bvalid;
+  input wire chk_bready;
+  output wire [RDD_CORE_ID_W-1:0] chk_bid;
+  output wire [1:0] chk_bresp;
+  input wire chk_arvalid;
+  output wire chk_arready;
+  input wire [RDD_CORE_ID_W-1:0] chk_arid;
+  input wire [RDD_PADDR_W-1:0] chk_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_arlen;
+  input wire [2:0] chk_arsize;
+  input wire [1:0] chk_arburst;
+  input wire chk_arlock;
+  input wire [3:0] chk_arcache;
+  input wire [2:0] chk_arprot;
+  output wire chk_rvalid;
+  input wire chk_rready;
+  output wire [RDD_CORE_ID_W-1:0] chk_rid;
+  output wire [RDD_AXI_DATA_W-1:0] chk_rdata;
+  output wire [1:0] chk_rresp;
+  output wire chk_rlast;
+  output wire chk_inv_valid;
+  output wire [RDD_LINE_W-1:0] chk_inv_addr;
+  input wire chk_inv_ready;
+  output wire [RDD_IRQ_W-1:0] chk_irq;
+  output wire chk_st_drained;
+  output wire chk_halt;
+  input wire chk_halt_ack;
+  output wire chk_dc_inv;
+  output wire [1:0] chk_rst_we;
+  output wire [3:0] chk_rst_class;
+  output wire [9:0] chk_rst_index;
+  output wire [2*RDD_XLEN-1:0] chk_rst_value;
+  output wire chk_resume;
+  output wire [RDD_XLEN-1:0] chk_resume_pc;
+  output wire chk_resume_excl;
+  input wire chk_restore_ack;
+  output wire fab_awvalid;
+  input wire fab_awready;
+  output wire [RDD_FAB_ID_W-1:0] fab_awid;
+  output wire [RDD_PADDR_W-1:0] fab_awaddr;
+  output wire [RDD_AXI_LEN_W-1:0] fab_awlen;
+  output wire [2:0] fab_awsize;
+  output wire [1:0] fab_awburst;
+  output wire fab_awlock;
+  output wire [3:0] fab_awcache;
+  output wire [2:0] fab_awprot;
+  output wire [RDD_AXI_USER_W-1:0] fab_awuser;
+  output wire fab_wvalid;
+  input wire fab_wready;
+  output wire [RDD_AXI_DATA_W-1:0] fab_wdata;
+  output wire [RDD_AXI_STRB_W-1:0] fab_wstrb;
+  output wire fab_wlast;
+  input wire fab_bvalid;
+  output wire fab_bready;
+  input wire [RDD_FAB_ID_W-1:0] fab_bid;
+  input wire [1:0] fab_bresp;
+  output wire fab_arvalid;
+  input wire fab_arready;
+  output wire [RDD_FAB_ID_W-1:0] fab_arid;
+  output wire [RDD_PADDR_W-1:0] fab_araddr;
+  output wire [RDD_AXI_LEN_W-1:0] fab_arlen;
+  output wire [2:0] fab_arsize;
+  output wire [1:0] fab_arburst;
+  output wire fab_arlock;
+  output wire [3:0] fab_arcache;
+  output wire [2:0] fab_arprot;
+  input wire fab_rvalid;
+  output wire fab_rready;
+  input wire [RDD_FAB_ID_W-1:0] fab_rid;
+  input wire [RDD_AXI_DATA_W-1:0] fab_rdata;
+  input wire [1:0] fab_rresp;
+  input wire fab_rlast;
+  input wire fab_inv_valid;
+  output wire fab_inv_ready;
+  input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [RDD_IRQ_W-1:0] irq_lines;
+  output wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
+  output wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  output wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
+  output wire [RDD_CMP_W-1:0] stg_cmp_chk;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  output wire stg_main_halt_ack_q;
+  output wire stg_chk_halt_ack_q;
+  output wire stg_main_restore_ack_q;
+  output wire stg_chk_restore_ack_q;
+  output wire stg_read_held;
+  output wire stg_fabric_idle;
+  output wire [RDD_LINE_W-1:0] stg_lookup_line;
+  input wire vsb_lookup_hit;
+  input wire vsb_rel_valid;
+  input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
+  input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
+  input wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
+  input wire vsb_rel_device;
+  output wire stg_rel_ready;
+  output wire stg_rel_bvalid;
+  output wire stg_rel_berr;
+  input wire vsb_fence_hold;
+  input wire vsb_drained;
+  input wire vsb_space_ok;
+  input wire rcm_slot_ok;
+  output wire stg_rpl_req_valid;
+  output wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
+  output wire stg_rpl_issue;
+  output wire stg_rpl_resp_valid;
+  output wire [RDD_RPL_RESP_W-1:0] stg_rpl_resp;
+  input wire rpl_ans_valid;
+  input wire rpl_ans_match;
+  input wire [RDD_RPL_RESP_W-1:0] rpl_ans_resp;
+  input wire rpl_replay_pending;
+  input wire rpl_full;
+  input wire ivl_special_ok;
+  input wire rbk_halt_req;
+  input wire rbk_dc_inv;
+  input wire [1:0] rbk_rst_we;
+  input wire [3:0] rbk_rst_class;
+  input wire [9:0] rbk_rst_index;
+  input wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  input wire rbk_resume;
+  input wire [RDD_XLEN-1:0] rbk_resume_pc;
+  input wire rbk_resume_excl;
+  input wire rbk_busy;
+  input wire rbk_discard;
+  input wire err_uncorr;
+  input wire stc_st_active;
+
+  localparam AR_REQ_W = RDD_CMP_AR_W - 1;
+  localparam AW_REQ_W = RDD_CMP_AW_W - 1;
+  localparam W_REQ_W = RDD_CMP_W_W - 1;
+  localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
+  localparam B_W = RDD_CORE_ID_W + 2;
+
+  // Retirement records
+  rdd_stg_ret u_main_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ret_valid(main_ret_valid),
+      .ret_pc(main_ret_pc),
+      .ret_dst_class(main_ret_dst_class),
+      .ret_dst_index(main_ret_dst_index),
+      .ret_value(main_ret_value),
+      .ret_store(main_ret_store),
+      .ret_st_addr(main_ret_st_addr),
+      .ret_st_data(main_ret_st_data),
+      .ret_st_mask(main_ret_st_mask),
+      .ret_flags(main_ret_flags),
+      .ret_ready(main_ret_ready),
+      .rec_r1(stg_main_rec_r1)
+  );
+
+  rdd_stg_ret u_chk_ret (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ret_valid(chk_ret_valid),
+      .ret_pc(chk_ret_pc),
+      .ret_dst_class(chk_ret_dst_class),
+      .ret_dst_index(chk_ret_dst_index),
+      .ret_value(chk_ret_value),
+      .ret_store(chk_ret_store),
+      .ret_st_addr(chk_ret_st_addr),
+      .ret_st_data(chk_ret_st_data),
+      .ret_st_mask(chk_ret_st_mask),
+      .ret_flags(chk_ret_flags),
+      .ret_ready(chk_ret_ready),
+      .rec_r1(stg_chk_rec_r1)
+  );
+
+  // Acknowledgements and interrupt lines
+  reg main_halt_ack_q;
+  reg chk_halt_ack_q;
+  reg main_restore_ack_q;
+  reg chk_restore_ack_q;
+  reg [RDD_IRQ_W-1:0] irq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_halt_ack_q <= 1'b0;
+      chk_halt_ack_q <= 1'b0;
+      main_restore_ack_q <= 1'b0;
+      chk_restore_ack_q <= 1'b0;
+      irq_q <= {RDD_IRQ_W{1'b0}};
+    end else begin
+      main_halt_ack_q <= main_halt_ack;
+      chk_halt_ack_q <= chk_halt_ack;
+      main_restore_ack_q <= main_restore_ack;
+      chk_restore_ack_q <= chk_restore_ack;
+      irq_q <= irq_lines;
+    end
+  end
+
+  assign stg_main_halt_ack_q = main_halt_ack_q;
+  assign stg_chk_halt_ack_q = chk_halt_ack_q;
+  assign stg_main_restore_ack_q = main_restore_ack_q;
+  assign stg_chk_restore_ack_q = chk_restore_ack_q;
+
+  // Request words
+  wire [AR_REQ_W-1:0] main_ar_req = {
+    main_arid,
+    main_araddr,
+    main_arlen,
+    main_arsize,
+    main_arburst,
+    main_arlock,
+    main_arcache,
+    main_arprot
+  };
+  wire [AW_REQ_W-1:0] main_aw_req = {
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser
+  };
+  wire [W_REQ_W-1:0] main_w_req = {main_wdata, main_wstrb, main_wlast};
+  wire [AR_REQ_W-1:0] chk_ar_req = {
+    chk_arid, chk_araddr, chk_arlen, chk_arsize, chk_arburst, chk_arlock, chk_arcache, chk_arprot
+  };
+  wire [AW_REQ_W-1:0] chk_aw_req = {
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser
+  };
+  wire [W_REQ_W-1:0] chk_w_req = {chk_wdata, chk_wstrb, chk_wlast};
+
+  wire main_ar_fire = main_arvalid & main_arready;
+  wire main_aw_fire = main_awvalid & main_awready;
+  wire main_w_fire = main_wvalid & main_wready;
+  wire flush = rbk_halt_req | rbk_discard;
+  wire dropping = rbk_halt_req | err_uncorr;
+
+  // Compare vectors and hold pipeline
+  wire ar_held_valid;
+  wire [AR_REQ_W-1:0] ar_held_req;
+  wire aw_held_valid;
+  wire [AW_REQ_W-1:0] aw_held_req;
+  wire w_held_valid;
+  wire [W_REQ_W-1:0] w_held_req;
+  wire [2:0] ar_hold_cnt;
+  wire [2:0] aw_hold_cnt;
+  wire [2:0] w_hold_cnt;
+
+  rdd_stg_hold u_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .main_arvalid(main_arvalid),
+      .main_arready(main_arready),
+      .main_ar_req(main_ar_req),
+      .main_awvalid(main_awvalid),
+      .main_awready(main_awready),
+      .main_aw_req(main_aw_req),
+      .main_wvalid(main_wvalid),
+      .main_wready(main_wready),
+      .main_w_req(main_w_req),
+      .main_rready(main_rready),
+      .main_bready(main_bready),
+      .main_ret_valid(main_ret_valid),
+      .main_halt_ack(main_halt_ack),
+      .main_restore_ack(main_restore_ack),
+      .main_inv_ready(main_inv_ready),
+      .chk_arvalid(chk_arvalid),
+      .chk_ar_req(chk_ar_req),
+      .chk_awvalid(chk_awvalid),
+      .chk_aw_req(chk_aw_req),
+      .chk_wvalid(chk_wvalid),
+      .chk_w_req(chk_w_req),
+      .chk_rready(chk_rready),
+      .chk_bready(chk_bready),
+      .chk_ret_valid(chk_ret_valid),
+      .chk_halt_ack(chk_halt_ack),
+      .chk_restore_ack(chk_restore_ack),
+      .chk_inv_ready(chk_inv_ready),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .stg_cmp_main_h2(stg_cmp_main_h2),
+      .stg_cmp_chk(stg_cmp_chk),
+      .ar_out_valid(ar_held_valid),
+      .ar_out_req(ar_held_req),
+      .aw_out_valid(aw_held_valid),
+      .aw_out_req(aw_held_req),
+      .w_out_valid(w_held_valid),
+      .w_out_req(w_held_req),
+      .ar_hold_cnt(ar_hold_cnt),
+      .aw_hold_cnt(aw_hold_cnt),
+      .w_hold_cnt(w_hold_cnt)
+  );
+
+  // Issue of compared requests
+  wire arready_d;
+  wire awready_d;
+  wire wready_d;
+  wire core_ar_valid;
+  wire [AR_REQ_W-1:0] core_ar_req;
+  wire core_ar_ready;
+  wire core_aw_valid;
+  wire [AW_REQ_W-1:0] core_aw_req;
+  wire [W_REQ_W-1:0] core_w_req;
+  wire core_aw_want;
+  wire core_aw_ready;
+  wire core_idle;
+  wire rd_room;
+  wire r_space;
+  wire b_space;
+  wire r_core_fire;
+  wire [RDD_CORE_ID_W-1:0] r_core_id;
+  wire [RDD_AXI_DATA_W-1:0] r_core_data;
+  wire [1:0] r_core_resp;
+  wire r_core_last;
+  wire b_core_fire;
+  wire [RDD_CORE_ID_W-1:0] b_core_id;
+  wire [1:0] b_core_resp;
+  wire ans_r_push;
+  wire [R_W-1:0] ans_r_data;
+  wire ans_b_push;
+  wire [B_W-1:0] ans_b_data;
+
+  rdd_stg_issue u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ar_in_valid(ar_held_valid),
+      .ar_in_req(ar_held_req),
+      .aw_in_valid(aw_held_valid),
+      .aw_in_req(aw_held_req),
+      .w_in_valid(w_held_valid),
+      .w_in_req(w_held_req),
+      .ar_hold_cnt(ar_hold_cnt),
+      .aw_hold_cnt(aw_hold_cnt),
+      .w_hold_cnt(w_hold_cnt),
+      .main_ar_fire(main_ar_fire),
+      .main_aw_fire(main_aw_fire),
+      .main_w_fire(main_w_fire),
+      .arready_d(arready_d),
+      .awready_d(awready_d),
+      .wready_d(wready_d),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_busy(rbk_busy),
+      .rbk_discard(rbk_discard),
+      .err_uncorr(err_uncorr),
+      .stc_st_active(stc_st_active),
+      .vsb_lookup_hit(vsb_lookup_hit),
+      .vsb_fence_hold(vsb_fence_hold),
+      .vsb_drained(vsb_drained),
+      .ivl_special_ok(ivl_special_ok),
+      .rpl_full(rpl_full),
+      .rpl_ans_valid(rpl_ans_valid),
+      .rpl_ans_match(rpl_ans_match),
+      .rpl_ans_resp(rpl_ans_resp),
+      .stg_lookup_line(stg_lookup_line),
+      .stg_read_held(stg_read_held),
+      .stg_rpl_req_valid(stg_rpl_req_valid),
+      .stg_rpl_req(stg_rpl_req),
+      .stg_rpl_issue(stg_rpl_issue),
+      .stg_rpl_resp_valid(stg_rpl_resp_valid),
+      .stg_rpl_resp(stg_rpl_resp),
+      .core_ar_valid(core_ar_valid),
+      .core_ar_req(core_ar_req),
+      .core_ar_ready(core_ar_ready),
+      .core_aw_valid(core_aw_valid),
+      .core_aw_req(core_aw_req),
+      .core_w_req(core_w_req),
+      .core_aw_want(core_aw_want),
+      .core_aw_ready(core_aw_ready),
+      .core_idle(core_idle),
+      .rd_room(rd_room),
+      .r_space(r_space),
+      .b_space(b_space),
+      .r_core_fire(r_core_fire),
+      .r_core_id(r_core_id),
+      .r_core_data(r_core_data),
+      .r_core_resp(r_core_resp),
+      .r_core_last(r_core_last),
+      .b_core_fire(b_core_fire),
+      .b_core_id(b_core_id),
+      .b_core_resp(b_core_resp),
+      .ans_r_push(ans_r_push),
+      .ans_r_data(ans_r_data),
+      .ans_b_push(ans_b_push),
+      .ans_b_data(ans_b_data)
+  );
+
+  // Fabric master
+  wire r_pop;
+  wire [R_W-1:0] r_head;
+  wire r_empty;
+  wire b_pop;
+  wire [B_W-1:0] b_head;
+  wire b_empty;
+  wire inv_pop;
+  wire [RDD_LINE_W-1:0] inv_head;
+  wire inv_empty;
+
+  rdd_stg_fabric u_fabric (
+      .clk(clk),
+      .rst_n(rst_n),
+      .core_ar_valid(core_ar_valid),
+      .core_ar_req(core_ar_req),
+      .core_ar_ready(core_ar_ready),
+      .core_aw_valid(core_aw_valid),
+      .core_aw_req(core_aw_req),
+      .core_w_req(core_w_req),
+      .core_aw_want(core_aw_want),
+      .core_aw_ready(core_aw_ready),
+      .vsb_rel_valid(vsb_rel_valid),
+      .vsb_rel_addr(vsb_rel_addr),
+      .vsb_rel_data(vsb_rel_data),
+      .vsb_rel_strb(vsb_rel_strb),
+      .vsb_rel_device(vsb_rel_device),
+      .stg_rel_ready(stg_rel_ready),
+      .stg_rel_bvalid(stg_rel_bvalid),
+      .stg_rel_berr(stg_rel_berr),
+      .err_uncorr(err_uncorr),
+      .dropping(dropping),
+      .resp_flush(rbk_halt_req),
+      .ans_r_push(ans_r_push),
+      .ans_r_data(ans_r_data),
+      .ans_b_push(ans_b_push),
+      .ans_b_data(ans_b_data),
+      .r_pop(r_pop),
+      .r_head(r_head),
+      .r_empty(r_empty),
+      .b_pop(b_pop),
+      .b_head(b_head),
+      .b_empty(b_empty),
+      .inv_pop(inv_pop),
+      .inv_head(inv_head),
+      .inv_empty(inv_empty),
+      .core_idle(core_idle),
+      .rd_room(rd_room),
+      .r_space(r_space),
+      .b_space(b_space),
+      .r_core_fire(r_core_fire),
+      .r_core_id(r_core_id),
+      .r_core_data(r_core_data),
+      .r_core_resp(r_core_resp),
+      .r_core_last(r_core_last),
+      .b_core_fire(b_core_fire),
+      .b_core_id(b_core_id),
+      .b_core_resp(b_core_resp),
+      .stg_fabric_idle(stg_fabric_idle),
+      .fab_awvalid(fab_awvalid),
+      .fab_awready(fab_awready),
+      .fab_awid(fab_awid),
+      .fab_awaddr(fab_awaddr),
+      .fab_awlen(fab_awlen),
+      .fab_awsize(fab_awsize),
+      .fab_awburst(fab_awburst),
+      .fab_awlock(fab_awlock),
+      .fab_awcache(fab_awcache),
+      .fab_awprot(fab_awprot),
+      .fab_awuser(fab_awuser),
+      .fab_wvalid(fab_wvalid),
+      .fab_wready(fab_wready),
+      .fab_wdata(fab_wdata),
+      .fab_wstrb(fab_wstrb),
+      .fab_wlast(fab_wlast),
+      .fab_bvalid(fab_bvalid),
+      .fab_bready(fab_bready),
+      .fab_bid(fab_bid),
+      .fab_bresp(fab_bresp),
+      .fab_arvalid(fab_arvalid),
+      .fab_arready(fab_arready),
+      .fab_arid(fab_arid),
+      .fab_araddr(fab_araddr),
+      .fab_arlen(fab_arlen),
+      .fab_arsize(fab_arsize),
+      .fab_arburst(fab_arburst),
+      .fab_arlock(fab_arlock),
+      .fab_arcache(fab_arcache),
+      .fab_arprot(fab_arprot),
+      .fab_rvalid(fab_rvalid),
+      .fab_rready(fab_rready),
+      .fab_rid(fab_rid),
+      .fab_rdata(fab_rdata),
+      .fab_rresp(fab_rresp),
+      .fab_rlast(fab_rlast),
+      .fab_inv_valid(fab_inv_valid),
+      .fab_inv_ready(fab_inv_ready),
+      .fab_inv_addr(fab_inv_addr)
+  );
+
+  // Input bundle and checker delay line
+  wire ret_ready_d = vsb_space_ok & rcm_slot_ok & !rbk_halt_req & !rbk_busy & !err_uncorr &
+                     !stc_st_active;
+  wire [RDD_IRQ_W-1:0] irq_d = rpl_replay_pending ? {RDD_IRQ_W{1'b0}} : irq_q;
+
+  rdd_stg_bundle u_bundle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ret_ready_d(ret_ready_d),
+      .arready_d(arready_d),
+      .awready_d(awready_d),
+      .wready_d(wready_d),
+      .resp_flush(rbk_halt_req),
+      .r_head(r_head),
+      .r_empty(r_empty),
+      .r_pop(r_pop),
+      .b_head(b_head),
+      .b_empty(b_empty),
+      .b_pop(b_pop),
+      .inv_head(inv_head),
+      .inv_empty(inv_empty),
+      .inv_pop(inv_pop),
+      .irq_d(irq_d),
+      .st_drained_d(vsb_drained),
+      .halt_d(rbk_halt_req),
+      .dc_inv_d(rbk_dc_inv),
+      .rst_we_d(rbk_rst_we),
+      .rst_class_d(rbk_rst_class),
+      .rst_index_d(rbk_rst_index),
+      .rst_value_d(rbk_rst_value),
+      .resume_d(rbk_resume),
+      .resume_pc_d(rbk_resume_pc),
+      .resume_excl_d(rbk_resume_excl),
+      .main_rready(main_rready),
+      .main_bready(main_bready),
+      .main_inv_ready(main_inv_ready),
+      .main_ret_ready(main_ret_ready),
+      .main_awready(main_awready),
+      .main_wready(main_wready),
+      .main_arready(main_arready),
+      .main_bvalid(main_bvalid),
+      .main_bid(main_bid),
+      .main_bresp(main_bresp),
+      .main_rvalid(main_rvalid),
+      .main_rid(main_rid),
+      .main_rdata(main_rdata),
+      .main_rresp(main_rresp),
+      .main_rlast(main_rlast),
+      .main_inv_valid(main_inv_valid),
+      .main_inv_addr(main_inv_addr),
+      .main_irq(main_irq),
+      .main_st_drained(main_st_drained),
+      .main_halt(main_halt),
+      .main_dc_inv(main_dc_inv),
+      .main_rst_we(main_rst_we),
+      .main_rst_class(main_rst_class),
+      .main_rst_index(main_rst_index),
+      .main_rst_value(main_rst_value),
+      .main_resume(main_resume),
+      .main_resume_pc(main_resume_pc),
+      .main_resume_excl(main_resume_excl),
+      .chk_ret_ready(chk_ret_ready),
+      .chk_awready(chk_awready),
+      .chk_wready(chk_wready),
+      .chk_arready(chk_arready),
+      .chk_bvalid(chk_bvalid),
+      .chk_bid(chk_bid),
+      .chk_bresp(chk_bresp),
+      .chk_rvalid(chk_rvalid),
+      .chk_rid(chk_rid),
+      .chk_rdata(chk_rdata),
+      .chk_rresp(chk_rresp),
+      .chk_rlast(chk_rlast),
+      .chk_inv_valid(chk_inv_valid),
+      .chk_inv_addr(chk_inv_addr),
+      .chk_irq(chk_irq),
+      .chk_st_drained(chk_st_drained),
+      .chk_halt(chk_halt),
+      .chk_dc_inv(chk_dc_inv),
+      .chk_rst_we(chk_rst_we),
+      .chk_rst_class(chk_rst_class),
+      .chk_rst_index(chk_rst_index),
+      .chk_rst_value(chk_rst_value),
+      .chk_resume(chk_resume),
+      .chk_resume_pc(chk_resume_pc),
+      .chk_resume_excl(chk_resume_excl)
+  );
+
+endmodule
