@@ -231,7 +231,9 @@ The cores must follow these rules. The testbench core models obey them.
 7. On halt the core stops retiring and issuing requests, abandons its
    outstanding transactions (it takes no response from then until resume),
    and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
-   ``halt_ack`` high until resume.
+   ``halt_ack`` high until resume. A halted core keeps accepting
+   invalidations. While halt is high the block flushes its response FIFOs,
+   so ``rvalid`` and ``bvalid`` can fall without a handshake.
 8. On ``dc_inv`` the core invalidates its L1 data cache and puts every other
    state that is not restored but can change its outputs or timing
    (instruction cache, TLBs, branch predictors, replacement state) into a
@@ -377,7 +379,8 @@ Output compare
 The checker's outputs are compared each cycle in seven groups: AR, AW, W,
 response readies (``rready``, ``bready``), retirement valids, acknowledgements
 (``halt_ack``, ``restore_ack``) and invalidation ready. A group's payload is
-compared only while its valid is high. Retirement contents are covered by the
+compared only while its valid is high. A core AW that carries neither an
+atomic opcode nor ``awlock`` is taken as an exclusive store. Retirement contents are covered by the
 signatures, not by the output compare.
 
 Fabric port
