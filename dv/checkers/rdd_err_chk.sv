@@ -1,0 +1,113 @@
+// Bound checker of error classification and fault outputs
+module rdd_err_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire rbk_busy,
+    input wire err_rollback_start,
+    input wire err_uncorr,
+    input wire err_freeze,
+    input wire [3:0] err_fault_status,
+    input wire [31:0] err_first_info,
+    input wire [39:0] err_first_addr,
+    input wire [31:0] err_cnt_rollback,
+    input wire [31:0] err_cnt_mismatch,
+    input wire [31:0] err_cnt_after,
+    input wire [31:0] err_cnt_latent,
+    input wire [31:0] err_cnt_wrerr,
+    input wire [31:0] err_cnt_victim,
+    input wire [31:0] err_cnt_close,
+    input wire [1:0] fault_recovered,
+    input wire [1:0] fault_uncorr,
+    input wire [1:0] fault_latent
+);
+
+  `include "rdd_defs.vh"
+
+  function automatic [1:0] rail(input bit on);
+    rail = on ? RDD_RAIL_ON : RDD_RAIL_OFF;
+  endfunction
+
+  // Dual-rail pairs
+  ast_rail_recovered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_recovered == RDD_RAIL_ON || fault_recovered == RDD_RAIL_OFF);
+  ast_rail_uncorr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_uncorr == RDD_RAIL_ON || fault_uncorr == RDD_RAIL_OFF);
+  ast_rail_latent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_latent == RDD_RAIL_ON || fault_latent == RDD_RAIL_OFF);
+  ast_rail_status :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_recovered == rail(
+      err_fault_status[RDD_FAULT_RECOVERED]
+  ) && fault_uncorr == rail(
+      err_fault_status[RDD_FAULT_UNCORR]
+  ) && fault_latent == rail(
+      err_fault_status[RDD_FAULT_LATENT]
+  ));
+
+  // Rollback start and uncorrectable
+  ast_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start |-> !rbk_busy && !err_uncorr);
+  ast_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) err_rollback_start |=> !err_rollback_start);
+  ast_start_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start |-> err_fault_status[RDD_FAULT_RECOVERED] && err_freeze);
+  ast_uncorr_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) err_uncorr |=> err_uncorr);
+  ast_uncorr_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) err_uncorr |-> err_freeze);
+  ast_uncorr_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      err_uncorr
+  ) |-> err_fault_status[RDD_FAULT_UNCORR]);
+
+  // Records and counters
+  ast_first_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) err_first_info != 32'd0 |=> $stable(
+      err_first_info
+  ) && $stable(
+      err_first_addr
+  ));
+  ast_counters_grow :
+  assert property (@(posedge clk) disable iff (!rst_n) err_cnt_rollback >= $past(
+      err_cnt_rollback
+  ) && err_cnt_mismatch >= $past(
+      err_cnt_mismatch
+  ) && err_cnt_after >= $past(
+      err_cnt_after
+  ) && err_cnt_latent >= $past(
+      err_cnt_latent
+  ) && err_cnt_wrerr >= $past(
+      err_cnt_wrerr
+  ) && err_cnt_victim >= $past(
+      err_cnt_victim
+  ) && err_cnt_close >= $past(
+      err_cnt_close
+  ));
+
+endmodule
+
+bind rdd_err rdd_err_chk u_err_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rbk_busy(rbk_busy),
+    .err_rollback_start(err_rollback_start),
+    .err_uncorr(err_uncorr),
+    .err_freeze(err_freeze),
+    .err_fault_status(err_fault_status),
+    .err_first_info(err_first_info),
+    .err_first_addr(err_first_addr),
+    .err_cnt_rollback(err_cnt_rollback),
+    .err_cnt_mismatch(err_cnt_mismatch),
+    .err_cnt_after(err_cnt_after),
+    .err_cnt_latent(err_cnt_latent),
+    .err_cnt_wrerr(err_cnt_wrerr),
+    .err_cnt_victim(err_cnt_victim),
+    .err_cnt_close(err_cnt_close),
+    .fault_recovered(fault_recovered),
+    .fault_uncorr(fault_uncorr),
+    .fault_latent(fault_latent)
+);

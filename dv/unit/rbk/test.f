@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/rbk/files.f
+dv/checkers/rdd_rbk_chk.sv
+dv/unit/rbk/tb_rbk.sv

@@ -1,0 +1,204 @@
+// Error classification, fault outputs, records and counters
+module rdd_err (
+    clk,
+    rst_n,
+    cmp_mismatch_q,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    sig_cmp_tag,
+    ivl_target_recoverable,
+    ivl_target_tag,
+    ivl_target_id,
+    ivl_victim_evt,
+    ivl_close_evt,
+    rbk_busy,
+    rbk_window,
+    rbk_halted,
+    rbk_halt_timeout,
+    rbk_restore_timeout,
+    rbk_done,
+    cps_rd_valid,
+    cps_rd_pair,
+    cps_rd_sbe,
+    cps_rd_dbe,
+    rpl_mismatch,
+    vsb_wr_err_valid,
+    vsb_wr_err_addr,
+    stc_st_active,
+    stc_st_miss,
+    stc_fault_clear,
+    cfg_esc_count,
+    cfg_esc_window,
+    cfg_irq_en,
+    err_rollback_start,
+    err_uncorr,
+    err_freeze,
+    err_fault_status,
+    err_first_info,
+    err_first_addr,
+    err_last_info,
+    err_last_addr,
+    err_cnt_rollback,
+    err_cnt_mismatch,
+    err_cnt_after,
+    err_cnt_latent,
+    err_cnt_wrerr,
+    err_cnt_victim,
+    err_cnt_close,
+    fault_recovered,
+    fault_uncorr,
+    fault_latent,
+    fault_irq
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire ivl_target_recoverable;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  input wire ivl_victim_evt;
+  input wire ivl_close_evt;
+  input wire rbk_busy;
+  input wire rbk_window;
+  // A mismatch between cores halted for a self-test can be a pending interval
+  // that fails to verify, which is recovered like any other, so the halted
+  // state does not change a class.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rbk_halted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire rbk_halt_timeout;
+  input wire rbk_restore_timeout;
+  input wire rbk_done;
+  input wire cps_rd_valid;
+  input wire [RDD_PAIR_W-1:0] cps_rd_pair;
+  input wire [1:0] cps_rd_sbe;
+  input wire [1:0] cps_rd_dbe;
+  input wire rpl_mismatch;
+  input wire vsb_wr_err_valid;
+  input wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+  input wire stc_st_active;
+  input wire stc_st_miss;
+  input wire [3:0] stc_fault_clear;
+  input wire [7:0] cfg_esc_count;
+  input wire [31:0] cfg_esc_window;
+  input wire [3:0] cfg_irq_en;
+  output wire err_rollback_start;
+  output wire err_uncorr;
+  output wire err_freeze;
+  output wire [3:0] err_fault_status;
+  output wire [31:0] err_first_info;
+  output wire [RDD_PADDR_W-1:0] err_first_addr;
+  output wire [31:0] err_last_info;
+  output wire [RDD_PADDR_W-1:0] err_last_addr;
+  output wire [31:0] err_cnt_rollback;
+  output wire [31:0] err_cnt_mismatch;
+  output wire [31:0] err_cnt_after;
+  output wire [31:0] err_cnt_latent;
+  output wire [31:0] err_cnt_wrerr;
+  output wire [31:0] err_cnt_victim;
+  output wire [31:0] err_cnt_close;
+  output wire [1:0] fault_recovered;
+  output wire [1:0] fault_uncorr;
+  output wire [1:0] fault_latent;
+  output wire fault_irq;
+
+  wire [3:0] rdd_err_set;
+  wire rdd_err_evt_valid_q;
+  wire rdd_err_evt_first_q;
+  wire [31:0] rdd_err_evt_info_q;
+  wire [RDD_PADDR_W-1:0] rdd_err_evt_addr_q;
+  wire rdd_err_inc_mismatch_q;
+  wire rdd_err_inc_after_q;
+  wire [1:0] rdd_err_inc_latent_q;
+  wire rdd_err_inc_wrerr_q;
+
+  rdd_err_class u_class (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_tag(sig_cmp_tag),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_id(ivl_target_id),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_sbe(cps_rd_sbe),
+      .cps_rd_dbe(cps_rd_dbe),
+      .rpl_mismatch(rpl_mismatch),
+      .vsb_wr_err_valid(vsb_wr_err_valid),
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .stc_st_active(stc_st_active),
+      .stc_st_miss(stc_st_miss),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .err_freeze(err_freeze),
+      .rdd_err_set(rdd_err_set),
+      .rdd_err_evt_valid_q(rdd_err_evt_valid_q),
+      .rdd_err_evt_first_q(rdd_err_evt_first_q),
+      .rdd_err_evt_info_q(rdd_err_evt_info_q),
+      .rdd_err_evt_addr_q(rdd_err_evt_addr_q),
+      .rdd_err_inc_mismatch_q(rdd_err_inc_mismatch_q),
+      .rdd_err_inc_after_q(rdd_err_inc_after_q),
+      .rdd_err_inc_latent_q(rdd_err_inc_latent_q),
+      .rdd_err_inc_wrerr_q(rdd_err_inc_wrerr_q)
+  );
+
+  rdd_err_log u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rdd_err_evt_valid_q(rdd_err_evt_valid_q),
+      .rdd_err_evt_first_q(rdd_err_evt_first_q),
+      .rdd_err_evt_info_q(rdd_err_evt_info_q),
+      .rdd_err_evt_addr_q(rdd_err_evt_addr_q),
+      .rdd_err_inc_rollback(err_rollback_start),
+      .rdd_err_inc_mismatch_q(rdd_err_inc_mismatch_q),
+      .rdd_err_inc_after_q(rdd_err_inc_after_q),
+      .rdd_err_inc_latent_q(rdd_err_inc_latent_q),
+      .rdd_err_inc_wrerr_q(rdd_err_inc_wrerr_q),
+      .ivl_victim_evt(ivl_victim_evt),
+      .ivl_close_evt(ivl_close_evt),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close)
+  );
+
+  rdd_err_fault u_fault (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rdd_err_set(rdd_err_set),
+      .stc_fault_clear(stc_fault_clear),
+      .cfg_irq_en(cfg_irq_en),
+      .err_fault_status(err_fault_status),
+      .fault_recovered(fault_recovered),
+      .fault_uncorr(fault_uncorr),
+      .fault_latent(fault_latent),
+      .fault_irq(fault_irq)
+  );
+
+endmodule

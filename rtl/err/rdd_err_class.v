@@ -1,0 +1,298 @@
+// Error classification.
+// Every detection arrives in T+2 and is classified in that cycle from a few
+// registered facts (rollback running, after-effect window, target, the previous
+// rollback's target id and the escalation state), so the rollback start, the
+// sticky uncorrectable flag and the status set vector all take effect in T+3.
+// The winning event of the cycle and the counter increments are registered here
+// and written into records and counters one cycle later.
+module rdd_err_class (
+    clk,
+    rst_n,
+    cmp_mismatch_q,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    sig_cmp_tag,
+    ivl_target_recoverable,
+    ivl_target_tag,
+    ivl_target_id,
+    rbk_busy,
+    rbk_window,
+    rbk_halt_timeout,
+    rbk_restore_timeout,
+    rbk_done,
+    cps_rd_valid,
+    cps_rd_pair,
+    cps_rd_sbe,
+    cps_rd_dbe,
+    rpl_mismatch,
+    vsb_wr_err_valid,
+    vsb_wr_err_addr,
+    stc_st_active,
+    stc_st_miss,
+    cfg_esc_count,
+    cfg_esc_window,
+    err_rollback_start,
+    err_uncorr,
+    err_freeze,
+    rdd_err_set,
+    rdd_err_evt_valid_q,
+    rdd_err_evt_first_q,
+    rdd_err_evt_info_q,
+    rdd_err_evt_addr_q,
+    rdd_err_inc_mismatch_q,
+    rdd_err_inc_after_q,
+    rdd_err_inc_latent_q,
+    rdd_err_inc_wrerr_q
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire ivl_target_recoverable;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  input wire rbk_busy;
+  input wire rbk_window;
+  input wire rbk_halt_timeout;
+  input wire rbk_restore_timeout;
+  input wire rbk_done;
+  input wire cps_rd_valid;
+  input wire [RDD_PAIR_W-1:0] cps_rd_pair;
+  input wire [1:0] cps_rd_sbe;
+  input wire [1:0] cps_rd_dbe;
+  input wire rpl_mismatch;
+  input wire vsb_wr_err_valid;
+  input wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+  input wire stc_st_active;
+  input wire stc_st_miss;
+  input wire [7:0] cfg_esc_count;
+  input wire [31:0] cfg_esc_window;
+  output wire err_rollback_start;
+  output wire err_uncorr;
+  output wire err_freeze;
+  output wire [3:0] rdd_err_set;
+  output reg rdd_err_evt_valid_q;
+  output reg rdd_err_evt_first_q;
+  output reg [31:0] rdd_err_evt_info_q;
+  output reg [RDD_PADDR_W-1:0] rdd_err_evt_addr_q;
+  output reg rdd_err_inc_mismatch_q;
+  output reg rdd_err_inc_after_q;
+  output reg [1:0] rdd_err_inc_latent_q;
+  output reg rdd_err_inc_wrerr_q;
+
+  reg rdd_err_start_q;
+  reg rdd_err_uncorr_q;
+  reg rdd_err_freeze_q;
+  reg rdd_err_last_valid_q;
+  reg [RDD_TARGET_ID_W-1:0] rdd_err_last_id_q;
+  reg [7:0] rdd_err_esc_count_q;
+  reg [31:0] rdd_err_esc_timer_q;
+  reg rdd_err_esc_open_q;
+  reg rdd_err_esc_hit_q;
+
+  // Compare detections, ignored while self-test drives them
+  wire rdd_err_cmp_hit = |cmp_mismatch_q;
+  wire rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
+  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~stc_st_active;
+
+  // Detector of the mismatch, lowest compare group first
+  reg [4:0] rdd_err_det_src;
+  reg [RDD_TAG_W-1:0] rdd_err_det_tag;
+  integer group;
+  always @(*) begin
+    rdd_err_det_src = RDD_SRC_SIG;
+    rdd_err_det_tag = sig_cmp_tag;
+    for (group = RDD_CMP_GROUPS - 1; group >= 0; group = group - 1) begin
+      if (cmp_mismatch_q[group]) begin
+        rdd_err_det_src = group[4:0];
+        rdd_err_det_tag = ivl_target_tag;
+      end
+    end
+  end
+
+  // Mismatch class
+  // Our own start pulse stands in for rbk_busy and rbk_window in the one cycle
+  // before rdd_rbk has registered them.
+  wire rdd_err_in_window = rbk_window | rdd_err_start_q;
+  wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q;
+  wire rdd_err_repeat = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
+  wire rdd_err_esc_fresh = cfg_esc_count == 8'd1;
+  wire rdd_err_escalate = rdd_err_esc_open_q ? rdd_err_esc_hit_q : rdd_err_esc_fresh;
+
+  wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window;
+  wire rdd_err_mm_rec = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
+      ivl_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
+  wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec;
+
+  reg [4:0] rdd_err_unc_src;
+  always @(*) begin
+    if (rdd_err_uncorr_q | rdd_err_in_rollback) rdd_err_unc_src = rdd_err_det_src;
+    else if (~ivl_target_recoverable) rdd_err_unc_src = RDD_SRC_NO_TARGET;
+    else if (rdd_err_repeat) rdd_err_unc_src = RDD_SRC_REPEAT;
+    else rdd_err_unc_src = RDD_SRC_ESCALATE;
+  end
+
+  // Other detections
+  wire rdd_err_dbe = cps_rd_valid & (|cps_rd_dbe);
+  wire rdd_err_sbe = cps_rd_valid & (|cps_rd_sbe);
+  wire rdd_err_other_unc = rbk_halt_timeout | rbk_restore_timeout | rdd_err_dbe | rpl_mismatch;
+
+  wire rdd_err_unc_evt = rdd_err_mm_unc | rdd_err_other_unc;
+  wire rdd_err_rec_evt = rdd_err_mm_rec & ~rdd_err_other_unc;
+  wire rdd_err_latent_evt = rdd_err_sbe | stc_st_miss;
+
+  assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_rec_evt;
+  assign rdd_err_set[RDD_FAULT_UNCORR] = rdd_err_unc_evt;
+  assign rdd_err_set[RDD_FAULT_LATENT] = rdd_err_latent_evt;
+  assign rdd_err_set[RDD_FAULT_WRERR] = vsb_wr_err_valid;
+
+  // Entry of a SECDED error, lane 0 first
+  wire rdd_err_ecc_lane = rdd_err_dbe ? ~cps_rd_dbe[0] : ~cps_rd_sbe[0];
+  wire [RDD_PADDR_W-1:0] rdd_err_ecc_addr = {
+    {(RDD_PADDR_W - RDD_PAIR_W - 1) {1'b0}}, cps_rd_pair, rdd_err_ecc_lane
+  };
+
+  // Event of the cycle, most severe first
+  reg rdd_err_evt_valid;
+  reg rdd_err_evt_first;
+  reg [3:0] rdd_err_evt_class;
+  reg [4:0] rdd_err_evt_src;
+  reg [RDD_TAG_W-1:0] rdd_err_evt_tag;
+  reg [RDD_PADDR_W-1:0] rdd_err_evt_addr;
+  always @(*) begin
+    rdd_err_evt_valid = 1'b1;
+    rdd_err_evt_first = 1'b1;
+    rdd_err_evt_class = RDD_CLS_UNCORR;
+    rdd_err_evt_src   = rdd_err_det_src;
+    rdd_err_evt_tag   = ivl_target_tag;
+    rdd_err_evt_addr  = {RDD_PADDR_W{1'b0}};
+    if (rdd_err_mm_unc) begin
+      rdd_err_evt_src = rdd_err_unc_src;
+      rdd_err_evt_tag = rdd_err_det_tag;
+    end else if (rbk_halt_timeout) begin
+      rdd_err_evt_src = RDD_SRC_HALT_TO;
+    end else if (rbk_restore_timeout) begin
+      rdd_err_evt_src = RDD_SRC_RESTORE_TO;
+    end else if (rdd_err_dbe) begin
+      rdd_err_evt_src  = RDD_SRC_SECDED_DB;
+      rdd_err_evt_addr = rdd_err_ecc_addr;
+    end else if (rpl_mismatch) begin
+      rdd_err_evt_src = RDD_SRC_REPLAY;
+    end else if (rdd_err_mm_rec) begin
+      rdd_err_evt_class = RDD_CLS_RECOVERED;
+      rdd_err_evt_tag   = rdd_err_det_tag;
+    end else if (rdd_err_mm_after) begin
+      rdd_err_evt_class = RDD_CLS_AFTER;
+      rdd_err_evt_tag   = rdd_err_det_tag;
+    end else if (rdd_err_sbe) begin
+      rdd_err_evt_class = RDD_CLS_LATENT;
+      rdd_err_evt_src   = RDD_SRC_SECDED_SB;
+      rdd_err_evt_addr  = rdd_err_ecc_addr;
+    end else if (vsb_wr_err_valid) begin
+      rdd_err_evt_class = RDD_CLS_WRERR;
+      rdd_err_evt_src   = RDD_SRC_WRERR;
+      rdd_err_evt_tag   = {RDD_TAG_W{1'b0}};
+      rdd_err_evt_addr  = vsb_wr_err_addr;
+    end else if (stc_st_miss) begin
+      rdd_err_evt_first = 1'b0;
+      rdd_err_evt_class = RDD_CLS_LATENT;
+      rdd_err_evt_src   = RDD_SRC_SELFTEST;
+    end else begin
+      rdd_err_evt_valid = 1'b0;
+    end
+  end
+
+  reg [3:0] rdd_err_evt_tag4;
+  always @(*) begin
+    rdd_err_evt_tag4 = 4'd0;
+    rdd_err_evt_tag4[RDD_TAG_W-1:0] = rdd_err_evt_tag;
+  end
+
+  wire [31:0] rdd_err_evt_info = {
+    12'd0, rdd_err_evt_tag4, 3'd0, rdd_err_evt_src, 4'd0, rdd_err_evt_class
+  };
+
+  // Classification state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_err_start_q <= 1'b0;
+      rdd_err_uncorr_q <= 1'b0;
+      rdd_err_freeze_q <= 1'b0;
+      rdd_err_last_valid_q <= 1'b0;
+      rdd_err_last_id_q <= {RDD_TARGET_ID_W{1'b0}};
+    end else begin
+      rdd_err_start_q <= rdd_err_rec_evt;
+      rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
+      rdd_err_freeze_q <= rdd_err_rec_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
+          (rdd_err_freeze_q & ~rbk_done);
+      if (rdd_err_rec_evt) begin
+        rdd_err_last_valid_q <= 1'b1;
+        rdd_err_last_id_q <= ivl_target_id;
+      end
+    end
+  end
+
+  // Escalation window and count
+  // The window covers the classification cycle of its first rollback and the
+  // cfg_esc_window - 1 cycles after it. Whether the next rollback would reach
+  // the count is worked out a cycle ahead from the next count, so a change of
+  // cfg_esc_count takes effect one cycle late.
+  wire [7:0] rdd_err_esc_count_next = ~rdd_err_rec_evt ? rdd_err_esc_count_q :
+      ~rdd_err_esc_open_q ? 8'd1 :
+      (&rdd_err_esc_count_q) ? rdd_err_esc_count_q : rdd_err_esc_count_q + 8'd1;
+  wire [8:0] rdd_err_esc_reach = {1'b0, rdd_err_esc_count_next} + 9'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_err_esc_count_q <= 8'd0;
+      rdd_err_esc_timer_q <= 32'd0;
+      rdd_err_esc_open_q  <= 1'b0;
+      rdd_err_esc_hit_q   <= 1'b0;
+    end else begin
+      rdd_err_esc_count_q <= rdd_err_esc_count_next;
+      if (rdd_err_rec_evt) begin
+        rdd_err_esc_timer_q <= (cfg_esc_window == 32'd0) ? 32'd0 : cfg_esc_window - 32'd1;
+        rdd_err_esc_open_q  <= cfg_esc_window > 32'd1;
+      end else begin
+        if (rdd_err_esc_open_q) rdd_err_esc_timer_q <= rdd_err_esc_timer_q - 32'd1;
+        rdd_err_esc_open_q <= |rdd_err_esc_timer_q[31:1];
+      end
+      rdd_err_esc_hit_q <= (cfg_esc_count != 8'd0) & (rdd_err_esc_reach >= {1'b0, cfg_esc_count});
+    end
+  end
+
+  // Event and increments for records and counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_err_evt_valid_q <= 1'b0;
+      rdd_err_evt_first_q <= 1'b0;
+      rdd_err_evt_info_q <= 32'd0;
+      rdd_err_evt_addr_q <= {RDD_PADDR_W{1'b0}};
+      rdd_err_inc_mismatch_q <= 1'b0;
+      rdd_err_inc_after_q <= 1'b0;
+      rdd_err_inc_latent_q <= 2'd0;
+      rdd_err_inc_wrerr_q <= 1'b0;
+    end else begin
+      rdd_err_evt_valid_q <= rdd_err_evt_valid;
+      rdd_err_evt_first_q <= rdd_err_evt_valid & rdd_err_evt_first;
+      rdd_err_evt_info_q <= rdd_err_evt_info;
+      rdd_err_evt_addr_q <= rdd_err_evt_addr;
+      rdd_err_inc_mismatch_q <= rdd_err_mismatch;
+      rdd_err_inc_after_q <= rdd_err_mm_after;
+      rdd_err_inc_latent_q <= {1'b0, rdd_err_sbe} + {1'b0, stc_st_miss};
+      rdd_err_inc_wrerr_q <= vsb_wr_err_valid;
+    end
+  end
+
+  assign err_rollback_start = rdd_err_start_q;
+  assign err_uncorr = rdd_err_uncorr_q;
+  assign err_freeze = rdd_err_freeze_q;
+
+endmodule

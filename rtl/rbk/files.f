@@ -1,0 +1,1 @@
+rtl/rbk/rdd_rbk.v

@@ -1,0 +1,390 @@
+// Rollback and halt sequencer.
+// We hold both cores in halt at boot, for a requested self-test, during a
+// rollback and for good after an uncorrectable error. A rollback waits for each
+// core's own halt acknowledge and then runs one fixed schedule (discard,
+// invalidate, restore reads turned into restore writes, live map restore and
+// replay rewind) before it resumes at the restored PC, so only the
+// acknowledge waits change its length.
+module rdd_rbk (
+    clk,
+    rst_n,
+    err_rollback_start,
+    err_uncorr,
+    stg_main_halt_ack_q,
+    stg_chk_halt_ack_q,
+    stg_main_restore_ack_q,
+    stg_chk_restore_ack_q,
+    ivl_target_valid,
+    cps_wr_idle,
+    cps_live_pc,
+    cps_rd_valid,
+    cps_rd_pair,
+    cps_rd_value,
+    rpl_head_excl,
+    stc_st_halt,
+    stc_boot_done,
+    rbk_halt_req,
+    rbk_dc_inv,
+    rbk_rst_we,
+    rbk_rst_class,
+    rbk_rst_index,
+    rbk_rst_value,
+    rbk_resume,
+    rbk_resume_pc,
+    rbk_resume_excl,
+    rbk_discard,
+    rbk_rd_valid,
+    rbk_rd_pair,
+    rbk_restore_live,
+    rbk_rewind,
+    rbk_busy,
+    rbk_window,
+    rbk_halted,
+    rbk_halt_timeout,
+    rbk_restore_timeout,
+    rbk_done
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire err_rollback_start;
+  input wire err_uncorr;
+  input wire stg_main_halt_ack_q;
+  input wire stg_chk_halt_ack_q;
+  input wire stg_main_restore_ack_q;
+  input wire stg_chk_restore_ack_q;
+  // Only the bound checker looks at the target valid bit, because rdd_err
+  // never starts a rollback without a recoverable target.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ivl_target_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // The bound checker holds cps_wr_idle high at the discard, the schedule
+  // itself never waits for it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire cps_wr_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [RDD_XLEN-1:0] cps_live_pc;
+  input wire cps_rd_valid;
+  input wire [RDD_PAIR_W-1:0] cps_rd_pair;
+  input wire [2*RDD_XLEN-1:0] cps_rd_value;
+  input wire rpl_head_excl;
+  input wire stc_st_halt;
+  input wire stc_boot_done;
+  output wire rbk_halt_req;
+  output wire rbk_dc_inv;
+  output wire [1:0] rbk_rst_we;
+  output wire [3:0] rbk_rst_class;
+  output wire [9:0] rbk_rst_index;
+  output wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  output wire rbk_resume;
+  output wire [RDD_XLEN-1:0] rbk_resume_pc;
+  output wire rbk_resume_excl;
+  output wire rbk_discard;
+  output wire rbk_rd_valid;
+  output wire [RDD_PAIR_W-1:0] rbk_rd_pair;
+  output wire rbk_restore_live;
+  output wire rbk_rewind;
+  output wire rbk_busy;
+  output wire rbk_window;
+  output wire rbk_halted;
+  output wire rbk_halt_timeout;
+  output wire rbk_restore_timeout;
+  output wire rbk_done;
+
+  // Cycles from err_rollback_start to rbk_resume without a halt wait, which
+  // happens when both cores were already halted: 56 in the full build, 12 in
+  // the reduced one.
+  localparam RBK_CYCLES = RDD_PAIRS + RDD_CPS_RD_LAT + 5;
+
+  // Restore schedule, step 0 is the cycle after the halt wait ends
+  localparam STEP_DISCARD = 0;
+  localparam STEP_INV = 1;
+  localparam STEP_READ = 2;
+  localparam STEP_READ_LAST = STEP_READ + RDD_PAIRS - 1;
+  localparam STEP_LIVE = RBK_CYCLES - 3;
+  localparam STEP_W = $clog2(STEP_LIVE + 1);
+
+  // Acknowledge bounds, counted from the cycle halt or resume leaves rdd_rbk.
+  // The bundle adds one cycle, the checker's delay line two more and the
+  // acknowledge register at the port one.
+  localparam HALT_MAIN_LIMIT = RDD_HALT_ACK_MAX + 2;
+  localparam HALT_CHK_LIMIT = RDD_HALT_ACK_MAX + 4;
+  localparam RESTORE_MAIN_LIMIT = RDD_RESTORE_ACK_MAX + 2;
+  localparam RESTORE_CHK_LIMIT = RDD_RESTORE_ACK_MAX + 4;
+  localparam TIMER_W = $clog2(
+      (HALT_CHK_LIMIT > RESTORE_CHK_LIMIT ? HALT_CHK_LIMIT : RESTORE_CHK_LIMIT) + 1
+  );
+
+  localparam integer PAIR_LAST = RDD_PAIRS - 1;
+
+  // States
+  localparam [2:0] ST_BOOT = 3'd0;
+  localparam [2:0] ST_IDLE = 3'd1;
+  localparam [2:0] ST_HALT = 3'd2;
+  localparam [2:0] ST_RESTORE = 3'd3;
+  localparam [2:0] ST_RESUME = 3'd4;
+  localparam [2:0] ST_ACK_WAIT = 3'd5;
+  localparam [2:0] ST_TEST_HALT = 3'd6;
+  localparam [2:0] ST_DEAD = 3'd7;
+
+  reg [2:0] rdd_rbk_state_q;
+  reg [2:0] rdd_rbk_state_next;
+  reg rdd_rbk_test_q;
+  reg [STEP_W-1:0] rdd_rbk_step_q;
+  reg [STEP_W-1:0] rdd_rbk_step_next;
+  reg [TIMER_W-1:0] rdd_rbk_halt_timer_q;
+  reg [TIMER_W-1:0] rdd_rbk_restore_timer_q;
+  reg rdd_rbk_main_seen_q;
+  reg rdd_rbk_chk_seen_q;
+  reg rdd_rbk_main_seen_old_q;
+  reg rdd_rbk_main_owed_q;
+  reg rdd_rbk_chk_owed_q;
+  reg rdd_rbk_halt_q;
+  reg rdd_rbk_discard_q;
+  reg rdd_rbk_dc_inv_q;
+  reg rdd_rbk_rd_valid_q;
+  reg [RDD_PAIR_W-1:0] rdd_rbk_rd_pair_q;
+  reg rdd_rbk_live_q;
+  reg rdd_rbk_resume_q;
+  reg rdd_rbk_done_q;
+  reg rdd_rbk_busy_q;
+  reg rdd_rbk_window_q;
+  reg rdd_rbk_halted_q;
+  reg rdd_rbk_halt_to_q;
+  reg rdd_rbk_restore_to_q;
+  reg [RDD_XLEN-1:0] rdd_rbk_resume_pc_q;
+
+  // Halt acknowledges
+  // A core that still owes the restore acknowledge of a self-test resume may
+  // show a stale halt acknowledge, so we take it only once the restore one is in.
+  wire rdd_rbk_main_ack = stg_main_halt_ack_q & ~rdd_rbk_main_owed_q;
+  wire rdd_rbk_chk_ack = stg_chk_halt_ack_q & ~rdd_rbk_chk_owed_q;
+  wire rdd_rbk_main_seen = rdd_rbk_main_seen_q | rdd_rbk_main_ack;
+  wire rdd_rbk_chk_seen = rdd_rbk_chk_seen_q | rdd_rbk_chk_ack;
+
+  // The checker's compare of the main core lags by two cycles, so the halt
+  // wait ends two cycles after the main acknowledge at the earliest. Until then
+  // a diverged checker can still show differences that belong to the first fault.
+  wire rdd_rbk_halt_settled = rdd_rbk_chk_seen & rdd_rbk_main_seen_old_q;
+
+  wire rdd_rbk_halt_wait = (rdd_rbk_state_q == ST_HALT) | (rdd_rbk_state_q == ST_TEST_HALT);
+  wire rdd_rbk_halt_late = rdd_rbk_halt_wait &
+      (((rdd_rbk_halt_timer_q == HALT_MAIN_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_main_seen) |
+       ((rdd_rbk_halt_timer_q == HALT_CHK_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_chk_seen));
+
+  // Restore acknowledges
+  wire rdd_rbk_main_owed = rdd_rbk_main_owed_q & ~stg_main_restore_ack_q;
+  wire rdd_rbk_chk_owed = rdd_rbk_chk_owed_q & ~stg_chk_restore_ack_q;
+  wire rdd_rbk_restore_late = (rdd_rbk_state_q != ST_DEAD) &
+      (((rdd_rbk_restore_timer_q == RESTORE_MAIN_LIMIT[TIMER_W-1:0]) & rdd_rbk_main_owed) |
+       ((rdd_rbk_restore_timer_q == RESTORE_CHK_LIMIT[TIMER_W-1:0]) & rdd_rbk_chk_owed));
+
+  // A self-test resume gives way to a rollback started in the same cycle
+  wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~err_rollback_start & ~err_uncorr;
+
+  // Next state
+  always @(*) begin
+    rdd_rbk_state_next = rdd_rbk_state_q;
+    rdd_rbk_step_next  = {STEP_W{1'b0}};
+    case (rdd_rbk_state_q)
+      ST_BOOT: begin
+        if (stc_boot_done) rdd_rbk_state_next = ST_IDLE;
+      end
+      ST_IDLE: begin
+        if (err_rollback_start) rdd_rbk_state_next = ST_HALT;
+        else if (stc_st_halt) rdd_rbk_state_next = ST_TEST_HALT;
+      end
+      ST_HALT: begin
+        if (rdd_rbk_halt_settled) rdd_rbk_state_next = ST_RESTORE;
+      end
+      ST_RESTORE: begin
+        if (rdd_rbk_step_q == STEP_LIVE[STEP_W-1:0]) rdd_rbk_state_next = ST_RESUME;
+        else rdd_rbk_step_next = rdd_rbk_step_q + 1'b1;
+      end
+      ST_RESUME: begin
+        if (err_rollback_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
+        else rdd_rbk_state_next = ST_ACK_WAIT;
+      end
+      ST_ACK_WAIT: begin
+        if (err_rollback_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
+        else if (~rdd_rbk_main_owed & ~rdd_rbk_chk_owed) rdd_rbk_state_next = ST_IDLE;
+      end
+      ST_TEST_HALT: begin
+        if (err_rollback_start) rdd_rbk_state_next = ST_HALT;
+        else if (~stc_st_halt & rdd_rbk_main_seen & rdd_rbk_chk_seen)
+          rdd_rbk_state_next = ST_RESUME;
+      end
+      default: rdd_rbk_state_next = ST_DEAD;
+    endcase
+    if (err_uncorr | rdd_rbk_halt_late | rdd_rbk_restore_late) rdd_rbk_state_next = ST_DEAD;
+  end
+
+  wire rdd_rbk_halting_next = (rdd_rbk_state_next == ST_BOOT) |
+      (rdd_rbk_state_next == ST_HALT) | (rdd_rbk_state_next == ST_RESTORE) |
+      (rdd_rbk_state_next == ST_TEST_HALT) | (rdd_rbk_state_next == ST_DEAD);
+  // The acknowledges are kept through a resume cycle, which a rollback
+  // started in that same cycle cancels
+  wire rdd_rbk_seen_keep = rdd_rbk_halting_next | (rdd_rbk_state_next == ST_RESUME);
+  wire rdd_rbk_enter_halt = (rdd_rbk_state_next == ST_HALT) & (rdd_rbk_state_q != ST_HALT);
+  wire rdd_rbk_enter_test = (rdd_rbk_state_next == ST_TEST_HALT) &
+      (rdd_rbk_state_q != ST_TEST_HALT);
+  wire rdd_rbk_in_restore_next = rdd_rbk_state_next == ST_RESTORE;
+  wire rdd_rbk_test_next = (rdd_rbk_state_q == ST_TEST_HALT) ? 1'b1 :
+      (rdd_rbk_state_q == ST_RESTORE) ? 1'b0 : rdd_rbk_test_q;
+  wire rdd_rbk_done_next = (rdd_rbk_state_q == ST_ACK_WAIT) &
+      (rdd_rbk_state_next == ST_IDLE) & ~rdd_rbk_test_q;
+  wire rdd_rbk_rollback_next = (rdd_rbk_state_next == ST_HALT) |
+      (rdd_rbk_state_next == ST_RESTORE) |
+      (((rdd_rbk_state_next == ST_RESUME) | (rdd_rbk_state_next == ST_ACK_WAIT)) &
+       ~rdd_rbk_test_next);
+
+  // Sequencer state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rbk_state_q <= ST_BOOT;
+      rdd_rbk_test_q  <= 1'b0;
+      rdd_rbk_step_q  <= {STEP_W{1'b0}};
+    end else begin
+      rdd_rbk_state_q <= rdd_rbk_state_next;
+      rdd_rbk_test_q  <= rdd_rbk_test_next;
+      rdd_rbk_step_q  <= rdd_rbk_step_next;
+    end
+  end
+
+  // Acknowledge tracking
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rbk_main_seen_q <= 1'b0;
+      rdd_rbk_chk_seen_q <= 1'b0;
+      rdd_rbk_main_seen_old_q <= 1'b0;
+      rdd_rbk_halt_timer_q <= {TIMER_W{1'b0}};
+      rdd_rbk_main_owed_q <= 1'b0;
+      rdd_rbk_chk_owed_q <= 1'b0;
+      rdd_rbk_restore_timer_q <= {TIMER_W{1'b0}};
+    end else begin
+      rdd_rbk_main_seen_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen;
+      rdd_rbk_chk_seen_q <= rdd_rbk_seen_keep & rdd_rbk_chk_seen;
+      rdd_rbk_main_seen_old_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen_q;
+
+      // err_rollback_start raises halt in its own cycle, a self-test one cycle later
+      if (rdd_rbk_enter_halt) rdd_rbk_halt_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
+      else if (rdd_rbk_enter_test) rdd_rbk_halt_timer_q <= {TIMER_W{1'b0}};
+      else if (rdd_rbk_halt_timer_q != HALT_CHK_LIMIT[TIMER_W-1:0])
+        rdd_rbk_halt_timer_q <= rdd_rbk_halt_timer_q + 1'b1;
+
+      if (rdd_rbk_state_next == ST_DEAD) begin
+        rdd_rbk_main_owed_q <= 1'b0;
+        rdd_rbk_chk_owed_q  <= 1'b0;
+      end else if (rdd_rbk_resume_now) begin
+        rdd_rbk_main_owed_q <= 1'b1;
+        rdd_rbk_chk_owed_q  <= 1'b1;
+      end else begin
+        rdd_rbk_main_owed_q <= rdd_rbk_main_owed;
+        rdd_rbk_chk_owed_q  <= rdd_rbk_chk_owed;
+      end
+
+      if (rdd_rbk_resume_now) rdd_rbk_restore_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
+      else if (rdd_rbk_restore_timer_q != RESTORE_CHK_LIMIT[TIMER_W-1:0])
+        rdd_rbk_restore_timer_q <= rdd_rbk_restore_timer_q + 1'b1;
+    end
+  end
+
+  // Step outputs and status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rbk_halt_q <= 1'b1;
+      rdd_rbk_discard_q <= 1'b0;
+      rdd_rbk_dc_inv_q <= 1'b0;
+      rdd_rbk_rd_valid_q <= 1'b0;
+      rdd_rbk_rd_pair_q <= {RDD_PAIR_W{1'b0}};
+      rdd_rbk_live_q <= 1'b0;
+      rdd_rbk_resume_q <= 1'b0;
+      rdd_rbk_done_q <= 1'b0;
+      rdd_rbk_busy_q <= 1'b0;
+      rdd_rbk_window_q <= 1'b0;
+      rdd_rbk_halted_q <= 1'b0;
+      rdd_rbk_halt_to_q <= 1'b0;
+      rdd_rbk_restore_to_q <= 1'b0;
+    end else begin
+      rdd_rbk_halt_q <= rdd_rbk_halting_next;
+      rdd_rbk_discard_q <= rdd_rbk_in_restore_next &
+          (rdd_rbk_step_next == STEP_DISCARD[STEP_W-1:0]);
+      rdd_rbk_dc_inv_q <= rdd_rbk_in_restore_next & (rdd_rbk_step_next == STEP_INV[STEP_W-1:0]);
+      rdd_rbk_rd_valid_q <= rdd_rbk_in_restore_next &
+          (rdd_rbk_step_next >= STEP_READ[STEP_W-1:0]) &
+          (rdd_rbk_step_next <= STEP_READ_LAST[STEP_W-1:0]);
+      if (~rdd_rbk_in_restore_next) rdd_rbk_rd_pair_q <= {RDD_PAIR_W{1'b0}};
+      else if (rdd_rbk_rd_valid_q) rdd_rbk_rd_pair_q <= rdd_rbk_rd_pair_q + 1'b1;
+      rdd_rbk_live_q <= rdd_rbk_in_restore_next & (rdd_rbk_step_next == STEP_LIVE[STEP_W-1:0]);
+      rdd_rbk_resume_q <= rdd_rbk_state_next == ST_RESUME;
+      rdd_rbk_done_q <= rdd_rbk_done_next;
+      rdd_rbk_busy_q <= rdd_rbk_rollback_next | rdd_rbk_done_next;
+      rdd_rbk_window_q <= rdd_rbk_state_next == ST_HALT;
+      rdd_rbk_halted_q <= rdd_rbk_halting_next & rdd_rbk_main_seen & rdd_rbk_chk_seen;
+      rdd_rbk_halt_to_q <= rdd_rbk_halt_late & ~err_uncorr;
+      rdd_rbk_restore_to_q <= rdd_rbk_restore_late & ~err_uncorr;
+    end
+  end
+
+  // Resume PC, the last restore read carries it in lane 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rbk_resume_pc_q <= {RDD_XLEN{1'b0}};
+    end else if ((rdd_rbk_state_q == ST_RESTORE) & cps_rd_valid & (cps_rd_pair == PAIR_LAST[RDD_PAIR_W-1:0])) begin
+      rdd_rbk_resume_pc_q <= cps_rd_value[2*RDD_XLEN-1:RDD_XLEN];
+    end else if ((rdd_rbk_state_q == ST_TEST_HALT) & (rdd_rbk_state_next == ST_RESUME)) begin
+      rdd_rbk_resume_pc_q <= cps_live_pc;
+    end
+  end
+
+  // Restore writes
+  localparam [7:0] FP_BASE = RDD_FP_BASE[7:0];
+  localparam [7:0] CSR_BASE = RDD_CSR_BASE[7:0];
+  localparam [7:0] PC_ENTRY = RDD_PC_ENTRY[7:0];
+
+  function [6:0] entry_target;
+    input [RDD_ENTRY_W-1:0] entry;
+    reg [7:0] number;
+    begin
+      number = {{(8 - RDD_ENTRY_W) {1'b0}}, entry};
+      if (number < FP_BASE) entry_target = {RDD_DST_INT, number[4:0] + 5'd1};
+      else if (number < CSR_BASE) entry_target = {RDD_DST_FP, number[4:0] - FP_BASE[4:0]};
+      else if (number < PC_ENTRY) entry_target = {RDD_DST_CSR, number[4:0] - CSR_BASE[4:0]};
+      else entry_target = {RDD_DST_NONE, 5'd0};
+    end
+  endfunction
+
+  wire [RDD_ENTRY_W-1:0] rdd_rbk_entry_even = {cps_rd_pair, 1'b0};
+  wire [RDD_ENTRY_W-1:0] rdd_rbk_entry_odd = {cps_rd_pair, 1'b1};
+  wire [6:0] rdd_rbk_lane0 = entry_target(rdd_rbk_entry_even);
+  wire [6:0] rdd_rbk_lane1 = entry_target(rdd_rbk_entry_odd);
+  wire rdd_rbk_write = (rdd_rbk_state_q == ST_RESTORE) & cps_rd_valid & ~err_uncorr;
+
+  assign rbk_rst_we = {2{rdd_rbk_write}};
+  assign rbk_rst_class = {rdd_rbk_lane1[6:5], rdd_rbk_lane0[6:5]};
+  assign rbk_rst_index = {rdd_rbk_lane1[4:0], rdd_rbk_lane0[4:0]};
+  assign rbk_rst_value = cps_rd_value;
+
+  // Restore port
+  assign rbk_halt_req = rdd_rbk_halt_q | err_rollback_start | err_uncorr;
+  assign rbk_dc_inv = rdd_rbk_dc_inv_q & ~err_uncorr;
+  assign rbk_resume = rdd_rbk_resume_now;
+  assign rbk_resume_pc = rdd_rbk_resume_pc_q;
+  assign rbk_resume_excl = rdd_rbk_resume_now & rpl_head_excl;
+
+  // Unit events and status
+  assign rbk_discard = rdd_rbk_discard_q;
+  assign rbk_rd_valid = rdd_rbk_rd_valid_q;
+  assign rbk_rd_pair = rdd_rbk_rd_pair_q;
+  assign rbk_restore_live = rdd_rbk_live_q;
+  assign rbk_rewind = rdd_rbk_live_q;
+  assign rbk_busy = rdd_rbk_busy_q;
+  assign rbk_window = rdd_rbk_window_q;
+  assign rbk_halted = rdd_rbk_halted_q;
+  assign rbk_halt_timeout = rdd_rbk_halt_to_q;
+  assign rbk_restore_timeout = rdd_rbk_restore_to_q;
+  assign rbk_done = rdd_rbk_done_q;
+
+endmodule
