@@ -469,8 +469,15 @@ acknowledgements:
 The rollback length is the number of cycles from the rollback start (T+3) to
 the main core's ``resume`` at its port, less the cycles from the rollback
 start until the later of the two halt acknowledges has been seen by the block.
-It is the same for every rollback and at most 72. Its exact value is given in
-the rollback document and printed by ``make measure``.
+It is 56 cycles for every rollback (12 in the reduced build), against a limit
+of 72, and ``make measure`` prints the measured figure. A core must drop
+``halt_ack`` no later than its ``restore_ack`` pulse.
+
+The after-effect window closes once the checker's halt acknowledge has been
+seen and the main core's was seen at least two cycles earlier, because the
+checker's outputs are compared with the main core's of two cycles before.
+Acknowledge deadlines are counted from the cycle halt (or resume) reaches each
+core's port.
 
 Errors and fault outputs
 ------------------------
@@ -507,6 +514,16 @@ Errors and fault outputs
      - uncorrectable
    * - write error on a released store
      - record and interrupt only
+
+When several events meet in one cycle, an uncorrectable one wins and no
+rollback starts. The records take the highest-priority event of the cycle, in
+this order: uncorrectable mismatch, halt acknowledge timeout, restore
+acknowledge timeout, double-bit error, replay mismatch, recovered,
+after-effect, single-bit error, write error, self-test miss. A record's tag is
+the interval tag of a signature mismatch, 0 for a write error and the target's
+tag otherwise. The address of a SECDED error is the entry number. Records and
+counters change two cycles after the detection. After uncorrectable, further
+mismatches are still counted and recorded.
 
 The escalation window opens at a rollback and lasts ``ESC_WINDOW`` cycles.
 Rollbacks are counted from the one that opened it. When it expires, the next
