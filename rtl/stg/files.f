@@ -1,5 +1,3 @@
-rtl/lib/rdd_fifo.v
-rtl/lib/rdd_rst_sync.v
 rtl/stg/rdd_stg_ret.v
 rtl/stg/rdd_stg_bundle.v
 rtl/stg/rdd_stg_hold.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_fifo.v
 -f rtl/stg/files.f
 -f rtl/cmp/files.f
 dv/checkers/rdd_stg_chk.sv
