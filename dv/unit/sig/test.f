@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/sig/files.f
+dv/checkers/rdd_sig_chk.sv
+dv/unit/sig/tb_sig.sv

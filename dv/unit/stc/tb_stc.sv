@@ -1,0 +1,749 @@
+// Unit test of rdd_stc: APB register file, lock, and the self-test sequencer
+`timescale 1ns / 1ps
+module tb_stc;
+
+  `include "rdd_defs.vh"
+
+  // Behavioral detector faults
+  localparam CMP_GOOD = 0;
+  localparam CMP_DEAD = 1;
+  localparam CMP_LATE = 2;
+  localparam CMP_STICKY = 3;
+  localparam CMP_CROSS = 4;
+  localparam SIG_GOOD = 0;
+  localparam SIG_LATE = 1;
+  localparam SIG_EQUAL = 2;
+
+  localparam [31:0] RESULT_ALL = 32'h0000_017F;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  // APB host
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+
+  // Status sources
+  logic ivl_target_recoverable = 1'b0;
+  logic [RDD_PEND_CNT_W-1:0] ivl_pending_cnt = '0;
+  logic rbk_busy = 1'b0;
+  logic rbk_halted = 1'b0;
+  logic err_uncorr = 1'b0;
+  logic stg_fabric_idle = 1'b1;
+  logic [3:0] err_fault_status = '0;
+  logic [31:0] err_first_info = '0;
+  logic [RDD_PADDR_W-1:0] err_first_addr = '0;
+  logic [31:0] err_last_info = '0;
+  logic [RDD_PADDR_W-1:0] err_last_addr = '0;
+  logic [31:0] err_cnt[7];
+
+  // Detector models
+  logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  logic sig_cmp_valid;
+  logic sig_cmp_mismatch;
+  logic sig_cmp_test;
+
+  wire [10:0] cfg_ivl_len;
+  wire [7:0] cfg_reserve;
+  wire [15:0] cfg_idle_close;
+  wire [7:0] cfg_esc_count;
+  wire [31:0] cfg_esc_window;
+  wire [3:0] cfg_irq_en;
+  wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  wire stc_sig_test;
+  wire stc_st_active;
+  wire stc_st_halt;
+  wire stc_boot_done;
+  wire stc_st_miss;
+  wire stc_st_end;
+  wire [3:0] stc_fault_clear;
+
+  rdd_stc u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .rbk_busy(rbk_busy),
+      .rbk_halted(rbk_halted),
+      .err_uncorr(err_uncorr),
+      .stg_fabric_idle(stg_fabric_idle),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt[0]),
+      .err_cnt_mismatch(err_cnt[1]),
+      .err_cnt_after(err_cnt[2]),
+      .err_cnt_latent(err_cnt[3]),
+      .err_cnt_wrerr(err_cnt[4]),
+      .err_cnt_victim(err_cnt[5]),
+      .err_cnt_close(err_cnt[6]),
+      .cfg_ivl_len(cfg_ivl_len),
+      .cfg_reserve(cfg_reserve),
+      .cfg_idle_close(cfg_idle_close),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_sig_test(stc_sig_test),
+      .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .stc_st_miss(stc_st_miss),
+      .stc_st_end(stc_st_end),
+      .stc_fault_clear(stc_fault_clear)
+  );
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (time %0t)", reason, $time);
+    $fatal(1, reason);
+  endtask
+
+  // Comparator and signature models
+  // A bit injected in cycle c shows in cmp_mismatch_q in c+2, and a signature test in cycle c
+  // compares in c+RDD_SIG_TEST_LAT. The fault modes break one of them.
+  int cmp_mode = CMP_GOOD;
+  int cmp_group = 0;
+  int sig_mode = SIG_GOOD;
+  logic [RDD_CMP_GROUPS-1:0] inject_d1;
+  logic [RDD_CMP_GROUPS-1:0] inject_d2;
+  logic [7:0] sig_history;
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [RDD_CMP_GROUPS-1:0] group_bit;
+    if (!rst_n) begin
+      inject_d1 <= '0;
+      inject_d2 <= '0;
+      cmp_mismatch_q <= '0;
+      sig_history <= '0;
+    end else begin
+      group_bit = RDD_CMP_GROUPS'(1) << cmp_group;
+      inject_d1 <= stc_cmp_inject;
+      inject_d2 <= inject_d1;
+      case (cmp_mode)
+        CMP_DEAD: cmp_mismatch_q <= inject_d1 & ~group_bit;
+        CMP_LATE: cmp_mismatch_q <= (inject_d1 & ~group_bit) | (inject_d2 & group_bit);
+        CMP_STICKY: cmp_mismatch_q <= inject_d1 | (inject_d2 & group_bit);
+        CMP_CROSS:
+        cmp_mismatch_q <= inject_d1 | (((inject_d1 & group_bit) != 0) ? (group_bit << 1) : '0);
+        default: cmp_mismatch_q <= inject_d1;
+      endcase
+      sig_history <= {sig_history[6:0], stc_sig_test};
+    end
+  end
+
+  always @* begin
+    sig_cmp_valid = (sig_mode == SIG_LATE) ? sig_history[RDD_SIG_TEST_LAT] :
+        sig_history[RDD_SIG_TEST_LAT-1];
+    sig_cmp_test = sig_cmp_valid;
+    sig_cmp_mismatch = sig_cmp_valid && (sig_mode != SIG_EQUAL);
+  end
+
+  // Rollback sequencer model: halt acknowledged a few cycles after the request
+  int halt_delay = 5;
+  int halt_count = 0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_count <= 0;
+      rbk_halted <= 1'b0;
+    end else begin
+      halt_count <= stc_st_halt ? halt_count + 1 : 0;
+      rbk_halted <= stc_st_halt && (halt_count >= halt_delay);
+    end
+  end
+
+  // Self-test monitor
+  int runs = 0;
+  int misses = 0;
+  int fault_clears = 0;
+  logic [3:0] last_clear;
+  bit run_open = 0;
+  bit run_boot;
+  bit last_miss;
+  int sig_tests;
+  logic [RDD_CMP_GROUPS-1:0] injects[$];
+  logic [RDD_CMP_GROUPS-1:0] inject_prev;
+  logic halt_prev;
+  logic active_prev;
+  logic boot_done_prev;
+  logic [3:0] fault_clear_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test || stc_st_halt ||
+          stc_boot_done || stc_st_miss || stc_st_end)
+        fail("output active in reset");
+      run_open = 0;
+      inject_prev = '0;
+      halt_prev = 0;
+      active_prev = 0;
+      boot_done_prev = 0;
+      fault_clear_prev = '0;
+    end else begin
+      if (stc_st_active && !active_prev) begin
+        if (run_open) fail("self-test started twice");
+        run_open = 1;
+        run_boot = !stc_boot_done;
+        injects.delete();
+        sig_tests = 0;
+      end
+      if (stc_cmp_inject != 0) begin
+        if (!stc_st_active) fail("injection outside self-test");
+        if (inject_prev != 0) fail("injection longer than one cycle");
+        if (sig_tests != 0) fail("injection after the signature test");
+        injects.push_back(stc_cmp_inject);
+      end
+      if (stc_sig_test) begin
+        if (!stc_st_active) fail("signature test outside self-test");
+        sig_tests++;
+      end
+      if (stc_st_active && !run_boot && !stc_st_halt) fail("requested self-test without halt");
+      if (stc_st_active && run_boot && stc_st_halt) fail("boot self-test raised halt");
+      if (stc_boot_done && !boot_done_prev && !stc_st_end) fail("boot done without test end");
+      if (stc_st_halt && !halt_prev && run_open) fail("halt raised during self-test");
+      if (stc_st_miss && !stc_st_end) fail("miss outside test end");
+      if (stc_st_end) begin
+        if (!run_open || !active_prev || stc_st_active) fail("test end not at the fall of active");
+        if (injects.size() != RDD_CMP_GROUPS) fail("wrong number of injections");
+        for (int g = 0; g < injects.size(); g++)
+        if (injects[g] != RDD_CMP_GROUPS'(1) << g) fail("injections out of group order");
+        if (sig_tests != 1) fail("signature test not pulsed once");
+        if (run_boot && !stc_boot_done) fail("boot done not raised at test end");
+        if (!run_boot && (stc_st_halt || !halt_prev)) fail("halt not dropped at test end");
+        run_open = 0;
+        runs++;
+        last_miss = stc_st_miss;
+        if (stc_st_miss) misses++;
+      end
+      if (stc_fault_clear != 0) begin
+        if (fault_clear_prev == stc_fault_clear) fail("fault clear longer than one cycle");
+        fault_clears++;
+        last_clear = stc_fault_clear;
+      end
+      inject_prev = stc_cmp_inject;
+      halt_prev = stc_st_halt;
+      active_prev = stc_st_active;
+      boot_done_prev = stc_boot_done;
+      fault_clear_prev = stc_fault_clear;
+    end
+  end
+
+  // APB host, driving on the falling edge
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    waits = 0;
+    while (!pready) begin
+      if (prdata != 0 || pslverr) fail("response without pready");
+      @(negedge clk);
+      #1;
+      waits++;
+      if (waits > 4) fail("pready never rose");
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = 12'($urandom);
+    pwdata = $urandom;
+  endtask
+
+  task automatic read_expect(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(0, addr, 0, 4'h0, rdata, err, waits);
+    if (err) fail($sformatf("read of %03h failed", addr));
+    if (waits != 0) fail($sformatf("read of %03h took wait states", addr));
+    if (rdata !== expected)
+      fail($sformatf("read %03h = %08h, expected %08h", addr, rdata, expected));
+  endtask
+
+  task automatic read_value(input logic [11:0] addr, output logic [31:0] rdata);
+    bit err;
+    int waits;
+    apb(0, addr, 0, 4'h0, rdata, err, waits);
+    if (err || waits != 0) fail($sformatf("read of %03h failed", addr));
+  endtask
+
+  task automatic write_expect(input logic [11:0] addr, input logic [31:0] data, input bit error,
+                              input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(1, addr, data, strb, rdata, err, waits);
+    if (waits != 0) fail($sformatf("write of %03h took wait states", addr));
+    if (err != error)
+      fail($sformatf("write %03h = %08h: pslverr %0b, expected %0b", addr, data, err, error));
+    if (rdata != 0) fail("read data on a write");
+  endtask
+
+  task automatic read_error(input logic [11:0] addr);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(0, addr, 0, 4'h0, rdata, err, waits);
+    if (!err) fail($sformatf("read of undefined %03h accepted", addr));
+  endtask
+
+  // Register model
+  logic [31:0] exp_ivl_len;
+  logic [31:0] exp_reserve;
+  logic [31:0] exp_idle_close;
+  logic [31:0] exp_esc_count;
+  logic [31:0] exp_esc_window;
+  logic [31:0] exp_irq_en;
+  bit exp_lock;
+
+  task automatic model_reset();
+    exp_ivl_len = RDD_IVL_LEN_RESET;
+    exp_reserve = RDD_RESERVE_RESET;
+    exp_idle_close = RDD_IDLE_CLOSE_RESET;
+    exp_esc_count = RDD_ESC_COUNT_RESET;
+    exp_esc_window = RDD_ESC_WINDOW_RESET;
+    exp_irq_en = 32'hF;
+    exp_lock = 0;
+  endtask
+
+  task automatic check_config();
+    read_expect(RDD_REG_IVL_LEN, exp_ivl_len);
+    read_expect(RDD_REG_RESERVE, exp_reserve);
+    read_expect(RDD_REG_IDLE_CLOSE, exp_idle_close);
+    read_expect(RDD_REG_ESC_COUNT, exp_esc_count);
+    read_expect(RDD_REG_ESC_WINDOW, exp_esc_window);
+    read_expect(RDD_REG_IRQ_EN, exp_irq_en);
+    read_expect(RDD_REG_CTRL, {30'd0, exp_lock, 1'b0});
+    if (cfg_ivl_len != exp_ivl_len[10:0] || cfg_reserve != exp_reserve[7:0] ||
+        cfg_idle_close != exp_idle_close[15:0] || cfg_esc_count != exp_esc_count[7:0] ||
+        cfg_esc_window != exp_esc_window || cfg_irq_en != exp_irq_en[3:0])
+      fail("configuration outputs differ from the registers");
+  endtask
+
+  // Write a configuration register, predicting acceptance from its range and the lock
+  task automatic config_write(input logic [11:0] addr, input logic [31:0] data);
+    bit ok;
+    case (addr)
+      RDD_REG_IVL_LEN: ok = data >= RDD_IVL_LEN_MIN && data <= RDD_IVL_LEN_MAX;
+      RDD_REG_RESERVE: ok = data <= RDD_RESERVE_MAX;
+      RDD_REG_IDLE_CLOSE: ok = data >= 1 && data <= 16'hFFFF;
+      RDD_REG_ESC_COUNT: ok = data >= 1 && data <= 8'hFF;
+      RDD_REG_ESC_WINDOW: ok = data >= 1;
+      RDD_REG_IRQ_EN: ok = data <= 4'hF;
+      default: ok = 0;
+    endcase
+    ok = ok && !exp_lock;
+    write_expect(addr, data, !ok);
+    if (ok) begin
+      case (addr)
+        RDD_REG_IVL_LEN: exp_ivl_len = data;
+        RDD_REG_RESERVE: exp_reserve = data;
+        RDD_REG_IDLE_CLOSE: exp_idle_close = data;
+        RDD_REG_ESC_COUNT: exp_esc_count = data;
+        RDD_REG_ESC_WINDOW: exp_esc_window = data;
+        default: exp_irq_en = data;
+      endcase
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_runs(input int count, input int limit);
+    int cycles = 0;
+    while (runs < count) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > limit) fail("self-test did not finish");
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic expect_result(input logic [31:0] result, input bit miss);
+    logic [31:0] status;
+    if (last_miss != miss) fail($sformatf("miss %0b, expected %0b", last_miss, miss));
+    read_expect(RDD_REG_ST_RESULT, result);
+    read_value(RDD_REG_STATUS, status);
+    if (status[2] || !status[9] || status[10] != !miss)
+      fail($sformatf("status %08h after self-test", status));
+  endtask
+
+  // Requested self-test with the detector models in the given modes
+  task automatic requested_test(input int mode, input int group, input int smode,
+                                input logic [31:0] result, input bit miss);
+    int runs_before = runs;
+    cmp_mode  = mode;
+    cmp_group = group;
+    sig_mode  = smode;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    wait_runs(runs_before + 1, 200);
+    expect_result(result, miss);
+    if (stc_st_halt) fail("halt still high after the requested self-test");
+    cmp_mode = CMP_GOOD;
+    sig_mode = SIG_GOOD;
+  endtask
+
+  logic [11:0] read_only[16] = '{
+      RDD_REG_ID,
+      RDD_REG_STATUS,
+      RDD_REG_ST_RESULT,
+      RDD_REG_FIRST_INFO,
+      RDD_REG_FIRST_ADDR_LO,
+      RDD_REG_FIRST_ADDR_HI,
+      RDD_REG_LAST_INFO,
+      RDD_REG_LAST_ADDR_LO,
+      RDD_REG_LAST_ADDR_HI,
+      RDD_REG_CNT_ROLLBACK,
+      RDD_REG_CNT_MISMATCH,
+      RDD_REG_CNT_AFTER,
+      RDD_REG_CNT_LATENT,
+      RDD_REG_CNT_WRERR,
+      RDD_REG_CNT_VICTIM,
+      RDD_REG_CNT_CLOSE
+  };
+  logic [11:0] undefined[9] = '{
+      12'h02C,
+      12'h03C,
+      12'h04C,
+      12'h06C,
+      12'h070,
+      12'h100,
+      12'hFFC,
+      12'h001,
+      12'h006
+  };
+  logic [31:0] status;
+  logic [31:0] expected;
+  bit err;
+  int waits;
+  int misses_before;
+  int clears_before;
+
+  initial begin
+    void'($urandom(32'd5731));
+    for (int i = 0; i < 7; i++) err_cnt[i] = $urandom;
+    model_reset();
+
+    // First access while reset ends: setup in reset, access in the first cycle, one wait state
+    repeat (3) @(negedge clk);
+    psel   = 1'b1;
+    paddr  = RDD_REG_ID;
+    pwrite = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (pready) fail("pready high ahead of the first clock edge after reset");
+    @(negedge clk);
+    #1;
+    if (!pready || pslverr || prdata !== RDD_ID_VALUE) fail("straddling read failed");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // Boot self-test
+    wait_runs(1, 100);
+    if (!stc_boot_done) fail("boot done low after the boot self-test");
+    expect_result(RESULT_ALL, 0);
+
+    // Access in the first cycle after reset, with the boot self-test still to run
+    do_reset();
+    @(negedge clk);
+    psel  = 1'b1;
+    paddr = RDD_REG_ID;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    if (!pready || prdata !== RDD_ID_VALUE) fail("first-cycle read failed");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // Reset values
+    read_expect(RDD_REG_ID, RDD_ID_VALUE);
+    check_config();
+    read_expect(RDD_REG_ST_RESULT, 32'd0);
+    read_value(RDD_REG_STATUS, status);
+    if (status[0] || !status[2] || status[9] || status[10] || status[11])
+      fail($sformatf("status %08h during the boot self-test", status));
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+
+    // Status sources
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      rbk_busy = 1'($urandom);
+      err_uncorr = 1'($urandom);
+      ivl_target_recoverable = 1'($urandom);
+      ivl_pending_cnt = RDD_PEND_CNT_W'($urandom % (RDD_PENDING + 1));
+      stg_fabric_idle = 1'($urandom);
+      read_value(RDD_REG_STATUS, status);
+      expected = {
+        20'd0,
+        1'b0,
+        1'b1,
+        1'b1,
+        stg_fabric_idle,
+        3'(ivl_pending_cnt),
+        ivl_target_recoverable,
+        err_uncorr,
+        1'b0,
+        rbk_busy,
+        !rbk_busy && !err_uncorr
+      };
+      if (status !== expected) fail($sformatf("status %08h, expected %08h", status, expected));
+    end
+    rbk_busy = 0;
+    err_uncorr = 0;
+    ivl_pending_cnt = '0;
+
+    // Error records and counters
+    for (int i = 0; i < 4; i++) begin
+      err_fault_status = 4'($urandom);
+      err_first_info = $urandom;
+      err_first_addr = {8'($urandom), 32'($urandom)};
+      err_last_info = $urandom;
+      err_last_addr = {8'($urandom), 32'($urandom)};
+      for (int k = 0; k < 7; k++) err_cnt[k] = $urandom;
+      read_expect(RDD_REG_FAULT, {28'd0, err_fault_status});
+      read_expect(RDD_REG_FIRST_INFO, err_first_info);
+      read_expect(RDD_REG_FIRST_ADDR_LO, err_first_addr[31:0]);
+      read_expect(RDD_REG_FIRST_ADDR_HI, {24'd0, err_first_addr[39:32]});
+      read_expect(RDD_REG_LAST_INFO, err_last_info);
+      read_expect(RDD_REG_LAST_ADDR_LO, err_last_addr[31:0]);
+      read_expect(RDD_REG_LAST_ADDR_HI, {24'd0, err_last_addr[39:32]});
+      read_expect(RDD_REG_CNT_ROLLBACK, err_cnt[0]);
+      read_expect(RDD_REG_CNT_MISMATCH, err_cnt[1]);
+      read_expect(RDD_REG_CNT_AFTER, err_cnt[2]);
+      read_expect(RDD_REG_CNT_LATENT, err_cnt[3]);
+      read_expect(RDD_REG_CNT_WRERR, err_cnt[4]);
+      read_expect(RDD_REG_CNT_VICTIM, err_cnt[5]);
+      read_expect(RDD_REG_CNT_CLOSE, err_cnt[6]);
+    end
+
+    // Read-only registers refuse writes, undefined addresses refuse everything
+    foreach (read_only[i]) write_expect(read_only[i], $urandom, 1);
+    foreach (undefined[i]) begin
+      read_error(undefined[i]);
+      write_expect(undefined[i], $urandom, 1);
+    end
+    check_config();
+
+    // Configuration: edges of every range, then random values
+    config_write(RDD_REG_IVL_LEN, RDD_IVL_LEN_MIN);
+    config_write(RDD_REG_IVL_LEN, RDD_IVL_LEN_MIN - 1);
+    config_write(RDD_REG_IVL_LEN, RDD_IVL_LEN_MAX);
+    config_write(RDD_REG_IVL_LEN, RDD_IVL_LEN_MAX + 1);
+    config_write(RDD_REG_IVL_LEN, 32'h0001_0040);
+    config_write(RDD_REG_IVL_LEN, 0);
+    config_write(RDD_REG_RESERVE, RDD_RESERVE_MAX);
+    config_write(RDD_REG_RESERVE, RDD_RESERVE_MAX + 1);
+    config_write(RDD_REG_RESERVE, 0);
+    config_write(RDD_REG_RESERVE, 32'h0000_0100);
+    config_write(RDD_REG_IDLE_CLOSE, 1);
+    config_write(RDD_REG_IDLE_CLOSE, 0);
+    config_write(RDD_REG_IDLE_CLOSE, 16'hFFFF);
+    config_write(RDD_REG_IDLE_CLOSE, 32'h0001_0000);
+    config_write(RDD_REG_ESC_COUNT, 1);
+    config_write(RDD_REG_ESC_COUNT, 0);
+    config_write(RDD_REG_ESC_COUNT, 255);
+    config_write(RDD_REG_ESC_COUNT, 256);
+    config_write(RDD_REG_ESC_WINDOW, 32'hFFFF_FFFF);
+    config_write(RDD_REG_ESC_WINDOW, 0);
+    config_write(RDD_REG_ESC_WINDOW, 1);
+    config_write(RDD_REG_IRQ_EN, 0);
+    config_write(RDD_REG_IRQ_EN, 16);
+    config_write(RDD_REG_IRQ_EN, 4'hA);
+    check_config();
+    for (int i = 0; i < 60; i++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      case ($urandom % 6)
+        0: addr = RDD_REG_IVL_LEN;
+        1: addr = RDD_REG_RESERVE;
+        2: addr = RDD_REG_IDLE_CLOSE;
+        3: addr = RDD_REG_ESC_COUNT;
+        4: addr = RDD_REG_ESC_WINDOW;
+        default: addr = RDD_REG_IRQ_EN;
+      endcase
+      case ($urandom % 3)
+        0: data = $urandom;
+        1: data = $urandom % 2048;
+        default: data = $urandom % 128;
+      endcase
+      config_write(addr, data);
+    end
+    check_config();
+
+    // Partial strobes fail on every writable register
+    write_expect(RDD_REG_IVL_LEN, 64, 1, 4'h1);
+    write_expect(RDD_REG_ESC_WINDOW, 5, 1, 4'h7);
+    write_expect(RDD_REG_IRQ_EN, 3, 1, 4'h0);
+    write_expect(RDD_REG_FAULT, 1, 1, 4'h1);
+    write_expect(RDD_REG_CTRL, 2, 1, 4'h1);
+    check_config();
+
+    // Fault clear pulses
+    clears_before = fault_clears;
+    write_expect(RDD_REG_FAULT, 32'h5, 0);
+    repeat (2) @(negedge clk);
+    if (last_clear != 4'h5) fail("fault clear bits differ from the write");
+    write_expect(RDD_REG_FAULT, 32'hA, 0);
+    repeat (2) @(negedge clk);
+    if (last_clear != 4'hA) fail("fault clear bits differ from the write");
+    write_expect(RDD_REG_FAULT, 32'h0, 0);
+    write_expect(RDD_REG_FAULT, 32'hFFFF_FFF0, 0);
+    repeat (2) @(negedge clk);
+    if (fault_clears != clears_before + 2) fail("fault clear pulses miscounted");
+
+    // Requested self-tests with good and broken detectors
+    requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+    requested_test(CMP_DEAD, 3, SIG_GOOD, RESULT_ALL & ~32'h8, 1);
+    requested_test(CMP_LATE, 5, SIG_GOOD, RESULT_ALL & ~32'h20, 1);
+    requested_test(CMP_STICKY, 0, SIG_GOOD, RESULT_ALL & ~32'h1, 1);
+    requested_test(CMP_CROSS, 1, SIG_GOOD, RESULT_ALL & ~32'h2, 1);
+    requested_test(CMP_DEAD, 6, SIG_GOOD, RESULT_ALL & ~32'h40, 1);
+    requested_test(CMP_GOOD, 0, SIG_LATE, RESULT_ALL & ~32'h100, 1);
+    requested_test(CMP_GOOD, 0, SIG_EQUAL, RESULT_ALL & ~32'h100, 1);
+    requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+
+    // Requested self-test waits for halt, no rollback and no pending interval
+    ivl_pending_cnt = 2;
+    halt_delay = 3;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    read_value(RDD_REG_STATUS, status);
+    if (!status[2]) fail("status does not show the requested self-test");
+    repeat (20) begin
+      @(negedge clk);
+      if (stc_st_active) fail("self-test started with intervals pending");
+    end
+    if (!stc_st_halt || !rbk_halted) fail("halt not requested");
+    ivl_pending_cnt = 0;
+    rbk_busy = 1;
+    repeat (10) begin
+      @(negedge clk);
+      if (stc_st_active) fail("self-test started during rollback");
+    end
+    rbk_busy = 0;
+    repeat (3) @(negedge clk);
+    if (!stc_st_active) fail("self-test did not start once ready");
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+
+    // Lock
+    write_expect(RDD_REG_CTRL, 32'h2, 0);
+    exp_lock = 1;
+    check_config();
+    config_write(RDD_REG_IVL_LEN, 100);
+    config_write(RDD_REG_RESERVE, 3);
+    config_write(RDD_REG_IDLE_CLOSE, 9);
+    config_write(RDD_REG_ESC_COUNT, 2);
+    config_write(RDD_REG_ESC_WINDOW, 77);
+    config_write(RDD_REG_IRQ_EN, 1);
+    write_expect(RDD_REG_CTRL, 32'h2, 1);
+    write_expect(RDD_REG_CTRL, 32'h3, 1);
+    write_expect(RDD_REG_CTRL, 32'h0, 0);
+    check_config();
+    read_value(RDD_REG_STATUS, status);
+    if (!status[11]) fail("status lock bit low");
+    clears_before = fault_clears;
+    write_expect(RDD_REG_FAULT, 32'hF, 0);
+    repeat (2) @(negedge clk);
+    if (fault_clears != clears_before + 1) fail("fault clear refused after lock");
+    requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+    check_config();
+
+    // A request while uncorrectable is dropped
+    err_uncorr = 1;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    repeat (10) begin
+      @(negedge clk);
+      if (stc_st_halt || stc_st_active) fail("self-test started while uncorrectable");
+    end
+    read_value(RDD_REG_STATUS, status);
+    if (status[2]) fail("dropped request still shown");
+    err_uncorr = 0;
+
+    // Reset clears the lock and reruns the boot self-test, here with a dead group
+    misses_before = misses;
+    cmp_mode = CMP_DEAD;
+    cmp_group = 2;
+    do_reset();
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL & ~32'h4, 1);
+    if (misses != misses_before + 1) fail("miss not pulsed exactly once");
+    check_config();
+    cmp_mode = CMP_GOOD;
+
+    // Reset in the middle of a self-test
+    do_reset();
+    repeat (12) @(posedge clk);
+    if (!stc_st_active) fail("boot self-test not running");
+    do_reset();
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+    requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+    do_reset();
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    wait_runs(runs + 1, 100);
+    repeat (halt_delay + 8) @(posedge clk);
+    if (!stc_st_active) fail("requested self-test not running");
+    do_reset();
+    if (stc_st_halt) fail("halt held through reset");
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+    repeat (20) @(negedge clk);
+    if (run_open || stc_st_halt) fail("requested self-test survived reset");
+
+    $display("self-tests %0d, misses %0d, fault clears %0d", runs, misses, fault_clears);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

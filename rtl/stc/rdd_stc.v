@@ -1,0 +1,209 @@
+// Self-test and APB4 register file
+module rdd_stc (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    cmp_mismatch_q,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    ivl_target_recoverable,
+    ivl_pending_cnt,
+    rbk_busy,
+    rbk_halted,
+    err_uncorr,
+    stg_fabric_idle,
+    err_fault_status,
+    err_first_info,
+    err_first_addr,
+    err_last_info,
+    err_last_addr,
+    err_cnt_rollback,
+    err_cnt_mismatch,
+    err_cnt_after,
+    err_cnt_latent,
+    err_cnt_wrerr,
+    err_cnt_victim,
+    err_cnt_close,
+    cfg_ivl_len,
+    cfg_reserve,
+    cfg_idle_close,
+    cfg_esc_count,
+    cfg_esc_window,
+    cfg_irq_en,
+    stc_cmp_inject,
+    stc_sig_test,
+    stc_st_active,
+    stc_st_halt,
+    stc_boot_done,
+    stc_st_miss,
+    stc_st_end,
+    stc_fault_clear
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [RDD_APB_ADDR_W-1:0] paddr;
+  input wire [RDD_APB_DATA_W-1:0] pwdata;
+  input wire [3:0] pstrb;
+  // The block has no protection rules, so every pprot value is accepted
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [2:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [RDD_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  // Detector outputs under test
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  // Status sources
+  input wire ivl_target_recoverable;
+  input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  input wire rbk_busy;
+  input wire rbk_halted;
+  input wire err_uncorr;
+  input wire stg_fabric_idle;
+  input wire [3:0] err_fault_status;
+  input wire [31:0] err_first_info;
+  input wire [RDD_PADDR_W-1:0] err_first_addr;
+  input wire [31:0] err_last_info;
+  input wire [RDD_PADDR_W-1:0] err_last_addr;
+  input wire [31:0] err_cnt_rollback;
+  input wire [31:0] err_cnt_mismatch;
+  input wire [31:0] err_cnt_after;
+  input wire [31:0] err_cnt_latent;
+  input wire [31:0] err_cnt_wrerr;
+  input wire [31:0] err_cnt_victim;
+  input wire [31:0] err_cnt_close;
+  // Configuration
+  output wire [10:0] cfg_ivl_len;
+  output wire [7:0] cfg_reserve;
+  output wire [15:0] cfg_idle_close;
+  output wire [7:0] cfg_esc_count;
+  output wire [31:0] cfg_esc_window;
+  output wire [3:0] cfg_irq_en;
+  // Self-test
+  output wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  output wire stc_sig_test;
+  output wire stc_st_active;
+  output wire stc_st_halt;
+  output wire stc_boot_done;
+  output wire stc_st_miss;
+  output wire stc_st_end;
+  output wire [3:0] stc_fault_clear;
+
+  wire rdd_stc_lock;
+  wire rdd_stc_st_request;
+  wire rdd_stc_st_busy;
+  wire rdd_stc_st_done;
+  wire rdd_stc_st_pass;
+  wire [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_detect;
+  wire rdd_stc_sig_detect;
+
+  reg [2:0] rdd_stc_pending;
+  reg [RDD_APB_DATA_W-1:0] rdd_stc_status;
+  reg [RDD_APB_DATA_W-1:0] rdd_stc_st_result;
+
+  // Status words
+  always @* begin
+    rdd_stc_pending = 3'd0;
+    rdd_stc_pending[RDD_PEND_CNT_W-1:0] = ivl_pending_cnt;
+
+    rdd_stc_status = {RDD_APB_DATA_W{1'b0}};
+    rdd_stc_status[0] = stc_boot_done & ~stc_st_halt & ~rbk_busy & ~err_uncorr;
+    rdd_stc_status[1] = rbk_busy;
+    rdd_stc_status[2] = rdd_stc_st_busy;
+    rdd_stc_status[3] = err_uncorr;
+    rdd_stc_status[4] = ivl_target_recoverable;
+    rdd_stc_status[7:5] = rdd_stc_pending;
+    rdd_stc_status[8] = stg_fabric_idle;
+    rdd_stc_status[9] = rdd_stc_st_done;
+    rdd_stc_status[10] = rdd_stc_st_pass;
+    rdd_stc_status[11] = rdd_stc_lock;
+
+    rdd_stc_st_result = {RDD_APB_DATA_W{1'b0}};
+    rdd_stc_st_result[RDD_CMP_GROUPS-1:0] = rdd_stc_cmp_detect;
+    rdd_stc_st_result[8] = rdd_stc_sig_detect;
+  end
+
+  rdd_stc_regs u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .status(rdd_stc_status),
+      .st_result(rdd_stc_st_result),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
+      .cfg_ivl_len(cfg_ivl_len),
+      .cfg_reserve(cfg_reserve),
+      .cfg_idle_close(cfg_idle_close),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .lock(rdd_stc_lock),
+      .st_request(rdd_stc_st_request),
+      .fault_clear(stc_fault_clear)
+  );
+
+  rdd_stc_test u_test (
+      .clk(clk),
+      .rst_n(rst_n),
+      .st_request(rdd_stc_st_request),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .rbk_busy(rbk_busy),
+      .rbk_halted(rbk_halted),
+      .err_uncorr(err_uncorr),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_sig_test(stc_sig_test),
+      .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .stc_st_miss(stc_st_miss),
+      .stc_st_end(stc_st_end),
+      .st_busy(rdd_stc_st_busy),
+      .st_done(rdd_stc_st_done),
+      .st_pass(rdd_stc_st_pass),
+      .st_cmp_detect(rdd_stc_cmp_detect),
+      .st_sig_detect(rdd_stc_sig_detect)
+  );
+
+endmodule

@@ -1,0 +1,100 @@
+/* Redondo-DCLS APB register map */
+#ifndef RDD_REGS_H
+#define RDD_REGS_H
+
+#include <stdint.h>
+
+#define RDD_REG(base, offset) (*(volatile uint32_t *)((uintptr_t)(base) + (offset)))
+
+/* Offsets */
+#define RDD_REG_ID 0x000u
+#define RDD_REG_CTRL 0x004u
+#define RDD_REG_IVL_LEN 0x008u
+#define RDD_REG_RESERVE 0x00Cu
+#define RDD_REG_IDLE_CLOSE 0x010u
+#define RDD_REG_ESC_COUNT 0x014u
+#define RDD_REG_ESC_WINDOW 0x018u
+#define RDD_REG_IRQ_EN 0x01Cu
+#define RDD_REG_STATUS 0x020u
+#define RDD_REG_FAULT 0x024u
+#define RDD_REG_ST_RESULT 0x028u
+#define RDD_REG_FIRST_INFO 0x030u
+#define RDD_REG_FIRST_ADDR_LO 0x034u
+#define RDD_REG_FIRST_ADDR_HI 0x038u
+#define RDD_REG_LAST_INFO 0x040u
+#define RDD_REG_LAST_ADDR_LO 0x044u
+#define RDD_REG_LAST_ADDR_HI 0x048u
+#define RDD_REG_CNT_ROLLBACK 0x050u
+#define RDD_REG_CNT_MISMATCH 0x054u
+#define RDD_REG_CNT_AFTER 0x058u
+#define RDD_REG_CNT_LATENT 0x05Cu
+#define RDD_REG_CNT_WRERR 0x060u
+#define RDD_REG_CNT_VICTIM 0x064u
+#define RDD_REG_CNT_CLOSE 0x068u
+
+/* ID */
+#define RDD_ID_VALUE 0x52444C01u
+
+/* CTRL: the self-test bit reads 0, the lock bit stays set until reset */
+#define RDD_CTRL_SELFTEST (1u << 0)
+#define RDD_CTRL_LOCK (1u << 1)
+
+/* Configuration fields, reset values and accepted ranges */
+#define RDD_IVL_LEN_MASK 0x7FFu
+#define RDD_IVL_LEN_MIN 32u
+#define RDD_IVL_LEN_MAX 1024u
+#define RDD_IVL_LEN_RESET 256u
+
+#define RDD_RESERVE_MASK 0xFFu
+#define RDD_RESERVE_MAX 80u
+#define RDD_RESERVE_RESET 16u
+
+#define RDD_IDLE_CLOSE_MASK 0xFFFFu
+#define RDD_IDLE_CLOSE_MIN 1u
+#define RDD_IDLE_CLOSE_RESET 64u
+
+#define RDD_ESC_COUNT_MASK 0xFFu
+#define RDD_ESC_COUNT_MIN 1u
+#define RDD_ESC_COUNT_RESET 4u
+
+#define RDD_ESC_WINDOW_MIN 1u
+#define RDD_ESC_WINDOW_RESET 0x00100000u
+
+#define RDD_IRQ_EN_MASK 0xFu
+#define RDD_IRQ_EN_RESET 0xFu
+
+/* STATUS */
+#define RDD_STATUS_RUNNING (1u << 0)
+#define RDD_STATUS_ROLLBACK (1u << 1)
+#define RDD_STATUS_SELFTEST (1u << 2)
+#define RDD_STATUS_UNCORR (1u << 3)
+#define RDD_STATUS_TARGET (1u << 4)
+#define RDD_STATUS_PENDING_SHIFT 5u
+#define RDD_STATUS_PENDING_MASK (0x7u << RDD_STATUS_PENDING_SHIFT)
+#define RDD_STATUS_FABRIC_IDLE (1u << 8)
+#define RDD_STATUS_ST_DONE (1u << 9)
+#define RDD_STATUS_ST_PASS (1u << 10)
+#define RDD_STATUS_LOCK (1u << 11)
+
+/* FAULT (write 1 to clear) and IRQ_EN share these bits */
+#define RDD_FAULT_RECOVERED (1u << 0)
+#define RDD_FAULT_UNCORR (1u << 1)
+#define RDD_FAULT_LATENT (1u << 2)
+#define RDD_FAULT_WRERR (1u << 3)
+
+/* ST_RESULT: one bit per compare group, and the signature path */
+#define RDD_ST_RESULT_AR (1u << 0)
+#define RDD_ST_RESULT_AW (1u << 1)
+#define RDD_ST_RESULT_W (1u << 2)
+#define RDD_ST_RESULT_RESP (1u << 3)
+#define RDD_ST_RESULT_RET (1u << 4)
+#define RDD_ST_RESULT_ACK (1u << 5)
+#define RDD_ST_RESULT_INV (1u << 6)
+#define RDD_ST_RESULT_CMP_MASK 0x7Fu
+#define RDD_ST_RESULT_SIG (1u << 8)
+#define RDD_ST_RESULT_ALL (RDD_ST_RESULT_CMP_MASK | RDD_ST_RESULT_SIG)
+
+/* FIRST_ADDR_HI and LAST_ADDR_HI hold address bits [39:32] */
+#define RDD_ADDR_HI_MASK 0xFFu
+
+#endif /* RDD_REGS_H */
