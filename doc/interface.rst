@@ -551,12 +551,19 @@ no restore writes.
 Registers
 ---------
 
-All registers are 32 bits wide. Accesses take no wait states. ``PSLVERR`` is
-returned for any access to an undefined address, a write to a read-only
-register, a write with ``pstrb`` other than 1111 to a configuration register,
-an out-of-range value (the register keeps its value), and, once ``LOCK`` is
-set, any write to a configuration register. Fault clearing and the self-test
-request remain allowed after lock.
+All registers are 32 bits wide. Accesses take no wait states, except that a
+transfer whose setup cycle falls in reset gets one. ``PSLVERR`` is returned
+for any access to an undefined address, a write to a read-only register, a
+write with ``pstrb`` other than 1111 to any writable register, an out-of-range
+value (the whole 32-bit word is checked), and, once ``LOCK`` is set, any write
+to a configuration register or to the lock bit. A write that returns
+``PSLVERR`` changes nothing. Fault clearing and the self-test request remain
+allowed after lock. ``pprot`` is ignored.
+
+A self-test request made during a self-test runs after it, and one made while
+the pair is uncorrectable is dropped. ``STATUS`` bit 2 covers the wait for the
+halt as well as the test itself. The boot self-test takes about 36 cycles
+from reset release.
 
 .. list-table::
    :header-rows: 1
