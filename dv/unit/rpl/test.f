@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/rpl/files.f
+dv/checkers/rdd_rpl_chk.sv
+dv/unit/rpl/tb_rpl.sv

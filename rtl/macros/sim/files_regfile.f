@@ -1,0 +1,1 @@
+rtl/macros/sim/fakeregfile_64x64.v

@@ -1,0 +1,1 @@
+rtl/rpl/rdd_rpl.v

@@ -1,0 +1,291 @@
+// Replay log of device reads, atomics and exclusive stores. Each request sent
+// to the fabric is appended at the tail with its response, and the replay
+// pointer answers re-executed requests from the log after a rollback. An
+// entry is freed from the head once its instruction has retired since the
+// last rewind and a commit has passed the interval it retired in.
+module rdd_rpl (
+    clk,
+    rst_n,
+    stg_main_rec_r1,
+    ivl_lane_tag_r2,
+    ivl_commit_valid,
+    ivl_commit_tag,
+    ivl_target_tag,
+    stg_rpl_req_valid,
+    stg_rpl_req,
+    stg_rpl_issue,
+    stg_rpl_resp_valid,
+    stg_rpl_resp,
+    rbk_rewind,
+    stc_st_end,
+    rpl_ans_valid,
+    rpl_ans_match,
+    rpl_ans_resp,
+    rpl_replay_pending,
+    rpl_full,
+    rpl_head_excl,
+    rpl_mismatch
+);
+
+  `include "rdd_defs.vh"
+
+  localparam N = RDD_RPL_ENTRIES;
+  localparam IDX_W = RDD_RPL_IDX_W;
+  localparam PTR_W = RDD_RPL_IDX_W + 1;
+  localparam KIND_LSB = RDD_RPL_REQ_W - 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
+  input wire [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
+  input wire ivl_commit_valid;
+  input wire [RDD_TAG_W-1:0] ivl_commit_tag;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire stg_rpl_req_valid;
+  input wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
+  input wire stg_rpl_issue;
+  input wire stg_rpl_resp_valid;
+  input wire [RDD_RPL_RESP_W-1:0] stg_rpl_resp;
+  input wire rbk_rewind;
+  input wire stc_st_end;
+  output reg rpl_ans_valid;
+  output reg rpl_ans_match;
+  output reg [RDD_RPL_RESP_W-1:0] rpl_ans_resp;
+  output reg rpl_replay_pending;
+  output reg rpl_full;
+  output reg rpl_head_excl;
+  output reg rpl_mismatch;
+
+  // Log entries
+  reg [RDD_RPL_REQ_W-1:0] rdd_rpl_req_q[0:N-1];
+  reg [RDD_RPL_RESP_W-1:0] rdd_rpl_resp_q[0:N-1];
+  reg [RDD_TAG_W-1:0] rdd_rpl_tag_q[0:N-1];
+  reg [N-1:0] rdd_rpl_complete_q;
+  reg [N-1:0] rdd_rpl_retired_q;
+
+  // Pointers: head <= retired <= replay <= tail
+  reg [PTR_W-1:0] rdd_rpl_head_q;
+  reg [PTR_W-1:0] rdd_rpl_ret_q;
+  reg [PTR_W-1:0] rdd_rpl_ptr_q;
+  reg [PTR_W-1:0] rdd_rpl_tail_q;
+  reg rdd_rpl_wait_q;
+  reg [RDD_RPL_REQ_W-1:0] rdd_rpl_last_req_q;
+  reg [RDD_TAG_W-1:0] rdd_rpl_target_tag_q;
+
+  // Retirement of logged instructions in r2. A device store is buffered, not
+  // logged, so only a device record without a store counts.
+  wire [RDD_REC_W-1:0] rdd_rpl_rec0_r1 = stg_main_rec_r1[0+:RDD_REC_W];
+  wire [RDD_REC_W-1:0] rdd_rpl_rec1_r1 = stg_main_rec_r1[RDD_REC_W+:RDD_REC_W];
+  wire [1:0] rdd_rpl_logged_r1;
+  reg [1:0] rdd_rpl_logged_r2;
+
+  assign rdd_rpl_logged_r1[0] = rdd_rpl_rec0_r1[RDD_REC_VALID_BIT] &
+      ~rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_BOUNDARY] &
+      ((rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_DEVICE] & ~rdd_rpl_rec0_r1[RDD_REC_STORE_BIT]) |
+       rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] |
+       rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL]);
+  assign rdd_rpl_logged_r1[1] = rdd_rpl_rec1_r1[RDD_REC_VALID_BIT] &
+      ~rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_BOUNDARY] &
+      ((rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_DEVICE] & ~rdd_rpl_rec1_r1[RDD_REC_STORE_BIT]) |
+       rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] |
+       rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rpl_logged_r2 <= 2'b00;
+      rdd_rpl_target_tag_q <= {RDD_TAG_W{1'b0}};
+    end else begin
+      rdd_rpl_logged_r2 <= rdd_rpl_logged_r1;
+      rdd_rpl_target_tag_q <= ivl_target_tag;
+    end
+  end
+
+  wire [IDX_W-1:0] rdd_rpl_head_idx = rdd_rpl_head_q[IDX_W-1:0];
+  wire [IDX_W-1:0] rdd_rpl_ret_idx = rdd_rpl_ret_q[IDX_W-1:0];
+  wire [IDX_W-1:0] rdd_rpl_ptr_idx = rdd_rpl_ptr_q[IDX_W-1:0];
+  wire [IDX_W-1:0] rdd_rpl_tail_idx = rdd_rpl_tail_q[IDX_W-1:0];
+  wire [IDX_W-1:0] rdd_rpl_newest_idx = rdd_rpl_tail_idx - {{(IDX_W - 1) {1'b0}}, 1'b1};
+  wire [PTR_W-1:0] rdd_rpl_count = rdd_rpl_tail_q - rdd_rpl_head_q;
+  wire rdd_rpl_empty = rdd_rpl_count == {PTR_W{1'b0}};
+  wire rdd_rpl_is_full = rdd_rpl_count == N[PTR_W-1:0];
+  wire rdd_rpl_restart = rbk_rewind | stc_st_end;
+
+  // Request lookup at the replay pointer
+  wire rdd_rpl_avail = rdd_rpl_ptr_q != rdd_rpl_tail_q;
+  wire rdd_rpl_same = stg_rpl_req == rdd_rpl_req_q[rdd_rpl_ptr_idx];
+  wire rdd_rpl_req_ok = stg_rpl_req_valid & ~rdd_rpl_restart;
+  wire rdd_rpl_ans_log = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
+      rdd_rpl_complete_q[rdd_rpl_ptr_idx];
+  wire rdd_rpl_ans_none = rdd_rpl_req_ok & ~rdd_rpl_avail;
+  wire rdd_rpl_ans_diff = rdd_rpl_req_ok & rdd_rpl_avail & ~rdd_rpl_same;
+  wire rdd_rpl_wait_start = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
+      ~rdd_rpl_complete_q[rdd_rpl_ptr_idx];
+
+  // A request that matched an entry still waiting for its response is
+  // answered in the cycle after that response fills the entry
+  wire rdd_rpl_resp_ok = stg_rpl_resp_valid & ~rdd_rpl_empty;
+  wire rdd_rpl_ans_fill = rdd_rpl_wait_q & rdd_rpl_resp_ok & ~rdd_rpl_restart;
+  wire rdd_rpl_advance = rdd_rpl_ans_log | rdd_rpl_ans_fill;
+  wire rdd_rpl_issue_ok = stg_rpl_issue & ~rdd_rpl_is_full;
+
+  // Retirements mark the oldest entries not yet retired
+  wire rdd_rpl_ret0 = rdd_rpl_logged_r2[0] & (rdd_rpl_ret_q != rdd_rpl_tail_q);
+  wire [PTR_W-1:0] rdd_rpl_ret_a = rdd_rpl_ret_q + {{IDX_W{1'b0}}, rdd_rpl_ret0};
+  wire rdd_rpl_ret1 = rdd_rpl_logged_r2[1] & (rdd_rpl_ret_a != rdd_rpl_tail_q);
+  wire [PTR_W-1:0] rdd_rpl_ret_b = rdd_rpl_ret_a + {{IDX_W{1'b0}}, rdd_rpl_ret1};
+  wire [IDX_W-1:0] rdd_rpl_ret_a_idx = rdd_rpl_ret_a[IDX_W-1:0];
+
+  // Commit frees the leading retired entries whose interval is in the window
+  wire [RDD_TAG_W-1:0] rdd_rpl_window = ivl_commit_tag - rdd_rpl_target_tag_q;
+  reg [RDD_TAG_W-1:0] rdd_rpl_tag_offset;
+  reg [N-1:0] rdd_rpl_done;
+  reg [PTR_W-1:0] rdd_rpl_free_count;
+  reg rdd_rpl_free_run;
+  reg [IDX_W-1:0] rdd_rpl_scan_idx;
+  integer i;
+
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      rdd_rpl_tag_offset = rdd_rpl_tag_q[i] - rdd_rpl_target_tag_q;
+      rdd_rpl_done[i] = rdd_rpl_retired_q[i] & (rdd_rpl_tag_offset != {RDD_TAG_W{1'b0}}) &
+          (rdd_rpl_tag_offset <= rdd_rpl_window);
+    end
+    rdd_rpl_free_count = {PTR_W{1'b0}};
+    rdd_rpl_free_run   = ivl_commit_valid;
+    for (i = 0; i < N; i = i + 1) begin
+      rdd_rpl_scan_idx = rdd_rpl_head_idx + i[IDX_W-1:0];
+      rdd_rpl_free_run = rdd_rpl_free_run & (i[PTR_W-1:0] < rdd_rpl_count) &
+          rdd_rpl_done[rdd_rpl_scan_idx];
+      rdd_rpl_free_count = rdd_rpl_free_count + {{IDX_W{1'b0}}, rdd_rpl_free_run};
+    end
+  end
+
+  // Pointer updates
+  wire [PTR_W-1:0] rdd_rpl_head_next = rdd_rpl_head_q + rdd_rpl_free_count;
+  wire [PTR_W-1:0] rdd_rpl_tail_next = rdd_rpl_tail_q + {{IDX_W{1'b0}}, rdd_rpl_issue_ok};
+  wire [PTR_W-1:0] rdd_rpl_ret_next = rbk_rewind ? rdd_rpl_head_next : rdd_rpl_ret_b;
+  reg  [PTR_W-1:0] rdd_rpl_ptr_next;
+
+  always @* begin
+    if (rbk_rewind) begin
+      rdd_rpl_ptr_next = rdd_rpl_head_next;
+    end else if (stc_st_end) begin
+      rdd_rpl_ptr_next = rdd_rpl_ret_next;
+    end else begin
+      rdd_rpl_ptr_next = rdd_rpl_ptr_q + {{IDX_W{1'b0}}, rdd_rpl_advance} +
+          {{IDX_W{1'b0}}, rdd_rpl_issue_ok & ~rdd_rpl_avail};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rpl_head_q <= {PTR_W{1'b0}};
+      rdd_rpl_ret_q  <= {PTR_W{1'b0}};
+      rdd_rpl_ptr_q  <= {PTR_W{1'b0}};
+      rdd_rpl_tail_q <= {PTR_W{1'b0}};
+      rdd_rpl_wait_q <= 1'b0;
+    end else begin
+      rdd_rpl_head_q <= rdd_rpl_head_next;
+      rdd_rpl_ret_q <= rdd_rpl_ret_next;
+      rdd_rpl_ptr_q <= rdd_rpl_ptr_next;
+      rdd_rpl_tail_q <= rdd_rpl_tail_next;
+      rdd_rpl_wait_q <= ~rdd_rpl_restart & (rdd_rpl_wait_start | (rdd_rpl_wait_q & ~rdd_rpl_resp_ok));
+    end
+  end
+
+  // Entry flags
+  reg [N-1:0] rdd_rpl_complete_next;
+  reg [N-1:0] rdd_rpl_retired_next;
+
+  always @* begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (rdd_rpl_issue_ok && rdd_rpl_tail_idx == i[IDX_W-1:0]) begin
+        rdd_rpl_complete_next[i] = 1'b0;
+      end else if (rdd_rpl_resp_ok && rdd_rpl_newest_idx == i[IDX_W-1:0]) begin
+        rdd_rpl_complete_next[i] = 1'b1;
+      end else begin
+        rdd_rpl_complete_next[i] = rdd_rpl_complete_q[i];
+      end
+      if (rbk_rewind || (rdd_rpl_issue_ok && rdd_rpl_tail_idx == i[IDX_W-1:0])) begin
+        rdd_rpl_retired_next[i] = 1'b0;
+      end else if ((rdd_rpl_ret0 && rdd_rpl_ret_idx == i[IDX_W-1:0]) ||
+                   (rdd_rpl_ret1 && rdd_rpl_ret_a_idx == i[IDX_W-1:0])) begin
+        rdd_rpl_retired_next[i] = 1'b1;
+      end else begin
+        rdd_rpl_retired_next[i] = rdd_rpl_retired_q[i];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_rpl_complete_q <= {N{1'b0}};
+      rdd_rpl_retired_q  <= {N{1'b0}};
+    end else begin
+      rdd_rpl_complete_q <= rdd_rpl_complete_next;
+      rdd_rpl_retired_q  <= rdd_rpl_retired_next;
+    end
+  end
+
+  // Entry payload
+  always @(posedge clk) begin
+    if (stg_rpl_req_valid) begin
+      rdd_rpl_last_req_q <= stg_rpl_req;
+    end
+    if (rdd_rpl_issue_ok) begin
+      rdd_rpl_req_q[rdd_rpl_tail_idx] <= rdd_rpl_last_req_q;
+    end
+    if (rdd_rpl_resp_ok) begin
+      rdd_rpl_resp_q[rdd_rpl_newest_idx] <= stg_rpl_resp;
+    end
+    if (rdd_rpl_ret0) begin
+      rdd_rpl_tag_q[rdd_rpl_ret_idx] <= ivl_lane_tag_r2[0+:RDD_TAG_W];
+    end
+    if (rdd_rpl_ret1) begin
+      rdd_rpl_tag_q[rdd_rpl_ret_a_idx] <= ivl_lane_tag_r2[RDD_TAG_W+:RDD_TAG_W];
+    end
+  end
+
+  // Answer and status registers
+  wire [IDX_W-1:0] rdd_rpl_ptr_next_idx = rdd_rpl_ptr_next[IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpl_ans_valid <= 1'b0;
+      rpl_ans_match <= 1'b0;
+      rpl_ans_resp <= {RDD_RPL_RESP_W{1'b0}};
+      rpl_mismatch <= 1'b0;
+      rpl_replay_pending <= 1'b0;
+      rpl_full <= 1'b0;
+      rpl_head_excl <= 1'b0;
+    end else begin
+      rpl_ans_valid <= rdd_rpl_ans_log | rdd_rpl_ans_none | rdd_rpl_ans_diff | rdd_rpl_ans_fill;
+      rpl_ans_match <= rdd_rpl_advance;
+      if (rdd_rpl_ans_fill) begin
+        rpl_ans_resp <= stg_rpl_resp;
+      end else if (rdd_rpl_ans_log) begin
+        rpl_ans_resp <= rdd_rpl_resp_q[rdd_rpl_ptr_idx];
+      end else begin
+        rpl_ans_resp <= {RDD_RPL_RESP_W{1'b0}};
+      end
+      rpl_mismatch <= rdd_rpl_ans_diff;
+      rpl_replay_pending <= rdd_rpl_ptr_next != rdd_rpl_tail_next;
+      rpl_full <= (rdd_rpl_tail_next - rdd_rpl_head_next) == N[PTR_W-1:0];
+      rpl_head_excl <= (rdd_rpl_ptr_next != rdd_rpl_tail_next) &
+          (rdd_rpl_req_q[rdd_rpl_ptr_next_idx][KIND_LSB+:2] == RDD_RPL_EXCL);
+    end
+  end
+
+  // Record fields the log does not use
+  wire rdd_rpl_unused = ^{
+    rdd_rpl_rec0_r1[RDD_REC_W-2:RDD_REC_STORE_BIT+1],
+    rdd_rpl_rec1_r1[RDD_REC_W-2:RDD_REC_STORE_BIT+1],
+    rdd_rpl_rec0_r1[RDD_REC_STORE_BIT-1:RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL+1],
+    rdd_rpl_rec1_r1[RDD_REC_STORE_BIT-1:RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL+1],
+    rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+:RDD_FLAG_BOUNDARY],
+    rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+:RDD_FLAG_BOUNDARY],
+    rdd_rpl_rec0_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_FENCE],
+    rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_FENCE]
+  };
+
+endmodule
