@@ -222,7 +222,9 @@ The cores must follow these rules. The testbench core models obey them.
    announces. A device read, atomic or exclusive store is issued on AXI only
    after its boundary record, is single-beat, and is the only such access
    outstanding. The instruction retires after its response, with the device,
-   atomic or exclusive flag set.
+   atomic or exclusive flag set. Exactly one record of such an instruction
+   carries that flag, and the exclusive flag marks exclusive stores only,
+   never an exclusive load.
 5. Stores leave only through retirement. The exclusive store and the atomic
    also retire with their store fields (for the signature) but are not
    buffered, because they went out on AXI.
