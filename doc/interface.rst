@@ -381,7 +381,9 @@ Output compare
 The checker's outputs are compared each cycle in seven groups: AR, AW, W,
 response readies (``rready``, ``bready``), retirement valids, acknowledgements
 (``halt_ack``, ``restore_ack``) and invalidation ready. A group's payload is
-compared only while its valid is high. A core AW that carries neither an
+compared only while its valid is high. The compare starts two cycles after
+reset release, when the held main copy has filled, and both cores must keep
+their outputs idle while halt is high after reset. A core AW that carries neither an
 atomic opcode nor ``awlock`` is taken as an exclusive store. Retirement contents are covered by the
 signatures, not by the output compare.
 

@@ -20,6 +20,7 @@ module rdd_cmp (
   reg [RDD_CMP_W-1:0] main_q;
   reg [RDD_CMP_W-1:0] chk_q;
   reg [RDD_CMP_GROUPS-1:0] mismatch_q;
+  reg [1:0] prime_q;
 
   // Injection flips the valid bit of a group in the checker copy
   wire [RDD_CMP_W-1:0] inject_mask = ({{(RDD_CMP_W - 1) {1'b0}}, stc_cmp_inject[RDD_GRP_AR]}
@@ -36,6 +37,9 @@ module rdd_cmp (
                                       << RDD_CMP_ACK_LSB) |
                                      ({{(RDD_CMP_W - 1) {1'b0}}, stc_cmp_inject[RDD_GRP_INV]}
                                       << RDD_CMP_INV_LSB);
+
+  // The held main copy carries reset values for two cycles after reset, so the
+  // checker copy is not compared until that copy has filled.
 
   // Group compare
   wire [RDD_CMP_GROUPS-1:0] differ;
@@ -60,10 +64,12 @@ module rdd_cmp (
       main_q <= {RDD_CMP_W{1'b0}};
       chk_q <= {RDD_CMP_W{1'b0}};
       mismatch_q <= {RDD_CMP_GROUPS{1'b0}};
+      prime_q <= 2'b00;
     end else begin
       main_q <= stg_cmp_main_h2;
-      chk_q <= stg_cmp_chk ^ inject_mask;
+      chk_q <= prime_q[1] ? (stg_cmp_chk ^ inject_mask) : stg_cmp_main_h2;
       mismatch_q <= differ;
+      prime_q <= {prime_q[0], 1'b1};
     end
   end
 
