@@ -8,7 +8,7 @@ localparam RDD_PENDING = 2;
 localparam RDD_VSB_ENTRIES = 8;
 localparam RDD_VSB_CLOSE_STORES = 4;
 localparam RDD_RPL_ENTRIES = 4;
-localparam RDD_TAG_W = 3;
+localparam RDD_TAG_W = 4;
 // Largest pool reserve per parity group the register file accepts
 localparam RDD_RESERVE_MAX = 2;
 localparam RDD_RESERVE_RESET = 1;

@@ -1,0 +1,217 @@
+Protocol models of the interval controller
+==========================================
+
+The interval, release, victimization and rollback protocol is checked in two
+small Murphi models under ``model/``, run with rumur by ``make model`` (outside
+CI). ``ivl_msg.m`` looks at the protocol as messages between ``rdd_ivl``,
+``rdd_rcm``, ``rdd_vsb``, ``rdd_rpl`` and ``rdd_rbk``. ``ivl_cycle.m`` steps the
+``rdd_ivl`` pipeline one clock at a time, with the slot and store state it
+drives. Both run at the smallest size at which requests still collide: two
+pending intervals, three checkpoint rows and three-bit tags.
+
+The decisions listed under `Decisions`_ were made while writing the models. The
+RTL follows them and the unit testbench (``dv/unit/ivl``) checks them.
+
+Message model
+-------------
+
+Every unit is a receiver with one FIFO channel, so messages to one unit keep
+their order but the units run in any interleaving. A message that the receiver
+does not expect in its state is an error. The core retires plain records,
+stores and boundary records. ``rdd_ivl`` may close after any record, and
+``rdd_sig`` answers each close, in order, with a match or a mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - message
+     - path
+     - meaning
+   * - ``SNAP``
+     - ivl to rcm
+     - take a checkpoint into a row, with a flag set when the row is taken over
+       from a release in the same close
+   * - ``FREE``
+     - ivl to rcm, rbk to rcm
+     - clear a row (old target, victim, merged entry, discard)
+   * - ``FREED``
+     - rcm to ivl
+     - the slots of a victim are back and the next victim may go
+   * - ``CMP_OK``, ``CMP_BAD``
+     - sig to ivl
+     - compare of the oldest closed interval
+   * - ``STORE``, ``LOG``
+     - core to vsb and rpl
+     - a buffered store of an interval, or a special request sent to the fabric
+   * - ``COMMIT``
+     - ivl to vsb and rpl
+     - the target has moved to the end of this interval
+   * - ``DISCARD``
+     - rbk to vsb and rpl
+     - drop everything after the target
+
+It checks that a store leaves only after its interval matched and only once,
+that no verified store is discarded, that the rows ``rdd_rcm`` holds are
+exactly those ``rdd_ivl`` uses for the target and the pending intervals, that a
+special request leaves only when its boundary is the target, and that no state
+is stuck (rumur's ``stuck`` deadlock check).
+
+The model has no slots, lanes or counts. Length and store closes are "a close
+after any record", the pool is short whenever the model likes, and the settle
+wait is replaced by the ``FREED`` reply. The store buffer holds one store and
+the replay log one entry, and replay after a rollback is not modelled.
+Mismatches come only while a target exists, so the uncorrectable path is left
+out, as is self-test. Two bounds stand in for the fixed timing of the RTL: at
+most three closes wait for their compare, and at most one close follows a
+mismatch before the halt. The release side is also assumed to keep up with
+commits (in the RTL it acts in the cycle of the commit).
+
+Cycle model
+-----------
+
+One rule is one clock. In each cycle the model picks a record for each lane
+(none, a register write, the first record of a two-record instruction, a store
+to one of two granules, or a boundary record), a compare result for the
+interval whose compare is due, and whether the core starts a read. It then does
+what the RTL does in that cycle, in the same order:
+
+1. take the compare of the oldest pending interval (pop on a match of its tag,
+   freeze on a mismatch),
+2. decide the close position from the two lanes, or an unmarked close,
+3. drop a checkpoint (a close that finds the list full, or a victim),
+4. write the slots, buffer the stores and take the snapshot after lane 0 or
+   lane 1,
+5. push the new pending interval and move the tags.
+
+The pool has five slots for one entry. The reference rows are kept as slot
+maps and a slot is free when no row and no live map uses it, so ``rcm_short``
+(fewer than three free) and the ready (at least two free) follow from the
+slots. A read waits while a buffered store of its granule is unreleased, and
+the core retires nothing meanwhile. A boundary record makes the core wait for
+``ivl_special_ok``. A mismatch halts the core one cycle later and then discards
+back to the target.
+
+It checks that checkpoint rows are never shared and never freed while in use,
+that a dropped checkpoint is only ever left alone at the head of the list, that
+``ivl_special_ok`` implies no pending interval, that the open tag never wraps
+onto the target tag, that stores leave only after their interval matched and
+that no verified store is discarded. A liveness property asks that from every
+state the store buffer can drain with no special request waiting, which covers
+the held read, the doorbell store before a wait for interrupt and the slot
+stall.
+
+The cycle model leaves out the values, the second map entry and device,
+atomic and exclusive records. Interval length and the store watermark are two,
+the idle close count and the settle wait are one cycle, the halt comes one cycle
+after a mismatch instead of three, and the ready and ``rcm_short`` follow the
+free count without the registered pipeline of ``rdd_rcm``. There is no replay
+log and no self-test. Tags are rotated so that the target tag is always seven,
+which merges states that differ only by a tag rotation.
+
+Decisions
+---------
+
+These hold in the RTL and are checked by the unit testbench.
+
+* Compares are taken in the cycle they arrive. The target, commit and free
+  registers change at the end of that cycle, so a compare in the next cycle is
+  classified against the new target. The mismatch flag gates only the pop.
+* The pending list never holds more than ``RDD_PENDING`` entries. A dropped
+  checkpoint merges its interval into the next entry, which keeps its own tag
+  and checkpoint. Compares of the merged older tags are only recorded, and the
+  entry pops on a match of its own tag. A dropped checkpoint with no younger
+  entry stays alone at the head and the next close absorbs it.
+* With the fixed compare latency (decision in cycle d, compare in d+3) at most
+  three intervals wait for a compare, so the full build only merges on a full
+  list behind a mismatch. The reduced build merges in normal operation.
+* A snapshot takes the lowest row used neither by the target nor by a pending
+  interval. When there is none, it takes the row released in the same cycle
+  (the old target on a match, the oldest pending row on a merge). That row is
+  not sent on ``ivl_free_mask``, so ``rdd_rcm`` and ``rdd_cps`` must treat a
+  snapshot as a whole-row write.
+* A match wins over a victim. No checkpoint is victimized in a cycle with a pop
+  or a close.
+* The victim is the oldest pending checkpoint, except that the newest one is
+  never dropped while the open interval is empty. Dropping it would free no
+  slot (the live map equals it), and it is the boundary of a waiting special
+  request or the checkpoint of a slot-stall close that must reach the target.
+* After any row is freed (target move, drop or discard) the next victim waits
+  ``RDD_RCM_SETTLE`` cycles.
+* Victims stop while the open tag is more than 2^``RDD_TAG_W`` - 10 (at least
+  two) ahead of the target tag. A mismatch with the intervals behind it and the
+  closes before the halt takes up to seven tags, and a victim lets the target
+  stand still while tags move on.
+* Unmarked closes are not made during a freeze, ``err_freeze``,
+  ``stc_st_active`` or a discard, and need at least one record after the newest
+  existing checkpoint. A close empties that part, so a condition that stays
+  true does not close again. The idle close is made in the cycle in which the
+  run of cycles without a record reaches ``cfg_idle_close``, that cycle
+  included.
+* Records retired before the halt still close intervals during the freeze, and
+  ``rdd_vsb`` and ``rdd_rpl`` take their stores and requests. The discard comes
+  after they have landed. Nothing closes in the discard cycle.
+* Out of reset the open tag is 0 and ``ivl_target_tag`` is all ones, so the
+  open tag is always the target tag plus the intervals since.
+
+Counterexamples
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - trace
+     - decision
+     - unit test case
+   * - message model: a store retired before the halt reaches ``rdd_vsb``
+       after the halt and was rejected
+     - records before the halt still count
+     - close in the mismatch cycle
+   * - message model: a snapshot reused a row whose ``FREE`` was still on its
+       way, and the row check fired
+     - row operations keep their order, a row taken over is not freed
+     - random streams (snapshot index and free mask every cycle)
+   * - message model: closes ran ahead of compares and the list overflowed
+     - merge into the next entry on a full list
+     - merge of a full list
+   * - message model: the target stood still while victims merged matched
+       intervals, the tags wrapped and a store was released before its
+       interval matched
+     - victims stop near the end of the tag space
+     - victims stop before the tags wrap
+   * - message model without the newest-checkpoint rule: a boundary checkpoint
+       was dropped while its special request waited, and nothing could move
+     - never drop the newest checkpoint while the open interval is empty
+     - boundary checkpoint kept while short, stall checkpoint kept while short
+
+The first four traces came up while the models were written. The fifth came
+from the message model with the rule taken out. The cycle model passes without
+that rule, because its pool cannot go short on a checkpoint that equals the
+live map, and it also passes without the victim span rule, because its halt
+comes one cycle after a mismatch. The same-cycle match and victim of the cycle
+model is a decision rather than a trace, and its unit test case is "match wins
+over a victim of the same checkpoint".
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - run time (8 threads)
+     - result
+   * - ``ivl_msg.m``
+     - 12.4 million
+     - 20 s to 65 s, depending on machine load
+     - no error, no stuck state
+   * - ``ivl_cycle.m``
+     - 0.53 million
+     - 100 s to 120 s, most of it the liveness proof
+     - no error, liveness holds
+
+The unit test ``unit/ivl`` runs the full build. The reduced build passes the
+same testbench except for victimization behind a mismatch, which three-bit tags
+leave no room for (see the victim span rule above).

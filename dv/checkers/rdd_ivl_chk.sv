@@ -1,0 +1,185 @@
+// Invariants of the interval controller
+module rdd_ivl_chk (
+    clk,
+    rst_n,
+    stg_main_rec_r1,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    sig_cmp_tag,
+    rbk_discard,
+    ivl_close_r2,
+    ivl_close_tag_r2,
+    ivl_close_ckpt_r2,
+    ivl_alloc_r2,
+    ivl_lane_tag_r2,
+    ivl_free_valid,
+    ivl_free_mask,
+    ivl_commit_valid,
+    ivl_commit_tag,
+    ivl_target_valid,
+    ivl_target_ckpt,
+    ivl_target_tag,
+    ivl_pending_cnt,
+    ivl_special_ok,
+    ivl_victim_evt,
+    ivl_close_evt
+);
+
+  `include "rdd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire rbk_discard;
+  input wire [1:0] ivl_close_r2;
+  input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
+  input wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
+  input wire [1:0] ivl_alloc_r2;
+  input wire [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
+  input wire ivl_free_valid;
+  input wire [RDD_CKPTS-1:0] ivl_free_mask;
+  input wire ivl_commit_valid;
+  input wire [RDD_TAG_W-1:0] ivl_commit_tag;
+  input wire ivl_target_valid;
+  input wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  input wire ivl_special_ok;
+  input wire ivl_victim_evt;
+  input wire ivl_close_evt;
+
+  localparam TW = RDD_TAG_W;
+
+  // Record of the closing cycle, one stage behind the decision
+  reg [2*RDD_REC_W-1:0] rec_r2;
+  reg [TW-1:0] exp_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_r2 <= '0;
+      exp_tag_q <= '0;
+    end else begin
+      rec_r2 <= stg_main_rec_r1;
+      if (rbk_discard) exp_tag_q <= ivl_target_tag + 1'b1;
+      else if (ivl_close_r2 != RDD_CLOSE_NONE) exp_tag_q <= ivl_close_tag_r2 + 1'b1;
+    end
+  end
+
+  wire valid0_r2 = rec_r2[RDD_REC_VALID_BIT];
+  wire valid1_r2 = rec_r2[RDD_REC_W+RDD_REC_VALID_BIT];
+  wire cont0_r2 = rec_r2[RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
+  wire cont1_r2 = rec_r2[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
+  wire closing = ivl_close_r2 != RDD_CLOSE_NONE;
+
+  // close position and its record
+  a_close_evt :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_close_evt == closing);
+  a_close_l0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_close_r2 == RDD_CLOSE_L0 |-> valid0_r2 && !cont0_r2);
+  a_close_l1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_close_r2 == RDD_CLOSE_L1 |-> valid1_r2 && !cont1_r2);
+  a_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_close_r2 == RDD_CLOSE_EMPTY |-> !valid0_r2 && !valid1_r2);
+  a_lane1_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) valid1_r2 |-> valid0_r2);
+
+  // tags
+  a_tag_order :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |-> ivl_close_tag_r2 == exp_tag_q);
+  a_lane0_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid0_r2 |-> ivl_lane_tag_r2[TW-1:0] == ivl_close_tag_r2);
+  a_lane1_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid1_r2 |-> ivl_lane_tag_r2[2*TW-1:TW] == ivl_close_tag_r2
+          + TW'(ivl_close_r2 == RDD_CLOSE_L0));
+  a_alloc0_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_alloc_r2[0] |-> valid0_r2);
+  a_alloc1_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_alloc_r2[1] |-> valid1_r2);
+
+  a_tag_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closing && ivl_target_valid |-> ivl_close_tag_r2 != ivl_target_tag);
+
+  // pending list and rows
+  a_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_pending_cnt <= RDD_PENDING);
+  a_free_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_free_valid == (ivl_free_mask != '0));
+  a_free_not_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_free_valid && ivl_target_valid |-> !ivl_free_mask[ivl_target_ckpt]);
+  a_snap_not_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closing && ivl_target_valid |-> ivl_close_ckpt_r2 != ivl_target_ckpt);
+  a_snap_not_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closing && ivl_free_valid |-> !ivl_free_mask[ivl_close_ckpt_r2]);
+  a_victim_frees :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> ivl_free_valid);
+  a_one_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> $countones(
+      ivl_free_mask
+  ) == 1);
+
+  // commit only on a match of that tag
+  a_commit_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_commit_valid |-> $past(
+      sig_cmp_valid && !sig_cmp_mismatch && !sig_cmp_test
+  ) && $past(
+      sig_cmp_tag
+  ) == ivl_commit_tag);
+  a_commit_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_commit_valid |-> ivl_target_valid && ivl_target_tag == ivl_commit_tag);
+  a_target_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ivl_target_valid
+  ) && !ivl_commit_valid |-> ivl_target_valid && $stable(
+      ivl_target_ckpt
+  ) && $stable(
+      ivl_target_tag
+  ));
+
+  // special requests
+  a_special_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_special_ok |-> ivl_pending_cnt == 0 && ivl_target_valid);
+
+endmodule
+
+bind rdd_ivl rdd_ivl_chk u_ivl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stg_main_rec_r1(stg_main_rec_r1),
+    .sig_cmp_valid(sig_cmp_valid),
+    .sig_cmp_mismatch(sig_cmp_mismatch),
+    .sig_cmp_test(sig_cmp_test),
+    .sig_cmp_tag(sig_cmp_tag),
+    .rbk_discard(rbk_discard),
+    .ivl_close_r2(ivl_close_r2),
+    .ivl_close_tag_r2(ivl_close_tag_r2),
+    .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
+    .ivl_alloc_r2(ivl_alloc_r2),
+    .ivl_lane_tag_r2(ivl_lane_tag_r2),
+    .ivl_free_valid(ivl_free_valid),
+    .ivl_free_mask(ivl_free_mask),
+    .ivl_commit_valid(ivl_commit_valid),
+    .ivl_commit_tag(ivl_commit_tag),
+    .ivl_target_valid(ivl_target_valid),
+    .ivl_target_ckpt(ivl_target_ckpt),
+    .ivl_target_tag(ivl_target_tag),
+    .ivl_pending_cnt(ivl_pending_cnt),
+    .ivl_special_ok(ivl_special_ok),
+    .ivl_victim_evt(ivl_victim_evt),
+    .ivl_close_evt(ivl_close_evt)
+);

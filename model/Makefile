@@ -1,0 +1,29 @@
+# Protocol models of the interval controller, checked with rumur (make model)
+BUILD ?= ../build/model
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS ?= -O2 -mcx16
+MODELS := ivl_msg ivl_cycle
+
+# The message model must never get stuck. The cycle model always has a clock
+# step, so it checks progress with a liveness property instead.
+DEADLOCK_ivl_msg := stuck
+DEADLOCK_ivl_cycle := off
+
+.PHONY: all clean $(MODELS)
+
+all: $(MODELS)
+
+$(BUILD)/%.c: %.m
+	@mkdir -p $(BUILD)
+	$(RUMUR) --deadlock-detection $(DEADLOCK_$*) --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+$(MODELS): %: $(BUILD)/%
+	timeout 300 $(BUILD)/$@ > $(BUILD)/$@.log 2>&1 || { tail -40 $(BUILD)/$@.log; exit 1; }
+	@grep -E "No error found|states, " $(BUILD)/$@.log
+
+clean:
+	rm -rf $(BUILD)
