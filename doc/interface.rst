@@ -321,6 +321,12 @@ each after the slots freed by the previous drop have become visible. Only when
 no pending checkpoint is left does retirement stall, on both cores with the
 stagger. A checkpoint taken at a boundary record is never dropped while
 nothing has retired after it, because a device request may be waiting on it.
+No checkpoint is dropped in a cycle with a match or a close, and drops stop
+while the open interval's tag is more than 2^RDD_TAG_W - 10 intervals ahead
+of the target, so tags never wrap past an unreleased store. Unmarked closes
+are not made during a rollback, a freeze after a mismatch or a self-test, and
+the idle close fires in the cycle the run of empty retirement cycles reaches
+``IDLE_CLOSE``.
 
 Intervals are compared in close order. A match retires the oldest pending
 interval. If its checkpoint is still kept, the target moves to it, the old
