@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test elab model clean unit top
+.PHONY: all lint lint-full lint-reduced test measure elab model clean
 
 all: lint elab test
 
@@ -25,6 +25,15 @@ elab:
 # Unit and top-level simulations; NAME selects one test, for example NAME=unit/rcm
 test:
 	dv/run_tests.sh $(BUILD_DIR)/sim $(NAME)
+
+# Target figures from the top-level tests that measure them
+MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)
+measure:
+	dv/run_tests.sh $(BUILD_DIR)/sim '$(MEASURE_TESTS)' || true
+	@cat $(BUILD_DIR)/sim/top/*.log | awk '$$1 == "MEASURE" { n[$$2]++; v = $$3 + 0; \
+	  if (!($$2 in lo) || v < lo[$$2]) lo[$$2] = v; if (!($$2 in hi) || v > hi[$$2]) hi[$$2] = v } \
+	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
+	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }'
 
 model:
 	$(MAKE) -C model

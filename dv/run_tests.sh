@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level simulations; prints "N passed, N failed".
-# usage: dv/run_tests.sh BUILD_DIR [unit/NAME | top/NAME]
+# usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME and top/NAME)
 set -u
 out=${1:-build/sim}
 only=${2:-}
@@ -38,7 +38,7 @@ check_log() {
 for dir in dv/unit/*/; do
   [ -f "$dir/test.f" ] || continue
   name=unit/$(basename "$dir")
-  [ -z "$only" ] || [ "$only" = "$name" ] || continue
+  [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
   bdir=$out/$name
   mkdir -p "$bdir"
   seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
@@ -54,7 +54,7 @@ for dir in dv/unit/*/; do
 done
 
 # Top-level tests: one build of dv/top/test.f, one run per line of dv/top/tests.txt
-if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]]; }; then
+if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]] || [[ "$only" == *"|"* ]]; }; then
   bdir=$out/top
   mkdir -p "$bdir"
   if ${VERILATOR:-verilator} "${vflags[@]}" -f dv/top/test.f --top-module tb_top \
@@ -66,7 +66,7 @@ if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]]; }; then
   while read -r tname args; do
     case "$tname" in "" | \#*) continue ;; esac
     name=top/$tname
-    [ -z "$only" ] || [ "$only" = "$name" ] || continue
+    [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
     if [ "$built" = 1 ]; then
       # shellcheck disable=SC2086
       timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1
