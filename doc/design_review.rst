@@ -1,0 +1,194 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by readers who had only the
+requirements and the plan and who worked concrete cases through it. Each row
+below is a case that broke the plan, what was changed, and the test or run that
+shows the change. A test named here is a line of ``dv/top/tests.txt`` or a unit
+test under ``dv/unit``. Where no test exists yet the row says so, and the case
+is also in the known issues of the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A store sits in the open interval and a load to the same line misses.
+       The read waits for the store, the load blocks retirement and the
+       interval never closes. A doorbell store followed by a wait for
+       interrupt hangs the same way.
+     - high
+     - Unmarked closes after the last retired record: a held read with
+       buffered stores in the open interval, and idle retirement with
+       buffered stores.
+     - pending
+   * - 2
+     - A read fails comparison, or waits behind the mismatching interval's
+       stores. The core waits for its response before acknowledging halt, so
+       rollback never passes its first step.
+     - high
+     - Cores abandon outstanding transactions at halt and acknowledge within
+       a bound. The block drops unsent requests and the responses to
+       abandoned ones, but still logs device, atomic and exclusive results.
+     - pending
+   * - 3
+     - A diverged checker keeps driving different outputs before halt reaches
+       it and acknowledges halt at another cycle. Each was taken as an error
+       during rollback, so one transient became uncorrectable.
+     - high
+     - Mismatches from the recoverable classification to the second halt
+       acknowledge are counted and recorded only. No core request goes out in
+       that window and each core's acknowledge is awaited on its own.
+     - pending
+   * - 4
+     - An exclusive store (or a device read) went out before the interval
+       ending just before it had matched. That interval then mismatched, and
+       re-execution saw its own lock set and spun.
+     - high
+     - Device reads, atomics and exclusive stores go out only when the target
+       is the boundary just before them. That checkpoint is never dropped
+       while the request waits.
+     - pending
+   * - 5
+     - After a rollback to just before a logged device read, a pending
+       interrupt is taken first and the handler's device read is compared
+       with the log entry and declared uncorrectable.
+     - medium
+     - Interrupt lines to both cores are held low from resume until the
+       replay pointer reaches the log tail.
+     - pending
+   * - 6
+     - In the reduced build the target and live maps can fill a parity group.
+       All pending checkpoints are dropped, retirement stalls and no close can
+       come.
+     - medium
+     - A slot stall with no pending checkpoint makes an unmarked close, whose
+       match frees the old target's slots. The reserve register is bounded.
+     - pending
+   * - 7
+     - Reset, or an uncorrectable halt, with fabric transactions outstanding.
+       A stale response answers a new request, or an AW is left without its W.
+     - medium
+     - After uncorrectable, owed write beats are sent and responses drained
+       until idle. ``fabric_idle`` is given and reset is allowed only with
+       the fabric or while idle.
+     - pending
+   * - 8
+     - A fence after a retire bubble, or a device request, closed the interval
+       after its last record had already retired, so rollback could not start
+       four cycles after that retire.
+     - high
+     - The core retires a boundary record before every fence, device access,
+       atomic and exclusive store, and the interval closes after it. Unmarked
+       closes take T from the empty retirement cycle.
+     - pending
+   * - 9
+     - The T+4 path ran from the mismatch register through classification,
+       rollback start and the bundle register with no register between units.
+     - medium
+     - Compare and classify in T+2, register the rollback start in T+3, halt
+       at the port in T+4.
+     - pending
+   * - 10
+     - With one bank per lane of a parity group, one bank can hold every
+       pinned slot while the other is empty, and a same-parity pair stalls
+       forever while the group shows free slots.
+     - high
+     - Slots come from either bank of the group, a lone record takes the
+       emptier bank, and each bank has a one-entry write holding register.
+     - pending
+   * - 11
+     - No 96 x 72 macro exists. A one-port store-buffer RAM caps retirement
+       near 17% stall.
+     - medium
+     - Pool data in one fakeram7_128x64 per bank with check bits in flops.
+       Store-buffer tail in flops and a staging FIFO into two
+       fakeregfile_64x64 with release bypass.
+     - pending
+   * - 12
+     - Separate lane-0 and lane-1 CRC variants cost about 37,000 cells per
+       core.
+     - low
+     - The linear data terms are shared and each accumulator is its own
+       module.
+     - pending
+   * - 13
+     - Back-to-back MMIO writes (fence, device store, fence, device store)
+       needed two closes in one cycle.
+     - medium
+     - Boundary records make one close a cycle enough. A length or store
+       close that meets a boundary record moves after it.
+     - pending
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 2.1
+     - Two pairs run store, fence, load on crossed addresses. Both fences
+       retire with the stores still buffered, both loads hit in L1 and both
+       return the old value, which a full fence forbids.
+     - high
+     - ``st_drained`` to both cores, with the stagger. A fence does not
+       complete, and no younger load executes, until it is high.
+     - pending
+   * - 2.2
+     - A diverged checker changes its predictor or instruction cache before
+       halt. After the rollback the cores' timing differs and the transient
+       becomes uncorrectable.
+     - medium
+     - On ``dc_inv`` each core puts all unrestored state that can change its
+       outputs or timing into a fixed state. This is a core contract rule.
+       The testbench core models have no such state, so no test can show it.
+     - contract only
+   * - 2.3
+     - After a rollback to the boundary before a device read, the boundary
+       record retires again and closes an empty interval. Its match frees the
+       unreplayed log entry, and a repeated mismatch rolls back to a new
+       target and is classed as recovered.
+     - high
+     - Log entries are freed only after their instruction retired again and
+       the target passed it. A target reached without retiring an instruction
+       counts as the previous target.
+     - pending
+   * - 2.4
+     - A requested self-test halts the pair while a device read is
+       outstanding. The cores reissue it after the self-test and it reaches
+       the device twice.
+     - medium
+     - After a requested self-test the replay pointer moves back to the
+       oldest entry whose instruction has not retired, and the reissued read
+       is answered from the log.
+     - pending
+   * - 2.5
+     - After a rollback between LR and SC the core has no reservation, fails
+       the SC locally and never uses the logged success, so it spins on its
+       own lock.
+     - high
+     - ``resume_excl`` tells the core that the oldest logged request is an
+       exclusive store, which it must issue whatever its reservation says.
+     - pending
+   * - 2.6
+     - Interval A's checkpoint is dropped, so its store waits for open
+       interval B, which has no stores. A read then waits on A's store, and
+       no unmarked close applies, so the pair hangs.
+     - high
+     - Held-read and idle closes look at buffered stores anywhere after the
+       newest kept checkpoint, not only in the open interval.
+     - pending

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""Candidate lines and one-line faults for the mutant table."""
+
+import glob
+import os
+import re
+import sys
+
+# Fixed operator list: pattern, replacement, name
+OPERATORS = [
+    (r"(?<![=!<>])==(?!=)", "!=", "eq-to-ne"),
+    (r"!=(?!=)", "==", "ne-to-eq"),
+    (r"&&", "||", "and-to-or"),
+    (r"\|\|", "&&", "or-to-and"),
+    (r"(?<=\s)&(?=\s)", "|", "bitand-to-bitor"),
+    (r"(?<=\s)\|(?=\s)", "&", "bitor-to-bitand"),
+    (r"1'b1", "1'b0", "one-to-zero"),
+    (r"1'b0", "1'b1", "zero-to-one"),
+    (r"!(?=[\w(])", "", "drop-not"),
+    (r"~(?=[\w(])", "", "drop-invert"),
+    (r"\+ 1(?![\d.])", "- 1", "plus-to-minus"),
+    (r"(?<=\s)<(?=\s)", "<=", "lt-to-le"),
+    (r"(?<=\s)>(?=\s)", ">=", "gt-to-ge"),
+]
+
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|localparam\b|parameter\b|"
+                  r"wire\b[^=]*;|reg\b|integer\b|genvar\b|\)|\(|$)")
+CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready")
+HEADER = ("# Deliberate test bugs. dv/mutants/run.sh applies each row to a copy of the tree\n"
+          "# under build/mutants/<id>/ and runs its test there. Never apply them to the product.\n"
+          "id\tfile\tline\told\tnew\tunit\ttest\n")
+
+
+def unit_files():
+    for listing in sorted(glob.glob("rtl/*/files.f")):
+        unit = os.path.basename(os.path.dirname(listing))
+        for name in open(listing).read().split():
+            if name.startswith("rtl/%s/" % unit):
+                yield unit, name
+
+
+def one_bit_names(lines):
+    names = set()
+    for text in lines:
+        m = re.match(r"\s*(?:output\s+)?(?:wire|reg)\s+(\w+)\s*;", text)
+        if m:
+            names.add(m.group(1))
+    return names
+
+
+def applicable(text):
+    code = text.split("//")[0]
+    return [op for op in OPERATORS if re.search(op[0], code)]
+
+
+def existing_rows(table):
+    rows = []
+    if os.path.exists(table):
+        for text in open(table):
+            if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                continue
+            rows.append(text.rstrip("\n").split("\t"))
+    return rows
+
+
+def candidates(table):
+    taken = {(r[1], r[2]) for r in existing_rows(table)}
+    for unit, name in unit_files():
+        lines = open(name).read().split("\n")
+        singles = one_bit_names(lines)
+        for number, text in enumerate(lines, 1):
+            # Reset lines are left out because every test dies on them
+            if SKIP.match(text) or "rst_n" in text or not applicable(text) or (name, str(number)) in taken:
+                continue
+            m = re.match(r"\s*assign\s+(\w+)\s*=", text)
+            control = CONTROL.search(text) or (m and m.group(1) in singles)
+            print("%s:%d %s" % (name, number, "control" if control else "data"))
+
+
+# Units without a testbench of their own, and the test that reaches them best
+SHARED_TESTS = {"cps": "unit/rcm", "ivl": "top/sig_chk", "cmp": "top/cmp_ar"}
+CMP_GROUPS = [("ack", "top/cmp_ack"), ("inv", "top/cmp_inv"), ("resp", "top/cmp_resp"),
+              ("ret", "top/cmp_ret"), ("_aw", "top/cmp_aw"), ("_ar", "top/cmp_ar"),
+              ("_w", "top/cmp_w")]
+
+
+def test_for(unit, text):
+    if os.path.exists("dv/unit/%s/test.f" % unit):
+        return "unit/" + unit
+    if unit == "cmp":
+        for key, test in CMP_GROUPS:
+            if key in text.lower():
+                return test
+    return SHARED_TESTS.get(unit, "top/program_copysum")
+
+
+def table(table_path):
+    rows = existing_rows(table_path)
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
+    units = {name: unit for unit, name in unit_files()}
+    out = []
+    for pick in sys.stdin.read().split():
+        name, number = pick.rsplit(":", 1)
+        text = open(name).read().split("\n")[int(number) - 1]
+        ops = applicable(text)
+        pattern, replacement, _ = ops[next_id % len(ops)]
+        code, _, comment = text.partition("//")
+        mutated = re.sub(pattern, replacement, code, count=1) + (("//" + comment) if comment else "")
+        unit = units[name]
+        out.append("m%02d\t%s\t%s\t%s\t%s\t%s\t%s\n" % (next_id, name, number, text.strip(),
+                                                        mutated.strip(), unit, test_for(unit, text)))
+        next_id += 1
+    fresh = not os.path.exists(table_path) or os.path.getsize(table_path) == 0
+    with open(table_path, "a") as handle:
+        if fresh:
+            handle.write(HEADER)
+        handle.writelines(out)
+
+
+def mutate(name, number, old, new):
+    lines = open(name).read().split("\n")
+    current = lines[number - 1]
+    if current.strip() != old:
+        return False
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[number - 1] = indent + new
+    open(name, "w").write("\n".join(lines))
+    return True
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "candidates":
+        candidates(sys.argv[2])
+    elif sys.argv[1] == "table":
+        table(sys.argv[2])
+    elif sys.argv[1] == "apply":
+        sys.exit(0 if mutate(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]) else 3)
