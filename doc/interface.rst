@@ -478,14 +478,17 @@ acknowledgements:
 
 The rollback length is the number of cycles from the rollback start (T+3) to
 the main core's ``resume`` at its port, less the cycles from the rollback
-start until the later of the two halt acknowledges has been seen by the block.
+start until the after-effect window closes (below), which is the wait for
+the acknowledges.
 It is 56 cycles for every rollback (12 in the reduced build), against a limit
 of 72, and ``make measure`` prints the measured figure. A core must drop
 ``halt_ack`` no later than its ``restore_ack`` pulse.
 
 The after-effect window closes once the checker's halt acknowledge has been
 seen and the main core's was seen at least two cycles earlier, because the
-checker's outputs are compared with the main core's of two cycles before.
+checker's outputs are compared with the main core's of two cycles before. A
+halt acknowledge counts only once that core has pulsed ``restore_ack`` for any
+earlier resume.
 Acknowledge deadlines are counted from the cycle halt (or resume) reaches each
 core's port.
 

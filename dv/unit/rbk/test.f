@@ -2,4 +2,5 @@
 +incdir+rtl/include/full
 -f rtl/rbk/files.f
 dv/checkers/rdd_rbk_chk.sv
+dv/checkers/rdd_rbk_props.sv
 dv/unit/rbk/tb_rbk.sv

@@ -6,4 +6,5 @@ rtl/lib/rdd_ram_sp.v
 -f rtl/cps/files.f
 dv/checkers/rdd_rcm_chk.sv
 dv/checkers/rdd_cps_chk.sv
+dv/checkers/rdd_rcm_props.sv
 dv/unit/rcm/tb_rcm.sv

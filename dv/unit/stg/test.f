@@ -5,4 +5,5 @@ rtl/lib/rdd_fifo.v
 -f rtl/cmp/files.f
 dv/checkers/rdd_stg_chk.sv
 dv/checkers/rdd_cmp_chk.sv
+dv/checkers/rdd_stg_props.sv
 dv/unit/stg/tb_stg.sv

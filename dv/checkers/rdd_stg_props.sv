@@ -1,0 +1,172 @@
+// Stagger and compare-before-issue properties of rdd_stg
+module rdd_stg_props (
+    clk,
+    rst_n,
+    main_bundle,
+    chk_bundle,
+    main_arvalid,
+    main_arready,
+    main_ar_req,
+    chk_arvalid,
+    chk_ar_req,
+    main_awvalid,
+    main_awready,
+    main_aw_req,
+    chk_awvalid,
+    chk_aw_req,
+    fab_arvalid,
+    fab_arready,
+    fab_arid,
+    fab_ar_req,
+    fab_awvalid,
+    fab_awready,
+    fab_awid,
+    fab_aw_req
+);
+
+  `include "rdd_defs.vh"
+
+  parameter BUNDLE_W = 8;
+
+  localparam AR_REQ_W = RDD_CMP_AR_W - 1;
+  localparam AW_REQ_W = RDD_CMP_AW_W - 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [BUNDLE_W-1:0] main_bundle;
+  input logic [BUNDLE_W-1:0] chk_bundle;
+  input logic main_arvalid;
+  input logic main_arready;
+  input logic [AR_REQ_W-1:0] main_ar_req;
+  input logic chk_arvalid;
+  input logic [AR_REQ_W-1:0] chk_ar_req;
+  input logic main_awvalid;
+  input logic main_awready;
+  input logic [AW_REQ_W-1:0] main_aw_req;
+  input logic chk_awvalid;
+  input logic [AW_REQ_W-1:0] chk_aw_req;
+  input logic fab_arvalid;
+  input logic fab_arready;
+  input logic [RDD_FAB_ID_W-1:0] fab_arid;
+  input logic [AR_REQ_W-1:0] fab_ar_req;
+  input logic fab_awvalid;
+  input logic fab_awready;
+  input logic [RDD_FAB_ID_W-1:0] fab_awid;
+  input logic [AW_REQ_W-1:0] fab_aw_req;
+
+  int history;
+  int ar_clean[logic [AR_REQ_W-1:0]];
+  int aw_clean[logic [AW_REQ_W-1:0]];
+  logic ar_issue_ok;
+  logic aw_issue_ok;
+
+  // A main request accepted in cycle t is clean in t+4 when the checker's
+  // copy of t+2 was equal
+  logic [4:1] ar_fire_h;
+  logic [4:1] aw_fire_h;
+  logic [AR_REQ_W-1:0] ar_req_h[4:1];
+  logic [AW_REQ_W-1:0] aw_req_h[4:1];
+  logic [4:3] ar_equal_h;
+  logic [4:3] aw_equal_h;
+  logic [BUNDLE_W-1:0] main_bundle_h[2:1];
+
+  wire ar_clean_now = ar_equal_h[4];
+  wire aw_clean_now = aw_equal_h[4];
+  wire ar_core_issue = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1];
+  wire aw_core_issue = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1];
+
+  always_comb begin
+    ar_issue_ok = (ar_clean.exists(fab_ar_req) && ar_clean[fab_ar_req] > 0) ||
+        (ar_clean_now && ar_req_h[4] == fab_ar_req);
+    aw_issue_ok = (aw_clean.exists(fab_aw_req) && aw_clean[fab_aw_req] > 0) ||
+        (aw_clean_now && aw_req_h[4] == fab_aw_req);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= 0;
+      ar_fire_h <= '0;
+      aw_fire_h <= '0;
+      ar_equal_h <= '0;
+      aw_equal_h <= '0;
+      ar_clean.delete();
+      aw_clean.delete();
+    end else begin
+      if (history < 4) history <= history + 1;
+      main_bundle_h[1] <= main_bundle;
+      main_bundle_h[2] <= main_bundle_h[1];
+      ar_fire_h <= {ar_fire_h[3:1], main_arvalid && main_arready};
+      aw_fire_h <= {aw_fire_h[3:1], main_awvalid && main_awready};
+      ar_req_h[1] <= main_ar_req;
+      aw_req_h[1] <= main_aw_req;
+      for (int stage = 2; stage <= 4; stage++) begin
+        ar_req_h[stage] <= ar_req_h[stage-1];
+        aw_req_h[stage] <= aw_req_h[stage-1];
+      end
+      ar_equal_h <= {ar_equal_h[3], ar_fire_h[2] && chk_arvalid && (chk_ar_req == ar_req_h[2])};
+      aw_equal_h <= {aw_equal_h[3], aw_fire_h[2] && chk_awvalid && (chk_aw_req == aw_req_h[2])};
+      if (ar_clean_now) ar_clean[ar_req_h[4]] = ar_clean[ar_req_h[4]] + 1;
+      if (aw_clean_now) aw_clean[aw_req_h[4]] = aw_clean[aw_req_h[4]] + 1;
+      if (ar_core_issue && ar_clean.exists(fab_ar_req)) ar_clean[fab_ar_req] = ar_clean[fab_ar_req] - 1;
+      if (aw_core_issue && aw_clean.exists(fab_aw_req)) aw_clean[fab_aw_req] = aw_clean[fab_aw_req] - 1;
+    end
+  end
+
+  a_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (history >= 2) |-> (chk_bundle == main_bundle_h[2]))
+  else $error("rdd_stg_props: checker bundle differs from the main bundle of two cycles earlier");
+
+  a_ar_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_core_issue |-> ar_issue_ok)
+  else $error("rdd_stg_props: fabric AR %h was not compared clean", fab_ar_req);
+
+  a_aw_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_core_issue |-> aw_issue_ok)
+  else $error("rdd_stg_props: fabric AW %h was not compared clean", fab_aw_req);
+
+endmodule
+
+bind rdd_stg rdd_stg_props #(
+    .BUNDLE_W(4 + 1 + RDD_CORE_ID_W + 2 + 1 + RDD_CORE_ID_W + RDD_AXI_DATA_W + 3 + 1 + RDD_LINE_W +
+              RDD_IRQ_W + 1 + 1 + 1 + 2 + 4 + 10 + 2 * RDD_XLEN + 1 + RDD_XLEN + 1)
+) u_rdd_stg_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .main_bundle({
+      main_ret_ready, main_awready, main_wready, main_arready, main_bvalid, main_bid, main_bresp,
+      main_rvalid, main_rid, main_rdata, main_rresp, main_rlast, main_inv_valid, main_inv_addr,
+      main_irq, main_st_drained, main_halt, main_dc_inv, main_rst_we, main_rst_class,
+      main_rst_index, main_rst_value, main_resume, main_resume_pc, main_resume_excl
+    }),
+    .chk_bundle({
+      chk_ret_ready, chk_awready, chk_wready, chk_arready, chk_bvalid, chk_bid, chk_bresp,
+      chk_rvalid, chk_rid, chk_rdata, chk_rresp, chk_rlast, chk_inv_valid, chk_inv_addr,
+      chk_irq, chk_st_drained, chk_halt, chk_dc_inv, chk_rst_we, chk_rst_class,
+      chk_rst_index, chk_rst_value, chk_resume, chk_resume_pc, chk_resume_excl
+    }),
+    .main_arvalid(main_arvalid),
+    .main_arready(main_arready),
+    .main_ar_req(main_ar_req),
+    .chk_arvalid(chk_arvalid),
+    .chk_ar_req(chk_ar_req),
+    .main_awvalid(main_awvalid),
+    .main_awready(main_awready),
+    .main_aw_req(main_aw_req),
+    .chk_awvalid(chk_awvalid),
+    .chk_aw_req(chk_aw_req),
+    .fab_arvalid(fab_arvalid),
+    .fab_arready(fab_arready),
+    .fab_arid(fab_arid),
+    .fab_ar_req({
+      fab_arid[RDD_CORE_ID_W-1:0], fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock,
+      fab_arcache, fab_arprot
+    }),
+    .fab_awvalid(fab_awvalid),
+    .fab_awready(fab_awready),
+    .fab_awid(fab_awid),
+    .fab_aw_req({
+      fab_awid[RDD_CORE_ID_W-1:0], fab_awaddr, fab_awlen, fab_awsize, fab_awburst, fab_awlock,
+      fab_awcache, fab_awprot, fab_awuser
+    })
+);

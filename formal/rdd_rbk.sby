@@ -1,0 +1,19 @@
+# Rollback reaches resume within its fixed length, acknowledge waits excluded
+[options]
+mode bmc
+depth 48
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top rdd_rbk_formal rdd_rbk.v rdd_rbk_formal.sv
+prep -top rdd_rbk_formal
+flatten
+memory_map
+
+[files]
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/rbk/rdd_rbk.v
+rdd_rbk_formal.sv

@@ -1,0 +1,313 @@
+// Proof harness for rdd_rbk on the reduced build
+module rdd_rbk_formal (
+    input wire clk,
+    input wire rollback_pick,
+    input wire self_test_pick,
+    input wire boot_done_pick,
+    input wire main_halt_ack_pick,
+    input wire chk_halt_ack_pick,
+    input wire main_restore_ack_pick,
+    input wire chk_restore_ack_pick,
+    input wire rpl_head_excl,
+    input wire [63:0] cps_live_pc,
+    input wire [127:0] cps_rd_value
+);
+
+  `include "rdd_defs.vh"
+
+  localparam RBK_CYCLES = RDD_PAIRS + RDD_CPS_RD_LAT + 5;
+  localparam LENGTH_MAX = 72;
+  // Halt at the checker's port three cycles after rdd_rbk, the acknowledge
+  // within RDD_HALT_ACK_MAX, one more cycle into the port register
+  localparam WAIT_MAX = RDD_HALT_ACK_MAX + 4;
+  localparam RUN_MAX = WAIT_MAX + RBK_CYCLES + 2;
+  localparam CNT_W = 8;
+
+  // Reset in the first cycle only
+  reg reset_done = 1'b0;
+  wire rst_n = reset_done;
+
+  always @(posedge clk) begin
+    reset_done <= 1'b1;
+  end
+
+  wire rbk_halt_req;
+  wire rbk_dc_inv;
+  wire [1:0] rbk_rst_we;
+  wire [3:0] rbk_rst_class;
+  wire [9:0] rbk_rst_index;
+  wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  wire rbk_resume;
+  wire [RDD_XLEN-1:0] rbk_resume_pc;
+  wire rbk_resume_excl;
+  wire rbk_discard;
+  wire rbk_rd_valid;
+  wire [RDD_PAIR_W-1:0] rbk_rd_pair;
+  wire rbk_restore_live;
+  wire rbk_rewind;
+  wire rbk_busy;
+  wire rbk_window;
+  wire rbk_halted;
+  wire rbk_halt_timeout;
+  wire rbk_restore_timeout;
+  wire rbk_done;
+
+  reg boot_done_q;
+  reg boot_over_q;
+  reg main_ack_q;
+  reg chk_ack_q;
+  reg main_rack_q;
+  reg chk_rack_q;
+  reg [RDD_CPS_RD_LAT-1:0] rd_valid_pipe;
+  reg [RDD_CPS_RD_LAT*RDD_PAIR_W-1:0] rd_pair_pipe;
+
+  // rdd_err starts a rollback only while none runs, never before boot
+  wire err_rollback_start = rollback_pick && boot_over_q && !rbk_busy;
+
+  rdd_rbk u_rbk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(1'b0),
+      .stg_main_halt_ack_q(main_ack_q),
+      .stg_chk_halt_ack_q(chk_ack_q),
+      .stg_main_restore_ack_q(main_rack_q),
+      .stg_chk_restore_ack_q(chk_rack_q),
+      .ivl_target_valid(1'b1),
+      .cps_wr_idle(1'b1),
+      .cps_live_pc(cps_live_pc),
+      .cps_rd_valid(rd_valid_pipe[RDD_CPS_RD_LAT-1]),
+      .cps_rd_pair(rd_pair_pipe[(RDD_CPS_RD_LAT-1)*RDD_PAIR_W+:RDD_PAIR_W]),
+      .cps_rd_value(cps_rd_value),
+      .rpl_head_excl(rpl_head_excl),
+      .stc_st_halt(self_test_pick && boot_done_q),
+      .stc_boot_done(boot_done_q),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_dc_inv(rbk_dc_inv),
+      .rbk_rst_we(rbk_rst_we),
+      .rbk_rst_class(rbk_rst_class),
+      .rbk_rst_index(rbk_rst_index),
+      .rbk_rst_value(rbk_rst_value),
+      .rbk_resume(rbk_resume),
+      .rbk_resume_pc(rbk_resume_pc),
+      .rbk_resume_excl(rbk_resume_excl),
+      .rbk_discard(rbk_discard),
+      .rbk_rd_valid(rbk_rd_valid),
+      .rbk_rd_pair(rbk_rd_pair),
+      .rbk_restore_live(rbk_restore_live),
+      .rbk_rewind(rbk_rewind),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done)
+  );
+
+  // Restore reads come back RDD_CPS_RD_LAT cycles later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_pipe <= {RDD_CPS_RD_LAT{1'b0}};
+      rd_pair_pipe  <= {(RDD_CPS_RD_LAT * RDD_PAIR_W) {1'b0}};
+      boot_done_q   <= 1'b0;
+      boot_over_q   <= 1'b0;
+    end else begin
+      rd_valid_pipe <= {rd_valid_pipe[RDD_CPS_RD_LAT-2:0], rbk_rd_valid};
+      rd_pair_pipe  <= {rd_pair_pipe[(RDD_CPS_RD_LAT-1)*RDD_PAIR_W-1:0], rbk_rd_pair};
+      boot_done_q   <= boot_done_q || boot_done_pick;
+      boot_over_q   <= boot_done_q;
+    end
+  end
+
+  // Core models behind the bundle: main one cycle after rdd_rbk, the checker
+  // three cycles after
+
+  reg [2:0] halt_line;
+  reg [2:0] resume_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_line   <= 3'b111;
+      resume_line <= 3'b000;
+    end else begin
+      halt_line   <= {halt_line[1:0], rbk_halt_req};
+      resume_line <= {resume_line[1:0], rbk_resume};
+    end
+  end
+
+  wire main_halt_ack;
+  wire chk_halt_ack;
+  wire main_restore_ack;
+  wire chk_restore_ack;
+
+  rdd_rbk_formal_core u_main_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt_line[0]),
+      .resume(resume_line[0]),
+      .ack_pick(main_halt_ack_pick),
+      .restore_pick(main_restore_ack_pick),
+      .halt_ack(main_halt_ack),
+      .restore_ack(main_restore_ack)
+  );
+
+  rdd_rbk_formal_core u_chk_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt_line[2]),
+      .resume(resume_line[2]),
+      .ack_pick(chk_halt_ack_pick),
+      .restore_pick(chk_restore_ack_pick),
+      .halt_ack(chk_halt_ack),
+      .restore_ack(chk_restore_ack)
+  );
+
+  // Port registers of stg
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_ack_q  <= 1'b0;
+      chk_ack_q   <= 1'b0;
+      main_rack_q <= 1'b0;
+      chk_rack_q  <= 1'b0;
+    end else begin
+      main_ack_q  <= main_halt_ack;
+      chk_ack_q   <= chk_halt_ack;
+      main_rack_q <= main_restore_ack;
+      chk_rack_q  <= chk_restore_ack;
+    end
+  end
+
+  // Rollback length. S is the start cycle and W the cycles from S until the
+  // later halt acknowledge has been seen. The length runs from S to the main
+  // core's resume at its port, less W.
+
+  reg active_q;
+  reg [CNT_W-1:0] since_start_q;
+  reg [CNT_W-1:0] wait_q;
+  reg main_seen_q;
+  reg chk_seen_q;
+
+  reg main_owed_q;
+  reg chk_owed_q;
+
+  // An acknowledge counts only once the core has answered the previous
+  // resume, because it may still show the halt acknowledge of a self-test.
+  wire main_fresh = main_ack_q && !main_owed_q;
+  wire chk_fresh = chk_ack_q && !chk_owed_q;
+  wire main_seen = main_seen_q || main_fresh;
+  wire chk_seen = chk_seen_q || chk_fresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_owed_q <= 1'b0;
+      chk_owed_q  <= 1'b0;
+    end else begin
+      main_owed_q <= rbk_resume || (main_owed_q && !main_rack_q);
+      chk_owed_q  <= rbk_resume || (chk_owed_q && !chk_rack_q);
+    end
+  end
+  wire [CNT_W-1:0] length_at_resume = since_start_q + 1'b1 - wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      since_start_q <= {CNT_W{1'b0}};
+      wait_q <= {CNT_W{1'b0}};
+      main_seen_q <= 1'b0;
+      chk_seen_q <= 1'b0;
+    end else if (err_rollback_start) begin
+      active_q <= 1'b1;
+      since_start_q <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+      wait_q <= (main_fresh && chk_fresh) ? {CNT_W{1'b0}} : {{(CNT_W - 1) {1'b0}}, 1'b1};
+      main_seen_q <= main_fresh;
+      chk_seen_q <= chk_fresh;
+    end else if (active_q) begin
+      if (rbk_resume) begin
+        active_q <= 1'b0;
+      end
+      if (since_start_q != {CNT_W{1'b1}}) begin
+        since_start_q <= since_start_q + 1'b1;
+      end
+      if (!(main_seen && chk_seen) && wait_q != {CNT_W{1'b1}}) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      main_seen_q <= main_seen;
+      chk_seen_q <= chk_seen;
+    end
+  end
+
+  // Properties
+
+  always @(*) begin
+    if (reset_done) begin
+      if (active_q) begin
+        assert (since_start_q <= RUN_MAX);
+        if (rbk_resume) begin
+          assert (length_at_resume <= LENGTH_MAX);
+          assert (length_at_resume <= RBK_CYCLES + 3);
+        end
+      end
+      assert (!rbk_halt_timeout);
+      assert (!rbk_restore_timeout);
+    end
+  end
+
+endmodule
+
+// Core halt contract: halt_ack rises within RDD_HALT_ACK_MAX cycles of halt
+// and stays up until resume, restore_ack pulses once within
+// RDD_RESTORE_ACK_MAX cycles of resume.
+module rdd_rbk_formal_core (
+    input wire clk,
+    input wire rst_n,
+    input wire halt,
+    input wire resume,
+    input wire ack_pick,
+    input wire restore_pick,
+    output reg halt_ack,
+    output wire restore_ack
+);
+
+  `include "rdd_defs.vh"
+
+  reg [6:0] halt_cnt_q;
+  reg owed_q;
+  reg [6:0] restore_cnt_q;
+
+  wire ack_due = (halt_cnt_q == RDD_HALT_ACK_MAX[6:0] - 7'd1);
+  wire restore_due = (restore_cnt_q == RDD_RESTORE_ACK_MAX[6:0] - 7'd1);
+
+  assign restore_ack = owed_q && (restore_pick || restore_due);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_ack <= 1'b0;
+      halt_cnt_q <= 7'd0;
+      owed_q <= 1'b0;
+      restore_cnt_q <= 7'd0;
+    end else begin
+      if (resume) begin
+        halt_ack <= 1'b0;
+        halt_cnt_q <= 7'd0;
+        owed_q <= 1'b1;
+        restore_cnt_q <= 7'd0;
+      end else begin
+        if (!halt) begin
+          halt_ack <= 1'b0;
+          halt_cnt_q <= 7'd0;
+        end else if (!halt_ack) begin
+          if (ack_pick || ack_due) begin
+            halt_ack <= 1'b1;
+          end
+          halt_cnt_q <= halt_cnt_q + 7'd1;
+        end
+        if (restore_ack) begin
+          owed_q <= 1'b0;
+        end else if (owed_q) begin
+          restore_cnt_q <= restore_cnt_q + 7'd1;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,831 @@
+// Proof harness for rdd_stg on the reduced build
+module rdd_stg_formal (
+    clk,
+    main_ret_valid,
+    main_ret_pc,
+    main_ret_dst_class,
+    main_ret_dst_index,
+    main_ret_value,
+    main_ret_store,
+    main_ret_st_addr,
+    main_ret_st_data,
+    main_ret_st_mask,
+    main_ret_flags,
+    main_awvalid,
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser,
+    main_wvalid,
+    main_wdata,
+    main_wstrb,
+    main_wlast,
+    main_bready,
+    main_arvalid,
+    main_arid,
+    main_araddr,
+    main_arlen,
+    main_arsize,
+    main_arburst,
+    main_arlock,
+    main_arcache,
+    main_arprot,
+    main_rready,
+    main_inv_ready,
+    main_halt_ack,
+    main_restore_ack,
+    chk_ret_valid,
+    chk_ret_pc,
+    chk_ret_dst_class,
+    chk_ret_dst_index,
+    chk_ret_value,
+    chk_ret_store,
+    chk_ret_st_addr,
+    chk_ret_st_data,
+    chk_ret_st_mask,
+    chk_ret_flags,
+    chk_awvalid,
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser,
+    chk_wvalid,
+    chk_wdata,
+    chk_wstrb,
+    chk_wlast,
+    chk_bready,
+    chk_arvalid,
+    chk_arid,
+    chk_araddr,
+    chk_arlen,
+    chk_arsize,
+    chk_arburst,
+    chk_arlock,
+    chk_arcache,
+    chk_arprot,
+    chk_rready,
+    chk_inv_ready,
+    chk_halt_ack,
+    chk_restore_ack,
+    fab_awready,
+    fab_wready,
+    fab_bvalid,
+    fab_bid,
+    fab_bresp,
+    fab_arready,
+    fab_rvalid,
+    fab_rid,
+    fab_rdata,
+    fab_rresp,
+    fab_rlast,
+    fab_inv_valid,
+    fab_inv_addr,
+    irq_lines,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    vsb_lookup_hit,
+    vsb_rel_valid,
+    vsb_rel_addr,
+    vsb_rel_data,
+    vsb_rel_strb,
+    vsb_rel_device,
+    vsb_fence_hold,
+    vsb_drained,
+    vsb_space_ok,
+    rcm_slot_ok,
+    rpl_ans_valid,
+    rpl_ans_match,
+    rpl_ans_resp,
+    rpl_replay_pending,
+    rpl_full,
+    ivl_special_ok,
+    rbk_halt_req,
+    rbk_dc_inv,
+    rbk_rst_we,
+    rbk_rst_class,
+    rbk_rst_index,
+    rbk_rst_value,
+    rbk_resume,
+    rbk_resume_pc,
+    rbk_resume_excl,
+    rbk_busy,
+    rbk_discard,
+    err_uncorr,
+    stc_st_active,
+    watch_ar_pick,
+    watch_aw_pick
+);
+
+  `include "rdd_defs.vh"
+
+  localparam AR_REQ_W = RDD_CMP_AR_W - 1;
+  localparam AW_REQ_W = RDD_CMP_AW_W - 1;
+  localparam CNT_W = 3;
+  localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
+  localparam B_W = RDD_CORE_ID_W + 2;
+  localparam BUNDLE_W = 4 + (1 + B_W) + (1 + R_W) + (1 + RDD_LINE_W) + RDD_IRQ_W + 1 + 1 + 1 + 2 + 4
+      + 10 + 2 * RDD_XLEN + 1 + RDD_XLEN + 1;
+
+  input wire clk;
+
+  // Reset in the first cycle only
+  reg reset_done = 1'b0;
+  wire rst_n = reset_done;
+
+  always @(posedge clk) begin
+    reset_done <= 1'b1;
+  end
+
+  // Ports and neighbours, all unconstrained except the comparator
+  input wire [1:0] main_ret_valid;
+  input wire [2*RDD_XLEN-1:0] main_ret_pc;
+  input wire [3:0] main_ret_dst_class;
+  input wire [9:0] main_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] main_ret_value;
+  input wire [1:0] main_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] main_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] main_ret_st_data;
+  input wire [15:0] main_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] main_ret_flags;
+  wire main_ret_ready;
+  input wire main_awvalid;
+  wire main_awready;
+  input wire [RDD_CORE_ID_W-1:0] main_awid;
+  input wire [RDD_PADDR_W-1:0] main_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_awlen;
+  input wire [2:0] main_awsize;
+  input wire [1:0] main_awburst;
+  input wire main_awlock;
+  input wire [3:0] main_awcache;
+  input wire [2:0] main_awprot;
+  input wire [RDD_AXI_USER_W-1:0] main_awuser;
+  input wire main_wvalid;
+  wire main_wready;
+  input wire [RDD_AXI_DATA_W-1:0] main_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] main_wstrb;
+  input wire main_wlast;
+  wire main_bvalid;
+  input wire main_bready;
+  wire [RDD_CORE_ID_W-1:0] main_bid;
+  wire [1:0] main_bresp;
+  input wire main_arvalid;
+  wire main_arready;
+  input wire [RDD_CORE_ID_W-1:0] main_arid;
+  input wire [RDD_PADDR_W-1:0] main_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] main_arlen;
+  input wire [2:0] main_arsize;
+  input wire [1:0] main_arburst;
+  input wire main_arlock;
+  input wire [3:0] main_arcache;
+  input wire [2:0] main_arprot;
+  wire main_rvalid;
+  input wire main_rready;
+  wire [RDD_CORE_ID_W-1:0] main_rid;
+  wire [RDD_AXI_DATA_W-1:0] main_rdata;
+  wire [1:0] main_rresp;
+  wire main_rlast;
+  wire main_inv_valid;
+  wire [RDD_LINE_W-1:0] main_inv_addr;
+  input wire main_inv_ready;
+  wire [RDD_IRQ_W-1:0] main_irq;
+  wire main_st_drained;
+  wire main_halt;
+  input wire main_halt_ack;
+  wire main_dc_inv;
+  wire [1:0] main_rst_we;
+  wire [3:0] main_rst_class;
+  wire [9:0] main_rst_index;
+  wire [2*RDD_XLEN-1:0] main_rst_value;
+  wire main_resume;
+  wire [RDD_XLEN-1:0] main_resume_pc;
+  wire main_resume_excl;
+  input wire main_restore_ack;
+  input wire [1:0] chk_ret_valid;
+  input wire [2*RDD_XLEN-1:0] chk_ret_pc;
+  input wire [3:0] chk_ret_dst_class;
+  input wire [9:0] chk_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] chk_ret_value;
+  input wire [1:0] chk_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] chk_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] chk_ret_st_data;
+  input wire [15:0] chk_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] chk_ret_flags;
+  wire chk_ret_ready;
+  input wire chk_awvalid;
+  wire chk_awready;
+  input wire [RDD_CORE_ID_W-1:0] chk_awid;
+  input wire [RDD_PADDR_W-1:0] chk_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_awlen;
+  input wire [2:0] chk_awsize;
+  input wire [1:0] chk_awburst;
+  input wire chk_awlock;
+  input wire [3:0] chk_awcache;
+  input wire [2:0] chk_awprot;
+  input wire [RDD_AXI_USER_W-1:0] chk_awuser;
+  input wire chk_wvalid;
+  wire chk_wready;
+  input wire [RDD_AXI_DATA_W-1:0] chk_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] chk_wstrb;
+  input wire chk_wlast;
+  wire chk_bvalid;
+  input wire chk_bready;
+  wire [RDD_CORE_ID_W-1:0] chk_bid;
+  wire [1:0] chk_bresp;
+  input wire chk_arvalid;
+  wire chk_arready;
+  input wire [RDD_CORE_ID_W-1:0] chk_arid;
+  input wire [RDD_PADDR_W-1:0] chk_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] chk_arlen;
+  input wire [2:0] chk_arsize;
+  input wire [1:0] chk_arburst;
+  input wire chk_arlock;
+  input wire [3:0] chk_arcache;
+  input wire [2:0] chk_arprot;
+  wire chk_rvalid;
+  input wire chk_rready;
+  wire [RDD_CORE_ID_W-1:0] chk_rid;
+  wire [RDD_AXI_DATA_W-1:0] chk_rdata;
+  wire [1:0] chk_rresp;
+  wire chk_rlast;
+  wire chk_inv_valid;
+  wire [RDD_LINE_W-1:0] chk_inv_addr;
+  input wire chk_inv_ready;
+  wire [RDD_IRQ_W-1:0] chk_irq;
+  wire chk_st_drained;
+  wire chk_halt;
+  input wire chk_halt_ack;
+  wire chk_dc_inv;
+  wire [1:0] chk_rst_we;
+  wire [3:0] chk_rst_class;
+  wire [9:0] chk_rst_index;
+  wire [2*RDD_XLEN-1:0] chk_rst_value;
+  wire chk_resume;
+  wire [RDD_XLEN-1:0] chk_resume_pc;
+  wire chk_resume_excl;
+  input wire chk_restore_ack;
+  wire fab_awvalid;
+  input wire fab_awready;
+  wire [RDD_FAB_ID_W-1:0] fab_awid;
+  wire [RDD_PADDR_W-1:0] fab_awaddr;
+  wire [RDD_AXI_LEN_W-1:0] fab_awlen;
+  wire [2:0] fab_awsize;
+  wire [1:0] fab_awburst;
+  wire fab_awlock;
+  wire [3:0] fab_awcache;
+  wire [2:0] fab_awprot;
+  wire [RDD_AXI_USER_W-1:0] fab_awuser;
+  wire fab_wvalid;
+  input wire fab_wready;
+  wire [RDD_AXI_DATA_W-1:0] fab_wdata;
+  wire [RDD_AXI_STRB_W-1:0] fab_wstrb;
+  wire fab_wlast;
+  input wire fab_bvalid;
+  wire fab_bready;
+  input wire [RDD_FAB_ID_W-1:0] fab_bid;
+  input wire [1:0] fab_bresp;
+  wire fab_arvalid;
+  input wire fab_arready;
+  wire [RDD_FAB_ID_W-1:0] fab_arid;
+  wire [RDD_PADDR_W-1:0] fab_araddr;
+  wire [RDD_AXI_LEN_W-1:0] fab_arlen;
+  wire [2:0] fab_arsize;
+  wire [1:0] fab_arburst;
+  wire fab_arlock;
+  wire [3:0] fab_arcache;
+  wire [2:0] fab_arprot;
+  input wire fab_rvalid;
+  wire fab_rready;
+  input wire [RDD_FAB_ID_W-1:0] fab_rid;
+  input wire [RDD_AXI_DATA_W-1:0] fab_rdata;
+  input wire [1:0] fab_rresp;
+  input wire fab_rlast;
+  input wire fab_inv_valid;
+  wire fab_inv_ready;
+  input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [RDD_IRQ_W-1:0] irq_lines;
+  wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
+  wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
+  wire [RDD_CMP_W-1:0] stg_cmp_chk;
+  wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  wire stg_main_halt_ack_q;
+  wire stg_chk_halt_ack_q;
+  wire stg_main_restore_ack_q;
+  wire stg_chk_restore_ack_q;
+  wire stg_read_held;
+  wire stg_fabric_idle;
+  wire [RDD_LINE_W-1:0] stg_lookup_line;
+  input wire vsb_lookup_hit;
+  input wire vsb_rel_valid;
+  input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
+  input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
+  input wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
+  input wire vsb_rel_device;
+  wire stg_rel_ready;
+  wire stg_rel_bvalid;
+  wire stg_rel_berr;
+  input wire vsb_fence_hold;
+  input wire vsb_drained;
+  input wire vsb_space_ok;
+  input wire rcm_slot_ok;
+  wire stg_rpl_req_valid;
+  wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
+  wire stg_rpl_issue;
+  wire stg_rpl_resp_valid;
+  wire [RDD_RPL_RESP_W-1:0] stg_rpl_resp;
+  input wire rpl_ans_valid;
+  input wire rpl_ans_match;
+  input wire [RDD_RPL_RESP_W-1:0] rpl_ans_resp;
+  input wire rpl_replay_pending;
+  input wire rpl_full;
+  input wire ivl_special_ok;
+  input wire rbk_halt_req;
+  input wire rbk_dc_inv;
+  input wire [1:0] rbk_rst_we;
+  input wire [3:0] rbk_rst_class;
+  input wire [9:0] rbk_rst_index;
+  input wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  input wire rbk_resume;
+  input wire [RDD_XLEN-1:0] rbk_resume_pc;
+  input wire rbk_resume_excl;
+  input wire rbk_busy;
+  input wire rbk_discard;
+  input wire err_uncorr;
+  input wire stc_st_active;
+
+  rdd_stg u_stg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .main_ret_valid(main_ret_valid),
+      .main_ret_pc(main_ret_pc),
+      .main_ret_dst_class(main_ret_dst_class),
+      .main_ret_dst_index(main_ret_dst_index),
+      .main_ret_value(main_ret_value),
+      .main_ret_store(main_ret_store),
+      .main_ret_st_addr(main_ret_st_addr),
+      .main_ret_st_data(main_ret_st_data),
+      .main_ret_st_mask(main_ret_st_mask),
+      .main_ret_flags(main_ret_flags),
+      .main_ret_ready(main_ret_ready),
+      .main_awvalid(main_awvalid),
+      .main_awready(main_awready),
+      .main_awid(main_awid),
+      .main_awaddr(main_awaddr),
+      .main_awlen(main_awlen),
+      .main_awsize(main_awsize),
+      .main_awburst(main_awburst),
+      .main_awlock(main_awlock),
+      .main_awcache(main_awcache),
+      .main_awprot(main_awprot),
+      .main_awuser(main_awuser),
+      .main_wvalid(main_wvalid),
+      .main_wready(main_wready),
+      .main_wdata(main_wdata),
+      .main_wstrb(main_wstrb),
+      .main_wlast(main_wlast),
+      .main_bvalid(main_bvalid),
+      .main_bready(main_bready),
+      .main_bid(main_bid),
+      .main_bresp(main_bresp),
+      .main_arvalid(main_arvalid),
+      .main_arready(main_arready),
+      .main_arid(main_arid),
+      .main_araddr(main_araddr),
+      .main_arlen(main_arlen),
+      .main_arsize(main_arsize),
+      .main_arburst(main_arburst),
+      .main_arlock(main_arlock),
+      .main_arcache(main_arcache),
+      .main_arprot(main_arprot),
+      .main_rvalid(main_rvalid),
+      .main_rready(main_rready),
+      .main_rid(main_rid),
+      .main_rdata(main_rdata),
+      .main_rresp(main_rresp),
+      .main_rlast(main_rlast),
+      .main_inv_valid(main_inv_valid),
+      .main_inv_addr(main_inv_addr),
+      .main_inv_ready(main_inv_ready),
+      .main_irq(main_irq),
+      .main_st_drained(main_st_drained),
+      .main_halt(main_halt),
+      .main_halt_ack(main_halt_ack),
+      .main_dc_inv(main_dc_inv),
+      .main_rst_we(main_rst_we),
+      .main_rst_class(main_rst_class),
+      .main_rst_index(main_rst_index),
+      .main_rst_value(main_rst_value),
+      .main_resume(main_resume),
+      .main_resume_pc(main_resume_pc),
+      .main_resume_excl(main_resume_excl),
+      .main_restore_ack(main_restore_ack),
+      .chk_ret_valid(chk_ret_valid),
+      .chk_ret_pc(chk_ret_pc),
+      .chk_ret_dst_class(chk_ret_dst_class),
+      .chk_ret_dst_index(chk_ret_dst_index),
+      .chk_ret_value(chk_ret_value),
+      .chk_ret_store(chk_ret_store),
+      .chk_ret_st_addr(chk_ret_st_addr),
+      .chk_ret_st_data(chk_ret_st_data),
+      .chk_ret_st_mask(chk_ret_st_mask),
+      .chk_ret_flags(chk_ret_flags),
+      .chk_ret_ready(chk_ret_ready),
+      .chk_awvalid(chk_awvalid),
+      .chk_awready(chk_awready),
+      .chk_awid(chk_awid),
+      .chk_awaddr(chk_awaddr),
+      .chk_awlen(chk_awlen),
+      .chk_awsize(chk_awsize),
+      .chk_awburst(chk_awburst),
+      .chk_awlock(chk_awlock),
+      .chk_awcache(chk_awcache),
+      .chk_awprot(chk_awprot),
+      .chk_awuser(chk_awuser),
+      .chk_wvalid(chk_wvalid),
+      .chk_wready(chk_wready),
+      .chk_wdata(chk_wdata),
+      .chk_wstrb(chk_wstrb),
+      .chk_wlast(chk_wlast),
+      .chk_bvalid(chk_bvalid),
+      .chk_bready(chk_bready),
+      .chk_bid(chk_bid),
+      .chk_bresp(chk_bresp),
+      .chk_arvalid(chk_arvalid),
+      .chk_arready(chk_arready),
+      .chk_arid(chk_arid),
+      .chk_araddr(chk_araddr),
+      .chk_arlen(chk_arlen),
+      .chk_arsize(chk_arsize),
+      .chk_arburst(chk_arburst),
+      .chk_arlock(chk_arlock),
+      .chk_arcache(chk_arcache),
+      .chk_arprot(chk_arprot),
+      .chk_rvalid(chk_rvalid),
+      .chk_rready(chk_rready),
+      .chk_rid(chk_rid),
+      .chk_rdata(chk_rdata),
+      .chk_rresp(chk_rresp),
+      .chk_rlast(chk_rlast),
+      .chk_inv_valid(chk_inv_valid),
+      .chk_inv_addr(chk_inv_addr),
+      .chk_inv_ready(chk_inv_ready),
+      .chk_irq(chk_irq),
+      .chk_st_drained(chk_st_drained),
+      .chk_halt(chk_halt),
+      .chk_halt_ack(chk_halt_ack),
+      .chk_dc_inv(chk_dc_inv),
+      .chk_rst_we(chk_rst_we),
+      .chk_rst_class(chk_rst_class),
+      .chk_rst_index(chk_rst_index),
+      .chk_rst_value(chk_rst_value),
+      .chk_resume(chk_resume),
+      .chk_resume_pc(chk_resume_pc),
+      .chk_resume_excl(chk_resume_excl),
+      .chk_restore_ack(chk_restore_ack),
+      .fab_awvalid(fab_awvalid),
+      .fab_awready(fab_awready),
+      .fab_awid(fab_awid),
+      .fab_awaddr(fab_awaddr),
+      .fab_awlen(fab_awlen),
+      .fab_awsize(fab_awsize),
+      .fab_awburst(fab_awburst),
+      .fab_awlock(fab_awlock),
+      .fab_awcache(fab_awcache),
+      .fab_awprot(fab_awprot),
+      .fab_awuser(fab_awuser),
+      .fab_wvalid(fab_wvalid),
+      .fab_wready(fab_wready),
+      .fab_wdata(fab_wdata),
+      .fab_wstrb(fab_wstrb),
+      .fab_wlast(fab_wlast),
+      .fab_bvalid(fab_bvalid),
+      .fab_bready(fab_bready),
+      .fab_bid(fab_bid),
+      .fab_bresp(fab_bresp),
+      .fab_arvalid(fab_arvalid),
+      .fab_arready(fab_arready),
+      .fab_arid(fab_arid),
+      .fab_araddr(fab_araddr),
+      .fab_arlen(fab_arlen),
+      .fab_arsize(fab_arsize),
+      .fab_arburst(fab_arburst),
+      .fab_arlock(fab_arlock),
+      .fab_arcache(fab_arcache),
+      .fab_arprot(fab_arprot),
+      .fab_rvalid(fab_rvalid),
+      .fab_rready(fab_rready),
+      .fab_rid(fab_rid),
+      .fab_rdata(fab_rdata),
+      .fab_rresp(fab_rresp),
+      .fab_rlast(fab_rlast),
+      .fab_inv_valid(fab_inv_valid),
+      .fab_inv_ready(fab_inv_ready),
+      .fab_inv_addr(fab_inv_addr),
+      .irq_lines(irq_lines),
+      .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_cmp_main_h2(stg_cmp_main_h2),
+      .stg_cmp_chk(stg_cmp_chk),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .stg_main_halt_ack_q(stg_main_halt_ack_q),
+      .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+      .stg_main_restore_ack_q(stg_main_restore_ack_q),
+      .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+      .stg_read_held(stg_read_held),
+      .stg_fabric_idle(stg_fabric_idle),
+      .stg_lookup_line(stg_lookup_line),
+      .vsb_lookup_hit(vsb_lookup_hit),
+      .vsb_rel_valid(vsb_rel_valid),
+      .vsb_rel_addr(vsb_rel_addr),
+      .vsb_rel_data(vsb_rel_data),
+      .vsb_rel_strb(vsb_rel_strb),
+      .vsb_rel_device(vsb_rel_device),
+      .stg_rel_ready(stg_rel_ready),
+      .stg_rel_bvalid(stg_rel_bvalid),
+      .stg_rel_berr(stg_rel_berr),
+      .vsb_fence_hold(vsb_fence_hold),
+      .vsb_drained(vsb_drained),
+      .vsb_space_ok(vsb_space_ok),
+      .rcm_slot_ok(rcm_slot_ok),
+      .stg_rpl_req_valid(stg_rpl_req_valid),
+      .stg_rpl_req(stg_rpl_req),
+      .stg_rpl_issue(stg_rpl_issue),
+      .stg_rpl_resp_valid(stg_rpl_resp_valid),
+      .stg_rpl_resp(stg_rpl_resp),
+      .rpl_ans_valid(rpl_ans_valid),
+      .rpl_ans_match(rpl_ans_match),
+      .rpl_ans_resp(rpl_ans_resp),
+      .rpl_replay_pending(rpl_replay_pending),
+      .rpl_full(rpl_full),
+      .ivl_special_ok(ivl_special_ok),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_dc_inv(rbk_dc_inv),
+      .rbk_rst_we(rbk_rst_we),
+      .rbk_rst_class(rbk_rst_class),
+      .rbk_rst_index(rbk_rst_index),
+      .rbk_rst_value(rbk_rst_value),
+      .rbk_resume(rbk_resume),
+      .rbk_resume_pc(rbk_resume_pc),
+      .rbk_resume_excl(rbk_resume_excl),
+      .rbk_busy(rbk_busy),
+      .rbk_discard(rbk_discard),
+      .err_uncorr(err_uncorr),
+      .stc_st_active(stc_st_active)
+  );
+
+  // Comparator model: group flags two cycles after the checker drives them
+
+  reg [RDD_CMP_GROUPS-1:0] differ_q;
+  reg [RDD_CMP_GROUPS-1:0] mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] differ;
+
+  assign differ[RDD_GRP_AR] = stg_cmp_main_h2[RDD_CMP_AR_LSB+:RDD_CMP_AR_W] !=
+      stg_cmp_chk[RDD_CMP_AR_LSB+:RDD_CMP_AR_W];
+  assign differ[RDD_GRP_AW] = stg_cmp_main_h2[RDD_CMP_AW_LSB+:RDD_CMP_AW_W] !=
+      stg_cmp_chk[RDD_CMP_AW_LSB+:RDD_CMP_AW_W];
+  assign differ[RDD_GRP_W] = stg_cmp_main_h2[RDD_CMP_W_LSB+:RDD_CMP_W_W] !=
+      stg_cmp_chk[RDD_CMP_W_LSB+:RDD_CMP_W_W];
+  assign differ[RDD_GRP_RESP] = stg_cmp_main_h2[RDD_CMP_RESP_LSB+:RDD_CMP_RESP_W] !=
+      stg_cmp_chk[RDD_CMP_RESP_LSB+:RDD_CMP_RESP_W];
+  assign differ[RDD_GRP_RET] = stg_cmp_main_h2[RDD_CMP_RET_LSB+:RDD_CMP_RET_W] !=
+      stg_cmp_chk[RDD_CMP_RET_LSB+:RDD_CMP_RET_W];
+  assign differ[RDD_GRP_ACK] = stg_cmp_main_h2[RDD_CMP_ACK_LSB+:RDD_CMP_ACK_W] !=
+      stg_cmp_chk[RDD_CMP_ACK_LSB+:RDD_CMP_ACK_W];
+  assign differ[RDD_GRP_INV] = stg_cmp_main_h2[RDD_CMP_INV_LSB+:RDD_CMP_INV_W] !=
+      stg_cmp_chk[RDD_CMP_INV_LSB+:RDD_CMP_INV_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      differ_q   <= {RDD_CMP_GROUPS{1'b0}};
+      mismatch_q <= {RDD_CMP_GROUPS{1'b0}};
+    end else begin
+      differ_q   <= differ;
+      mismatch_q <= differ_q;
+    end
+  end
+
+  assign cmp_mismatch_q = mismatch_q;
+
+  // Stagger: the checker's bundle is the main one of two cycles earlier
+
+  wire [BUNDLE_W-1:0] main_bundle = {
+    main_ret_ready,
+    main_awready,
+    main_wready,
+    main_arready,
+    main_bvalid,
+    main_bid,
+    main_bresp,
+    main_rvalid,
+    main_rid,
+    main_rdata,
+    main_rresp,
+    main_rlast,
+    main_inv_valid,
+    main_inv_addr,
+    main_irq,
+    main_st_drained,
+    main_halt,
+    main_dc_inv,
+    main_rst_we,
+    main_rst_class,
+    main_rst_index,
+    main_rst_value,
+    main_resume,
+    main_resume_pc,
+    main_resume_excl
+  };
+  wire [BUNDLE_W-1:0] chk_bundle = {
+    chk_ret_ready,
+    chk_awready,
+    chk_wready,
+    chk_arready,
+    chk_bvalid,
+    chk_bid,
+    chk_bresp,
+    chk_rvalid,
+    chk_rid,
+    chk_rdata,
+    chk_rresp,
+    chk_rlast,
+    chk_inv_valid,
+    chk_inv_addr,
+    chk_irq,
+    chk_st_drained,
+    chk_halt,
+    chk_dc_inv,
+    chk_rst_we,
+    chk_rst_class,
+    chk_rst_index,
+    chk_rst_value,
+    chk_resume,
+    chk_resume_pc,
+    chk_resume_excl
+  };
+
+  reg [BUNDLE_W-1:0] main_bundle_h1;
+  reg [BUNDLE_W-1:0] main_bundle_h2;
+  reg [1:0] history_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= 2'd0;
+    end else if (history_q != 2'd2) begin
+      history_q <= history_q + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    main_bundle_h1 <= main_bundle;
+    main_bundle_h2 <= main_bundle_h1;
+  end
+
+  // Compared requests: one watched AR and one watched AW request word.
+  // A main request accepted in cycle t counts as clean in t+4, when the
+  // flags for the checker's copy of t+2 are known.
+
+  input wire [AR_REQ_W-1:0] watch_ar_pick;
+  input wire [AW_REQ_W-1:0] watch_aw_pick;
+  reg [AR_REQ_W-1:0] watch_ar;
+  reg [AW_REQ_W-1:0] watch_aw;
+
+  always @(posedge clk) begin
+    if (!reset_done) begin
+      watch_ar <= watch_ar_pick;
+      watch_aw <= watch_aw_pick;
+    end
+  end
+
+  wire [AR_REQ_W-1:0] main_ar_req = {
+    main_arid, main_araddr, main_arlen, main_arsize, main_arburst, main_arlock, main_arcache,
+    main_arprot
+  };
+  wire [AR_REQ_W-1:0] chk_ar_req = {
+    chk_arid, chk_araddr, chk_arlen, chk_arsize, chk_arburst, chk_arlock, chk_arcache, chk_arprot
+  };
+  wire [AW_REQ_W-1:0] main_aw_req = {
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser
+  };
+  wire [AW_REQ_W-1:0] chk_aw_req = {
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser
+  };
+  wire [AR_REQ_W-1:0] fab_ar_req = {
+    fab_arid[RDD_CORE_ID_W-1:0],
+    fab_araddr,
+    fab_arlen,
+    fab_arsize,
+    fab_arburst,
+    fab_arlock,
+    fab_arcache,
+    fab_arprot
+  };
+  wire [AW_REQ_W-1:0] fab_aw_req = {
+    fab_awid[RDD_CORE_ID_W-1:0],
+    fab_awaddr,
+    fab_awlen,
+    fab_awsize,
+    fab_awburst,
+    fab_awlock,
+    fab_awcache,
+    fab_awprot,
+    fab_awuser
+  };
+
+  reg [2:1] ar_watch_h;
+  reg [2:1] aw_watch_h;
+  reg [4:3] ar_clean_h;
+  reg [4:3] aw_clean_h;
+  reg [CNT_W-1:0] ar_clean_cnt_q;
+  reg [CNT_W-1:0] aw_clean_cnt_q;
+  reg [CNT_W-1:0] ar_fab_cnt_q;
+  reg [CNT_W-1:0] aw_fab_cnt_q;
+
+  wire ar_checked = ar_watch_h[2] && chk_arvalid && (chk_ar_req == watch_ar);
+  wire aw_checked = aw_watch_h[2] && chk_awvalid && (chk_aw_req == watch_aw);
+  wire ar_fab_evt = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1] &&
+      (fab_ar_req == watch_ar);
+  wire aw_fab_evt = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1] &&
+      (fab_aw_req == watch_aw);
+  wire [CNT_W:0] ar_clean_total = {1'b0, ar_clean_cnt_q} + {{CNT_W{1'b0}}, ar_clean_h[4]};
+  wire [CNT_W:0] aw_clean_total = {1'b0, aw_clean_cnt_q} + {{CNT_W{1'b0}}, aw_clean_h[4]};
+  wire [CNT_W:0] ar_fab_total = {1'b0, ar_fab_cnt_q} + {{CNT_W{1'b0}}, ar_fab_evt};
+  wire [CNT_W:0] aw_fab_total = {1'b0, aw_fab_cnt_q} + {{CNT_W{1'b0}}, aw_fab_evt};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_watch_h <= 2'b00;
+      aw_watch_h <= 2'b00;
+      ar_clean_h <= 2'b00;
+      aw_clean_h <= 2'b00;
+      ar_clean_cnt_q <= {CNT_W{1'b0}};
+      aw_clean_cnt_q <= {CNT_W{1'b0}};
+      ar_fab_cnt_q <= {CNT_W{1'b0}};
+      aw_fab_cnt_q <= {CNT_W{1'b0}};
+    end else begin
+      ar_watch_h <= {ar_watch_h[1], main_arvalid && main_arready && (main_ar_req == watch_ar)};
+      aw_watch_h <= {aw_watch_h[1], main_awvalid && main_awready && (main_aw_req == watch_aw)};
+      ar_clean_h <= {ar_clean_h[3], ar_checked};
+      aw_clean_h <= {aw_clean_h[3], aw_checked};
+      ar_clean_cnt_q <= ar_clean_total[CNT_W-1:0];
+      aw_clean_cnt_q <= aw_clean_total[CNT_W-1:0];
+      ar_fab_cnt_q <= ar_fab_total[CNT_W-1:0];
+      aw_fab_cnt_q <= aw_fab_total[CNT_W-1:0];
+    end
+  end
+
+  // Keep the counters in range
+  always @(*) begin
+    assume (ar_clean_cnt_q != {CNT_W{1'b1}});
+    assume (aw_clean_cnt_q != {CNT_W{1'b1}});
+  end
+
+  // Properties
+
+  always @(*) begin
+    if (reset_done) begin
+`ifdef RDD_FORMAL_STAGGER
+      if (history_q == 2'd2) begin
+        assert (chk_bundle == main_bundle_h2);
+      end
+`endif
+`ifdef RDD_FORMAL_CLEAN
+      assert (ar_fab_total <= ar_clean_total);
+      assert (aw_fab_total <= aw_clean_total);
+`endif
+    end
+  end
+
+endmodule

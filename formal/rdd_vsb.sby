@@ -1,0 +1,23 @@
+# Ordered, verified, exactly-once release of rdd_vsb
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . --top rdd_vsb_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_formal.sv
+prep -top rdd_vsb_formal
+flatten
+memory_map
+
+[files]
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/lib/rdd_ram_1r1w.v
+../rtl/vsb/rdd_vsb_entries.v
+../rtl/vsb/rdd_vsb_tail.v
+../rtl/vsb/rdd_vsb_rel.v
+../rtl/vsb/rdd_vsb.v
+rdd_vsb_formal.sv
