@@ -63,19 +63,23 @@ if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]] || [[ "$on
   else
     built=0
   fi
+  # Runs go in parallel, results are read back in list order
+  names=()
   while read -r tname args; do
     case "$tname" in "" | \#*) continue ;; esac
-    name=top/$tname
-    [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
-    if [ "$built" = 1 ]; then
-      # shellcheck disable=SC2086
-      timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1
-      check_log "$bdir/$tname.log" && ok=1 || ok=0
-    else
-      ok=0
-    fi
-    record "$name" "$ok"
+    [ -z "$only" ] || [[ "top/$tname" =~ ^($only)$ ]] || continue
+    names+=("$tname")
+    rm -f "$bdir/$tname.log"
+    [ "$built" = 1 ] || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    # shellcheck disable=SC2086
+    timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1 &
   done <dv/top/tests.txt
+  wait
+  for tname in "${names[@]}"; do
+    if [ "$built" = 1 ] && check_log "$bdir/$tname.log"; then ok=1; else ok=0; fi
+    record "top/$tname" "$ok"
+  done
 fi
 
 if [ $((pass + fail + known)) = 0 ]; then
