@@ -686,3 +686,13 @@ pending intervals, an 8-entry store buffer that closes an interval at four
 entries, a 4-entry replay log, 3-bit interval tags and a reserve of at most 2.
 Its ports are those of the full build. Records with destinations outside its
 entries must not be driven. Everything else behaves as specified above.
+
+Testbench access
+----------------
+
+Testbenches plant pool errors by writing the simulation model of bank ``b``'s
+data macro, ``u_cps.u_pool.g_bank[b].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row]``
+below ``rdd_top``, where slot ``{b, row}`` is held. The check bits stay in
+flops in ``u_bank``. Errors must be planted only while retirement is halted
+and the write holding registers are empty, for example after both halt
+acknowledges of a rollback.

@@ -31,13 +31,18 @@ module rdd_cmp_chk (
     end
   end
 
+  // Nothing is compared in the first two cycles after reset
+  logic [1:0] primed;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_1 <= '0;
       expect_2 <= '0;
+      primed   <= '0;
     end else begin
-      expect_1 <= differ;
+      expect_1 <= primed[1] ? differ : '0;
       expect_2 <= expect_1;
+      primed   <= {primed[0], 1'b1};
     end
   end
 

@@ -46,7 +46,7 @@ run_one() {
     # a failed check or the testbench watchdog; a run cut off by the clock says neither
     echo killed >"$dir/result"
   else
-    echo "no-result" >"$dir/result"
+    echo "no verdict (time-out or crash)" >"$dir/result"
   fi
 }
 export -f run_one copy_tree run_log

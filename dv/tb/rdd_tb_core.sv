@@ -1,0 +1,1050 @@
+// Trace-replay core model, one instance per core of the pair.
+//
+// What the testbench can use besides the ports:
+//   done         output, high once the trace (or the synthetic count) has fully retired and
+//                the final registers have been checked
+//   final_ok     1 when that check found every entry equal to the trace's final registers
+//   errors       count of failed checks (each one is also reported with $error)
+//   instret      instructions retired since the last restart point
+//   position     next trace record to retire
+//   rollbacks    resumes that carried restore writes
+//   selftests    resumes that carried none
+//   stall_cycles cycles with a record offered while ret_ready was low
+//   busy_cycles  cycles with a record offered
+//   irq_changes  changes seen on the irq lines
+// The model never prints TEST PASSED or TEST FAILED.
+//
+// Plusargs: +trace=FILE (final registers from FILE with .trace replaced by .regs, or
+// +regs=FILE), +seed=N, +corrupt=main|chk, +corrupt_at=N[,N...],
+// +corrupt_kind=value|store|pc|axi, +synthetic=1 with +synthetic_count=N.
+module rdd_tb_core #(
+    parameter string NAME = "main"
+) (
+    clk,
+    rst_n,
+    ret_valid,
+    ret_pc,
+    ret_dst_class,
+    ret_dst_index,
+    ret_value,
+    ret_store,
+    ret_st_addr,
+    ret_st_data,
+    ret_st_mask,
+    ret_flags,
+    ret_ready,
+    awvalid,
+    awready,
+    awid,
+    awaddr,
+    awlen,
+    awsize,
+    awburst,
+    awlock,
+    awcache,
+    awprot,
+    awuser,
+    wvalid,
+    wready,
+    wdata,
+    wstrb,
+    wlast,
+    bvalid,
+    bready,
+    bid,
+    bresp,
+    arvalid,
+    arready,
+    arid,
+    araddr,
+    arlen,
+    arsize,
+    arburst,
+    arlock,
+    arcache,
+    arprot,
+    rvalid,
+    rready,
+    rid,
+    rdata,
+    rresp,
+    rlast,
+    inv_valid,
+    inv_addr,
+    inv_ready,
+    irq,
+    st_drained,
+    halt,
+    halt_ack,
+    dc_inv,
+    rst_we,
+    rst_class,
+    rst_index,
+    rst_value,
+    resume,
+    resume_pc,
+    resume_excl,
+    restore_ack,
+    done
+);
+  `include "rdd_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  output logic [1:0] ret_valid;
+  output logic [2*RDD_XLEN-1:0] ret_pc;
+  output logic [3:0] ret_dst_class;
+  output logic [9:0] ret_dst_index;
+  output logic [2*RDD_XLEN-1:0] ret_value;
+  output logic [1:0] ret_store;
+  output logic [2*RDD_PADDR_W-1:0] ret_st_addr;
+  output logic [2*RDD_XLEN-1:0] ret_st_data;
+  output logic [15:0] ret_st_mask;
+  output logic [2*RDD_FLAGS_W-1:0] ret_flags;
+  input logic ret_ready;
+
+  output logic awvalid;
+  input logic awready;
+  output logic [RDD_CORE_ID_W-1:0] awid;
+  output logic [RDD_PADDR_W-1:0] awaddr;
+  output logic [RDD_AXI_LEN_W-1:0] awlen;
+  output logic [2:0] awsize;
+  output logic [1:0] awburst;
+  output logic awlock;
+  output logic [3:0] awcache;
+  output logic [2:0] awprot;
+  output logic [RDD_AXI_USER_W-1:0] awuser;
+  output logic wvalid;
+  input logic wready;
+  output logic [RDD_AXI_DATA_W-1:0] wdata;
+  output logic [RDD_AXI_STRB_W-1:0] wstrb;
+  output logic wlast;
+  input logic bvalid;
+  output logic bready;
+  input logic [RDD_CORE_ID_W-1:0] bid;
+  input logic [1:0] bresp;
+  output logic arvalid;
+  input logic arready;
+  output logic [RDD_CORE_ID_W-1:0] arid;
+  output logic [RDD_PADDR_W-1:0] araddr;
+  output logic [RDD_AXI_LEN_W-1:0] arlen;
+  output logic [2:0] arsize;
+  output logic [1:0] arburst;
+  output logic arlock;
+  output logic [3:0] arcache;
+  output logic [2:0] arprot;
+  input logic rvalid;
+  output logic rready;
+  input logic [RDD_CORE_ID_W-1:0] rid;
+  input logic [RDD_AXI_DATA_W-1:0] rdata;
+  input logic [1:0] rresp;
+  input logic rlast;
+
+  input logic inv_valid;
+  input logic [RDD_LINE_W-1:0] inv_addr;
+  output logic inv_ready;
+  input logic [RDD_IRQ_W-1:0] irq;
+  input logic st_drained;
+
+  input logic halt;
+  output logic halt_ack;
+  input logic dc_inv;
+  input logic [1:0] rst_we;
+  input logic [3:0] rst_class;
+  input logic [9:0] rst_index;
+  input logic [2*RDD_XLEN-1:0] rst_value;
+  input logic resume;
+  input logic [RDD_XLEN-1:0] resume_pc;
+  input logic resume_excl;
+  output logic restore_ack;
+
+  output logic done;
+
+  // Trace fields
+  localparam int ACC_NONE = 0;
+  localparam int ACC_LOAD = 1;
+  localparam int ACC_DEVICE = 2;
+  localparam int ACC_LR = 3;
+  localparam int ACC_AMO = 4;
+  localparam int ACC_SC = 5;
+  localparam int SIZE_SIGNED = 4;
+  localparam int SIZE_NANBOX = 5;
+
+  // Request IDs on the core AXI port
+  localparam logic [RDD_CORE_ID_W-1:0] ID_FILL = 4'd0;
+  localparam logic [RDD_CORE_ID_W-1:0] ID_DEVICE = 4'd1;
+  localparam logic [RDD_CORE_ID_W-1:0] ID_LR = 4'd2;
+  localparam logic [RDD_CORE_ID_W-1:0] ID_AMO = 4'd3;
+  localparam logic [RDD_CORE_ID_W-1:0] ID_SC = 4'd2;
+
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+
+  // A fence waits this many cycles after the last retired store before it trusts
+  // st_drained, because the bundle shows a new store only after the record pipeline.
+  localparam int DRAIN_LAG = 8;
+  localparam int HALT_DELAY_MAX = 40;
+  localparam int RESTORE_DELAY_MAX = 40;
+  localparam int CACHE_SETS = 64;
+
+  typedef enum logic [2:0] {
+    BOOT,
+    RUN,
+    HALTED,
+    RESUMING
+  } core_state_t;
+
+  typedef enum logic [1:0] {
+    ACC_IDLE,
+    ACC_REQ,
+    ACC_WAIT,
+    ACC_DONE
+  } acc_state_t;
+
+  typedef struct {
+    logic [63:0] pc;
+    logic [1:0] cls;
+    logic [4:0] index;
+    logic [63:0] value;
+    logic store;
+    logic [RDD_PADDR_W-1:0] st_addr;
+    logic [63:0] st_data;
+    logic [7:0] st_mask;
+    logic [RDD_FLAGS_W-1:0] flags;
+    int acc;
+    logic [RDD_PADDR_W-1:0] acc_addr;
+    logic [7:0] acc_size;
+    logic [63:0] acc_wdata;
+    logic [3:0] acc_op;
+    logic [63:0] acc_raw;
+  } trace_rec_t;
+
+  // Trace and what we derive from it
+  trace_rec_t trace[$];
+  logic [63:0] old_value[$];
+  int inst_before[$];
+  logic [63:0] expected[RDD_ENTRIES];
+  logic [63:0] start_pc;
+  int trace_len;
+
+  // Options
+  bit synthetic;
+  int synthetic_count;
+  bit corrupt_me;
+  int corrupt_at[$];
+  bit corrupt_fired[$];
+  string corrupt_kind;
+  longint unsigned seed;
+
+  // Architectural state as retired, and as the trace has it at the current position
+  logic [63:0] arch[RDD_ENTRIES];
+  logic [63:0] trace_state[RDD_ENTRIES];
+  logic [63:0] restored[RDD_ENTRIES];
+  bit restore_seen;
+  logic [63:0] last_pc;
+
+  // Status
+  int position;
+  int instret;
+  int errors;
+  bit final_ok;
+  int rollbacks;
+  int selftests;
+  longint unsigned stall_cycles;
+  longint unsigned busy_cycles;
+  int irq_changes;
+  logic [RDD_IRQ_W-1:0] irq_q;
+
+  core_state_t state;
+  int delay;
+  bit excl_forced;
+  int store_quiet;
+
+  // Outstanding access of the record at the head
+  acc_state_t acc_state;
+  int acc_index;
+  bit acc_got_r;
+  bit acc_got_b;
+  int acc_beat;
+  logic [63:0] acc_result;
+  bit aw_done;
+  bit w_done;
+
+  // Line tags of the modeled L1
+  bit tag_valid[CACHE_SETS];
+  logic [RDD_LINE_W-1:0] tag_line[CACHE_SETS];
+
+  // Offered lanes, qualified with ret_ready on the way out
+  logic [1:0] offer_valid;
+  trace_rec_t offer[2];
+  int offer_index[2];
+  int offer_corrupt[2];
+  int synthetic_done;
+
+  // Random words of this cycle
+  logic [63:0] draw[4];
+
+  assign ret_valid = offer_valid & {2{ret_ready & ~halt}};
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      ret_pc[lane*RDD_XLEN+:RDD_XLEN] = offer[lane].pc;
+      ret_dst_class[lane*2+:2] = offer[lane].cls;
+      ret_dst_index[lane*5+:5] = offer[lane].index;
+      ret_value[lane*RDD_XLEN+:RDD_XLEN] = offer[lane].value;
+      ret_store[lane] = offer[lane].store;
+      ret_st_addr[lane*RDD_PADDR_W+:RDD_PADDR_W] = offer[lane].st_addr;
+      ret_st_data[lane*RDD_XLEN+:RDD_XLEN] = offer[lane].st_data;
+      ret_st_mask[lane*8+:8] = offer[lane].st_mask;
+      ret_flags[lane*RDD_FLAGS_W+:RDD_FLAGS_W] = offer[lane].flags;
+    end
+  end
+
+  // Helpers
+
+  function automatic void fail(string what);
+    errors++;
+    $error("rdd_tb_core(%s): %s", NAME, what);
+  endfunction
+
+  function automatic logic [63:0] next_random();
+    seed ^= seed << 13;
+    seed ^= seed >> 7;
+    seed ^= seed << 17;
+    return seed * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function automatic int entry_of(logic [1:0] cls, logic [4:0] index);
+    case (cls)
+      RDD_DST_INT: return (index == 0) ? -1 : int'(index) - 1;
+      RDD_DST_FP: return RDD_FP_BASE + int'(index);
+      RDD_DST_CSR: return RDD_CSR_BASE + int'(index);
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit is_instruction(trace_rec_t rec);
+    return !rec.flags[RDD_FLAG_CONT] && !rec.flags[RDD_FLAG_BOUNDARY];
+  endfunction
+
+  function automatic trace_rec_t empty_record();
+    trace_rec_t rec;
+    rec.pc = '0;
+    rec.cls = RDD_DST_NONE;
+    rec.index = '0;
+    rec.value = '0;
+    rec.store = 1'b0;
+    rec.st_addr = '0;
+    rec.st_data = '0;
+    rec.st_mask = '0;
+    rec.flags = '0;
+    rec.acc = ACC_NONE;
+    rec.acc_addr = '0;
+    rec.acc_size = '0;
+    rec.acc_wdata = '0;
+    rec.acc_op = '0;
+    rec.acc_raw = '0;
+    return rec;
+  endfunction
+
+  function automatic logic [63:0] size_mask(int bytes);
+    return (bytes >= 8) ? '1 : ((64'd1 << (8 * bytes)) - 1);
+  endfunction
+
+  // Register value of a loaded raw value, extended as the instruction does
+  function automatic logic [63:0] extend(logic [63:0] raw, logic [7:0] size_field);
+    int bytes = int'(size_field[3:0]);
+    logic [63:0] value = raw & size_mask(bytes);
+    if (size_field[SIZE_NANBOX]) return {32'hFFFF_FFFF, value[31:0]};
+    if (size_field[SIZE_SIGNED] && bytes < 8 && value[8*bytes-1]) value |= ~size_mask(bytes);
+    return value;
+  endfunction
+
+  function automatic logic [2:0] size_code(int bytes);
+    case (bytes)
+      1: return 3'd0;
+      2: return 3'd1;
+      4: return 3'd2;
+      default: return 3'd3;
+    endcase
+  endfunction
+
+  // Trace loading
+
+  function automatic void load_trace(string file);
+    int fd, fields, count;
+    string line;
+    trace_rec_t rec;
+    logic [63:0] f[15];
+    logic [63:0] state_now[RDD_ENTRIES];
+    int entry;
+
+    fd = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "rdd_tb_core(%s): cannot open trace %s", NAME, file);
+    foreach (state_now[e]) state_now[e] = '0;
+    count = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      fields = $sscanf(
+          line,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14]
+      );
+      if (fields != 15) $fatal(1, "rdd_tb_core(%s): bad trace line: %s", NAME, line);
+      rec.pc = f[0];
+      rec.cls = f[1][1:0];
+      rec.index = f[2][4:0];
+      rec.value = f[3];
+      rec.store = f[4][0];
+      rec.st_addr = f[5][RDD_PADDR_W-1:0];
+      rec.st_data = f[6];
+      rec.st_mask = f[7][7:0];
+      rec.flags = f[8][RDD_FLAGS_W-1:0];
+      rec.acc = int'(f[9]);
+      rec.acc_addr = f[10][RDD_PADDR_W-1:0];
+      rec.acc_size = f[11][7:0];
+      rec.acc_wdata = f[12];
+      rec.acc_op = f[13][3:0];
+      rec.acc_raw = f[14];
+      entry = entry_of(rec.cls, rec.index);
+      old_value.push_back(entry >= 0 ? state_now[entry] : 64'd0);
+      if (entry >= 0) state_now[entry] = rec.value;
+      inst_before.push_back(count);
+      if (is_instruction(rec)) count++;
+      trace.push_back(rec);
+    end
+    inst_before.push_back(count);
+    $fclose(fd);
+    trace_len = trace.size();
+    if (trace_len == 0) $fatal(1, "rdd_tb_core(%s): trace %s is empty", NAME, file);
+  endfunction
+
+  function automatic void load_regs(string file);
+    int fd;
+    string line, name;
+    logic [63:0] entry, value;
+    int seen = 0;
+    fd = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "rdd_tb_core(%s): cannot open final registers %s", NAME, file);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %h %s", entry, value, name) < 2) continue;
+      if (entry < RDD_ENTRIES) begin
+        expected[entry[6:0]] = value;
+        seen++;
+      end
+    end
+    $fclose(fd);
+    if (seen != RDD_ENTRIES)
+      $fatal(1, "rdd_tb_core(%s): %s holds %0d entries, not %0d", NAME, file, seen, RDD_ENTRIES);
+  endfunction
+
+  initial begin
+    string trace_file, regs_file, list, kind, who;
+    int value, start;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    seed = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
+    if (!$value$plusargs("synthetic=%d", value)) value = 0;
+    synthetic = (value != 0);
+    if (!$value$plusargs("synthetic_count=%d", synthetic_count)) synthetic_count = 20000;
+
+    if (!$value$plusargs("corrupt=%s", who)) who = "";
+    corrupt_me = (who == NAME);
+    if (!$value$plusargs("corrupt_kind=%s", corrupt_kind)) corrupt_kind = "value";
+    if (corrupt_kind != "value" && corrupt_kind != "store" && corrupt_kind != "pc" &&
+        corrupt_kind != "axi")
+      $fatal(1, "rdd_tb_core(%s): unknown +corrupt_kind=%s", NAME, corrupt_kind);
+    if ($value$plusargs("corrupt_at=%s", list)) begin
+      start = 0;
+      for (int i = 0; i <= list.len(); i++) begin
+        if (i == list.len() || list[i] == ",") begin
+          corrupt_at.push_back(list.substr(start, i - 1).atoi());
+          corrupt_fired.push_back(1'b0);
+          start = i + 1;
+        end
+      end
+    end
+
+    trace_len = 0;
+    start_pc  = 64'h8000_0000;
+    if (!synthetic) begin
+      if (!$value$plusargs("trace=%s", trace_file))
+        $fatal(1, "rdd_tb_core(%s): give +trace=FILE or +synthetic=1", NAME);
+      if (!$value$plusargs("regs=%s", regs_file)) begin
+        regs_file = trace_file;
+        if (trace_file.len() > 6 && trace_file.substr(
+                trace_file.len() - 6, trace_file.len() - 1
+            ) == ".trace")
+          regs_file = {trace_file.substr(0, trace_file.len() - 7), ".regs"};
+        else regs_file = {trace_file, ".regs"};
+      end
+      load_trace(trace_file);
+      load_regs(regs_file);
+      start_pc = trace[0].pc;
+    end
+  end
+
+  // Restart point after a rollback. We walk back from the current position, undoing the
+  // trace's writes, to the latest instruction end whose PC and state match the restore.
+  function automatic int find_restart(logic [63:0] pc);
+    logic [63:0] walk[RDD_ENTRIES];
+    int entry;
+    bit same;
+    foreach (walk[e]) walk[e] = trace_state[e];
+    for (int k = position - 1; k >= 0; k--) begin
+      if (is_instruction(trace[k]) && trace[k].pc == pc) begin
+        same = 1;
+        for (int e = 0; e < RDD_PC_ENTRY; e++) if (walk[e] !== restored[e]) same = 0;
+        if (same) return k + 1;
+      end
+      entry = entry_of(trace[k].cls, trace[k].index);
+      if (entry >= 0) walk[entry] = old_value[k];
+    end
+    return -1;
+  endfunction
+
+  function automatic void report_restore_difference(logic [63:0] pc);
+    int shown = 0;
+    for (int e = 0; e < RDD_PC_ENTRY && shown < 8; e++)
+    if (trace_state[e] !== restored[e]) begin
+      $display("rdd_tb_core(%s): entry %0d restored %h, trace at position %0d has %h", NAME, e,
+               restored[e], position, trace_state[e]);
+      shown++;
+    end
+    $display("rdd_tb_core(%s): resume PC %h, last retired PC %h", NAME, pc, last_pc);
+  endfunction
+
+  function automatic void final_check();
+    int differences = 0;
+    for (int e = 0; e < RDD_ENTRIES; e++) begin
+      logic [63:0] have = (e == RDD_PC_ENTRY) ? last_pc : arch[e];
+      if (have !== expected[e]) begin
+        if (differences < 8)
+          $display(
+              "rdd_tb_core(%s): final entry %0d is %h, expected %h", NAME, e, have, expected[e]
+          );
+        differences++;
+      end
+    end
+    final_ok = (differences == 0);
+    if (!final_ok) fail($sformatf("%0d final entries differ from the trace", differences));
+    else
+      $display(
+          "rdd_tb_core(%s): trace done, %0d instructions, final registers match", NAME, instret
+      );
+  endfunction
+
+  // Corruption armed for the record about to be offered, as an index into corrupt_at
+  function automatic int armed_corruption();
+    if (!corrupt_me || synthetic) return -1;
+    foreach (corrupt_at[i]) if (!corrupt_fired[i] && instret >= corrupt_at[i]) return i;
+    return -1;
+  endfunction
+
+  // Synthetic records: a sweep over every entry, then random destinations and 30% stores
+  function automatic trace_rec_t synthetic_record(int number, logic [63:0] word_a,
+                                                  logic [63:0] word_b);
+    trace_rec_t rec = empty_record();
+    int entry;
+    rec.pc = 64'h8000_0000 + 64'(number) * 4;
+    entry  = (number < RDD_PC_ENTRY) ? number : int'(word_a[6:0]) % RDD_PC_ENTRY;
+    if (entry < RDD_FP_BASE) begin
+      rec.cls   = RDD_DST_INT;
+      rec.index = 5'(entry + 1);
+    end else if (entry < RDD_CSR_BASE) begin
+      rec.cls   = RDD_DST_FP;
+      rec.index = 5'(entry - RDD_FP_BASE);
+    end else begin
+      rec.cls   = RDD_DST_CSR;
+      rec.index = 5'(entry - RDD_CSR_BASE);
+    end
+    rec.value = word_b;
+    if (number >= RDD_PC_ENTRY && word_a[15:8] < 8'd77) begin
+      rec.store   = 1'b1;
+      rec.st_addr = 40'h00_8000_0000 | {24'd0, word_a[28:16], 3'b000};
+      rec.st_data = ~word_b;
+      rec.st_mask = 8'hFF;
+    end
+    return rec;
+  endfunction
+
+  // Main loop
+
+  task automatic reset_model();
+    state = BOOT;
+    position = 0;
+    instret = 0;
+    errors = 0;
+    final_ok = 0;
+    rollbacks = 0;
+    selftests = 0;
+    stall_cycles = 0;
+    busy_cycles = 0;
+    irq_changes = 0;
+    irq_q = '0;
+    delay = 0;
+    excl_forced = 0;
+    store_quiet = DRAIN_LAG;
+    acc_state = ACC_IDLE;
+    acc_index = -1;
+    synthetic_done = 0;
+    restore_seen = 0;
+    last_pc = start_pc;
+    foreach (arch[e]) arch[e] = '0;
+    foreach (trace_state[e]) trace_state[e] = '0;
+    foreach (restored[e]) restored[e] = '0;
+    foreach (tag_valid[s]) tag_valid[s] = 0;
+    foreach (corrupt_fired[i]) corrupt_fired[i] = 0;
+    offer_valid <= '0;
+    offer[0] <= empty_record();
+    offer[1] <= empty_record();
+    awvalid <= 0;
+    wvalid <= 0;
+    arvalid <= 0;
+    bready <= 0;
+    rready <= 0;
+    inv_ready <= 0;
+    halt_ack <= 0;
+    restore_ack <= 0;
+    done <= 0;
+    clear_aw();
+    clear_ar();
+  endtask
+
+  task automatic clear_aw();
+    awid <= '0;
+    awaddr <= '0;
+    awlen <= '0;
+    awsize <= '0;
+    awburst <= '0;
+    awlock <= 0;
+    awcache <= '0;
+    awprot <= '0;
+    awuser <= '0;
+    wdata <= '0;
+    wstrb <= '0;
+    wlast <= 0;
+  endtask
+
+  task automatic clear_ar();
+    arid <= '0;
+    araddr <= '0;
+    arlen <= '0;
+    arsize <= '0;
+    arburst <= '0;
+    arlock <= 0;
+    arcache <= '0;
+    arprot <= '0;
+  endtask
+
+  // One lane retired: state, trace position and one-shot corruption bookkeeping
+  task automatic retire_lane(int lane);
+    trace_rec_t rec = offer[lane];
+    int entry = entry_of(rec.cls, rec.index);
+    if (entry >= 0) arch[entry] = rec.value;
+    last_pc = rec.pc;
+    if (rec.store) store_quiet = 0;
+    if (offer_corrupt[lane] >= 0) corrupt_fired[offer_corrupt[lane]] = 1;
+    if (synthetic) begin
+      synthetic_done++;
+      if (is_instruction(rec)) instret++;
+      return;
+    end
+    entry = entry_of(trace[position].cls, trace[position].index);
+    if (entry >= 0) trace_state[entry] = trace[position].value;
+    if (offer_index[lane] == acc_index) begin
+      acc_state = ACC_IDLE;
+      acc_index = -1;
+    end
+    if (is_instruction(trace[position])) instret++;
+    position++;
+  endtask
+
+  // Response beats for the access at the head; anything else is an error
+  task automatic take_r();
+    trace_rec_t rec;
+    int offset;
+    logic [63:0] raw;
+    if (state != RUN || acc_index < 0 || acc_state == ACC_DONE) begin
+      if (state == RUN) fail($sformatf("R beat with ID %0d and no read outstanding", rid));
+      return;
+    end
+    rec = trace[acc_index];
+    offset = int'(rec.acc_addr[3:0]);
+    if (rec.acc == ACC_LOAD) begin
+      if (rid != ID_FILL) fail($sformatf("line fill answered with ID %0d", rid));
+      if (acc_beat == int'(rec.acc_addr[5:4])) begin
+        raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
+        if (raw !== rec.acc_raw)
+          fail($sformatf(
+               "load at %h read %h from the fabric, trace has %h", rec.acc_addr, raw, rec.acc_raw));
+      end
+      acc_beat++;
+      if (rlast != (acc_beat == 4)) fail("line fill RLAST out of place");
+      if (rlast) begin
+        tag_valid[rec.acc_addr[RDD_LINE_LSB+:6]] = 1;
+        tag_line[rec.acc_addr[RDD_LINE_LSB+:6]] = rec.acc_addr[RDD_PADDR_W-1:RDD_LINE_LSB];
+        acc_state = ACC_DONE;
+      end
+      return;
+    end
+    raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
+    if (!rlast) fail("single-beat read without RLAST");
+    case (rec.acc)
+      ACC_DEVICE, ACC_AMO: begin
+        acc_result = extend(raw, rec.acc_size);
+        if (raw !== rec.acc_raw)
+          fail($sformatf(
+               "%s at %h returned %h, trace has %h",
+               rec.acc == ACC_AMO ? "atomic" : "device read",
+               rec.acc_addr,
+               raw,
+               rec.acc_raw
+               ));
+      end
+      ACC_LR: begin
+        acc_result = rec.value;
+        if (raw !== rec.acc_raw)
+          fail($sformatf(
+               "exclusive load at %h read %h, trace has %h", rec.acc_addr, raw, rec.acc_raw));
+      end
+      default: fail($sformatf("R beat for a store-only access at %h", rec.acc_addr));
+    endcase
+    acc_got_r = 1;
+    if (rec.acc != ACC_AMO || acc_got_b) acc_state = ACC_DONE;
+    if (acc_state == ACC_DONE && (arvalid || awvalid || wvalid))
+      fail($sformatf("response at %h before its request was accepted", rec.acc_addr));
+  endtask
+
+  task automatic take_b();
+    trace_rec_t rec;
+    if (state != RUN || acc_index < 0 || acc_state == ACC_DONE) begin
+      if (state == RUN) fail($sformatf("B with ID %0d and no write outstanding", bid));
+      return;
+    end
+    rec = trace[acc_index];
+    if (rec.acc == ACC_SC) begin
+      acc_result = (bresp == RESP_EXOKAY) ? 64'd0 : 64'd1;
+      if (acc_result != rec.acc_raw)
+        fail($sformatf(
+             "exclusive store at %h %s, trace says it %s",
+             rec.acc_addr,
+             acc_result == 0 ? "succeeded" : "failed",
+             rec.acc_raw == 0 ? "succeeded" : "failed"
+             ));
+      acc_state = ACC_DONE;
+    end else if (rec.acc == ACC_AMO) begin
+      acc_got_b = 1;
+      if (acc_got_r) acc_state = ACC_DONE;
+    end else fail($sformatf("B for a read at %h", rec.acc_addr));
+  endtask
+
+  // Put the head record's request on AXI
+  task automatic launch(int index);
+    trace_rec_t rec = trace[index];
+    int bytes = int'(rec.acc_size[3:0]);
+    int offset = int'(rec.acc_addr[3:0]);
+    logic [RDD_PADDR_W-1:0] addr = rec.acc_addr;
+    int armed = armed_corruption();
+    if (armed >= 0 && corrupt_kind == "axi") begin
+      addr[RDD_LINE_LSB]   = ~addr[RDD_LINE_LSB];
+      corrupt_fired[armed] = 1;
+      $display("rdd_tb_core(%s): corrupting the request of instruction %0d", NAME, instret);
+    end
+    acc_index = index;
+    acc_state = ACC_REQ;
+    acc_got_r = 0;
+    acc_got_b = 0;
+    acc_beat = 0;
+    aw_done = 0;
+    w_done = 0;
+    if (rec.acc == ACC_AMO || rec.acc == ACC_SC) begin
+      awvalid <= 1;
+      awid <= (rec.acc == ACC_AMO) ? ID_AMO : ID_SC;
+      awaddr <= addr;
+      awlen <= '0;
+      awsize <= size_code(bytes);
+      awburst <= 2'b01;
+      awlock <= (rec.acc == ACC_SC);
+      awcache <= 4'b0011;
+      awprot <= 3'b001;
+      awuser <= (rec.acc == ACC_AMO) ? rec.acc_op : RDD_AMO_NONE;
+      wvalid <= 1;
+      wdata <= RDD_AXI_DATA_W'(rec.acc_wdata & size_mask(bytes)) << (8 * offset);
+      wstrb <= RDD_AXI_STRB_W'((32'd1 << bytes) - 1) << offset;
+      wlast <= 1;
+      if (rec.acc == ACC_SC && excl_forced) excl_forced = 0;
+    end else begin
+      arvalid <= 1;
+      arprot  <= 3'b001;
+      arburst <= 2'b01;
+      if (rec.acc == ACC_LOAD) begin
+        arid <= ID_FILL;
+        araddr <= {addr[RDD_PADDR_W-1:RDD_LINE_LSB], 6'd0};
+        arlen <= 8'd3;
+        arsize <= 3'd4;
+        arlock <= 0;
+        arcache <= 4'b0011;
+      end else begin
+        arid <= (rec.acc == ACC_LR) ? ID_LR : ID_DEVICE;
+        araddr <= addr;
+        arlen <= '0;
+        arsize <= size_code(bytes);
+        arlock <= (rec.acc == ACC_LR);
+        arcache <= (rec.acc == ACC_DEVICE) ? 4'b0000 : 4'b0011;
+      end
+    end
+  endtask
+
+  // Can trace record index retire in this lane now? Starts its request when needed.
+  task automatic record_ready(input int index, input int lane, input logic [63:0] random_word,
+                              output bit ready);
+    trace_rec_t rec = trace[index];
+    logic [5:0] set;
+    ready = 0;
+    if (rec.flags[RDD_FLAG_BOUNDARY]) ready = 1;
+    else if (rec.flags[RDD_FLAG_FENCE])
+      ready = lane == 0 && index == position && st_drained && store_quiet >= DRAIN_LAG;
+    else if (rec.acc == ACC_NONE) ready = 1;
+    else if (lane != 0 || index != position) ready = 0;
+    else if (acc_index == index) ready = (acc_state == ACC_DONE);
+    else begin
+      set = rec.acc_addr[RDD_LINE_LSB+:6];
+      // a resident line still misses one time in eight
+      if (rec.acc == ACC_LOAD && tag_valid[set] &&
+          tag_line[set] == rec.acc_addr[RDD_PADDR_W-1:RDD_LINE_LSB] && random_word[2:0] != 3'd0)
+        ready = 1;
+      else launch(index);
+    end
+  endtask
+
+  // Offer for the next cycle
+  task automatic plan_offer();
+    int rate;
+    int k = position;
+    int armed;
+    trace_rec_t rec;
+    logic [1:0] valid = '0;
+    trace_rec_t lanes[2];
+    int indices[2];
+    int corrupts[2];
+    lanes[0] = empty_record();
+    lanes[1] = empty_record();
+    indices  = '{-1, -1};
+    corrupts = '{-1, -1};
+
+    if (synthetic) begin
+      for (int lane = 0; lane < 2; lane++)
+      if (synthetic_done + lane < synthetic_count) begin
+        valid[lane] = 1;
+        lanes[lane] = synthetic_record(synthetic_done + lane, draw[2*lane], draw[2*lane+1]);
+      end
+    end else begin
+      case (draw[0][1:0])
+        2'd0: rate = 0;
+        2'd1: rate = 1;
+        default: rate = 2;
+      endcase
+      for (int lane = 0; lane < rate && k < trace_len; lane++) begin
+        bit ready;
+        record_ready(k, lane, draw[1] >> (8 * lane), ready);
+        if (!ready) break;
+        rec = trace[k];
+        if (rec.acc == ACC_DEVICE || rec.acc == ACC_AMO || rec.acc == ACC_SC)
+          rec.value = acc_result;
+        armed = armed_corruption();
+        if (armed >= 0 && lane == 1 && corrupts[0] == armed) armed = -1;
+        if (armed >= 0) begin
+          if (corrupt_kind == "value" && rec.cls != RDD_DST_NONE && is_instruction(rec)) begin
+            rec.value[0]   = ~rec.value[0];
+            corrupts[lane] = armed;
+          end else if (corrupt_kind == "store" && rec.store) begin
+            rec.st_data[0] = ~rec.st_data[0];
+            corrupts[lane] = armed;
+          end else if (corrupt_kind == "pc" && is_instruction(rec)) begin
+            rec.pc[2] = ~rec.pc[2];
+            corrupts[lane] = armed;
+          end
+        end
+        valid[lane]   = 1;
+        lanes[lane]   = rec;
+        indices[lane] = k;
+        k++;
+      end
+    end
+    offer_valid <= valid;
+    offer[0] <= lanes[0];
+    offer[1] <= lanes[1];
+    offer_index   = indices;
+    offer_corrupt = corrupts;
+  endtask
+
+  task automatic start_halt();
+    state = HALTED;
+    delay = 1 + int'(draw[3][7:0]) % HALT_DELAY_MAX;
+    restore_seen = 0;
+    acc_state = ACC_IDLE;
+    acc_index = -1;
+    offer_valid <= '0;
+    awvalid <= 0;
+    wvalid <= 0;
+    arvalid <= 0;
+    clear_aw();
+    clear_ar();
+  endtask
+
+  task automatic do_resume();
+    int restart;
+    if (!restore_seen) begin
+      selftests++;
+      if (resume_pc !== last_pc)
+        fail($sformatf(
+             "resume without restore at %h, but the last retired PC is %h", resume_pc, last_pc));
+    end else begin
+      rollbacks++;
+      done <= 0;
+      if (restored[RDD_PC_ENTRY] !== resume_pc)
+        fail($sformatf("restored PC %h differs from resume_pc %h", restored[RDD_PC_ENTRY], resume_pc
+             ));
+      if (synthetic) begin
+        foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
+        last_pc = resume_pc;
+      end else begin
+        restart = find_restart(resume_pc);
+        if (restart < 0) begin
+          report_restore_difference(resume_pc);
+          $fatal(1, "rdd_tb_core(%s): no instruction end at or before position %0d has PC %h %s",
+                 NAME, position, resume_pc, "and the restored state");
+        end
+        $display("rdd_tb_core(%s): rollback from position %0d to %0d (instruction %0d)", NAME,
+                 position, restart, inst_before[restart]);
+        for (int k = position - 1; k >= restart; k--) begin
+          automatic int entry = entry_of(trace[k].cls, trace[k].index);
+          if (entry >= 0) trace_state[entry] = old_value[k];
+        end
+        position = restart;
+        instret  = inst_before[restart];
+        foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
+        last_pc = resume_pc;
+      end
+    end
+    excl_forced = resume_excl;
+    state = RESUMING;
+    delay = 1 + int'(draw[3][15:8]) % RESTORE_DELAY_MAX;
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_model();
+    end else begin
+      // Random words, drawn from the cycle the core leaves its reset halt
+      if (state != BOOT || !halt) foreach (draw[i]) draw[i] = next_random();
+
+      // Retirement of the cycle that ends now
+      for (int lane = 0; lane < 2; lane++) if (ret_valid[lane]) retire_lane(lane);
+      if (ret_valid != 0) busy_cycles++;
+      else if (offer_valid[0] && state == RUN && !halt) begin
+        busy_cycles++;
+        stall_cycles++;
+      end
+      if (store_quiet < DRAIN_LAG) store_quiet++;
+
+      // AXI handshakes
+      if (awvalid && awready) begin
+        awvalid <= 0;
+        aw_done = 1;
+      end
+      if (wvalid && wready) begin
+        wvalid <= 0;
+        w_done = 1;
+      end
+      if (arvalid && arready) begin
+        arvalid <= 0;
+        if (acc_state == ACC_REQ) acc_state = ACC_WAIT;
+      end
+      if (acc_state == ACC_REQ && aw_done && w_done) acc_state = ACC_WAIT;
+      if (rvalid && rready) take_r();
+      if (bvalid && bready) take_b();
+
+      // Invalidations and interrupts
+      if (inv_valid && inv_ready && tag_valid[inv_addr[5:0]] && tag_line[inv_addr[5:0]] == inv_addr)
+        tag_valid[inv_addr[5:0]] = 0;
+      if (irq !== irq_q) irq_changes++;
+      irq_q = irq;
+
+      // Restore port
+      if (dc_inv) foreach (tag_valid[s]) tag_valid[s] = 0;
+      for (int lane = 0; lane < 2; lane++)
+      if (rst_we[lane]) begin
+        automatic int entry = entry_of(rst_class[2*lane+:2], rst_index[5*lane+:5]);
+        if (rst_class[2*lane+:2] == RDD_DST_NONE) entry = RDD_PC_ENTRY;
+        if (entry < 0) fail("restore write to x0");
+        else restored[entry] = rst_value[RDD_XLEN*lane+:RDD_XLEN];
+        restore_seen = 1;
+      end
+      restore_ack <= 0;
+
+      case (state)
+        BOOT: if (!halt) state = RUN;
+        RUN: if (halt) start_halt();
+        HALTED: begin
+          if (resume) begin
+            halt_ack <= 0;
+            do_resume();
+          end else if (!halt) begin
+            fail("halt fell without a resume pulse");
+            state = RUN;
+          end else if (delay > 0) begin
+            delay--;
+            if (delay == 0) halt_ack <= 1;
+          end
+        end
+        RESUMING: begin
+          if (halt) start_halt();
+          else if (--delay == 0) begin
+            restore_ack <= 1;
+            state = RUN;
+          end
+        end
+        default: state = BOOT;
+      endcase
+
+      // Readies, with backpressure that never blocks forever
+      rready <= (state != RUN) || draw[2][1:0] != 2'd0;
+      bready <= (state != RUN) || draw[2][3:2] != 2'd0;
+      inv_ready <= (state != BOOT) && draw[2][5:4] != 2'd0;
+
+      // Next cycle's records and requests
+      if (state == RUN && !halt) plan_offer();
+      else offer_valid <= '0;
+
+      // End of the stream
+      if (!done && state == RUN) begin
+        if (synthetic && synthetic_done >= synthetic_count) done <= 1;
+        if (!synthetic && position == trace_len && acc_state == ACC_IDLE) begin
+          final_check();
+          done <= 1;
+        end
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,522 @@
+// Fabric slave model: memory, scripted device, exclusive monitor, atomics
+module rdd_tb_fabric
+  import rdd_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input longint unsigned cycle,
+
+    input  logic                      fab_awvalid,
+    output logic                      fab_awready,
+    input  logic [  RDD_FAB_ID_W-1:0] fab_awid,
+    input  logic [   RDD_PADDR_W-1:0] fab_awaddr,
+    input  logic [ RDD_AXI_LEN_W-1:0] fab_awlen,
+    input  logic [               2:0] fab_awsize,
+    input  logic [               1:0] fab_awburst,
+    input  logic                      fab_awlock,
+    input  logic [               3:0] fab_awcache,
+    input  logic [               2:0] fab_awprot,
+    input  logic [RDD_AXI_USER_W-1:0] fab_awuser,
+    input  logic                      fab_wvalid,
+    output logic                      fab_wready,
+    input  logic [RDD_AXI_DATA_W-1:0] fab_wdata,
+    input  logic [RDD_AXI_STRB_W-1:0] fab_wstrb,
+    input  logic                      fab_wlast,
+    output logic                      fab_bvalid,
+    input  logic                      fab_bready,
+    output logic [  RDD_FAB_ID_W-1:0] fab_bid,
+    output logic [               1:0] fab_bresp,
+    input  logic                      fab_arvalid,
+    output logic                      fab_arready,
+    input  logic [  RDD_FAB_ID_W-1:0] fab_arid,
+    input  logic [   RDD_PADDR_W-1:0] fab_araddr,
+    input  logic [ RDD_AXI_LEN_W-1:0] fab_arlen,
+    input  logic [               2:0] fab_arsize,
+    input  logic [               1:0] fab_arburst,
+    input  logic                      fab_arlock,
+    input  logic [               3:0] fab_arcache,
+    input  logic [               2:0] fab_arprot,
+    output logic                      fab_rvalid,
+    input  logic                      fab_rready,
+    output logic [  RDD_FAB_ID_W-1:0] fab_rid,
+    output logic [RDD_AXI_DATA_W-1:0] fab_rdata,
+    output logic [               1:0] fab_rresp,
+    output logic                      fab_rlast,
+
+    output logic                  fab_inv_valid,
+    input  logic                  fab_inv_ready,
+    output logic [RDD_LINE_W-1:0] fab_inv_addr
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef struct {
+    logic [RDD_FAB_ID_W-1:0] id;
+    logic [RDD_PADDR_W-1:0] addr;
+    int unsigned beats;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [RDD_AXI_USER_W-1:0] user;
+  } request_t;
+
+  typedef struct {
+    logic [RDD_FAB_ID_W-1:0] id;
+    logic [RDD_AXI_DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+    longint unsigned due;
+    int bresp_after;  // B to queue once this beat is taken, or -1
+  } beat_t;
+
+  typedef struct {
+    logic [RDD_AXI_DATA_W-1:0] data;
+    logic [RDD_AXI_STRB_W-1:0] strb;
+    logic last;
+  } wbeat_t;
+
+  // Knobs set by the test
+  int unsigned ready_pct = 70;
+  int unsigned latency_max = 12;
+  int unsigned inv_pct = 0;
+  logic [RDD_LINE_W-1:0] inv_lines[$];
+  int wrerr_store_index = -1;
+  bit watch = 0;
+  logic [RDD_PADDR_W-1:0] watch_addr;
+  bit quiet = 0;
+
+  // Memory and device
+  logic [RDD_AXI_DATA_W-1:0] mem[logic [RDD_GRAN_W-1:0]];
+  logic [RDD_XLEN-1:0] dev_values[logic [RDD_PADDR_W-1:0]][$];
+  int unsigned dev_reads[logic [RDD_PADDR_W-1:0]];
+  int unsigned dev_scripted[logic [RDD_PADDR_W-1:0]];
+  logic [RDD_PADDR_W-1:0] dev_write_addr[$];
+  logic [RDD_AXI_DATA_W-1:0] dev_write_data[$];
+  logic [RDD_AXI_STRB_W-1:0] dev_write_strb[$];
+  logic [RDD_GRAN_W-1:0] reservation[logic [RDD_FAB_ID_W-1:0]];
+
+  // Statistics and error bookkeeping
+  int unsigned errors = 0;
+  int unsigned store_count = 0;
+  int unsigned read_count = 0;
+  int unsigned atomic_count = 0;
+  int unsigned excl_count = 0;
+  int unsigned inv_sent = 0;
+  logic [RDD_PADDR_W-1:0] wrerr_addr;
+  bit wrerr_given = 0;
+  int unsigned outstanding = 0;
+
+  request_t aw_queue[$];
+  wbeat_t w_queue[$];
+  request_t ar_queue[$];
+  beat_t r_queue[$];
+  beat_t b_queue[$];
+  beat_t b_held[int];
+  int b_token = 0;
+  longint unsigned ar_due[$];
+
+  // Image loading
+  function automatic logic [RDD_AXI_DATA_W-1:0] read_gran(logic [RDD_GRAN_W-1:0] gran);
+    if (mem.exists(gran)) return mem[gran];
+    return '0;
+  endfunction
+
+  function automatic void write_dword(logic [RDD_PADDR_W-1:0] addr, logic [RDD_XLEN-1:0] data);
+    logic [RDD_AXI_DATA_W-1:0] gran_data;
+    gran_data = read_gran(addr[RDD_PADDR_W-1:RDD_GRAN_LSB]);
+    if (addr[3]) gran_data[127:64] = data;
+    else gran_data[63:0] = data;
+    mem[addr[RDD_PADDR_W-1:RDD_GRAN_LSB]] = gran_data;
+  endfunction
+
+  function automatic logic [RDD_XLEN-1:0] read_dword(logic [RDD_PADDR_W-1:0] addr);
+    logic [RDD_AXI_DATA_W-1:0] gran_data;
+    gran_data = read_gran(addr[RDD_PADDR_W-1:RDD_GRAN_LSB]);
+    return addr[3] ? gran_data[127:64] : gran_data[63:0];
+  endfunction
+
+  // Lines of "address data" in hex, one doubleword each
+  function automatic int load_image(string file);
+    int fd, count;
+    logic [63:0] addr, value;
+    string line;
+    fd = $fopen(file, "r");
+    if (fd == 0) return -1;
+    count = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h", addr, value) != 2) continue;
+      write_dword(addr[RDD_PADDR_W-1:0], value);
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // Lines of "address size value", one device read each, in order per address
+  function automatic int load_device(string file);
+    int fd, count;
+    logic [63:0] addr, value;
+    int size;
+    string line;
+    fd = $fopen(file, "r");
+    if (fd == 0) return -1;
+    count = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %d %h", addr, size, value) != 3) continue;
+      dev_values[addr[RDD_PADDR_W-1:0]].push_back(value);
+      dev_scripted[addr[RDD_PADDR_W-1:0]] = dev_scripted.exists(addr[RDD_PADDR_W-1:0]) ?
+          dev_scripted[addr[RDD_PADDR_W-1:0]] + 1 : 1;
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  // Final memory differences against a file of "address data" lines
+  function automatic int compare_image(string file);
+    int fd, differences;
+    logic [63:0] addr, value;
+    string line;
+    fd = $fopen(file, "r");
+    if (fd == 0) return -1;
+    differences = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h", addr, value) != 2) continue;
+      if (read_dword(addr[RDD_PADDR_W-1:0]) !== value) begin
+        if (differences < 10)
+          $display(
+              "fabric: memory 0x%0h holds %h, expected %h",
+              addr,
+              read_dword(
+                  addr[RDD_PADDR_W-1:0]
+              ),
+              value
+          );
+        differences++;
+      end
+    end
+    $fclose(fd);
+    return differences;
+  endfunction
+
+  // Scripted device reads still owed, summed over addresses
+  function automatic int unsigned device_reads_left();
+    int unsigned left = 0;
+    foreach (dev_values[a]) left += dev_values[a].size();
+    return left;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR fabric, cycle %0d: %s", cycle, what);
+  endfunction
+
+  // Write side effects
+  function automatic void clear_reservations(logic [RDD_GRAN_W-1:0] gran);
+    logic [RDD_FAB_ID_W-1:0] ids[$];
+    foreach (reservation[id]) if (reservation[id] == gran) ids.push_back(id);
+    foreach (ids[i]) reservation.delete(ids[i]);
+  endfunction
+
+  function automatic void apply_write(logic [RDD_PADDR_W-1:0] addr, logic [RDD_AXI_DATA_W-1:0] data,
+                                      logic [RDD_AXI_STRB_W-1:0] strb);
+    logic [RDD_GRAN_W-1:0] gran;
+    gran = addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
+    if (watch && gran == watch_addr[RDD_PADDR_W-1:RDD_GRAN_LSB])
+      $display("fabric, cycle %0d: write 0x%0h data %h strb %h", cycle, addr, data, strb);
+    mem[gran] = merge_bytes(read_gran(gran), data, strb);
+    clear_reservations(gran);
+  endfunction
+
+  function automatic longint unsigned due_time();
+    return cycle + 1 + longint'($urandom_range(latency_max, 0));
+  endfunction
+
+  function automatic void queue_b(logic [RDD_FAB_ID_W-1:0] id, logic [1:0] resp);
+    beat_t beat;
+    beat.id = id;
+    beat.data = '0;
+    beat.resp = resp;
+    beat.last = 1;
+    beat.due = due_time();
+    beat.bresp_after = -1;
+    b_queue.push_back(beat);
+  endfunction
+
+  function automatic void execute_write(request_t req, wbeat_t beats[$]);
+    logic [RDD_PADDR_W-1:0] write_addr;
+    logic [ RDD_GRAN_W-1:0] gran;
+    logic [RDD_AXI_DATA_W-1:0] old_data, new_data;
+    logic [RDD_XLEN-1:0] old_value, operand, result;
+    int unsigned lane_lsb;
+    beat_t rbeat;
+    logic [1:0] resp;
+    gran = req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
+
+    if (req.user != RDD_AMO_NONE) begin
+      // Atomic: old granule on R with the AW's ID, then B
+      atomic_count++;
+      if (beats.size() != 1) fail("atomic with more than one W beat");
+      old_data  = read_gran(gran);
+      lane_lsb  = req.addr[3] ? 64 : 0;
+      old_value = old_data[lane_lsb+:64];
+      operand   = beats[0].data[lane_lsb+:64];
+      if (req.size == 3'd2) begin
+        if (req.addr[2]) begin
+          old_value = {32'd0, old_value[63:32]};
+          operand   = {32'd0, operand[63:32]};
+        end
+        result = amo_apply(req.user, old_value, operand, 1);
+        new_data = old_data;
+        new_data[lane_lsb+32*req.addr[2]+:32] = result[31:0];
+      end else begin
+        result = amo_apply(req.user, old_value, operand, 0);
+        new_data = old_data;
+        new_data[lane_lsb+:64] = result;
+      end
+      mem[gran] = new_data;
+      clear_reservations(gran);
+      rbeat.id = req.id;
+      rbeat.data = old_data;
+      rbeat.resp = RESP_OKAY;
+      rbeat.last = 1;
+      rbeat.due = due_time();
+      rbeat.bresp_after = b_token;
+      b_held[b_token] = '{
+          id: req.id,
+          data: '0,
+          resp: RESP_OKAY,
+          last: 1,
+          due: 0,
+          bresp_after: -1
+      };
+      b_token++;
+      r_queue.push_back(rbeat);
+      outstanding++;
+      return;
+    end
+
+    if (req.lock) begin
+      // Exclusive store: succeeds only on a live reservation of its own ID
+      excl_count++;
+      if (reservation.exists(req.id) && reservation[req.id] == gran) begin
+        foreach (beats[i]) apply_write(req.addr, beats[i].data, beats[i].strb);
+        resp = RESP_EXOKAY;
+      end else begin
+        resp = RESP_OKAY;
+      end
+      reservation.delete(req.id);
+      queue_b(req.id, resp);
+      return;
+    end
+
+    resp = RESP_OKAY;
+    for (int i = 0; i < beats.size(); i++) begin
+      write_addr = (req.burst == 2'b00) ? req.addr :
+          {req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB] + RDD_GRAN_W'(i), 4'b0000};
+      if (req.cache[1] == 1'b0) begin
+        dev_write_addr.push_back(write_addr);
+        dev_write_data.push_back(beats[i].data);
+        dev_write_strb.push_back(beats[i].strb);
+      end
+      apply_write(write_addr, beats[i].data, beats[i].strb);
+    end
+    if (req.id == RDD_FAB_ID_STORE) begin
+      if (wrerr_store_index >= 0 && store_count == wrerr_store_index) begin
+        resp = RESP_SLVERR;
+        wrerr_addr = req.addr;
+        wrerr_given = 1;
+      end
+      store_count++;
+    end
+    queue_b(req.id, resp);
+  endfunction
+
+  // Read beats, device reads popping their script
+  function automatic void execute_read(request_t req, longint unsigned due);
+    beat_t beat;
+    logic [RDD_PADDR_W-1:0] beat_addr;
+    logic [RDD_PADDR_W-1:0] dword;
+    read_count++;
+    for (int unsigned i = 0; i < req.beats; i++) begin
+      beat_addr = (req.burst == 2'b00) ? req.addr :
+          {req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB] + RDD_GRAN_W'(i), 4'b0000};
+      beat.id = req.id;
+      beat.data = read_gran(beat_addr[RDD_PADDR_W-1:RDD_GRAN_LSB]);
+      if (watch && beat_addr[RDD_PADDR_W-1:RDD_GRAN_LSB] == watch_addr[RDD_PADDR_W-1:RDD_GRAN_LSB])
+        $display(
+            "fabric, cycle %0d: read 0x%0h id %0d gives %h", cycle, beat_addr, req.id, beat.data
+        );
+      beat.resp = req.lock ? RESP_EXOKAY : RESP_OKAY;
+      if (req.cache[1] == 1'b0) begin
+        dword = req.addr;
+        if (dev_scripted.exists(dword)) begin
+          dev_reads[dword] = dev_reads.exists(dword) ? dev_reads[dword] + 1 : 1;
+          if (dev_values[dword].size() == 0) begin
+            fail($sformatf("device read of 0x%0h past its script", dword));
+            beat.data = {2{64'hDEAD_DEAD_DEAD_DEAD}};
+          end else begin
+            logic [RDD_XLEN-1:0] value;
+            value = dev_values[dword].pop_front();
+            for (int b = 0; b < (1 << req.size) && b < 8; b++)
+            beat.data[8*(dword[3:0]+b)+:8] = value[8*b+:8];
+          end
+        end else begin
+          fail($sformatf("device read of 0x%0h, which has no script", dword));
+        end
+      end
+      beat.last = (i == req.beats - 1);
+      beat.due = due + i;
+      beat.bresp_after = -1;
+      r_queue.push_back(beat);
+    end
+    if (req.lock) reservation[req.id] = req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
+    outstanding++;
+  endfunction
+
+  // Channel handshakes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_awready <= 0;
+      fab_wready <= 0;
+      fab_arready <= 0;
+      fab_bvalid <= 0;
+      fab_rvalid <= 0;
+      fab_inv_valid <= 0;
+      fab_bid <= '0;
+      fab_bresp <= '0;
+      fab_rid <= '0;
+      fab_rdata <= '0;
+      fab_rresp <= '0;
+      fab_rlast <= 0;
+      fab_inv_addr <= '0;
+      aw_queue.delete();
+      w_queue.delete();
+      ar_queue.delete();
+      r_queue.delete();
+      b_queue.delete();
+      b_held.delete();
+      ar_due.delete();
+      reservation.delete();
+      outstanding = 0;
+    end else begin
+      request_t req;
+
+      // Requests
+      if (fab_awvalid && fab_awready) begin
+        req.id = fab_awid;
+        req.addr = fab_awaddr;
+        req.beats = int'(fab_awlen) + 1;
+        req.size = fab_awsize;
+        req.burst = fab_awburst;
+        req.lock = fab_awlock;
+        req.cache = fab_awcache;
+        req.user = fab_awuser;
+        aw_queue.push_back(req);
+      end
+      if (fab_wvalid && fab_wready)
+        w_queue.push_back('{data: fab_wdata, strb: fab_wstrb, last: fab_wlast});
+      if (fab_arvalid && fab_arready) begin
+        req.id = fab_arid;
+        req.addr = fab_araddr;
+        req.beats = int'(fab_arlen) + 1;
+        req.size = fab_arsize;
+        req.burst = fab_arburst;
+        req.lock = fab_arlock;
+        req.cache = fab_arcache;
+        req.user = '0;
+        ar_queue.push_back(req);
+        ar_due.push_back(due_time());
+      end
+
+      // Complete writes in AW order
+      while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
+        wbeat_t beats[$];
+        beats.delete();
+        for (int unsigned i = 0; i < aw_queue[0].beats; i++) begin
+          beats.push_back(w_queue.pop_front());
+          if (beats[i].last != (i == aw_queue[0].beats - 1)) fail("WLAST on the wrong beat");
+        end
+        req = aw_queue.pop_front();
+        execute_write(req, beats);
+      end
+
+      // Reads leave in request order after their latency
+      while (ar_queue.size() > 0 && ar_due[0] <= cycle) begin
+        longint unsigned due;
+        req = ar_queue.pop_front();
+        due = ar_due.pop_front();
+        execute_read(req, due);
+      end
+
+      // R channel
+      if (fab_rvalid && fab_rready) begin
+        beat_t taken;
+        taken = r_queue.pop_front();
+        if (taken.bresp_after >= 0) begin
+          beat_t b;
+          b = b_held[taken.bresp_after];
+          b_held.delete(taken.bresp_after);
+          b.due = due_time();
+          b_queue.push_back(b);
+        end
+        if (taken.last) outstanding--;
+        fab_rvalid <= 0;
+      end
+      if ((!fab_rvalid || fab_rready) && r_queue.size() > 0 && r_queue[0].due <= cycle) begin
+        fab_rvalid <= 1;
+        fab_rid <= r_queue[0].id;
+        fab_rdata <= r_queue[0].data;
+        fab_rresp <= r_queue[0].resp;
+        fab_rlast <= r_queue[0].last;
+      end
+
+      // B channel
+      if (fab_bvalid && fab_bready) begin
+        void'(b_queue.pop_front());
+        fab_bvalid <= 0;
+      end
+      if ((!fab_bvalid || fab_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+        fab_bvalid <= 1;
+        fab_bid <= b_queue[0].id;
+        fab_bresp <= b_queue[0].resp;
+      end
+
+      // Random readies
+      fab_awready <= ($urandom_range(99, 0) < ready_pct);
+      fab_wready  <= ($urandom_range(99, 0) < ready_pct);
+      fab_arready <= ($urandom_range(99, 0) < ready_pct);
+
+      // Invalidations
+      if (fab_inv_valid && fab_inv_ready) begin
+        fab_inv_valid <= 0;
+        inv_sent++;
+      end
+      if ((!fab_inv_valid || fab_inv_ready) && inv_lines.size() > 0 && $urandom_range(
+              99, 0
+          ) < inv_pct) begin
+        fab_inv_valid <= 1;
+        fab_inv_addr  <= inv_lines[$urandom_range(inv_lines.size()-1, 0)];
+      end
+    end
+  end
+
+  // Nothing in flight on any channel
+  function automatic bit idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
+        r_queue.size() == 0 && b_queue.size() == 0 && b_held.size() == 0 && !fab_rvalid &&
+        !fab_bvalid;
+  endfunction
+endmodule
