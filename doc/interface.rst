@@ -568,10 +568,14 @@ All registers are 32 bits wide. Accesses take no wait states, except that a
 transfer whose setup cycle falls in reset gets one. ``PSLVERR`` is returned
 for any access to an undefined address, a write to a read-only register, a
 write with ``pstrb`` other than 1111 to any writable register, an out-of-range
-value (the whole 32-bit word is checked), and, once ``LOCK`` is set, any write
-to a configuration register or to the lock bit. A write that returns
+value (the whole 32-bit word of a configuration register is checked), and,
+once ``LOCK`` is set, any write to a configuration register or a write of 1
+to the lock bit. Reserved bits of ``CTRL`` and ``FAULT`` are ignored. A write that returns
 ``PSLVERR`` changes nothing. Fault clearing and the self-test request remain
 allowed after lock. ``pprot`` is ignored.
+
+A new ``IVL_LEN`` applies to the records retired from the cycle of the
+write's access phase on. Earlier records count against the old length.
 
 A self-test request made during a self-test runs after it, and one made while
 the pair is uncorrectable is dropped. ``STATUS`` bit 2 covers the wait for the
