@@ -106,6 +106,11 @@ module rdd_rpl_chk (
       rpl_ans_valid |-> !(rpl_ans_match && rpl_mismatch))
   else $error("rpl: answer both matched and mismatched");
 
+  a_no_answer_at_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rpl_req_valid && ptr_q == tail_q |=> !rpl_ans_valid)
+  else $error("rpl: answer for a request that found the pointer at the tail");
+
   a_mismatch_answer :
   assert property (@(posedge clk) disable iff (!rst_n) rpl_mismatch |-> rpl_ans_valid)
   else $error("rpl: mismatch without an answer");

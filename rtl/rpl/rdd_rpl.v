@@ -116,7 +116,6 @@ module rdd_rpl (
   wire rdd_rpl_req_ok = stg_rpl_req_valid & ~rdd_rpl_restart;
   wire rdd_rpl_ans_log = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
       rdd_rpl_complete_q[rdd_rpl_ptr_idx];
-  wire rdd_rpl_ans_none = rdd_rpl_req_ok & ~rdd_rpl_avail;
   wire rdd_rpl_ans_diff = rdd_rpl_req_ok & rdd_rpl_avail & ~rdd_rpl_same;
   wire rdd_rpl_wait_start = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
       ~rdd_rpl_complete_q[rdd_rpl_ptr_idx];
@@ -259,7 +258,9 @@ module rdd_rpl (
       rpl_full <= 1'b0;
       rpl_head_excl <= 1'b0;
     end else begin
-      rpl_ans_valid <= rdd_rpl_ans_log | rdd_rpl_ans_none | rdd_rpl_ans_diff | rdd_rpl_ans_fill;
+      // A request that finds the pointer at the tail gets no answer, which tells
+      // rdd_stg to send it to the fabric
+      rpl_ans_valid <= rdd_rpl_ans_log | rdd_rpl_ans_diff | rdd_rpl_ans_fill;
       rpl_ans_match <= rdd_rpl_advance;
       if (rdd_rpl_ans_fill) begin
         rpl_ans_resp <= stg_rpl_resp;

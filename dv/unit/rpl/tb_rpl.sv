@@ -140,7 +140,7 @@ module tb_rpl;
       exp_ans_resp  = '0;
       if (stg_rpl_req_valid) begin
         last_req = stg_rpl_req;
-        exp_ans_valid = 1;
+        exp_ans_valid = ptr != log_q.size();
         if (ptr == log_q.size()) begin
           n_not_answered++;
         end else if (log_q[ptr].req != stg_rpl_req) begin
@@ -247,10 +247,19 @@ module tb_rpl;
     stg_rpl_req = req;
     tick();
     stg_rpl_req_valid = 1'b0;
-    while (!rpl_ans_valid) tick();
+    if (!rpl_ans_valid && !rpl_replay_pending) begin
+      outcome = 0;
+      return;
+    end
+    for (int wait_cycles = 0; !rpl_ans_valid; wait_cycles++) begin
+      if (wait_cycles == 1000) begin
+        fail("replayed request never answered");
+        break;
+      end
+      tick();
+    end
     outcome = rpl_ans_match ? 1 : (rpl_mismatch ? 2 : 0);
-    if (outcome == 0 && rpl_replay_pending)
-      fail("not answered while the pointer is short of the tail");
+    if (outcome == 0) fail("log answer that neither matched nor mismatched");
   endtask
 
   task automatic issue();
@@ -402,8 +411,8 @@ module tb_rpl;
     stg_rpl_req = make_req(RDD_RPL_DEV_READ);
     tick();
     stg_rpl_req_valid = 1'b0;
-    if (!(rpl_ans_valid && !rpl_ans_match && !rpl_mismatch && !rpl_replay_pending))
-      fail("first request after reset not reported as not answered");
+    if (rpl_ans_valid || rpl_mismatch || rpl_replay_pending)
+      fail("first request after reset answered by the empty log");
     issue();
     respond(2);
     retire_record(RDD_RPL_DEV_READ, 0);
