@@ -34,22 +34,31 @@ check_log() {
   grep -q "TEST PASSED" "$1" && ! grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$1"
 }
 
-# Unit tests: dv/unit/NAME/test.f with top module tb_NAME
-for dir in dv/unit/*/; do
-  [ -f "$dir/test.f" ] || continue
-  name=unit/$(basename "$dir")
-  [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
-  bdir=$out/$name
-  mkdir -p "$bdir"
+# Unit tests: dv/unit/NAME/test.f with top module tb_NAME, built and run in parallel
+unit_one() {
+  local dir=$1 bdir=$2 seed
   seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
   if ${VERILATOR:-verilator} "${vflags[@]}" -f "$dir/test.f" --top-module "tb_$(basename "$dir")" \
       -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
     timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$bdir/run.log" 2>&1
-    check_log "$bdir/run.log" && ok=1 || ok=0
   else
     echo "build error, see $bdir/build.log" >"$bdir/run.log"
-    ok=0
   fi
+}
+units=()
+for dir in dv/unit/*/; do
+  [ -f "$dir/test.f" ] || continue
+  name=unit/$(basename "$dir")
+  [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
+  units+=("$name")
+  mkdir -p "$out/$name"
+  rm -f "$out/$name/run.log"
+  while [ "$(jobs -rp | wc -l)" -ge 4 ]; do wait -n; done
+  unit_one "$dir" "$out/$name" &
+done
+wait
+for name in "${units[@]}"; do
+  check_log "$out/$name/run.log" && ok=1 || ok=0
   record "$name" "$ok"
 done
 
