@@ -29,7 +29,7 @@ First review
      - Unmarked closes after the last retired record: a held read with
        buffered stores in the open interval, and idle retirement with
        buffered stores.
-     - pending
+     - ``program_idle_close``, the idle close at the end of every program run
    * - 2
      - A read fails comparison, or waits behind the mismatching interval's
        stores. The core waits for its response before acknowledging halt, so
@@ -38,7 +38,7 @@ First review
      - Cores abandon outstanding transactions at halt and acknowledge within
        a bound. The block drops unsent requests and the responses to
        abandoned ones, but still logs device, atomic and exclusive results.
-     - pending
+     - ``cmp_ar``, ``sig_chk``, ``sig_main``
    * - 3
      - A diverged checker keeps driving different outputs before halt reaches
        it and acknowledges halt at another cycle. Each was taken as an error
@@ -47,7 +47,7 @@ First review
      - Mismatches from the recoverable classification to the second halt
        acknowledge are counted and recorded only. No core request goes out in
        that window and each core's acknowledge is awaited on its own.
-     - pending
+     - ``after_effect``
    * - 4
      - An exclusive store (or a device read) went out before the interval
        ending just before it had matched. That interval then mismatched, and
@@ -56,7 +56,7 @@ First review
      - Device reads, atomics and exclusive stores go out only when the target
        is the boundary just before them. That checkpoint is never dropped
        while the request waits.
-     - pending
+     - ``program_lock``, ``program_mmio`` (model check of every special request)
    * - 5
      - After a rollback to just before a logged device read, a pending
        interrupt is taken first and the handler's device read is compared
@@ -64,7 +64,7 @@ First review
      - medium
      - Interrupt lines to both cores are held low from resume until the
        replay pointer reaches the log tail.
-     - pending
+     - ``device_replay``
    * - 6
      - In the reduced build the target and live maps can fill a parity group.
        All pending checkpoints are dropped, retirement stalls and no close can
@@ -72,7 +72,7 @@ First review
      - medium
      - A slot stall with no pending checkpoint makes an unmarked close, whose
        match frees the old target's slots. The reserve register is bounded.
-     - pending
+     - not covered: needs a reduced-build simulation
    * - 7
      - Reset, or an uncorrectable halt, with fabric transactions outstanding.
        A stale response answers a new request, or an AW is left without its W.
@@ -80,7 +80,7 @@ First review
      - After uncorrectable, owed write beats are sent and responses drained
        until idle. ``fabric_idle`` is given and reset is allowed only with
        the fabric or while idle.
-     - pending
+     - ``no_target``, ``fault_in_rollback``, ``reset``
    * - 8
      - A fence after a retire bubble, or a device request, closed the interval
        after its last record had already retired, so rollback could not start
@@ -89,14 +89,14 @@ First review
      - The core retires a boundary record before every fence, device access,
        atomic and exclusive store, and the interval closes after it. Unmarked
        closes take T from the empty retirement cycle.
-     - pending
+     - ``close_at_mismatch``, ``sig_*``
    * - 9
      - The T+4 path ran from the mismatch register through classification,
        rollback start and the bundle register with no register between units.
      - medium
      - Compare and classify in T+2, register the rollback start in T+3, halt
        at the port in T+4.
-     - pending
+     - ``sig_*`` (halt exactly in T+4)
    * - 10
      - With one bank per lane of a parity group, one bank can hold every
        pinned slot while the other is empty, and a same-parity pair stalls
@@ -104,7 +104,7 @@ First review
      - high
      - Slots come from either bank of the group, a lone record takes the
        emptier bank, and each bank has a one-entry write holding register.
-     - pending
+     - ``unit/rcm`` (bank skew case), ``stall``
    * - 11
      - No 96 x 72 macro exists. A one-port store-buffer RAM caps retirement
        near 17% stall.
@@ -112,21 +112,21 @@ First review
      - Pool data in one fakeram7_128x64 per bank with check bits in flops.
        Store-buffer tail in flops and a staging FIFO into two
        fakeregfile_64x64 with release bypass.
-     - pending
+     - ``stall``; no layout run yet
    * - 12
      - Separate lane-0 and lane-1 CRC variants cost about 37,000 cells per
        core.
      - low
      - The linear data terms are shared and each accumulator is its own
        module.
-     - pending
+     - no test; needs the separate layout run
    * - 13
      - Back-to-back MMIO writes (fence, device store, fence, device store)
        needed two closes in one cycle.
      - medium
      - Boundary records make one close a cycle enough. A length or store
        close that meets a boundary record moves after it.
-     - pending
+     - ``program_mmio`` with the model's close check
 
 Second review
 -------------
@@ -147,7 +147,7 @@ Second review
      - high
      - ``st_drained`` to both cores, with the stagger. A fence does not
        complete, and no younger load executes, until it is high.
-     - pending
+     - model check of ``st_drained`` and the fence rule in every program test
    * - 2.2
      - A diverged checker changes its predictor or instruction cache before
        halt. After the rollback the cores' timing differs and the transient
@@ -166,7 +166,7 @@ Second review
      - Log entries are freed only after their instruction retired again and
        the target passed it. A target reached without retiring an instruction
        counts as the previous target.
-     - pending
+     - ``device_replay``, ``device_replay_repeat``
    * - 2.4
      - A requested self-test halts the pair while a device read is
        outstanding. The cores reissue it after the self-test and it reaches
@@ -175,7 +175,7 @@ Second review
      - After a requested self-test the replay pointer moves back to the
        oldest entry whose instruction has not retired, and the reissued read
        is answered from the log.
-     - pending
+     - ``selftest_device``
    * - 2.5
      - After a rollback between LR and SC the core has no reservation, fails
        the SC locally and never uses the logged success, so it spins on its
@@ -183,7 +183,7 @@ Second review
      - high
      - ``resume_excl`` tells the core that the oldest logged request is an
        exclusive store, which it must issue whatever its reservation says.
-     - pending
+     - ``excl_replay``
    * - 2.6
      - Interval A's checkpoint is dropped, so its store waits for open
        interval B, which has no stores. A read then waits on A's store, and
@@ -191,4 +191,4 @@ Second review
      - high
      - Held-read and idle closes look at buffered stores anywhere after the
        newest kept checkpoint, not only in the open interval.
-     - pending
+     - not shown: ``merged`` cannot drop a checkpoint in the full build
