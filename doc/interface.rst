@@ -689,7 +689,8 @@ four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
 pending intervals, an 8-entry store buffer that closes an interval at four
 entries, a 4-entry replay log, 3-bit interval tags and a reserve of at most 2.
 Its ports are those of the full build. Records with destinations outside its
-entries must not be driven. Everything else behaves as specified above.
+entries must not be driven. Everything else behaves as specified above. Its
+rollback takes 12 cycles.
 
 Testbench access
 ----------------

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level simulations; prints "N passed, N failed".
-# usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME and top/NAME)
+# usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME, top/NAME and reduced/NAME)
 set -u
 out=${1:-build/sim}
 only=${2:-}
@@ -62,34 +62,39 @@ for name in "${units[@]}"; do
   record "$name" "$ok"
 done
 
-# Top-level tests: one build of dv/top/test.f, one run per line of dv/top/tests.txt
-if [ -f dv/top/test.f ] && { [ -z "$only" ] || [[ "$only" == top/* ]] || [[ "$only" == *"|"* ]]; }; then
-  bdir=$out/top
+# Top-level tests: one build per file list, one run per line of its test list.
+# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt.
+top_suite() {
+  local prefix=$1 flist=$2 tlist=$3 bdir=$out/$1 built tname args names=()
+  [ -f "$flist" ] && [ -f "$tlist" ] || return 0
+  [ -z "$only" ] || [[ "$only" == "$prefix"/* ]] || [[ "$only" == *"|"* ]] || return 0
   mkdir -p "$bdir"
-  if ${VERILATOR:-verilator} "${vflags[@]}" -f dv/top/test.f --top-module tb_top \
+  if ${VERILATOR:-verilator} "${vflags[@]}" -f "$flist" --top-module tb_top \
       -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
     built=1
   else
     built=0
   fi
+
   # Runs go in parallel, results are read back in list order
-  names=()
   while read -r tname args; do
     case "$tname" in "" | \#*) continue ;; esac
-    [ -z "$only" ] || [[ "top/$tname" =~ ^($only)$ ]] || continue
+    [ -z "$only" ] || [[ "$prefix/$tname" =~ ^($only)$ ]] || continue
     names+=("$tname")
     rm -f "$bdir/$tname.log"
     [ "$built" = 1 ] || continue
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     # shellcheck disable=SC2086
     timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1 &
-  done <dv/top/tests.txt
+  done <"$tlist"
   wait
   for tname in "${names[@]}"; do
     if [ "$built" = 1 ] && check_log "$bdir/$tname.log"; then ok=1; else ok=0; fi
-    record "top/$tname" "$ok"
+    record "$prefix/$tname" "$ok"
   done
-fi
+}
+top_suite top dv/top/test.f dv/top/tests.txt
+top_suite reduced dv/top/test_reduced.f dv/top/tests_reduced.txt
 
 if [ $((pass + fail + known)) = 0 ]; then
   echo "no test ran"

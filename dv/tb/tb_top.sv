@@ -1730,12 +1730,16 @@ module tb_top;
   task automatic plant_pool_errors(int bits);
     logic [63:0] flip;
     flip = (bits == 2) ? 64'h3 : 64'h1;
+`ifdef RDD_REDUCED
+    fail("pool errors are planted in the full build only");
+`else
     for (int row = 0; row < 128; row++) begin
       u_dut.u_cps.u_pool.g_bank[0].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row] ^= flip;
       u_dut.u_cps.u_pool.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row] ^= flip;
       u_dut.u_cps.u_pool.g_bank[2].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row] ^= flip;
       u_dut.u_cps.u_pool.g_bank[3].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row] ^= flip;
     end
+`endif
   endtask
 
   initial begin
