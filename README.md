@@ -77,7 +77,7 @@ program tests of the full build and collects the figures they print.
 | rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time | 11 |
 | retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.16% | 1 |
 
-`make test` runs 10 unit tests, 38 full-build and 1 reduced-build top-level
+`make test` runs 9 unit tests, 36 full-build and 1 reduced-build top-level
 tests. `make formal` proves five properties on the reduced build (one
 unbounded, four bounded, see `doc/formal.rst`). `make model` checks the two
 rumur protocol models (`doc/protocol_models.rst`).
