@@ -636,7 +636,7 @@ from reset release.
    * - 0x020
      - STATUS
      - RO
-     - 0
+     - 0x100
      - [0] running, [1] rollback active, [2] self-test active, [3]
        uncorrectable, [4] recovery target present, [7:5] pending intervals,
        [8] fabric idle, [9] self-test done, [10] last self-test passed, [11]

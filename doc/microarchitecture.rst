@@ -144,7 +144,8 @@ Inter-unit signals
      - vsb
      - err
      - reg
-     - error response to a released store, with its granule address
+     - error response to a released store. The address holds the granule
+       of the latest error response until the next one
    * - ``stg_rpl_req_valid``, ``stg_rpl_req``
      - stg
      - rpl
@@ -184,7 +185,7 @@ Inter-unit signals
      - ivl, err, stc, stg
      - comb, T+2
      - compare of both final signatures of one interval, in close order;
-       ``test`` marks a self-test compare
+       ``test`` marks a self-test compare, whose tag is zero
    * - ``ivl_close_r2``, ``ivl_close_tag_r2``, ``ivl_close_ckpt_r2``
      - ivl
      - sig, rcm, cps, vsb

@@ -190,6 +190,7 @@ module tb_sig;
     end else if (expect_test) begin
       void'(test_queue.pop_front());
       if (!(cmp_valid && cmp_test && cmp_mismatch)) fail("self-test compare missing");
+      if (cmp_tag !== '0) fail("self-test compare carries a nonzero tag");
       n_test++;
     end else begin
       if (cmp_valid || cmp_test || cmp_mismatch) fail("unexpected signature compare");

@@ -908,6 +908,7 @@ module tb_stg;
     end
     #1 rst_n = 1'b0;
     cycles(4);
+    if (stg_fabric_idle !== 1'b1) fail("fabric idle low in reset");
     rst_n = 1'b1;
     cycles(5);
 
@@ -1302,6 +1303,7 @@ module tb_stg;
     if (main_arready || main_awready || main_wready || main_ret_ready || fab_rready ||
         fab_bready || fab_inv_ready || stg_rel_ready || !main_halt || !chk_halt)
       fail("a ready is high or halt is low in reset");
+    if (stg_fabric_idle !== 1'b1) fail("fabric idle low in reset");
     // Every port carries a request in the first cycle out of reset
     read(4'd1, 40'h00_0eee_0000, 8'd3);
     aw_todo.push_back('{4'd11, 40'h00_f000_0500, RDD_AMO_XOR, 1'b0, {4{32'h9}}, 16'hffff});

@@ -111,6 +111,7 @@ module tb_vsb;
   bit exp_drained;
   bit exp_fence_hold;
   bit exp_err_valid;
+  bit exp_err_seen;
   logic [RDD_PADDR_W-1:0] exp_err_addr;
   bit ready_q;
   int quiet;
@@ -300,6 +301,7 @@ module tb_vsb;
     exp_drained = 1;
     exp_fence_hold = 0;
     exp_err_valid = 0;
+    exp_err_seen = 0;
     ready_q = 0;
     quiet = 0;
     discard_wait = 0;
@@ -368,6 +370,8 @@ module tb_vsb;
       if (vsb_wr_err_valid !== exp_err_valid) fail("write error report missing or extra");
       else if (exp_err_valid && vsb_wr_err_addr !== exp_err_addr)
         fail($sformatf("write error address %h, model %h", vsb_wr_err_addr, exp_err_addr));
+      else if (exp_err_seen && vsb_wr_err_addr !== exp_err_addr)
+        fail("write error address changed without an error response");
       exp_err_valid = 0;
       if (!vsb_space_ok) n_space_low++;
       if (dut.u_rel.rdd_vsb_read_valid_q && dut.u_rel.rdd_vsb_read_bypass_q) n_bypass++;
@@ -423,6 +427,7 @@ module tb_vsb;
         else begin
           if (stg_rel_berr) begin
             exp_err_valid = 1;
+            exp_err_seen  = 1;
             exp_err_addr  = {buffer[0].gran, 4'b0};
             n_berr++;
           end
