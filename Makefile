@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test measure elab formal model clean
+.PHONY: all lint lint-full lint-reduced test measure elab formal mutants model clean
 
 all: lint elab test
 
@@ -34,6 +34,10 @@ measure:
 	  if (!($$2 in lo) || v < lo[$$2]) lo[$$2] = v; if (!($$2 in hi) || v > hi[$$2]) hi[$$2] = v } \
 	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
 	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }'
+
+# Deliberate one-line faults, each on a copy of the tree against its test
+mutants:
+	MUTANT_JOBS=4 dv/mutants/run.sh
 
 # SymbiYosys proofs on the reduced build
 formal:

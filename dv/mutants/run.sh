@@ -81,15 +81,26 @@ printf '%s\n' "$rows" | tr '\t' '\037' |
 # Report
 killed=0
 open=0
+known=0
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
   reason=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/waived.txt 2>/dev/null)
+  listed=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/known_open.txt 2>/dev/null)
   case $result in
     killed) killed=$((killed + 1)) ;;
-    survived) [ -n "$reason" ] && result="survived, waived: $reason" || open=$((open + 1)) ;;
+    survived)
+      if [ -n "$reason" ]; then
+        result="survived, waived: $reason"
+      elif [ -n "$listed" ]; then
+        result="survived, listed as a known issue: $listed"
+        known=$((known + 1))
+      else
+        open=$((open + 1))
+      fi
+      ;;
     *) open=$((open + 1)) ;;
   esac
   printf '%-4s %-10s %-28s %s\n' "$id" "$test" "$file:$line" "$result"
 done <<<"$rows"
-echo "$killed killed, $open open"
+echo "$killed killed, $open open, $known listed as known issues"
 [ "$open" = 0 ]

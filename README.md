@@ -60,9 +60,12 @@ with the rtl-flow machine image.
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
 | `make measure` | runs the measurement tests and prints the target figures |
+| `make formal` | SymbiYosys proofs on the reduced build |
+| `make mutants` | applies each deliberate test bug to a copy and runs its test |
 | `make model` | runs the rumur protocol models (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
+`make mutants` and `make test`.
 
 ## Measured results
 
@@ -104,7 +107,13 @@ nor the simulator.
   occur in the full build (32 entries need at least 16 retirement cycles). The
   collision is tested with a boundary close instead (`close_at_mismatch`).
 - Coverage is not measured and not part of CI yet.
-- Mutants: see `dv/mutants/mutants.tsv`. They are not run in CI yet.
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 31
+  deliberate one-line faults. One earlier row was dropped because its
+  mutated loop does not elaborate, and two rows were drawn to replace it. m17
+  and m20 are waived as equivalent, with the reasons in
+  `dv/mutants/waived.txt`. m34 survives. It looks equivalent because the
+  comparator ignores the first two cycles after reset, but no proof has been
+  run, so it is listed in `dv/mutants/known_open.txt` and does not fail CI.
 - Formal: only the stagger is proven unbounded. The slot, release and
   rollback-bound proofs are bounded at depths 10, 16 and 48, and the slot proof
   does not reach a slot being reused (`doc/formal.rst`).
