@@ -82,14 +82,19 @@ printf '%s\n' "$rows" | tr '\t' '\037' |
 killed=0
 open=0
 known=0
+equivalent=0
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
   reason=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/waived.txt 2>/dev/null)
+  proved=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/equivalent.txt 2>/dev/null)
   listed=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/known_open.txt 2>/dev/null)
   case $result in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [ -n "$reason" ]; then
+      if [ -n "$proved" ] && dv/mutants/equiv/run.sh >"$out/$id/equiv.log" 2>&1; then
+        result="survived, $proved"
+        equivalent=$((equivalent + 1))
+      elif [ -n "$reason" ]; then
         result="survived, waived: $reason"
       elif [ -n "$listed" ]; then
         result="survived, listed as a known issue: $listed"
@@ -102,5 +107,5 @@ while IFS=$'\t' read -r id file line old new test; do
   esac
   printf '%-4s %-10s %-28s %s\n' "$id" "$test" "$file:$line" "$result"
 done <<<"$rows"
-echo "$killed killed, $open open, $known listed as known issues"
+echo "$killed killed, $equivalent proved equivalent, $open open, $known listed as known issues"
 [ "$open" = 0 ]

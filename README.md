@@ -110,10 +110,10 @@ nor the simulator.
 - Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 31
   deliberate one-line faults. One earlier row was dropped because its
   mutated loop does not elaborate, and two rows were drawn to replace it. m17
-  and m20 are waived as equivalent, with the reasons in
-  `dv/mutants/waived.txt`. m34 survives. It looks equivalent because the
-  comparator ignores the first two cycles after reset, but no proof has been
-  run, so it is listed in `dv/mutants/known_open.txt` and does not fail CI.
+  and m20 are waived as equivalent on a written argument, with the reasons in
+  `dv/mutants/waived.txt`. m34 survives and is proved equivalent by a bounded
+  miter (`dv/mutants/equiv`, depth 12 from reset) plus the argument in
+  `dv/mutants/equivalent.txt`.
 - Formal: only the stagger is proven unbounded. The slot, release and
   rollback-bound proofs are bounded at depths 10, 16 and 48, and the slot proof
   does not reach a slot being reused (`doc/formal.rst`).
