@@ -377,7 +377,8 @@ exact.
 
 So a signature mismatch raises ``main_halt`` exactly 4 cycles after T, and an
 output mismatch changes the fault outputs exactly 3 cycles after T (and, when
-recoverable, raises ``main_halt`` in T+4). For an unmarked close there is no
+recoverable, raises ``main_halt`` in T+4). The fault outputs of a signature
+mismatch change in T+3 too, with the rollback start. For an unmarked close there is no
 closing record. Its T is the checker-side cycle of the empty retirement cycle
 in which the close was made, two cycles after that cycle on the main side.
 

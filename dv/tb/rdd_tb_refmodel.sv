@@ -753,7 +753,7 @@ module rdd_tb_refmodel
     expect_halt_cycle = when + 2;
     if (fault_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
-      expect_rise_loose[0] = !output_path;
+      expect_rise_loose[0] = 0;
       expect_rise_cycle[0] = when + 1;
     end
     main_ack_seen = 0;
