@@ -185,7 +185,7 @@ module rdd_top (
     fabric_idle
 );
 
-`include "rdd_defs.vh"
+  `include "rdd_defs.vh"
 
   input wire clk;
   input wire rst_n;
