@@ -156,8 +156,11 @@ Inter-unit signals
      - rpl
      - stg
      - reg
-     - one cycle later: whether the log answered it, whether it matched, and
-       the logged response
+     - one cycle later, only when the replay pointer is short of the tail:
+       ``match`` with the logged response, or no match (the request differs
+       and ``rpl_mismatch`` pulses). No answer means the request goes to the
+       fabric. An entry still waiting for its response answers the cycle
+       after the response arrives
    * - ``stg_rpl_issue``
      - stg
      - rpl
