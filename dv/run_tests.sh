@@ -34,12 +34,17 @@ check_log() {
   grep -q "TEST PASSED" "$1" && ! grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$1"
 }
 
+# Builds FILE_LIST with top module TOP into BDIR/obj/sim
+build_sim() {
+  ${VERILATOR:-verilator} "${vflags[@]}" -f "$1" --top-module "$2" \
+    -Mdir "$3/obj" -o sim >"$3/build.log" 2>&1
+}
+
 # Unit tests: dv/unit/NAME/test.f with top module tb_NAME, built and run in parallel
 unit_one() {
   local dir=$1 bdir=$2 seed
   seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
-  if ${VERILATOR:-verilator} "${vflags[@]}" -f "$dir/test.f" --top-module "tb_$(basename "$dir")" \
-      -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
+  if build_sim "$dir/test.f" "tb_$(basename "$dir")" "$bdir"; then
     timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$bdir/run.log" 2>&1
   else
     echo "build error, see $bdir/build.log" >"$bdir/run.log"
@@ -69,8 +74,7 @@ top_suite() {
   [ -f "$flist" ] && [ -f "$tlist" ] || return 0
   [ -z "$only" ] || [[ "$only" == "$prefix"/* ]] || [[ "$only" == *"|"* ]] || return 0
   mkdir -p "$bdir"
-  if ${VERILATOR:-verilator} "${vflags[@]}" -f "$flist" --top-module tb_top \
-      -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1; then
+  if build_sim "$flist" tb_top "$bdir"; then
     built=1
   else
     built=0

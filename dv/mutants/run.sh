@@ -79,26 +79,24 @@ printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
 
 # Report
+# The text after ID on its line of a waiver or proof list
+note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/dev/null; }
+
 killed=0
 open=0
-known=0
 equivalent=0
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
-  reason=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/waived.txt 2>/dev/null)
-  proved=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/equivalent.txt 2>/dev/null)
-  listed=$(awk -v id="$id" '$1 == id { $1 = ""; print substr($0, 2) }' dv/mutants/known_open.txt 2>/dev/null)
+  reason=$(note_for dv/mutants/waived.txt "$id")
+  proved=$(note_for dv/mutants/equivalent.txt "$id")
   case $result in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [ -n "$proved" ] && dv/mutants/equiv/run.sh >"$out/$id/equiv.log" 2>&1; then
+      if [ -n "$proved" ] && dv/mutants/equiv/run.sh "$id" >"$out/$id/equiv.log" 2>&1; then
         result="survived, $proved"
         equivalent=$((equivalent + 1))
       elif [ -n "$reason" ]; then
         result="survived, waived: $reason"
-      elif [ -n "$listed" ]; then
-        result="survived, listed as a known issue: $listed"
-        known=$((known + 1))
       else
         open=$((open + 1))
       fi
@@ -107,5 +105,5 @@ while IFS=$'\t' read -r id file line old new test; do
   esac
   printf '%-4s %-10s %-28s %s\n' "$id" "$test" "$file:$line" "$result"
 done <<<"$rows"
-echo "$killed killed, $equivalent proved equivalent, $open open, $known listed as known issues"
+echo "$killed killed, $equivalent proved equivalent, $open open"
 [ "$open" = 0 ]

@@ -38,9 +38,6 @@ module rdd_cmp (
                                      ({{(RDD_CMP_W - 1) {1'b0}}, stc_cmp_inject[RDD_GRP_INV]}
                                       << RDD_CMP_INV_LSB);
 
-  // The held main copy carries reset values for two cycles after reset, so the
-  // checker copy is not compared until that copy has filled.
-
   // Group compare
   wire [RDD_CMP_GROUPS-1:0] differ;
 
@@ -59,6 +56,8 @@ module rdd_cmp (
   assign differ[RDD_GRP_INV] = main_q[RDD_CMP_INV_LSB+:RDD_CMP_INV_W] !=
                                chk_q[RDD_CMP_INV_LSB+:RDD_CMP_INV_W];
 
+  // The held main copy carries reset values for two cycles after reset, so the
+  // checker copy is loaded from it until that copy has filled.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_q <= {RDD_CMP_W{1'b0}};

@@ -1,14 +1,20 @@
 #!/usr/bin/env bash
-# Equivalence proof of mutant m34: builds the mutated copy of rdd_stg_hold and runs the miter
+# Equivalence proof of one mutant: builds the mutated copy of its module and runs ID.sby,
+# a miter of the original against the copy, whose module name gets the suffix _ID.
+# usage: dv/mutants/equiv/run.sh ID
 set -euo pipefail
 cd "$(dirname "$0")"
+id=$1
 root=../../..
-row=$(awk -F'\t' '$1 == "m34"' "$root/dv/mutants/mutants.tsv")
+[ -f "$id.sby" ] || { echo "no proof $id.sby"; exit 1; }
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
 IFS=$'\t' read -r _ file line old new _ _ <<<"$row"
-cp "$root/$file" rdd_stg_hold_m34.v
-python3 "$root/dv/mutants/operators.py" apply rdd_stg_hold_m34.v "$line" "$old" "$new"
-sed -i 's/^module rdd_stg_hold (/module rdd_stg_hold_m34 (/' rdd_stg_hold_m34.v
+module=$(basename "$file" .v)
+copy=${module}_$id.v
+trap 'rm -f "$copy"' EXIT
+cp "$root/$file" "$copy"
+python3 "$root/dv/mutants/operators.py" apply "$copy" "$line" "$old" "$new"
+sed -i "s/^module $module (/module ${module}_$id (/" "$copy"
 out=$root/build/mutants/equiv
 mkdir -p "$out"
-sby -f -d "$out/m34" m34.sby
-rm -f rdd_stg_hold_m34.v
+sby -f -d "$out/$id" "$id.sby"
