@@ -12,6 +12,7 @@ RTL_REDUCED := rtl/reduced.f
 all: lint elab test
 
 lint: lint-full lint-reduced
+	python3 dv/mutants/operators.py check dv/mutants/mutants.tsv
 
 lint-full lint-reduced: lint-%:
 	@mkdir -p $(BUILD_DIR)/lint

@@ -128,10 +128,23 @@ def mutate(name, number, old, new):
     return True
 
 
+def check(table_path):
+    stale = 0
+    for row in existing_rows(table_path):
+        lines = open(row[1]).read().split("\n")
+        number = int(row[2])
+        if number > len(lines) or lines[number - 1].strip() != row[3]:
+            print("%s: %s:%s no longer holds its old text" % (row[0], row[1], row[2]))
+            stale += 1
+    return stale == 0
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
         candidates(sys.argv[2])
     elif sys.argv[1] == "table":
         table(sys.argv[2])
+    elif sys.argv[1] == "check":
+        sys.exit(0 if check(sys.argv[2]) else 1)
     elif sys.argv[1] == "apply":
         sys.exit(0 if mutate(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]) else 3)
