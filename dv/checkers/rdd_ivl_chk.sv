@@ -124,10 +124,12 @@ module rdd_ivl_chk (
   a_snap_not_freed :
   assert property (@(posedge clk) disable iff (!rst_n)
       closing && ivl_free_valid |-> !ivl_free_mask[ivl_close_ckpt_r2]);
+  // A drop by a full list can hand its row straight to the new snapshot
   a_victim_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> ivl_free_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> ivl_free_valid || closing);
   a_one_victim :
-  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && ivl_free_valid |->
+      $countones(
       ivl_free_mask
   ) == 1);
 

@@ -16,7 +16,8 @@
 //
 // Plusargs: +trace=FILE (final registers from FILE with .trace replaced by .regs, or
 // +regs=FILE), +seed=N, +corrupt=main|chk, +corrupt_at=N[,N...],
-// +corrupt_kind=value|store|pc|axi, +synthetic=1 with +synthetic_count=N.
+// +corrupt_kind=value|store|pc|axi, +synthetic=1 with +synthetic_count=N, and with
+// +burst_pairs=N (N > 0), +burst_body=M and +burst_even the fence-burst stream of rdd_tb_pkg.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -230,6 +231,10 @@ module rdd_tb_core #(
   // Options
   bit synthetic;
   int synthetic_count;
+  int burst_body;
+  int burst_pairs;
+  bit burst_even;
+  longint unsigned stream_seed;
   bit corrupt_me;
   int corrupt_at[$];
   bit corrupt_fired[$];
@@ -462,10 +467,14 @@ module rdd_tb_core #(
     int value, start;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    stream_seed = seed;
     seed = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
     if (!$value$plusargs("synthetic=%d", value)) value = 0;
     synthetic = (value != 0);
     if (!$value$plusargs("synthetic_count=%d", synthetic_count)) synthetic_count = 20000;
+    if (!$value$plusargs("burst_pairs=%d", burst_pairs)) burst_pairs = 0;
+    if (!$value$plusargs("burst_body=%d", burst_body)) burst_body = 60;
+    burst_even = $test$plusargs("burst_even");
 
     if (!$value$plusargs("corrupt=%s", who)) who = "";
     corrupt_me = (who == NAME);
@@ -551,6 +560,36 @@ module rdd_tb_core #(
       $display(
           "rdd_tb_core(%s): trace done, %0d instructions, final registers match", NAME, instret
       );
+  endfunction
+
+  // The burst stream is known in full, so its final registers are too
+  function automatic void final_check_burst();
+    trace_rec_t rec;
+    int entry;
+    for (int number = 0; number < synthetic_count; number++) begin
+      rec   = stream_record(number);
+      entry = entry_of(rec.cls, rec.index);
+      if (entry >= 0) expected[entry] = rec.value;
+      expected[RDD_PC_ENTRY] = rec.pc;
+    end
+    final_check();
+  endfunction
+
+  function automatic trace_rec_t stream_record(int number);
+    rdd_tb_pkg::record_t source = rdd_tb_pkg::burst_record(
+        stream_seed, number, burst_body, burst_pairs, burst_even
+    );
+    trace_rec_t rec = empty_record();
+    rec.pc = source.pc;
+    rec.cls = source.dst_class;
+    rec.index = source.dst_index;
+    rec.value = source.value;
+    rec.store = source.store;
+    rec.st_addr = source.st_addr;
+    rec.st_data = source.st_data;
+    rec.st_mask = source.st_mask;
+    rec.flags = source.flags;
+    return rec;
   endfunction
 
   // Corruption armed for the record about to be offered, as an index into corrupt_at
@@ -852,7 +891,16 @@ module rdd_tb_core #(
     indices  = '{-1, -1};
     corrupts = '{-1, -1};
 
-    if (synthetic) begin
+    if (synthetic && burst_pairs > 0) begin
+      // A fence goes in lane 0 once the stores before it have drained
+      for (int lane = 0; lane < 2 && synthetic_done + lane < synthetic_count; lane++) begin
+        rec = stream_record(synthetic_done + lane);
+        if (rec.flags[RDD_FLAG_FENCE] && !(lane == 0 && st_drained && store_quiet >= DRAIN_LAG))
+          break;
+        valid[lane] = 1;
+        lanes[lane] = rec;
+      end
+    end else if (synthetic) begin
       for (int lane = 0; lane < 2; lane++)
       if (synthetic_done + lane < synthetic_count) begin
         valid[lane] = 1;
@@ -928,6 +976,7 @@ module rdd_tb_core #(
       if (synthetic) begin
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
         last_pc = resume_pc;
+        if (burst_pairs > 0) synthetic_done = rdd_tb_pkg::stream_restart(resume_pc);
       end else begin
         restart = find_restart(resume_pc);
         if (restart < 0) begin
@@ -1039,7 +1088,10 @@ module rdd_tb_core #(
 
       // End of the stream
       if (!done && state == RUN) begin
-        if (synthetic && synthetic_done >= synthetic_count) done <= 1;
+        if (synthetic && synthetic_done >= synthetic_count) begin
+          if (burst_pairs > 0) final_check_burst();
+          done <= 1;
+        end
         if (!synthetic && position == trace_len && acc_state == ACC_IDLE) begin
           final_check();
           done <= 1;

@@ -6,6 +6,80 @@ package rdd_tb_pkg;
 
   typedef logic [RDD_XLEN-1:0] state_t[RDD_ENTRIES];
 
+  localparam int MAIN = 0;
+  localparam int CHK = 1;
+
+  // Block outputs toward one core, which are exactly its staggered bundle
+  typedef struct packed {
+    logic ret_ready;
+    logic awready;
+    logic wready;
+    logic bvalid;
+    logic [RDD_CORE_ID_W-1:0] bid;
+    logic [1:0] bresp;
+    logic arready;
+    logic rvalid;
+    logic [RDD_CORE_ID_W-1:0] rid;
+    logic [RDD_AXI_DATA_W-1:0] rdata;
+    logic [1:0] rresp;
+    logic rlast;
+    logic inv_valid;
+    logic [RDD_LINE_W-1:0] inv_addr;
+    logic [RDD_IRQ_W-1:0] irq;
+    logic st_drained;
+    logic halt;
+    logic dc_inv;
+    logic [1:0] rst_we;
+    logic [3:0] rst_class;
+    logic [9:0] rst_index;
+    logic [2*RDD_XLEN-1:0] rst_value;
+    logic resume;
+    logic [RDD_XLEN-1:0] resume_pc;
+    logic resume_excl;
+  } core_in_t;
+
+  // Outputs of one core toward the block
+  typedef struct packed {
+    logic [1:0] ret_valid;
+    logic [2*RDD_XLEN-1:0] ret_pc;
+    logic [3:0] ret_dst_class;
+    logic [9:0] ret_dst_index;
+    logic [2*RDD_XLEN-1:0] ret_value;
+    logic [1:0] ret_store;
+    logic [2*RDD_PADDR_W-1:0] ret_st_addr;
+    logic [2*RDD_XLEN-1:0] ret_st_data;
+    logic [15:0] ret_st_mask;
+    logic [2*RDD_FLAGS_W-1:0] ret_flags;
+    logic awvalid;
+    logic [RDD_CORE_ID_W-1:0] awid;
+    logic [RDD_PADDR_W-1:0] awaddr;
+    logic [RDD_AXI_LEN_W-1:0] awlen;
+    logic [2:0] awsize;
+    logic [1:0] awburst;
+    logic awlock;
+    logic [3:0] awcache;
+    logic [2:0] awprot;
+    logic [RDD_AXI_USER_W-1:0] awuser;
+    logic wvalid;
+    logic [RDD_AXI_DATA_W-1:0] wdata;
+    logic [RDD_AXI_STRB_W-1:0] wstrb;
+    logic wlast;
+    logic bready;
+    logic arvalid;
+    logic [RDD_CORE_ID_W-1:0] arid;
+    logic [RDD_PADDR_W-1:0] araddr;
+    logic [RDD_AXI_LEN_W-1:0] arlen;
+    logic [2:0] arsize;
+    logic [1:0] arburst;
+    logic arlock;
+    logic [3:0] arcache;
+    logic [2:0] arprot;
+    logic rready;
+    logic inv_ready;
+    logic halt_ack;
+    logic restore_ack;
+  } core_out_t;
+
   // One retirement lane as seen on a port
   typedef struct packed {
     logic [RDD_XLEN-1:0] pc;
@@ -99,6 +173,56 @@ package rdd_tb_pkg;
                                                             logic [RDD_AXI_STRB_W-1:0] strb);
     for (int i = 0; i < RDD_AXI_STRB_W; i++) if (strb[i]) old_data[8*i+:8] = new_data[8*i+:8];
     return old_data;
+  endfunction
+
+  // Synthetic stream with bursts of fences. After a sweep that writes every entry it repeats a
+  // body of random writes (30% with a store) and a burst of boundary and fence pairs, so a
+  // two-wide core closes an interval in every cycle of the burst. Each record is a function
+  // of its number alone, so a core can restart the stream at any resume PC. With even set,
+  // the body writes the even entries in turn and stores nothing, so every checkpoint holds
+  // a full parity group of slots of its own.
+  function automatic logic [63:0] stream_hash(longint unsigned seed, int number, int salt);
+    logic [63:0] z;
+    z = 64'(seed) + 64'(number) * 64'h9E37_79B9_7F4A_7C15 + 64'(salt) * 64'hD1B5_4A32_D192_ED03;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic logic [RDD_XLEN-1:0] stream_pc(int number);
+    return 64'h8000_0000 + 64'(number) * 4;
+  endfunction
+
+  // Record number at which the stream restarts for a resume PC
+  function automatic int stream_restart(logic [RDD_XLEN-1:0] resume_pc);
+    return int'((resume_pc - 64'h8000_0000) >> 2);
+  endfunction
+
+  function automatic record_t burst_record(longint unsigned seed, int number, int body, int pairs,
+                                           bit even = 0);
+    record_t rec;
+    logic [63:0] word;
+    int entry;
+    int place;
+    rec = '0;
+    rec.pc = stream_pc(number + 1);
+    place = (number < RDD_PC_ENTRY) ? -1 : (number - RDD_PC_ENTRY) % (body + 2 * pairs) - body;
+    if (place >= 0) begin
+      rec.flags[place[0]?RDD_FLAG_FENCE : RDD_FLAG_BOUNDARY] = 1'b1;
+      return rec;
+    end
+    word  = stream_hash(seed, number, 0);
+    entry = (number < RDD_PC_ENTRY) ? number : int'(word[31:0] % RDD_PC_ENTRY);
+    if (even && number >= RDD_PC_ENTRY) entry = 2 * (number % ((RDD_PC_ENTRY + 1) / 2));
+    {rec.dst_class, rec.dst_index} = entry_target(entry);
+    rec.value = stream_hash(seed, number, 1);
+    if (number >= RDD_PC_ENTRY && !even && word[47:40] < 8'd77) begin
+      rec.store   = 1'b1;
+      rec.st_addr = 40'h00_8000_0000 | {24'd0, word[60:48], 3'b000};
+      rec.st_data = ~rec.value;
+      rec.st_mask = 8'hFF;
+    end
+    return rec;
   endfunction
 
   // Atomic result on one 64-bit lane

@@ -6,132 +6,8 @@ module rdd_tb_refmodel
     input logic rst_n,
     input longint unsigned cycle,
     input logic [1:0] design_close,
-    input logic [1:0] main_ret_valid,
-    input logic [2*RDD_XLEN-1:0] main_ret_pc,
-    input logic [3:0] main_ret_dst_class,
-    input logic [9:0] main_ret_dst_index,
-    input logic [2*RDD_XLEN-1:0] main_ret_value,
-    input logic [1:0] main_ret_store,
-    input logic [2*RDD_PADDR_W-1:0] main_ret_st_addr,
-    input logic [2*RDD_XLEN-1:0] main_ret_st_data,
-    input logic [15:0] main_ret_st_mask,
-    input logic [2*RDD_FLAGS_W-1:0] main_ret_flags,
-    input logic main_ret_ready,
-    input logic main_awvalid,
-    input logic main_awready,
-    input logic [RDD_CORE_ID_W-1:0] main_awid,
-    input logic [RDD_PADDR_W-1:0] main_awaddr,
-    input logic [RDD_AXI_LEN_W-1:0] main_awlen,
-    input logic [2:0] main_awsize,
-    input logic [1:0] main_awburst,
-    input logic main_awlock,
-    input logic [3:0] main_awcache,
-    input logic [2:0] main_awprot,
-    input logic [RDD_AXI_USER_W-1:0] main_awuser,
-    input logic main_wvalid,
-    input logic main_wready,
-    input logic [RDD_AXI_DATA_W-1:0] main_wdata,
-    input logic [RDD_AXI_STRB_W-1:0] main_wstrb,
-    input logic main_wlast,
-    input logic main_bvalid,
-    input logic main_bready,
-    input logic [RDD_CORE_ID_W-1:0] main_bid,
-    input logic [1:0] main_bresp,
-    input logic main_arvalid,
-    input logic main_arready,
-    input logic [RDD_CORE_ID_W-1:0] main_arid,
-    input logic [RDD_PADDR_W-1:0] main_araddr,
-    input logic [RDD_AXI_LEN_W-1:0] main_arlen,
-    input logic [2:0] main_arsize,
-    input logic [1:0] main_arburst,
-    input logic main_arlock,
-    input logic [3:0] main_arcache,
-    input logic [2:0] main_arprot,
-    input logic main_rvalid,
-    input logic main_rready,
-    input logic [RDD_CORE_ID_W-1:0] main_rid,
-    input logic [RDD_AXI_DATA_W-1:0] main_rdata,
-    input logic [1:0] main_rresp,
-    input logic main_rlast,
-    input logic main_inv_valid,
-    input logic [RDD_LINE_W-1:0] main_inv_addr,
-    input logic main_inv_ready,
-    input logic [RDD_IRQ_W-1:0] main_irq,
-    input logic main_st_drained,
-    input logic main_halt,
-    input logic main_halt_ack,
-    input logic main_dc_inv,
-    input logic [1:0] main_rst_we,
-    input logic [3:0] main_rst_class,
-    input logic [9:0] main_rst_index,
-    input logic [2*RDD_XLEN-1:0] main_rst_value,
-    input logic main_resume,
-    input logic [RDD_XLEN-1:0] main_resume_pc,
-    input logic main_resume_excl,
-    input logic main_restore_ack,
-    input logic [1:0] chk_ret_valid,
-    input logic [2*RDD_XLEN-1:0] chk_ret_pc,
-    input logic [3:0] chk_ret_dst_class,
-    input logic [9:0] chk_ret_dst_index,
-    input logic [2*RDD_XLEN-1:0] chk_ret_value,
-    input logic [1:0] chk_ret_store,
-    input logic [2*RDD_PADDR_W-1:0] chk_ret_st_addr,
-    input logic [2*RDD_XLEN-1:0] chk_ret_st_data,
-    input logic [15:0] chk_ret_st_mask,
-    input logic [2*RDD_FLAGS_W-1:0] chk_ret_flags,
-    input logic chk_ret_ready,
-    input logic chk_awvalid,
-    input logic chk_awready,
-    input logic [RDD_CORE_ID_W-1:0] chk_awid,
-    input logic [RDD_PADDR_W-1:0] chk_awaddr,
-    input logic [RDD_AXI_LEN_W-1:0] chk_awlen,
-    input logic [2:0] chk_awsize,
-    input logic [1:0] chk_awburst,
-    input logic chk_awlock,
-    input logic [3:0] chk_awcache,
-    input logic [2:0] chk_awprot,
-    input logic [RDD_AXI_USER_W-1:0] chk_awuser,
-    input logic chk_wvalid,
-    input logic chk_wready,
-    input logic [RDD_AXI_DATA_W-1:0] chk_wdata,
-    input logic [RDD_AXI_STRB_W-1:0] chk_wstrb,
-    input logic chk_wlast,
-    input logic chk_bvalid,
-    input logic chk_bready,
-    input logic [RDD_CORE_ID_W-1:0] chk_bid,
-    input logic [1:0] chk_bresp,
-    input logic chk_arvalid,
-    input logic chk_arready,
-    input logic [RDD_CORE_ID_W-1:0] chk_arid,
-    input logic [RDD_PADDR_W-1:0] chk_araddr,
-    input logic [RDD_AXI_LEN_W-1:0] chk_arlen,
-    input logic [2:0] chk_arsize,
-    input logic [1:0] chk_arburst,
-    input logic chk_arlock,
-    input logic [3:0] chk_arcache,
-    input logic [2:0] chk_arprot,
-    input logic chk_rvalid,
-    input logic chk_rready,
-    input logic [RDD_CORE_ID_W-1:0] chk_rid,
-    input logic [RDD_AXI_DATA_W-1:0] chk_rdata,
-    input logic [1:0] chk_rresp,
-    input logic chk_rlast,
-    input logic chk_inv_valid,
-    input logic [RDD_LINE_W-1:0] chk_inv_addr,
-    input logic chk_inv_ready,
-    input logic [RDD_IRQ_W-1:0] chk_irq,
-    input logic chk_st_drained,
-    input logic chk_halt,
-    input logic chk_halt_ack,
-    input logic chk_dc_inv,
-    input logic [1:0] chk_rst_we,
-    input logic [3:0] chk_rst_class,
-    input logic [9:0] chk_rst_index,
-    input logic [2*RDD_XLEN-1:0] chk_rst_value,
-    input logic chk_resume,
-    input logic [RDD_XLEN-1:0] chk_resume_pc,
-    input logic chk_resume_excl,
-    input logic chk_restore_ack,
+    input core_in_t core_in[2],
+    input core_out_t core_out[2],
     input logic fab_awvalid,
     input logic fab_awready,
     input logic [RDD_FAB_ID_W-1:0] fab_awid,
@@ -212,6 +88,9 @@ module rdd_tb_refmodel
     longint unsigned insns;
     bit boundary;
     bit empty_close;
+    bit kept;
+    bit kept_held;
+    longint unsigned passed_cycle;
   } interval_t;
 
   typedef struct {
@@ -280,6 +159,14 @@ module rdd_tb_refmodel
   int unsigned empty_closes = 0;
   int unsigned selftests = 0;
   int unsigned close_coincidences = 0;
+  int unsigned dropped = 0;
+  int unsigned dropped_held = 0;
+  int unsigned full_closes = 0;
+  int unsigned loose_full_closes = 0;
+  int unsigned close_run = 0;
+  int unsigned close_run_max = 0;
+  longint unsigned last_close_cycle = 0;
+  bit exact_target = 0;
   longint unsigned mismatch_effective = 0;
   int rollback_length = -1;
   int rollback_length_first = -1;
@@ -402,44 +289,52 @@ module rdd_tb_refmodel
     if (errors == REPORT_LIMIT) $display("model: further errors are counted only");
   endfunction
 
-  function automatic record_t lane_record(
-      int lane, logic [2*RDD_XLEN-1:0] pc, logic [3:0] dst_class, logic [9:0] dst_index,
-      logic [2*RDD_XLEN-1:0] value, logic [1:0] store, logic [2*RDD_PADDR_W-1:0] st_addr,
-      logic [2*RDD_XLEN-1:0] st_data, logic [15:0] st_mask, logic [2*RDD_FLAGS_W-1:0] flags);
+  function automatic record_t lane_record(core_out_t port, int lane);
     record_t rec;
-    rec.pc = pc[lane*RDD_XLEN+:RDD_XLEN];
-    rec.dst_class = dst_class[lane*2+:2];
-    rec.dst_index = dst_index[lane*5+:5];
-    rec.value = value[lane*RDD_XLEN+:RDD_XLEN];
-    rec.store = store[lane];
-    rec.st_addr = st_addr[lane*RDD_PADDR_W+:RDD_PADDR_W];
-    rec.st_data = st_data[lane*RDD_XLEN+:RDD_XLEN];
-    rec.st_mask = st_mask[lane*8+:8];
-    rec.flags = flags[lane*RDD_FLAGS_W+:RDD_FLAGS_W];
+    rec.pc = port.ret_pc[lane*RDD_XLEN+:RDD_XLEN];
+    rec.dst_class = port.ret_dst_class[lane*2+:2];
+    rec.dst_index = port.ret_dst_index[lane*5+:5];
+    rec.value = port.ret_value[lane*RDD_XLEN+:RDD_XLEN];
+    rec.store = port.ret_store[lane];
+    rec.st_addr = port.ret_st_addr[lane*RDD_PADDR_W+:RDD_PADDR_W];
+    rec.st_data = port.ret_st_data[lane*RDD_XLEN+:RDD_XLEN];
+    rec.st_mask = port.ret_st_mask[lane*8+:8];
+    rec.flags = port.ret_flags[lane*RDD_FLAGS_W+:RDD_FLAGS_W];
     return rec;
   endfunction
 
   // Compare vectors, payload zero while the group's valid is low
-  function automatic logic [RDD_CMP_W-1:0] compare_vector(
-      logic arvalid, logic [RDD_CORE_ID_W-1:0] arid, logic [RDD_PADDR_W-1:0] araddr,
-      logic [RDD_AXI_LEN_W-1:0] arlen, logic [2:0] arsize, logic [1:0] arburst, logic arlock,
-      logic [3:0] arcache, logic [2:0] arprot, logic awvalid, logic [RDD_CORE_ID_W-1:0] awid,
-      logic [RDD_PADDR_W-1:0] awaddr, logic [RDD_AXI_LEN_W-1:0] awlen, logic [2:0] awsize,
-      logic [1:0] awburst, logic awlock, logic [3:0] awcache, logic [2:0] awprot,
-      logic [RDD_AXI_USER_W-1:0] awuser, logic wvalid, logic [RDD_AXI_DATA_W-1:0] wdata,
-      logic [RDD_AXI_STRB_W-1:0] wstrb, logic wlast, logic rready, logic bready,
-      logic [1:0] ret_valid, logic halt_ack, logic restore_ack, logic inv_ready);
+  function automatic logic [RDD_CMP_W-1:0] compare_vector(core_out_t port);
     logic [RDD_CMP_W-1:0] v;
     v = '0;
-    v[RDD_CMP_AR_LSB+:RDD_CMP_AR_W] = arvalid ?
-        {1'b1, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot} : '0;
-    v[RDD_CMP_AW_LSB+:RDD_CMP_AW_W] = awvalid ?
-        {1'b1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awuser} : '0;
-    v[RDD_CMP_W_LSB+:RDD_CMP_W_W] = wvalid ? {1'b1, wdata, wstrb, wlast} : '0;
-    v[RDD_CMP_RESP_LSB+:RDD_CMP_RESP_W] = {rready, bready};
-    v[RDD_CMP_RET_LSB+:RDD_CMP_RET_W] = ret_valid;
-    v[RDD_CMP_ACK_LSB+:RDD_CMP_ACK_W] = {halt_ack, restore_ack};
-    v[RDD_CMP_INV_LSB+:RDD_CMP_INV_W] = inv_ready;
+    v[RDD_CMP_AR_LSB+:RDD_CMP_AR_W] = port.arvalid ? {
+      1'b1,
+      port.arid,
+      port.araddr,
+      port.arlen,
+      port.arsize,
+      port.arburst,
+      port.arlock,
+      port.arcache,
+      port.arprot
+    } : '0;
+    v[RDD_CMP_AW_LSB+:RDD_CMP_AW_W] = port.awvalid ? {
+      1'b1,
+      port.awid,
+      port.awaddr,
+      port.awlen,
+      port.awsize,
+      port.awburst,
+      port.awlock,
+      port.awcache,
+      port.awprot,
+      port.awuser
+    } : '0;
+    v[RDD_CMP_W_LSB+:RDD_CMP_W_W] = port.wvalid ? {1'b1, port.wdata, port.wstrb, port.wlast} : '0;
+    v[RDD_CMP_RESP_LSB+:RDD_CMP_RESP_W] = {port.rready, port.bready};
+    v[RDD_CMP_RET_LSB+:RDD_CMP_RET_W] = port.ret_valid;
+    v[RDD_CMP_ACK_LSB+:RDD_CMP_ACK_W] = {port.halt_ack, port.restore_ack};
+    v[RDD_CMP_INV_LSB+:RDD_CMP_INV_W] = port.inv_ready;
     return v;
   endfunction
 
@@ -530,6 +425,7 @@ module rdd_tb_refmodel
     logic [RDD_SIG_W-1:0] crc;
     string text;
     verbose = $test$plusargs("model_verbose");
+    exact_target = $test$plusargs("exact_target");
     text = "123456789";
     crc = RDD_CRC_SEED;
     for (int i = 0; i < text.len(); i++) crc = crc_fold_byte(crc, text[i]);
@@ -548,8 +444,49 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
+  // A close that finds four pending checkpoints drops the oldest, and its interval merges with
+  // the next. An interval stops being pending with its compare in T+2 of its checker close,
+  // which is taken before a close after records of that same cycle. The count with the
+  // opposite order is kept too, to show whether the stimulus tells the two apart. Whether a
+  // mismatching interval still counts as pending until the discard is left open, so the drops
+  // are counted both ways (kept_held holds it pending).
+  function automatic void merge_on_close(longint unsigned main_cycle);
+    int pending[$];
+    int held[$];
+    int loose;
+    loose = 0;
+    foreach (ivl[id]) begin
+      if (ivl[id].kept_held && (ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > main_cycle))
+        held.push_back(id);
+      if (!ivl[id].kept) continue;
+      if (ivl[id].result == RESULT_NONE || ivl[id].result_cycle > main_cycle) pending.push_back(id);
+      if (ivl[id].result == RESULT_NONE || ivl[id].result_cycle >= main_cycle) loose++;
+    end
+    if (loose >= RDD_PENDING) loose_full_closes++;
+    if (held.size() >= RDD_PENDING) begin
+      ivl[held[0]].kept_held = 0;
+      dropped_held++;
+    end
+    if (pending.size() < RDD_PENDING) return;
+    full_closes++;
+    dropped++;
+    ivl[pending[0]].kept = 0;
+    if (verbose)
+      $display(
+          "model, cycle %0d: close finds %0d pending, checkpoint %0d dropped",
+          cycle,
+          pending.size(),
+          pending[0]
+      );
+  endfunction
+
   function automatic void close_main(bit empty);
     interval_t entry;
+    merge_on_close(cycle - 2);
+    if (closes > 0 && cycle - 2 == last_close_cycle + 1) close_run++;
+    else close_run = 1;
+    if (close_run > close_run_max) close_run_max = close_run;
+    last_close_cycle = cycle - 2;
     entry.main_sig = main_crc;
     entry.chk_sig = '0;
     entry.chk_closed = 0;
@@ -561,6 +498,9 @@ module rdd_tb_refmodel
     entry.insns = total_insns;
     entry.boundary = last_boundary;
     entry.empty_close = empty;
+    entry.kept = 1;
+    entry.kept_held = 1;
+    entry.passed_cycle = 0;
     ivl[open_id] = entry;
     if (verbose)
       $display(
@@ -730,8 +670,9 @@ module rdd_tb_refmodel
       end
       if (esc_window_count >= cfg_esc_count) uncorr = 1;
     end
+    // Records retired before the halt still close intervals, so the main stream is followed
+    // on until the rollback discards it
     compares_stopped = 1;
-    discarding = 1;
     if (verbose)
       $display(
           "model, cycle %0d: mismatch from %s, source %0d, %s",
@@ -801,10 +742,7 @@ module rdd_tb_refmodel
       if (ivl[chk_open_id].chk_sig == ivl[chk_open_id].main_sig) begin
         ivl[chk_open_id].result = RESULT_MATCH;
         match_count++;
-        target_id = chk_open_id;
-        target_valid = 1;
-        target_insns = ivl[chk_open_id].insns;
-        free_log_entries();
+        if (ivl[chk_open_id].kept) move_target(chk_open_id, chk_cycle + 2);
       end else begin
         ivl[chk_open_id].result = RESULT_MISMATCH;
         last_retire_to_halt = -1;
@@ -813,6 +751,15 @@ module rdd_tb_refmodel
       end
     end
     chk_open_id++;
+  endfunction
+
+  // A match with a kept checkpoint moves the target past every older interval, merged ones too
+  function automatic void move_target(int id, longint unsigned when);
+    target_id = id;
+    target_valid = 1;
+    target_insns = ivl[id].insns;
+    foreach (ivl[k]) if (k <= id && ivl[k].passed_cycle == 0) ivl[k].passed_cycle = when;
+    free_log_entries();
   endfunction
 
   function automatic void free_log_entries();
@@ -908,19 +855,26 @@ module rdd_tb_refmodel
       actual = target_id;
     end else if (actual != target_id) begin
       inexact_targets++;
+      if (exact_target)
+        fail($sformatf(
+             "rollback returned to interval %0d, expected the target %0d", actual, target_id));
       $display("model: rollback returned to interval %0d, newest verified is %0d", actual,
                target_id);
     end
     if (actual >= 0) begin
-      if (main_resume_pc !== ivl[actual].state[RDD_PC_ENTRY])
+      if (core_in[MAIN].resume_pc !== ivl[actual].state[RDD_PC_ENTRY])
         fail($sformatf(
-             "resume_pc 0x%0h, target PC 0x%0h", main_resume_pc, ivl[actual].state[RDD_PC_ENTRY]));
+             "resume_pc 0x%0h, target PC 0x%0h",
+             core_in[MAIN].resume_pc,
+             ivl[actual].state[RDD_PC_ENTRY]
+             ));
       last_restore_insns = ivl[actual].insns;
       last_restore_boundary = ivl[actual].boundary;
-      if (main_resume_excl) excl_resumes++;
-      if (main_resume_excl !== (replay_log.size() > 0 && replay_log[0].kind == RDD_RPL_EXCL))
+      if (core_in[MAIN].resume_excl) excl_resumes++;
+      if (core_in[MAIN].resume_excl !== (replay_log.size() > 0 && replay_log[0].kind == RDD_RPL_EXCL))
         fail($sformatf(
-             "resume_excl %0b with %0d logged entries", main_resume_excl, replay_log.size()));
+             "resume_excl %0b with %0d logged entries", core_in[MAIN].resume_excl, replay_log.size()
+             ));
       rewind_to(actual);
     end
     rollback_length = int'(cycle - (main_ack_cycle > chk_ack_cycle ? main_ack_cycle :
@@ -952,42 +906,48 @@ module rdd_tb_refmodel
         a.user == b.user;
   endfunction
 
+  function automatic request_t request(logic [RDD_CORE_ID_W-1:0] id, logic [RDD_PADDR_W-1:0] addr,
+                                       logic [RDD_AXI_LEN_W-1:0] len, logic [2:0] size,
+                                       logic [1:0] burst, logic lock, logic [3:0] cache,
+                                       logic [2:0] prot, logic [RDD_AXI_USER_W-1:0] user);
+    return '{id, addr, len, size, burst, lock, cache, prot, user, cycle};
+  endfunction
+
+  // Main-side cycle of the checker request that a fabric request matches
   function automatic int take_compared(bit write, request_t req);
     int main_cycle;
     string channel;
     channel = write ? "write" : "read";
-    if (!write) begin
-      foreach (chk_ar_queue[i]) begin
-        if (same_request(chk_ar_queue[i], req)) begin
-          main_cycle = int'(chk_ar_queue[i].cycle) - 2;
-          if (chk_ar_queue[i].cycle >= cycle)
-            fail($sformatf(
-                 "read to 0x%0h reached the fabric before its checker copy was compared", req.addr
-                 ));
-          chk_ar_queue.delete(i);
-          return main_cycle;
-        end
-      end
-    end else begin
-      foreach (chk_aw_queue[i]) begin
-        if (same_request(chk_aw_queue[i], req)) begin
-          main_cycle = int'(chk_aw_queue[i].cycle) - 2;
-          if (chk_aw_queue[i].cycle >= cycle)
-            fail($sformatf(
-                 "write to 0x%0h reached the fabric before its checker copy was compared", req.addr
-                 ));
-          chk_aw_queue.delete(i);
-          return main_cycle;
-        end
+    main_cycle = write ? take_from(chk_aw_queue, req, channel) :
+        take_from(chk_ar_queue, req, channel);
+    if (main_cycle < 0) begin
+      fail($sformatf(
+           "%s request id %0d to 0x%0h reached the fabric with no checker copy",
+           channel,
+           req.id,
+           req.addr
+           ));
+      return int'(cycle);
+    end
+    return main_cycle;
+  endfunction
+
+  function automatic int take_from(ref request_t queue[$], input request_t req, string channel);
+    int main_cycle;
+    foreach (queue[i]) begin
+      if (same_request(queue[i], req)) begin
+        main_cycle = int'(queue[i].cycle) - 2;
+        if (queue[i].cycle >= cycle)
+          fail($sformatf(
+               "%s to 0x%0h reached the fabric before its checker copy was compared",
+               channel,
+               req.addr
+               ));
+        queue.delete(i);
+        return main_cycle;
       end
     end
-    fail($sformatf(
-         "%s request id %0d to 0x%0h reached the fabric with no checker copy",
-         channel,
-         req.id,
-         req.addr
-         ));
-    return int'(cycle);
+    return -1;
   endfunction
 
   function automatic bit stores_older_unacked(int main_cycle, logic [RDD_LINE_W-1:0] line,
@@ -1103,7 +1063,8 @@ module rdd_tb_refmodel
     if (!ivl.exists(
             stores[index].interval
         ) || ivl[stores[index].interval].result != RESULT_MATCH ||
-            ivl[stores[index].interval].result_cycle >= cycle || stores[index].interval > target_id)
+            ivl[stores[index].interval].passed_cycle == 0 ||
+            ivl[stores[index].interval].passed_cycle >= cycle || stores[index].interval > target_id)
       fail($sformatf(
            "store to 0x%0h of interval %0d released before the target passed it",
            {
@@ -1229,31 +1190,36 @@ module rdd_tb_refmodel
     response_t beat;
     if (deliver_r.exists(id) && deliver_r[id].size() > 0) begin
       beat = deliver_r[id].pop_front();
-      if (beat.data !== main_rdata || beat.resp !== main_rresp || beat.last !== main_rlast)
-        fail($sformatf("R to main core ID %0d carries %h, fabric gave %h", id, main_rdata, beat.data
+      if (beat.data !== core_in[MAIN].rdata || beat.resp !== core_in[MAIN].rresp || beat.last !== core_in[MAIN].rlast)
+        fail($sformatf(
+             "R to main core ID %0d carries %h, fabric gave %h", id, core_in[MAIN].rdata, beat.data
              ));
       return;
     end
     foreach (replay_log[i]) begin
-      if (!replay_log[i].retired && replay_log[i].has_r && replay_log[i].r_beat.data === main_rdata) begin
+      if (!replay_log[i].retired && replay_log[i].has_r && replay_log[i].r_beat.data === core_in[MAIN].rdata) begin
         replay_answers++;
         return;
       end
     end
     fail($sformatf(
-         "R to main core ID %0d data %h matches no fabric response or log entry", id, main_rdata));
+         "R to main core ID %0d data %h matches no fabric response or log entry",
+         id,
+         core_in[MAIN].rdata
+         ));
   endfunction
 
   function automatic void core_b(int id);
     if (deliver_b.exists(id) && deliver_b[id].size() > 0) begin
       logic [1:0] resp;
       resp = deliver_b[id].pop_front();
-      if (resp !== main_bresp)
-        fail($sformatf("B to main core ID %0d resp %0d, fabric gave %0d", id, main_bresp, resp));
+      if (resp !== core_in[MAIN].bresp)
+        fail($sformatf(
+             "B to main core ID %0d resp %0d, fabric gave %0d", id, core_in[MAIN].bresp, resp));
       return;
     end
     foreach (replay_log[i]) begin
-      if (!replay_log[i].retired && replay_log[i].has_b && replay_log[i].bresp === main_bresp) begin
+      if (!replay_log[i].retired && replay_log[i].has_b && replay_log[i].bresp === core_in[MAIN].bresp) begin
         replay_answers++;
         return;
       end
@@ -1330,97 +1296,15 @@ module rdd_tb_refmodel
       end
 
       // Port samples into the delay lines
-      main_valid = main_ret_valid & {2{main_ret_ready}};
+      main_valid = core_out[MAIN].ret_valid & {2{core_in[MAIN].ret_ready}};
       for (int lane = 0; lane < 2; lane++) begin
-        main_rec[lane] = lane_record(
-          lane,
-          main_ret_pc,
-          main_ret_dst_class,
-          main_ret_dst_index,
-          main_ret_value,
-          main_ret_store,
-          main_ret_st_addr,
-          main_ret_st_data,
-          main_ret_st_mask,
-          main_ret_flags
-        );
-        chk_rec[lane] = lane_record(
-          lane,
-          chk_ret_pc,
-          chk_ret_dst_class,
-          chk_ret_dst_index,
-          chk_ret_value,
-          chk_ret_store,
-          chk_ret_st_addr,
-          chk_ret_st_data,
-          chk_ret_st_mask,
-          chk_ret_flags
-        );
+        main_rec[lane] = lane_record(core_out[MAIN], lane);
+        chk_rec[lane]  = lane_record(core_out[CHK], lane);
       end
       hist_main_valid[slot] = main_valid;
       hist_main_rec[slot] = main_rec;
-      main_vec = compare_vector(
-        main_arvalid,
-        main_arid,
-        main_araddr,
-        main_arlen,
-        main_arsize,
-        main_arburst,
-        main_arlock,
-        main_arcache,
-        main_arprot,
-        main_awvalid,
-        main_awid,
-        main_awaddr,
-        main_awlen,
-        main_awsize,
-        main_awburst,
-        main_awlock,
-        main_awcache,
-        main_awprot,
-        main_awuser,
-        main_wvalid,
-        main_wdata,
-        main_wstrb,
-        main_wlast,
-        main_rready,
-        main_bready,
-        main_ret_valid,
-        main_halt_ack,
-        main_restore_ack,
-        main_inv_ready
-      );
-      chk_vec = compare_vector(
-        chk_arvalid,
-        chk_arid,
-        chk_araddr,
-        chk_arlen,
-        chk_arsize,
-        chk_arburst,
-        chk_arlock,
-        chk_arcache,
-        chk_arprot,
-        chk_awvalid,
-        chk_awid,
-        chk_awaddr,
-        chk_awlen,
-        chk_awsize,
-        chk_awburst,
-        chk_awlock,
-        chk_awcache,
-        chk_awprot,
-        chk_awuser,
-        chk_wvalid,
-        chk_wdata,
-        chk_wstrb,
-        chk_wlast,
-        chk_rready,
-        chk_bready,
-        chk_ret_valid,
-        chk_halt_ack,
-        chk_restore_ack,
-        chk_inv_ready
-      );
+      main_vec = compare_vector(core_out[MAIN]);
+      chk_vec = compare_vector(core_out[CHK]);
       hist_main_cmp[slot] = main_vec;
       hist_irq[slot] = irq_lines;
 
@@ -1453,7 +1337,7 @@ module rdd_tb_refmodel
         close_coincidences++;
 
       // Checker records of this cycle
-      chk_valid = chk_ret_valid & {2{chk_ret_ready}};
+      chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
       if (!discarding) begin
         for (int lane = 0; lane < 2; lane++) begin
           if (chk_valid[lane]) chk_crc = crc_fold(chk_crc, record_word(chk_rec[lane]));
@@ -1477,7 +1361,7 @@ module rdd_tb_refmodel
       end
 
       // Idle close must come
-      if (main_valid == 0 && !main_halt && !discarding) idle_cycles++;
+      if (main_valid == 0 && !core_in[MAIN].halt && !discarding && !compares_stopped) idle_cycles++;
       else begin
         idle_cycles   = 0;
         idle_reported = 0;
@@ -1540,7 +1424,7 @@ module rdd_tb_refmodel
       end
 
       // Halt, acknowledges, restore writes and resume
-      if (main_halt && !main_halt_q) begin
+      if (core_in[MAIN].halt && !main_halt_q) begin
         halt_rise_cycle = cycle;
         last_halt_rise  = cycle;
         if (expect_halt) begin
@@ -1548,7 +1432,7 @@ module rdd_tb_refmodel
             fail($sformatf("main halt rose in cycle %0d, expected %0d", cycle, expect_halt_cycle));
           last_retire_to_halt = longint'(cycle) - longint'(expect_halt_cycle) + 4;
           expect_halt = 0;
-          if (main_ret_ready) fail("retirement ready high with halt");
+          if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
           selftests++;
         end else if (!uncorr_state) begin
@@ -1561,39 +1445,45 @@ module rdd_tb_refmodel
         fail($sformatf("main halt did not rise in cycle %0d", expect_halt_cycle));
         expect_halt = 0;
       end
-      if (main_halt && main_halt_ack && !main_ack_seen) begin
+      if (core_in[MAIN].halt && core_out[MAIN].halt_ack && !main_ack_seen) begin
         main_ack_seen  = 1;
         main_ack_cycle = cycle;
       end
-      if (chk_halt && chk_halt_ack && !chk_ack_seen) begin
+      if (core_in[CHK].halt && core_out[CHK].halt_ack && !chk_ack_seen) begin
         chk_ack_seen  = 1;
         chk_ack_cycle = cycle;
       end
       if (roll_phase == ROLL_AFTER && cycle > halt_wait_end()) roll_phase = ROLL_RESTORE;
-      if (main_dc_inv) dc_inv_count++;
-      if (main_rst_we != 2'b00 && !uncorr_state) begin
+      if (core_in[MAIN].dc_inv) dc_inv_count++;
+      if (core_in[MAIN].rst_we != 2'b00 && !uncorr_state) begin
         if (roll_phase != ROLL_RESTORE || restore_count >= RDD_PAIRS) begin
           fail("restore write outside a rollback restore");
         end else begin
-          if (main_rst_we != 2'b11)
-            fail($sformatf("restore cycle %0d writes only lanes %b", restore_count, main_rst_we));
+          if (core_in[MAIN].rst_we != 2'b11)
+            fail($sformatf(
+                 "restore cycle %0d writes only lanes %b", restore_count, core_in[MAIN].rst_we));
           if (restore_count > 0 && cycle != restore_last_cycle + 1)
             fail("restore writes are not in consecutive cycles");
-          restore_write(0, main_rst_class[1:0], main_rst_index[4:0], main_rst_value[63:0]);
-          restore_write(1, main_rst_class[3:2], main_rst_index[9:5], main_rst_value[127:64]);
+          restore_write(0, core_in[MAIN].rst_class[1:0], core_in[MAIN].rst_index[4:0],
+                        core_in[MAIN].rst_value[63:0]);
+          restore_write(1, core_in[MAIN].rst_class[3:2], core_in[MAIN].rst_index[9:5],
+                        core_in[MAIN].rst_value[127:64]);
           restore_count++;
           restore_last_cycle = cycle;
         end
       end
-      if (main_resume) begin
-        if (main_halt) fail("resume while halt is still high");
+      if (core_in[MAIN].resume) begin
+        if (core_in[MAIN].halt) fail("resume while halt is still high");
         if (roll_phase == ROLL_RESTORE) begin
           finish_rollback();
           last_resume_cycle = cycle;
         end else if (selftest_requested) begin
-          if (main_resume_pc !== live[RDD_PC_ENTRY])
+          if (core_in[MAIN].resume_pc !== live[RDD_PC_ENTRY])
             fail($sformatf(
-                 "self-test resume_pc 0x%0h, live PC 0x%0h", main_resume_pc, live[RDD_PC_ENTRY]));
+                 "self-test resume_pc 0x%0h, live PC 0x%0h",
+                 core_in[MAIN].resume_pc,
+                 live[RDD_PC_ENTRY]
+                 ));
           selftest_requested = 0;
           chk_ar_queue.delete();
           chk_aw_queue.delete();
@@ -1602,57 +1492,55 @@ module rdd_tb_refmodel
           fail("resume pulse with no rollback or self-test");
         end
       end
-      if (!main_halt && main_halt_q && !main_resume) begin
+      if (!core_in[MAIN].halt && main_halt_q && !core_in[MAIN].resume) begin
         if (boot_done) fail("halt fell without a resume pulse after boot");
         boot_done = 1;
         if (verbose) $display("model, cycle %0d: boot self-test done", cycle);
       end
       if (roll_phase == ROLL_ACKS) begin
-        if (main_restore_ack) main_restore_acked = 1;
-        if (chk_restore_ack) chk_restore_acked = 1;
+        if (core_out[MAIN].restore_ack) main_restore_acked = 1;
+        if (core_out[CHK].restore_ack) chk_restore_acked = 1;
         if (main_restore_acked && chk_restore_acked) roll_phase = ROLL_NONE;
       end
-      if (uncorr_state && main_resume) fail("resume after an uncorrectable fault");
-      main_halt_q = main_halt;
-      chk_halt_q  = chk_halt;
+      if (uncorr_state && core_in[MAIN].resume) fail("resume after an uncorrectable fault");
+      main_halt_q = core_in[MAIN].halt;
+      chk_halt_q  = core_in[CHK].halt;
 
       // Checker requests, compared once they handshake on the checker port
-      if (chk_arvalid && chk_arready) begin
-        req = '{
-            id: chk_arid,
-            addr: chk_araddr,
-            len: chk_arlen,
-            size: chk_arsize,
-            burst: chk_arburst,
-            lock: chk_arlock,
-            cache: chk_arcache,
-            prot: chk_arprot,
-            user: '0,
-            cycle: cycle
-        };
+      if (core_out[CHK].arvalid && core_in[CHK].arready) begin
+        req = request(
+          core_out[CHK].arid,
+          core_out[CHK].araddr,
+          core_out[CHK].arlen,
+          core_out[CHK].arsize,
+          core_out[CHK].arburst,
+          core_out[CHK].arlock,
+          core_out[CHK].arcache,
+          core_out[CHK].arprot,
+          '0
+        );
         chk_ar_queue.push_back(req);
         if (verbose)
           $display(
               "model, cycle %0d: checker read id %0d addr 0x%0h cache %b",
               cycle,
-              chk_arid,
-              chk_araddr,
-              chk_arcache
+              core_out[CHK].arid,
+              core_out[CHK].araddr,
+              core_out[CHK].arcache
           );
       end
-      if (chk_awvalid && chk_awready) begin
-        req = '{
-            id: chk_awid,
-            addr: chk_awaddr,
-            len: chk_awlen,
-            size: chk_awsize,
-            burst: chk_awburst,
-            lock: chk_awlock,
-            cache: chk_awcache,
-            prot: chk_awprot,
-            user: chk_awuser,
-            cycle: cycle
-        };
+      if (core_out[CHK].awvalid && core_in[CHK].awready) begin
+        req = request(
+          core_out[CHK].awid,
+          core_out[CHK].awaddr,
+          core_out[CHK].awlen,
+          core_out[CHK].awsize,
+          core_out[CHK].awburst,
+          core_out[CHK].awlock,
+          core_out[CHK].awcache,
+          core_out[CHK].awprot,
+          core_out[CHK].awuser
+        );
         chk_aw_queue.push_back(req);
       end
 
@@ -1670,36 +1558,34 @@ module rdd_tb_refmodel
       // Fabric handshakes
       if (fab_arvalid && fab_arready) begin
         if (fab_arid[RDD_FAB_ID_W-1]) fail("fabric read with the store ID");
-        req = '{
-            id: fab_arid[RDD_CORE_ID_W-1:0],
-            addr: fab_araddr,
-            len: fab_arlen,
-            size: fab_arsize,
-            burst: fab_arburst,
-            lock: fab_arlock,
-            cache: fab_arcache,
-            prot: fab_arprot,
-            user: '0,
-            cycle: cycle
-        };
+        req = request(
+          fab_arid[RDD_CORE_ID_W-1:0],
+          fab_araddr,
+          fab_arlen,
+          fab_arsize,
+          fab_arburst,
+          fab_arlock,
+          fab_arcache,
+          fab_arprot,
+          '0
+        );
         fabric_read(req);
       end
       if (fab_awvalid && fab_awready) begin
         if (fab_awid == RDD_FAB_ID_STORE) begin
           fabric_release();
         end else begin
-          req = '{
-              id: fab_awid[RDD_CORE_ID_W-1:0],
-              addr: fab_awaddr,
-              len: fab_awlen,
-              size: fab_awsize,
-              burst: fab_awburst,
-              lock: fab_awlock,
-              cache: fab_awcache,
-              prot: fab_awprot,
-              user: fab_awuser,
-              cycle: cycle
-          };
+          req = request(
+            fab_awid[RDD_CORE_ID_W-1:0],
+            fab_awaddr,
+            fab_awlen,
+            fab_awsize,
+            fab_awburst,
+            fab_awlock,
+            fab_awcache,
+            fab_awprot,
+            fab_awuser
+          );
           fabric_write(req);
         end
       end
@@ -1715,26 +1601,26 @@ module rdd_tb_refmodel
       if (fab_rvalid && fab_rready) fabric_core_r(int'(fab_rid));
 
       // Responses, invalidations and interrupts toward the main core
-      if (main_rvalid && main_rready) core_r(int'(main_rid));
-      if (main_bvalid && main_bready) core_b(int'(main_bid));
+      if (core_in[MAIN].rvalid && core_out[MAIN].rready) core_r(int'(core_in[MAIN].rid));
+      if (core_in[MAIN].bvalid && core_out[MAIN].bready) core_b(int'(core_in[MAIN].bid));
       if (fab_inv_valid && fab_inv_ready) inv_queue.push_back(fab_inv_addr);
-      if (main_inv_valid && main_inv_ready) begin
+      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready) begin
         if (inv_queue.size() == 0) fail("invalidation to the main core that the fabric never sent");
-        else if (inv_queue.pop_front() !== main_inv_addr)
-          fail($sformatf("invalidation of line 0x%0h out of order", main_inv_addr));
+        else if (inv_queue.pop_front() !== core_in[MAIN].inv_addr)
+          fail($sformatf("invalidation of line 0x%0h out of order", core_in[MAIN].inv_addr));
       end
       for (int delay = 1; delay < IRQ_DELAYS; delay++) begin
-        if (cycle >= HISTORY && main_irq !== hist_irq[int'((cycle + HISTORY - delay) % HISTORY)] &&
-            main_irq !== '0)
+        if (cycle >= HISTORY && core_in[MAIN].irq !== hist_irq[int'((cycle + HISTORY - delay) % HISTORY)] &&
+            core_in[MAIN].irq !== '0)
           irq_delay_ok[delay] = 0;
       end
       irq_delay_ok[0] = 0;
 
       // Drained status may lag, but never claims drained with an old store buffered
-      if (main_st_drained && boot_done) begin
+      if (core_in[MAIN].st_drained && boot_done) begin
         foreach (stores[i])
         if (!stores[i].acked && stores[i].retire_cycle + 8 < cycle && !uncorr_state &&
-              !discarding) begin
+              !discarding && !compares_stopped) begin
           fail($sformatf(
                "st_drained high with the store to 0x%0h of cycle %0d not acknowledged",
                {

@@ -19,132 +19,6 @@ module tb_top;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Block ports
-  logic [1:0] main_ret_valid;
-  logic [2*RDD_XLEN-1:0] main_ret_pc;
-  logic [3:0] main_ret_dst_class;
-  logic [9:0] main_ret_dst_index;
-  logic [2*RDD_XLEN-1:0] main_ret_value;
-  logic [1:0] main_ret_store;
-  logic [2*RDD_PADDR_W-1:0] main_ret_st_addr;
-  logic [2*RDD_XLEN-1:0] main_ret_st_data;
-  logic [15:0] main_ret_st_mask;
-  logic [2*RDD_FLAGS_W-1:0] main_ret_flags;
-  logic main_ret_ready;
-  logic main_awvalid;
-  logic main_awready;
-  logic [RDD_CORE_ID_W-1:0] main_awid;
-  logic [RDD_PADDR_W-1:0] main_awaddr;
-  logic [RDD_AXI_LEN_W-1:0] main_awlen;
-  logic [2:0] main_awsize;
-  logic [1:0] main_awburst;
-  logic main_awlock;
-  logic [3:0] main_awcache;
-  logic [2:0] main_awprot;
-  logic [RDD_AXI_USER_W-1:0] main_awuser;
-  logic main_wvalid;
-  logic main_wready;
-  logic [RDD_AXI_DATA_W-1:0] main_wdata;
-  logic [RDD_AXI_STRB_W-1:0] main_wstrb;
-  logic main_wlast;
-  logic main_bvalid;
-  logic main_bready;
-  logic [RDD_CORE_ID_W-1:0] main_bid;
-  logic [1:0] main_bresp;
-  logic main_arvalid;
-  logic main_arready;
-  logic [RDD_CORE_ID_W-1:0] main_arid;
-  logic [RDD_PADDR_W-1:0] main_araddr;
-  logic [RDD_AXI_LEN_W-1:0] main_arlen;
-  logic [2:0] main_arsize;
-  logic [1:0] main_arburst;
-  logic main_arlock;
-  logic [3:0] main_arcache;
-  logic [2:0] main_arprot;
-  logic main_rvalid;
-  logic main_rready;
-  logic [RDD_CORE_ID_W-1:0] main_rid;
-  logic [RDD_AXI_DATA_W-1:0] main_rdata;
-  logic [1:0] main_rresp;
-  logic main_rlast;
-  logic main_inv_valid;
-  logic [RDD_LINE_W-1:0] main_inv_addr;
-  logic main_inv_ready;
-  logic [RDD_IRQ_W-1:0] main_irq;
-  logic main_st_drained;
-  logic main_halt;
-  logic main_halt_ack;
-  logic main_dc_inv;
-  logic [1:0] main_rst_we;
-  logic [3:0] main_rst_class;
-  logic [9:0] main_rst_index;
-  logic [2*RDD_XLEN-1:0] main_rst_value;
-  logic main_resume;
-  logic [RDD_XLEN-1:0] main_resume_pc;
-  logic main_resume_excl;
-  logic main_restore_ack;
-  logic [1:0] chk_ret_valid;
-  logic [2*RDD_XLEN-1:0] chk_ret_pc;
-  logic [3:0] chk_ret_dst_class;
-  logic [9:0] chk_ret_dst_index;
-  logic [2*RDD_XLEN-1:0] chk_ret_value;
-  logic [1:0] chk_ret_store;
-  logic [2*RDD_PADDR_W-1:0] chk_ret_st_addr;
-  logic [2*RDD_XLEN-1:0] chk_ret_st_data;
-  logic [15:0] chk_ret_st_mask;
-  logic [2*RDD_FLAGS_W-1:0] chk_ret_flags;
-  logic chk_ret_ready;
-  logic chk_awvalid;
-  logic chk_awready;
-  logic [RDD_CORE_ID_W-1:0] chk_awid;
-  logic [RDD_PADDR_W-1:0] chk_awaddr;
-  logic [RDD_AXI_LEN_W-1:0] chk_awlen;
-  logic [2:0] chk_awsize;
-  logic [1:0] chk_awburst;
-  logic chk_awlock;
-  logic [3:0] chk_awcache;
-  logic [2:0] chk_awprot;
-  logic [RDD_AXI_USER_W-1:0] chk_awuser;
-  logic chk_wvalid;
-  logic chk_wready;
-  logic [RDD_AXI_DATA_W-1:0] chk_wdata;
-  logic [RDD_AXI_STRB_W-1:0] chk_wstrb;
-  logic chk_wlast;
-  logic chk_bvalid;
-  logic chk_bready;
-  logic [RDD_CORE_ID_W-1:0] chk_bid;
-  logic [1:0] chk_bresp;
-  logic chk_arvalid;
-  logic chk_arready;
-  logic [RDD_CORE_ID_W-1:0] chk_arid;
-  logic [RDD_PADDR_W-1:0] chk_araddr;
-  logic [RDD_AXI_LEN_W-1:0] chk_arlen;
-  logic [2:0] chk_arsize;
-  logic [1:0] chk_arburst;
-  logic chk_arlock;
-  logic [3:0] chk_arcache;
-  logic [2:0] chk_arprot;
-  logic chk_rvalid;
-  logic chk_rready;
-  logic [RDD_CORE_ID_W-1:0] chk_rid;
-  logic [RDD_AXI_DATA_W-1:0] chk_rdata;
-  logic [1:0] chk_rresp;
-  logic chk_rlast;
-  logic chk_inv_valid;
-  logic [RDD_LINE_W-1:0] chk_inv_addr;
-  logic chk_inv_ready;
-  logic [RDD_IRQ_W-1:0] chk_irq;
-  logic chk_st_drained;
-  logic chk_halt;
-  logic chk_halt_ack;
-  logic chk_dc_inv;
-  logic [1:0] chk_rst_we;
-  logic [3:0] chk_rst_class;
-  logic [9:0] chk_rst_index;
-  logic [2*RDD_XLEN-1:0] chk_rst_value;
-  logic chk_resume;
-  logic [RDD_XLEN-1:0] chk_resume_pc;
-  logic chk_resume_excl;
-  logic chk_restore_ack;
   logic fab_awvalid;
   logic fab_awready;
   logic [RDD_FAB_ID_W-1:0] fab_awid;
@@ -201,385 +75,219 @@ module tb_top;
   logic fault_irq;
   logic fabric_idle;
 
-  // Core model outputs ahead of fault injection
-  logic [1:0] main_core_ret_valid;
-  logic [1:0] main_flip_ret_valid;
-  logic [2*RDD_XLEN-1:0] main_core_ret_pc;
-  logic [2*RDD_XLEN-1:0] main_flip_ret_pc;
-  logic [3:0] main_core_ret_dst_class;
-  logic [3:0] main_flip_ret_dst_class;
-  logic [9:0] main_core_ret_dst_index;
-  logic [9:0] main_flip_ret_dst_index;
-  logic [2*RDD_XLEN-1:0] main_core_ret_value;
-  logic [2*RDD_XLEN-1:0] main_flip_ret_value;
-  logic [1:0] main_core_ret_store;
-  logic [1:0] main_flip_ret_store;
-  logic [2*RDD_PADDR_W-1:0] main_core_ret_st_addr;
-  logic [2*RDD_PADDR_W-1:0] main_flip_ret_st_addr;
-  logic [2*RDD_XLEN-1:0] main_core_ret_st_data;
-  logic [2*RDD_XLEN-1:0] main_flip_ret_st_data;
-  logic [15:0] main_core_ret_st_mask;
-  logic [15:0] main_flip_ret_st_mask;
-  logic [2*RDD_FLAGS_W-1:0] main_core_ret_flags;
-  logic [2*RDD_FLAGS_W-1:0] main_flip_ret_flags;
-  logic main_core_awvalid;
-  logic main_flip_awvalid;
-  logic [RDD_CORE_ID_W-1:0] main_core_awid;
-  logic [RDD_CORE_ID_W-1:0] main_flip_awid;
-  logic [RDD_PADDR_W-1:0] main_core_awaddr;
-  logic [RDD_PADDR_W-1:0] main_flip_awaddr;
-  logic [RDD_AXI_LEN_W-1:0] main_core_awlen;
-  logic [RDD_AXI_LEN_W-1:0] main_flip_awlen;
-  logic [2:0] main_core_awsize;
-  logic [2:0] main_flip_awsize;
-  logic [1:0] main_core_awburst;
-  logic [1:0] main_flip_awburst;
-  logic main_core_awlock;
-  logic main_flip_awlock;
-  logic [3:0] main_core_awcache;
-  logic [3:0] main_flip_awcache;
-  logic [2:0] main_core_awprot;
-  logic [2:0] main_flip_awprot;
-  logic [RDD_AXI_USER_W-1:0] main_core_awuser;
-  logic [RDD_AXI_USER_W-1:0] main_flip_awuser;
-  logic main_core_wvalid;
-  logic main_flip_wvalid;
-  logic [RDD_AXI_DATA_W-1:0] main_core_wdata;
-  logic [RDD_AXI_DATA_W-1:0] main_flip_wdata;
-  logic [RDD_AXI_STRB_W-1:0] main_core_wstrb;
-  logic [RDD_AXI_STRB_W-1:0] main_flip_wstrb;
-  logic main_core_wlast;
-  logic main_flip_wlast;
-  logic main_core_bready;
-  logic main_flip_bready;
-  logic main_core_arvalid;
-  logic main_flip_arvalid;
-  logic [RDD_CORE_ID_W-1:0] main_core_arid;
-  logic [RDD_CORE_ID_W-1:0] main_flip_arid;
-  logic [RDD_PADDR_W-1:0] main_core_araddr;
-  logic [RDD_PADDR_W-1:0] main_flip_araddr;
-  logic [RDD_AXI_LEN_W-1:0] main_core_arlen;
-  logic [RDD_AXI_LEN_W-1:0] main_flip_arlen;
-  logic [2:0] main_core_arsize;
-  logic [2:0] main_flip_arsize;
-  logic [1:0] main_core_arburst;
-  logic [1:0] main_flip_arburst;
-  logic main_core_arlock;
-  logic main_flip_arlock;
-  logic [3:0] main_core_arcache;
-  logic [3:0] main_flip_arcache;
-  logic [2:0] main_core_arprot;
-  logic [2:0] main_flip_arprot;
-  logic main_core_rready;
-  logic main_flip_rready;
-  logic main_core_inv_ready;
-  logic main_flip_inv_ready;
-  logic main_core_halt_ack;
-  logic main_flip_halt_ack;
-  logic main_core_restore_ack;
-  logic main_flip_restore_ack;
-  logic [1:0] chk_core_ret_valid;
-  logic [1:0] chk_flip_ret_valid;
-  logic [2*RDD_XLEN-1:0] chk_core_ret_pc;
-  logic [2*RDD_XLEN-1:0] chk_flip_ret_pc;
-  logic [3:0] chk_core_ret_dst_class;
-  logic [3:0] chk_flip_ret_dst_class;
-  logic [9:0] chk_core_ret_dst_index;
-  logic [9:0] chk_flip_ret_dst_index;
-  logic [2*RDD_XLEN-1:0] chk_core_ret_value;
-  logic [2*RDD_XLEN-1:0] chk_flip_ret_value;
-  logic [1:0] chk_core_ret_store;
-  logic [1:0] chk_flip_ret_store;
-  logic [2*RDD_PADDR_W-1:0] chk_core_ret_st_addr;
-  logic [2*RDD_PADDR_W-1:0] chk_flip_ret_st_addr;
-  logic [2*RDD_XLEN-1:0] chk_core_ret_st_data;
-  logic [2*RDD_XLEN-1:0] chk_flip_ret_st_data;
-  logic [15:0] chk_core_ret_st_mask;
-  logic [15:0] chk_flip_ret_st_mask;
-  logic [2*RDD_FLAGS_W-1:0] chk_core_ret_flags;
-  logic [2*RDD_FLAGS_W-1:0] chk_flip_ret_flags;
-  logic chk_core_awvalid;
-  logic chk_flip_awvalid;
-  logic [RDD_CORE_ID_W-1:0] chk_core_awid;
-  logic [RDD_CORE_ID_W-1:0] chk_flip_awid;
-  logic [RDD_PADDR_W-1:0] chk_core_awaddr;
-  logic [RDD_PADDR_W-1:0] chk_flip_awaddr;
-  logic [RDD_AXI_LEN_W-1:0] chk_core_awlen;
-  logic [RDD_AXI_LEN_W-1:0] chk_flip_awlen;
-  logic [2:0] chk_core_awsize;
-  logic [2:0] chk_flip_awsize;
-  logic [1:0] chk_core_awburst;
-  logic [1:0] chk_flip_awburst;
-  logic chk_core_awlock;
-  logic chk_flip_awlock;
-  logic [3:0] chk_core_awcache;
-  logic [3:0] chk_flip_awcache;
-  logic [2:0] chk_core_awprot;
-  logic [2:0] chk_flip_awprot;
-  logic [RDD_AXI_USER_W-1:0] chk_core_awuser;
-  logic [RDD_AXI_USER_W-1:0] chk_flip_awuser;
-  logic chk_core_wvalid;
-  logic chk_flip_wvalid;
-  logic [RDD_AXI_DATA_W-1:0] chk_core_wdata;
-  logic [RDD_AXI_DATA_W-1:0] chk_flip_wdata;
-  logic [RDD_AXI_STRB_W-1:0] chk_core_wstrb;
-  logic [RDD_AXI_STRB_W-1:0] chk_flip_wstrb;
-  logic chk_core_wlast;
-  logic chk_flip_wlast;
-  logic chk_core_bready;
-  logic chk_flip_bready;
-  logic chk_core_arvalid;
-  logic chk_flip_arvalid;
-  logic [RDD_CORE_ID_W-1:0] chk_core_arid;
-  logic [RDD_CORE_ID_W-1:0] chk_flip_arid;
-  logic [RDD_PADDR_W-1:0] chk_core_araddr;
-  logic [RDD_PADDR_W-1:0] chk_flip_araddr;
-  logic [RDD_AXI_LEN_W-1:0] chk_core_arlen;
-  logic [RDD_AXI_LEN_W-1:0] chk_flip_arlen;
-  logic [2:0] chk_core_arsize;
-  logic [2:0] chk_flip_arsize;
-  logic [1:0] chk_core_arburst;
-  logic [1:0] chk_flip_arburst;
-  logic chk_core_arlock;
-  logic chk_flip_arlock;
-  logic [3:0] chk_core_arcache;
-  logic [3:0] chk_flip_arcache;
-  logic [2:0] chk_core_arprot;
-  logic [2:0] chk_flip_arprot;
-  logic chk_core_rready;
-  logic chk_flip_rready;
-  logic chk_core_inv_ready;
-  logic chk_flip_inv_ready;
-  logic chk_core_halt_ack;
-  logic chk_flip_halt_ack;
-  logic chk_core_restore_ack;
-  logic chk_flip_restore_ack;
-
-  // Fault injection on the core outputs
-  assign main_ret_valid = main_core_ret_valid ^ main_flip_ret_valid;
-  assign main_ret_pc = main_core_ret_pc ^ main_flip_ret_pc;
-  assign main_ret_dst_class = main_core_ret_dst_class ^ main_flip_ret_dst_class;
-  assign main_ret_dst_index = main_core_ret_dst_index ^ main_flip_ret_dst_index;
-  assign main_ret_value = main_core_ret_value ^ main_flip_ret_value;
-  assign main_ret_store = main_core_ret_store ^ main_flip_ret_store;
-  assign main_ret_st_addr = main_core_ret_st_addr ^ main_flip_ret_st_addr;
-  assign main_ret_st_data = main_core_ret_st_data ^ main_flip_ret_st_data;
-  assign main_ret_st_mask = main_core_ret_st_mask ^ main_flip_ret_st_mask;
-  assign main_ret_flags = main_core_ret_flags ^ main_flip_ret_flags;
-  assign main_awvalid = main_core_awvalid ^ main_flip_awvalid;
-  assign main_awid = main_core_awid ^ main_flip_awid;
-  assign main_awaddr = main_core_awaddr ^ main_flip_awaddr;
-  assign main_awlen = main_core_awlen ^ main_flip_awlen;
-  assign main_awsize = main_core_awsize ^ main_flip_awsize;
-  assign main_awburst = main_core_awburst ^ main_flip_awburst;
-  assign main_awlock = main_core_awlock ^ main_flip_awlock;
-  assign main_awcache = main_core_awcache ^ main_flip_awcache;
-  assign main_awprot = main_core_awprot ^ main_flip_awprot;
-  assign main_awuser = main_core_awuser ^ main_flip_awuser;
-  assign main_wvalid = main_core_wvalid ^ main_flip_wvalid;
-  assign main_wdata = main_core_wdata ^ main_flip_wdata;
-  assign main_wstrb = main_core_wstrb ^ main_flip_wstrb;
-  assign main_wlast = main_core_wlast ^ main_flip_wlast;
-  assign main_bready = main_core_bready ^ main_flip_bready;
-  assign main_arvalid = main_core_arvalid ^ main_flip_arvalid;
-  assign main_arid = main_core_arid ^ main_flip_arid;
-  assign main_araddr = main_core_araddr ^ main_flip_araddr;
-  assign main_arlen = main_core_arlen ^ main_flip_arlen;
-  assign main_arsize = main_core_arsize ^ main_flip_arsize;
-  assign main_arburst = main_core_arburst ^ main_flip_arburst;
-  assign main_arlock = main_core_arlock ^ main_flip_arlock;
-  assign main_arcache = main_core_arcache ^ main_flip_arcache;
-  assign main_arprot = main_core_arprot ^ main_flip_arprot;
-  assign main_rready = main_core_rready ^ main_flip_rready;
-  assign main_inv_ready = main_core_inv_ready ^ main_flip_inv_ready;
-  assign main_halt_ack = main_core_halt_ack ^ main_flip_halt_ack;
-  assign main_restore_ack = main_core_restore_ack ^ main_flip_restore_ack;
-  assign chk_ret_valid = chk_core_ret_valid ^ chk_flip_ret_valid;
-  assign chk_ret_pc = chk_core_ret_pc ^ chk_flip_ret_pc;
-  assign chk_ret_dst_class = chk_core_ret_dst_class ^ chk_flip_ret_dst_class;
-  assign chk_ret_dst_index = chk_core_ret_dst_index ^ chk_flip_ret_dst_index;
-  assign chk_ret_value = chk_core_ret_value ^ chk_flip_ret_value;
-  assign chk_ret_store = chk_core_ret_store ^ chk_flip_ret_store;
-  assign chk_ret_st_addr = chk_core_ret_st_addr ^ chk_flip_ret_st_addr;
-  assign chk_ret_st_data = chk_core_ret_st_data ^ chk_flip_ret_st_data;
-  assign chk_ret_st_mask = chk_core_ret_st_mask ^ chk_flip_ret_st_mask;
-  assign chk_ret_flags = chk_core_ret_flags ^ chk_flip_ret_flags;
-  assign chk_awvalid = chk_core_awvalid ^ chk_flip_awvalid;
-  assign chk_awid = chk_core_awid ^ chk_flip_awid;
-  assign chk_awaddr = chk_core_awaddr ^ chk_flip_awaddr;
-  assign chk_awlen = chk_core_awlen ^ chk_flip_awlen;
-  assign chk_awsize = chk_core_awsize ^ chk_flip_awsize;
-  assign chk_awburst = chk_core_awburst ^ chk_flip_awburst;
-  assign chk_awlock = chk_core_awlock ^ chk_flip_awlock;
-  assign chk_awcache = chk_core_awcache ^ chk_flip_awcache;
-  assign chk_awprot = chk_core_awprot ^ chk_flip_awprot;
-  assign chk_awuser = chk_core_awuser ^ chk_flip_awuser;
-  assign chk_wvalid = chk_core_wvalid ^ chk_flip_wvalid;
-  assign chk_wdata = chk_core_wdata ^ chk_flip_wdata;
-  assign chk_wstrb = chk_core_wstrb ^ chk_flip_wstrb;
-  assign chk_wlast = chk_core_wlast ^ chk_flip_wlast;
-  assign chk_bready = chk_core_bready ^ chk_flip_bready;
-  assign chk_arvalid = chk_core_arvalid ^ chk_flip_arvalid;
-  assign chk_arid = chk_core_arid ^ chk_flip_arid;
-  assign chk_araddr = chk_core_araddr ^ chk_flip_araddr;
-  assign chk_arlen = chk_core_arlen ^ chk_flip_arlen;
-  assign chk_arsize = chk_core_arsize ^ chk_flip_arsize;
-  assign chk_arburst = chk_core_arburst ^ chk_flip_arburst;
-  assign chk_arlock = chk_core_arlock ^ chk_flip_arlock;
-  assign chk_arcache = chk_core_arcache ^ chk_flip_arcache;
-  assign chk_arprot = chk_core_arprot ^ chk_flip_arprot;
-  assign chk_rready = chk_core_rready ^ chk_flip_rready;
-  assign chk_inv_ready = chk_core_inv_ready ^ chk_flip_inv_ready;
-  assign chk_halt_ack = chk_core_halt_ack ^ chk_flip_halt_ack;
-  assign chk_restore_ack = chk_core_restore_ack ^ chk_flip_restore_ack;
-
-  logic main_done;
-  logic chk_done;
+  // Core ports of the block. The testbench can flip any core output for a cycle.
+  wire core_in_t core_in[2];
+  wire core_out_t core_out[2];
+  wire core_out_t model_out[2];
+  core_out_t flip[2];
+  wire [1:0] core_done;
   logic [1:0] design_close;
 
-  rdd_top u_dut (.*);
+  assign core_out[MAIN] = model_out[MAIN] ^ flip[MAIN];
+  assign core_out[CHK]  = model_out[CHK] ^ flip[CHK];
 
-  rdd_tb_core #(
-      .NAME("main")
-  ) u_main (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ret_valid(main_core_ret_valid),
-      .ret_pc(main_core_ret_pc),
-      .ret_dst_class(main_core_ret_dst_class),
-      .ret_dst_index(main_core_ret_dst_index),
-      .ret_value(main_core_ret_value),
-      .ret_store(main_core_ret_store),
-      .ret_st_addr(main_core_ret_st_addr),
-      .ret_st_data(main_core_ret_st_data),
-      .ret_st_mask(main_core_ret_st_mask),
-      .ret_flags(main_core_ret_flags),
-      .ret_ready(main_ret_ready),
-      .awvalid(main_core_awvalid),
-      .awready(main_awready),
-      .awid(main_core_awid),
-      .awaddr(main_core_awaddr),
-      .awlen(main_core_awlen),
-      .awsize(main_core_awsize),
-      .awburst(main_core_awburst),
-      .awlock(main_core_awlock),
-      .awcache(main_core_awcache),
-      .awprot(main_core_awprot),
-      .awuser(main_core_awuser),
-      .wvalid(main_core_wvalid),
-      .wready(main_wready),
-      .wdata(main_core_wdata),
-      .wstrb(main_core_wstrb),
-      .wlast(main_core_wlast),
-      .bvalid(main_bvalid),
-      .bready(main_core_bready),
-      .bid(main_bid),
-      .bresp(main_bresp),
-      .arvalid(main_core_arvalid),
-      .arready(main_arready),
-      .arid(main_core_arid),
-      .araddr(main_core_araddr),
-      .arlen(main_core_arlen),
-      .arsize(main_core_arsize),
-      .arburst(main_core_arburst),
-      .arlock(main_core_arlock),
-      .arcache(main_core_arcache),
-      .arprot(main_core_arprot),
-      .rvalid(main_rvalid),
-      .rready(main_core_rready),
-      .rid(main_rid),
-      .rdata(main_rdata),
-      .rresp(main_rresp),
-      .rlast(main_rlast),
-      .inv_valid(main_inv_valid),
-      .inv_addr(main_inv_addr),
-      .inv_ready(main_core_inv_ready),
-      .irq(main_irq),
-      .st_drained(main_st_drained),
-      .halt(main_halt),
-      .halt_ack(main_core_halt_ack),
-      .dc_inv(main_dc_inv),
-      .rst_we(main_rst_we),
-      .rst_class(main_rst_class),
-      .rst_index(main_rst_index),
-      .rst_value(main_rst_value),
-      .resume(main_resume),
-      .resume_pc(main_resume_pc),
-      .resume_excl(main_resume_excl),
-      .restore_ack(main_core_restore_ack),
-      .done(main_done)
+  rdd_top u_dut (
+      .main_ret_valid(core_out[MAIN].ret_valid),
+      .main_ret_pc(core_out[MAIN].ret_pc),
+      .main_ret_dst_class(core_out[MAIN].ret_dst_class),
+      .main_ret_dst_index(core_out[MAIN].ret_dst_index),
+      .main_ret_value(core_out[MAIN].ret_value),
+      .main_ret_store(core_out[MAIN].ret_store),
+      .main_ret_st_addr(core_out[MAIN].ret_st_addr),
+      .main_ret_st_data(core_out[MAIN].ret_st_data),
+      .main_ret_st_mask(core_out[MAIN].ret_st_mask),
+      .main_ret_flags(core_out[MAIN].ret_flags),
+      .main_awvalid(core_out[MAIN].awvalid),
+      .main_awid(core_out[MAIN].awid),
+      .main_awaddr(core_out[MAIN].awaddr),
+      .main_awlen(core_out[MAIN].awlen),
+      .main_awsize(core_out[MAIN].awsize),
+      .main_awburst(core_out[MAIN].awburst),
+      .main_awlock(core_out[MAIN].awlock),
+      .main_awcache(core_out[MAIN].awcache),
+      .main_awprot(core_out[MAIN].awprot),
+      .main_awuser(core_out[MAIN].awuser),
+      .main_wvalid(core_out[MAIN].wvalid),
+      .main_wdata(core_out[MAIN].wdata),
+      .main_wstrb(core_out[MAIN].wstrb),
+      .main_wlast(core_out[MAIN].wlast),
+      .main_bready(core_out[MAIN].bready),
+      .main_arvalid(core_out[MAIN].arvalid),
+      .main_arid(core_out[MAIN].arid),
+      .main_araddr(core_out[MAIN].araddr),
+      .main_arlen(core_out[MAIN].arlen),
+      .main_arsize(core_out[MAIN].arsize),
+      .main_arburst(core_out[MAIN].arburst),
+      .main_arlock(core_out[MAIN].arlock),
+      .main_arcache(core_out[MAIN].arcache),
+      .main_arprot(core_out[MAIN].arprot),
+      .main_rready(core_out[MAIN].rready),
+      .main_inv_ready(core_out[MAIN].inv_ready),
+      .main_halt_ack(core_out[MAIN].halt_ack),
+      .main_restore_ack(core_out[MAIN].restore_ack),
+      .main_ret_ready(core_in[MAIN].ret_ready),
+      .main_awready(core_in[MAIN].awready),
+      .main_wready(core_in[MAIN].wready),
+      .main_bvalid(core_in[MAIN].bvalid),
+      .main_bid(core_in[MAIN].bid),
+      .main_bresp(core_in[MAIN].bresp),
+      .main_arready(core_in[MAIN].arready),
+      .main_rvalid(core_in[MAIN].rvalid),
+      .main_rid(core_in[MAIN].rid),
+      .main_rdata(core_in[MAIN].rdata),
+      .main_rresp(core_in[MAIN].rresp),
+      .main_rlast(core_in[MAIN].rlast),
+      .main_inv_valid(core_in[MAIN].inv_valid),
+      .main_inv_addr(core_in[MAIN].inv_addr),
+      .main_irq(core_in[MAIN].irq),
+      .main_st_drained(core_in[MAIN].st_drained),
+      .main_halt(core_in[MAIN].halt),
+      .main_dc_inv(core_in[MAIN].dc_inv),
+      .main_rst_we(core_in[MAIN].rst_we),
+      .main_rst_class(core_in[MAIN].rst_class),
+      .main_rst_index(core_in[MAIN].rst_index),
+      .main_rst_value(core_in[MAIN].rst_value),
+      .main_resume(core_in[MAIN].resume),
+      .main_resume_pc(core_in[MAIN].resume_pc),
+      .main_resume_excl(core_in[MAIN].resume_excl),
+      .chk_ret_valid(core_out[CHK].ret_valid),
+      .chk_ret_pc(core_out[CHK].ret_pc),
+      .chk_ret_dst_class(core_out[CHK].ret_dst_class),
+      .chk_ret_dst_index(core_out[CHK].ret_dst_index),
+      .chk_ret_value(core_out[CHK].ret_value),
+      .chk_ret_store(core_out[CHK].ret_store),
+      .chk_ret_st_addr(core_out[CHK].ret_st_addr),
+      .chk_ret_st_data(core_out[CHK].ret_st_data),
+      .chk_ret_st_mask(core_out[CHK].ret_st_mask),
+      .chk_ret_flags(core_out[CHK].ret_flags),
+      .chk_awvalid(core_out[CHK].awvalid),
+      .chk_awid(core_out[CHK].awid),
+      .chk_awaddr(core_out[CHK].awaddr),
+      .chk_awlen(core_out[CHK].awlen),
+      .chk_awsize(core_out[CHK].awsize),
+      .chk_awburst(core_out[CHK].awburst),
+      .chk_awlock(core_out[CHK].awlock),
+      .chk_awcache(core_out[CHK].awcache),
+      .chk_awprot(core_out[CHK].awprot),
+      .chk_awuser(core_out[CHK].awuser),
+      .chk_wvalid(core_out[CHK].wvalid),
+      .chk_wdata(core_out[CHK].wdata),
+      .chk_wstrb(core_out[CHK].wstrb),
+      .chk_wlast(core_out[CHK].wlast),
+      .chk_bready(core_out[CHK].bready),
+      .chk_arvalid(core_out[CHK].arvalid),
+      .chk_arid(core_out[CHK].arid),
+      .chk_araddr(core_out[CHK].araddr),
+      .chk_arlen(core_out[CHK].arlen),
+      .chk_arsize(core_out[CHK].arsize),
+      .chk_arburst(core_out[CHK].arburst),
+      .chk_arlock(core_out[CHK].arlock),
+      .chk_arcache(core_out[CHK].arcache),
+      .chk_arprot(core_out[CHK].arprot),
+      .chk_rready(core_out[CHK].rready),
+      .chk_inv_ready(core_out[CHK].inv_ready),
+      .chk_halt_ack(core_out[CHK].halt_ack),
+      .chk_restore_ack(core_out[CHK].restore_ack),
+      .chk_ret_ready(core_in[CHK].ret_ready),
+      .chk_awready(core_in[CHK].awready),
+      .chk_wready(core_in[CHK].wready),
+      .chk_bvalid(core_in[CHK].bvalid),
+      .chk_bid(core_in[CHK].bid),
+      .chk_bresp(core_in[CHK].bresp),
+      .chk_arready(core_in[CHK].arready),
+      .chk_rvalid(core_in[CHK].rvalid),
+      .chk_rid(core_in[CHK].rid),
+      .chk_rdata(core_in[CHK].rdata),
+      .chk_rresp(core_in[CHK].rresp),
+      .chk_rlast(core_in[CHK].rlast),
+      .chk_inv_valid(core_in[CHK].inv_valid),
+      .chk_inv_addr(core_in[CHK].inv_addr),
+      .chk_irq(core_in[CHK].irq),
+      .chk_st_drained(core_in[CHK].st_drained),
+      .chk_halt(core_in[CHK].halt),
+      .chk_dc_inv(core_in[CHK].dc_inv),
+      .chk_rst_we(core_in[CHK].rst_we),
+      .chk_rst_class(core_in[CHK].rst_class),
+      .chk_rst_index(core_in[CHK].rst_index),
+      .chk_rst_value(core_in[CHK].rst_value),
+      .chk_resume(core_in[CHK].resume),
+      .chk_resume_pc(core_in[CHK].resume_pc),
+      .chk_resume_excl(core_in[CHK].resume_excl),
+      .*
   );
 
-  rdd_tb_core #(
-      .NAME("chk")
-  ) u_chk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ret_valid(chk_core_ret_valid),
-      .ret_pc(chk_core_ret_pc),
-      .ret_dst_class(chk_core_ret_dst_class),
-      .ret_dst_index(chk_core_ret_dst_index),
-      .ret_value(chk_core_ret_value),
-      .ret_store(chk_core_ret_store),
-      .ret_st_addr(chk_core_ret_st_addr),
-      .ret_st_data(chk_core_ret_st_data),
-      .ret_st_mask(chk_core_ret_st_mask),
-      .ret_flags(chk_core_ret_flags),
-      .ret_ready(chk_ret_ready),
-      .awvalid(chk_core_awvalid),
-      .awready(chk_awready),
-      .awid(chk_core_awid),
-      .awaddr(chk_core_awaddr),
-      .awlen(chk_core_awlen),
-      .awsize(chk_core_awsize),
-      .awburst(chk_core_awburst),
-      .awlock(chk_core_awlock),
-      .awcache(chk_core_awcache),
-      .awprot(chk_core_awprot),
-      .awuser(chk_core_awuser),
-      .wvalid(chk_core_wvalid),
-      .wready(chk_wready),
-      .wdata(chk_core_wdata),
-      .wstrb(chk_core_wstrb),
-      .wlast(chk_core_wlast),
-      .bvalid(chk_bvalid),
-      .bready(chk_core_bready),
-      .bid(chk_bid),
-      .bresp(chk_bresp),
-      .arvalid(chk_core_arvalid),
-      .arready(chk_arready),
-      .arid(chk_core_arid),
-      .araddr(chk_core_araddr),
-      .arlen(chk_core_arlen),
-      .arsize(chk_core_arsize),
-      .arburst(chk_core_arburst),
-      .arlock(chk_core_arlock),
-      .arcache(chk_core_arcache),
-      .arprot(chk_core_arprot),
-      .rvalid(chk_rvalid),
-      .rready(chk_core_rready),
-      .rid(chk_rid),
-      .rdata(chk_rdata),
-      .rresp(chk_rresp),
-      .rlast(chk_rlast),
-      .inv_valid(chk_inv_valid),
-      .inv_addr(chk_inv_addr),
-      .inv_ready(chk_core_inv_ready),
-      .irq(chk_irq),
-      .st_drained(chk_st_drained),
-      .halt(chk_halt),
-      .halt_ack(chk_core_halt_ack),
-      .dc_inv(chk_dc_inv),
-      .rst_we(chk_rst_we),
-      .rst_class(chk_rst_class),
-      .rst_index(chk_rst_index),
-      .rst_value(chk_rst_value),
-      .resume(chk_resume),
-      .resume_pc(chk_resume_pc),
-      .resume_excl(chk_resume_excl),
-      .restore_ack(chk_core_restore_ack),
-      .done(chk_done)
-  );
+  for (genvar core = 0; core < 2; core++) begin : g_core
+    rdd_tb_core #(
+        .NAME(core == MAIN ? "main" : "chk")
+    ) u_core (
+        .clk(clk),
+        .rst_n(rst_n),
+        .ret_valid(model_out[core].ret_valid),
+        .ret_pc(model_out[core].ret_pc),
+        .ret_dst_class(model_out[core].ret_dst_class),
+        .ret_dst_index(model_out[core].ret_dst_index),
+        .ret_value(model_out[core].ret_value),
+        .ret_store(model_out[core].ret_store),
+        .ret_st_addr(model_out[core].ret_st_addr),
+        .ret_st_data(model_out[core].ret_st_data),
+        .ret_st_mask(model_out[core].ret_st_mask),
+        .ret_flags(model_out[core].ret_flags),
+        .awvalid(model_out[core].awvalid),
+        .awid(model_out[core].awid),
+        .awaddr(model_out[core].awaddr),
+        .awlen(model_out[core].awlen),
+        .awsize(model_out[core].awsize),
+        .awburst(model_out[core].awburst),
+        .awlock(model_out[core].awlock),
+        .awcache(model_out[core].awcache),
+        .awprot(model_out[core].awprot),
+        .awuser(model_out[core].awuser),
+        .wvalid(model_out[core].wvalid),
+        .wdata(model_out[core].wdata),
+        .wstrb(model_out[core].wstrb),
+        .wlast(model_out[core].wlast),
+        .bready(model_out[core].bready),
+        .arvalid(model_out[core].arvalid),
+        .arid(model_out[core].arid),
+        .araddr(model_out[core].araddr),
+        .arlen(model_out[core].arlen),
+        .arsize(model_out[core].arsize),
+        .arburst(model_out[core].arburst),
+        .arlock(model_out[core].arlock),
+        .arcache(model_out[core].arcache),
+        .arprot(model_out[core].arprot),
+        .rready(model_out[core].rready),
+        .inv_ready(model_out[core].inv_ready),
+        .halt_ack(model_out[core].halt_ack),
+        .restore_ack(model_out[core].restore_ack),
+        .ret_ready(core_in[core].ret_ready),
+        .awready(core_in[core].awready),
+        .wready(core_in[core].wready),
+        .bvalid(core_in[core].bvalid),
+        .bid(core_in[core].bid),
+        .bresp(core_in[core].bresp),
+        .arready(core_in[core].arready),
+        .rvalid(core_in[core].rvalid),
+        .rid(core_in[core].rid),
+        .rdata(core_in[core].rdata),
+        .rresp(core_in[core].rresp),
+        .rlast(core_in[core].rlast),
+        .inv_valid(core_in[core].inv_valid),
+        .inv_addr(core_in[core].inv_addr),
+        .irq(core_in[core].irq),
+        .st_drained(core_in[core].st_drained),
+        .halt(core_in[core].halt),
+        .dc_inv(core_in[core].dc_inv),
+        .rst_we(core_in[core].rst_we),
+        .rst_class(core_in[core].rst_class),
+        .rst_index(core_in[core].rst_index),
+        .rst_value(core_in[core].rst_value),
+        .resume(core_in[core].resume),
+        .resume_pc(core_in[core].resume_pc),
+        .resume_excl(core_in[core].resume_excl),
+        .done(core_done[core])
+    );
+  end
 
   rdd_tb_fabric u_fabric (
       .clk(clk),
@@ -657,76 +365,17 @@ module tb_top;
   rdd_tb_refmodel u_model (.*);
 
   // Stagger: every checker-side output equals the main one of two cycles earlier
-  localparam int BUNDLE_W = 1 + 1 + 1 + 1 + RDD_CORE_ID_W + 2 + 1 + 1 + RDD_CORE_ID_W +
-      RDD_AXI_DATA_W + 2 + 1 + 1 + RDD_LINE_W + RDD_IRQ_W + 1 + 1 + 1 + 2 + 4 + 10 +
-      2 * RDD_XLEN + 1 + RDD_XLEN + 1;
-
-  wire [BUNDLE_W-1:0] main_bundle = {
-    main_ret_ready,
-    main_awready,
-    main_wready,
-    main_bvalid,
-    main_bid,
-    main_bresp,
-    main_arready,
-    main_rvalid,
-    main_rid,
-    main_rdata,
-    main_rresp,
-    main_rlast,
-    main_inv_valid,
-    main_inv_addr,
-    main_irq,
-    main_st_drained,
-    main_halt,
-    main_dc_inv,
-    main_rst_we,
-    main_rst_class,
-    main_rst_index,
-    main_rst_value,
-    main_resume,
-    main_resume_pc,
-    main_resume_excl
-  };
-  wire [BUNDLE_W-1:0] chk_bundle = {
-    chk_ret_ready,
-    chk_awready,
-    chk_wready,
-    chk_bvalid,
-    chk_bid,
-    chk_bresp,
-    chk_arready,
-    chk_rvalid,
-    chk_rid,
-    chk_rdata,
-    chk_rresp,
-    chk_rlast,
-    chk_inv_valid,
-    chk_inv_addr,
-    chk_irq,
-    chk_st_drained,
-    chk_halt,
-    chk_dc_inv,
-    chk_rst_we,
-    chk_rst_class,
-    chk_rst_index,
-    chk_rst_value,
-    chk_resume,
-    chk_resume_pc,
-    chk_resume_excl
-  };
-
-  logic [BUNDLE_W-1:0] main_bundle_d1;
-  logic [BUNDLE_W-1:0] main_bundle_d2;
+  core_in_t main_in_d1;
+  core_in_t main_in_d2;
   int unsigned stagger_slip = 0;
   int unsigned active_cycles = 0;
 
   always @(posedge clk) begin
-    main_bundle_d1 <= main_bundle;
-    main_bundle_d2 <= main_bundle_d1;
+    main_in_d1 <= core_in[MAIN];
+    main_in_d2 <= main_in_d1;
     if (!rst_n) active_cycles <= 0;
     else active_cycles <= active_cycles + 1;
-    if (rst_n && active_cycles >= 2 && chk_bundle !== main_bundle_d2) begin
+    if (rst_n && active_cycles >= 2 && core_in[CHK] !== main_in_d2) begin
       stagger_slip <= stagger_slip + 1;
       if (stagger_slip < 5) $display("ERROR stagger slip in cycle %0d", cycle);
     end
@@ -762,8 +411,8 @@ module tb_top;
       logic [2*RDD_FLAGS_W-1:0] flags;
       longint unsigned count;
       logic [1:0] lanes;
-      valid = (core == 0) ? main_core_ret_valid : chk_core_ret_valid;
-      flags = (core == 0) ? main_core_ret_flags : chk_core_ret_flags;
+      valid = model_out[core].ret_valid;
+      flags = model_out[core].ret_flags;
       lanes = 2'b00;
       count = retired_count[core];
       for (int lane = 0; lane < 2; lane++) begin
@@ -774,26 +423,21 @@ module tb_top;
         end
       end
       flip_lanes[core] = lanes;
-      if (core == 0)
-        main_flip_ret_value = {{RDD_XLEN{lanes[1]}} & 64'h1, {RDD_XLEN{lanes[0]}} & 64'h1};
-      else chk_flip_ret_value = {{RDD_XLEN{lanes[1]}} & 64'h1, {RDD_XLEN{lanes[0]}} & 64'h1};
+      flip[core].ret_value = {{RDD_XLEN{lanes[1]}} & 64'h1, {RDD_XLEN{lanes[0]}} & 64'h1};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired_count[0] <= 0;
-      retired_count[1] <= 0;
-      resume_seen[0]   <= 0;
-      resume_seen[1]   <= 0;
+      retired_count <= '{0, 0};
+      resume_seen   <= '{0, 0};
     end else begin
       for (int core = 0; core < 2; core++) begin
         logic [1:0] valid;
         logic [2*RDD_FLAGS_W-1:0] flags;
         longint unsigned count;
-        valid = (core == 0) ? (main_ret_valid & {2{main_ret_ready}}) :
-            (chk_ret_valid & {2{chk_ret_ready}});
-        flags = (core == 0) ? main_ret_flags : chk_ret_flags;
+        valid = core_out[core].ret_valid & {2{core_in[core].ret_ready}};
+        flags = core_out[core].ret_flags;
         count = retired_count[core];
         if (core == 0 && resume_seen[0]) begin
           resume_insns = u_model.total_insns;
@@ -809,8 +453,7 @@ module tb_top;
         end
         retired_count[core] <= count;
       end
-      resume_seen[0] <= main_resume;
-      resume_seen[1] <= chk_resume;
+      foreach (resume_seen[core]) resume_seen[core] <= core_in[core].resume;
     end
   end
 
@@ -968,7 +611,7 @@ module tb_top;
   task automatic wait_boot();
     longint unsigned start;
     start = cycle;
-    while (main_halt !== 1'b0) begin
+    while (core_in[MAIN].halt !== 1'b0) begin
       @(negedge clk);
       if (cycle - start > 20000) begin
         fail("boot self-test never released halt");
@@ -994,7 +637,7 @@ module tb_top;
     longint unsigned start;
     int unsigned quiet;
     start = cycle;
-    while (!(main_done && chk_done) && !u_model.uncorr_state) begin
+    while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state) begin
       @(negedge clk);
       if (cycle - start > timeout_cycles) begin
         fail($sformatf("program did not finish, %0d instructions retired", retired_count[0]));
@@ -1131,51 +774,51 @@ module tb_top;
       @(negedge clk);
       case (group)
         RDD_GRP_AR:
-        if (chk_core_arvalid) begin
-          chk_flip_araddr = 40'h40;
+        if (model_out[CHK].arvalid) begin
+          flip[CHK].araddr = 40'h40;
           done = 1;
         end
         RDD_GRP_AW:
-        if (chk_core_awvalid) begin
-          chk_flip_awaddr = 40'h8;
+        if (model_out[CHK].awvalid) begin
+          flip[CHK].awaddr = 40'h8;
           done = 1;
         end
         RDD_GRP_W:
-        if (chk_core_wvalid) begin
-          chk_flip_wdata = 128'h1;
+        if (model_out[CHK].wvalid) begin
+          flip[CHK].wdata = 128'h1;
           done = 1;
         end
         RDD_GRP_RESP:
-        if (chk_rvalid) begin
-          chk_flip_rready = 1;
+        if (core_in[CHK].rvalid) begin
+          flip[CHK].rready = 1;
           done = 1;
         end
         RDD_GRP_RET:
-        if (chk_core_ret_valid != 0 && chk_ret_ready) begin
-          chk_flip_ret_valid = chk_core_ret_valid;
+        if (model_out[CHK].ret_valid != 0 && core_in[CHK].ret_ready) begin
+          flip[CHK].ret_valid = model_out[CHK].ret_valid;
           done = 1;
         end
         RDD_GRP_ACK:
-        if (!chk_halt) begin
-          chk_flip_halt_ack = 1;
+        if (!core_in[CHK].halt) begin
+          flip[CHK].halt_ack = 1;
           done = 1;
         end
         default:
-        if (chk_inv_valid) begin
-          chk_flip_inv_ready = 1;
+        if (core_in[CHK].inv_valid) begin
+          flip[CHK].inv_ready = 1;
           done = 1;
         end
       endcase
       when = cycle;
     end
     @(negedge clk);
-    chk_flip_araddr = '0;
-    chk_flip_awaddr = '0;
-    chk_flip_wdata = '0;
-    chk_flip_rready = '0;
-    chk_flip_ret_valid = '0;
-    chk_flip_halt_ack = '0;
-    chk_flip_inv_ready = '0;
+    flip[CHK].araddr = '0;
+    flip[CHK].awaddr = '0;
+    flip[CHK].wdata = '0;
+    flip[CHK].rready = '0;
+    flip[CHK].ret_valid = '0;
+    flip[CHK].halt_ack = '0;
+    flip[CHK].inv_ready = '0;
   endtask
 
   // Tests
@@ -1233,7 +876,7 @@ module tb_top;
     if (!$value$plusargs("at=%d", at)) at = 700;
     start();
     corrupt_at[core].push_back(at);
-    while (corruptions_done[core] == 0 && !(main_done && chk_done)) @(negedge clk);
+    while (corruptions_done[core] == 0 && !(core_done[MAIN] && core_done[CHK])) @(negedge clk);
     if (corruptions_done[core] == 0) begin
       fail($sformatf("instruction %0d never retired", at));
       return;
@@ -1258,14 +901,15 @@ module tb_top;
     check_final_state = 0;
     corrupt_at[1].push_back(at);
     if (kind == "repeat") corrupt_at[1].push_back(at);
-    while (!u_model.uncorr_state && !(main_done && chk_done)) @(negedge clk);
+    while (!u_model.uncorr_state && !(core_done[MAIN] && core_done[CHK])) @(negedge clk);
     if (!u_model.uncorr_state) begin
       fail("the pair was never declared uncorrectable");
       return;
     end
     wait_cycles(200);
     if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
-    if (!main_halt || !chk_halt) fail("cores not halted after an uncorrectable fault");
+    if (!core_in[MAIN].halt || !core_in[CHK].halt)
+      fail("cores not halted after an uncorrectable fault");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
     apb_expect(RDD_REG_STATUS, 32'h8, 32'h8, "status after uncorrectable");
     apb_expect(RDD_REG_LAST_INFO, 32'h1F0F, {
@@ -1282,16 +926,16 @@ module tb_top;
     corrupt_at[1].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
-      if (main_done && chk_done) begin
+      if (core_done[MAIN] && core_done[CHK]) begin
         fail("no rollback started");
         return;
       end
     end
     wait_cycles(4);
     @(negedge clk);
-    chk_flip_halt_ack = 1;
+    flip[CHK].halt_ack = 1;
     @(negedge clk);
-    chk_flip_halt_ack = 0;
+    flip[CHK].halt_ack = 0;
     wait_cycles(20);
     if (!u_model.uncorr_state) fail("mismatch during restore was not declared uncorrectable");
     wait_cycles(200);
@@ -1308,18 +952,18 @@ module tb_top;
     corrupt_at[1].push_back(at);
     while (u_model.roll_phase != 1) begin
       @(negedge clk);
-      if (main_done && chk_done) begin
+      if (core_done[MAIN] && core_done[CHK]) begin
         fail("no rollback started");
         return;
       end
     end
     // Keep the checker's retirement valids wrong until its halt acknowledge
-    while (!chk_core_halt_ack) begin
+    while (!model_out[CHK].halt_ack) begin
       @(negedge clk);
-      chk_flip_ret_valid = chk_core_ret_valid;
+      flip[CHK].ret_valid = model_out[CHK].ret_valid;
     end
     @(negedge clk);
-    chk_flip_ret_valid = '0;
+    flip[CHK].ret_valid = '0;
     wait_rollback_done(1);
     if (u_model.uncorr_state) fail("after-effects made the fault uncorrectable");
     check_restore_against_log();
@@ -1330,19 +974,118 @@ module tb_top;
     if (u_model.after_events == 0) fail("the stimulus produced no after-effect mismatch");
   endtask
 
-  // Mismatch in an interval that merged after its predecessor's checkpoint was dropped
+  // Mismatch in an interval that merged after its predecessor's checkpoint was dropped. With
+  // +after_victim the corruption waits until the block reports a dropped checkpoint and then
+  // lands in the open interval, so rollback returns past the merged one.
   task automatic test_merged();
     logic [31:0] victims;
     longint unsigned at;
+    longint unsigned start_cycle;
     if (!$value$plusargs("at=%d", at)) at = 1500;
     start();
-    corrupt_at[1].push_back(at);
+    if ($test$plusargs("after_victim")) begin
+      victims = 0;
+      start_cycle = cycle;
+      while (victims == 0 && !(core_done[MAIN] && core_done[CHK])) begin
+        apb_read(RDD_REG_CNT_VICTIM, victims);
+        if (cycle - start_cycle > timeout_cycles) break;
+      end
+      if (victims == 0) begin
+        fail("no checkpoint was dropped in the whole run");
+        return;
+      end
+      at = retired_count[CHK] + 8;
+      $display("merged: checkpoint dropped by cycle %0d, corrupting instruction %0d", cycle, at);
+    end
+    corrupt_at[CHK].push_back(at);
     wait_rollback_done(1, 400000);
     apb_read(RDD_REG_CNT_VICTIM, victims);
     if (victims == 0) fail("no checkpoint was dropped before the mismatch");
+    if ($test$plusargs("after_victim") && u_model.inexact_targets == 0)
+      fail("the rollback returned to the newest matched interval, not past a merged one");
+    $display("merged: %0d checkpoints dropped, %0d rollbacks to an older target", victims,
+             u_model.inexact_targets);
     check_restore_against_log();
     wait_program_end();
     check_final();
+  endtask
+
+  // Bursts of fences close an interval every cycle. One fence of a burst is corrupted, so
+  // compares stop while the closes behind it go on until the halt, and each close that finds
+  // four pending drops the oldest checkpoint. Rollback must still return to the target.
+  task automatic test_merge_burst();
+    string which;
+    int core;
+    int body;
+    int pairs;
+    int burst;
+    int fence;
+    int count;
+    longint at;
+    logic [31:0] victims;
+    rdd_tb_pkg::record_t rec;
+    if (!$value$plusargs("corrupt=%s", which)) which = "chk";
+    core = (which == "main") ? 0 : 1;
+    if (!$value$plusargs("burst_body=%d", body)) body = 60;
+    if (!$value$plusargs("burst_pairs=%d", pairs)) pairs = 0;
+    if (!$value$plusargs("burst=%d", burst)) burst = 4;
+    if (!$value$plusargs("fence=%d", fence)) fence = 1;
+    if (pairs < fence + 6) begin
+      fail($sformatf(
+           "a burst of %0d fences leaves fewer than five closes after fence %0d", pairs, fence));
+      return;
+    end
+
+    // Instruction number of the chosen fence, counted as the corruption counts it
+    at = 0;
+    count = 0;
+    for (int number = 0; at == 0; number++) begin
+      rec = burst_record(seed, number, body, pairs, $test$plusargs("burst_even"));
+      if (is_instruction(rec)) count++;
+      if (rec.flags[RDD_FLAG_FENCE] && number == RDD_PC_ENTRY + burst * (body + 2 * pairs) +
+          body + 2 * fence + 1)
+        at = count;
+    end
+
+    start();
+    while (retired_count[0] + longint'(2 * pairs) < at) @(negedge clk);
+    apb_read(RDD_REG_CNT_VICTIM, victims);
+    if (victims != u_model.dropped)
+      fail($sformatf(
+           "%0d checkpoints dropped before the mismatch, the model expects %0d",
+           victims,
+           u_model.dropped
+           ));
+    corrupt_at[core].push_back(at);
+    while (corruptions_done[core] == 0 && !(core_done[MAIN] && core_done[CHK])) @(negedge clk);
+    if (corruptions_done[core] == 0) begin
+      fail($sformatf("fence %0d never retired", at));
+      return;
+    end
+    wait_rollback_done(1, 400000);
+    if (u_model.uncorr_state) fail("the mismatch in a burst was declared uncorrectable");
+    $display("MEASURE retire_to_rollback %0d", u_model.last_retire_to_halt);
+    if (u_model.last_retire_to_halt != 4)
+      fail($sformatf(
+           "halt rose %0d cycles after the checker's last retire", u_model.last_retire_to_halt));
+    wait_program_end();
+    apb_read(RDD_REG_CNT_VICTIM, victims);
+    $display("merge_burst: %0d back-to-back closes at most, %0d closes found four pending",
+             u_model.close_run_max, u_model.full_closes);
+    $display("merge_burst: %0d checkpoints dropped, the model expects %0d to %0d", victims,
+             u_model.dropped, u_model.dropped_held);
+    $display("merge_burst: %0d closes would find four if a compare came after a close %s",
+             u_model.loose_full_closes, "of the same cycle");
+    if (u_model.full_closes == 0) fail("no close found four pending intervals");
+    if (victims < u_model.dropped || victims > u_model.dropped_held)
+      fail($sformatf(
+           "%0d checkpoints dropped, the model expects %0d to %0d",
+           victims,
+           u_model.dropped,
+           u_model.dropped_held
+           ));
+    if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
+    if (u_model.inexact_targets != 0) fail("rollback returned to an older checkpoint");
   endtask
 
   // Mismatch in the interval after a device read: the log answers, the device sees it once
@@ -1365,12 +1108,13 @@ module tb_top;
     begin
       longint unsigned start_cycle;
       start_cycle = cycle;
-      while (!main_resume && !u_model.uncorr_state && cycle - start_cycle < 400000) @(negedge clk);
-      if (!main_resume) fail("no rollback resumed");
-      while (!(main_arvalid && main_arready && !main_arcache[1]) && !u_model.uncorr_state &&
+      while (!core_in[MAIN].resume && !u_model.uncorr_state && cycle - start_cycle < 400000)
+      @(negedge clk);
+      if (!core_in[MAIN].resume) fail("no rollback resumed");
+      while (!(core_out[MAIN].arvalid && core_in[MAIN].arready && !core_out[MAIN].arcache[1]) && !u_model.uncorr_state &&
              cycle - start_cycle < 400000) begin
         @(negedge clk);
-        if (main_irq !== '0) begin
+        if (core_in[MAIN].irq !== '0) begin
           fail("interrupt reached the main core before the logged read was reissued");
           break;
         end
@@ -1483,7 +1227,7 @@ module tb_top;
     corrupt_at[1].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
-      if (main_done && chk_done) begin
+      if (core_done[MAIN] && core_done[CHK]) begin
         fail("no rollback started");
         return;
       end
@@ -1619,7 +1363,7 @@ module tb_top;
       u_fabric.latency_max = 80;
       while (!(fab_arvalid && fab_arready && !fab_arcache[1])) begin
         @(negedge clk);
-        if (main_done) begin
+        if (core_done[MAIN]) begin
           fail("no device read went to the fabric");
           return;
         end
@@ -1628,10 +1372,10 @@ module tb_top;
       wait_cycles(3000);
     end
     apb_write(RDD_REG_CTRL, 32'h1);
-    while (!main_halt) @(negedge clk);
-    while (main_halt) begin
+    while (!core_in[MAIN].halt) @(negedge clk);
+    while (core_in[MAIN].halt) begin
       @(negedge clk);
-      if (main_done) break;
+      if (core_done[MAIN]) break;
     end
     if (u_model.selftests == 0) fail("the requested self-test never halted the pair");
     u_fabric.latency_max = 12;
@@ -1641,7 +1385,7 @@ module tb_top;
     check_final();
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
       fail("self-test reached the fault outputs");
-    if (u_main.selftests == 0) fail("the core saw no self-test resume");
+    if (g_core[MAIN].u_core.selftests == 0) fail("the core saw no self-test resume");
     if (on_device_read && u_model.replay_answers == 0)
       fail("the device read abandoned at the self-test was not answered from the log");
   endtask
@@ -1655,12 +1399,12 @@ module tb_top;
     while (!(fabric_idle && u_fabric.idle())) @(negedge clk);
     rst_n = 0;
     @(negedge clk);
-    if (main_ret_ready || chk_ret_ready || main_arready || main_awready || main_wready ||
-        fab_bready || fab_rready || fab_inv_ready || pready || !main_halt || !chk_halt ||
+    if (core_in[MAIN].ret_ready || core_in[CHK].ret_ready || core_in[MAIN].arready || core_in[MAIN].awready || core_in[MAIN].wready ||
+        fab_bready || fab_rready || fab_inv_ready || pready || !core_in[MAIN].halt || !core_in[CHK].halt ||
         fab_arvalid || fab_awvalid || fab_wvalid)
       fail("a ready or valid is high, or halt low, in reset");
     // The core models draw their retire rates from one seed, which must restart equal
-    u_chk.seed = u_main.seed;
+    g_core[CHK].u_core.seed = g_core[MAIN].u_core.seed;
     wait_cycles(4);
     u_fabric.mem.delete();
     u_fabric.dev_values.delete();
@@ -1697,7 +1441,7 @@ module tb_top;
     start();
     fork
       begin
-        while (!(main_done && chk_done)) begin
+        while (!(core_done[MAIN] && core_done[CHK])) begin
           @(negedge clk);
           if ($urandom_range(99, 0) < 2) irq_lines = 16'($urandom);
         end
@@ -1711,7 +1455,7 @@ module tb_top;
     if (u_fabric.inv_sent == 0) fail("no invalidation was sent");
     if (u_model.inv_queue.size() != 0)
       fail($sformatf("%0d invalidations never reached the main core", u_model.inv_queue.size()));
-    if (u_main.irq_changes == 0) fail("the core saw no interrupt change");
+    if (g_core[MAIN].u_core.irq_changes == 0) fail("the core saw no interrupt change");
   endtask
 
   // Retirement stall with the synthetic stream
@@ -1719,8 +1463,8 @@ module tb_top;
     real percent;
     start();
     wait_program_end();
-    percent = u_main.busy_cycles == 0 ? 100.0 :
-        100.0 * real'(u_main.stall_cycles) / real'(u_main.busy_cycles);
+    percent = g_core[MAIN].u_core.busy_cycles == 0 ? 100.0 :
+        100.0 * real'(g_core[MAIN].u_core.stall_cycles) / real'(g_core[MAIN].u_core.busy_cycles);
     $display("MEASURE stall_percent %0.2f", percent);
     if (percent >= 3.0) fail($sformatf("retirement stalled on %0.2f%% of cycles", percent));
     if (u_model.rollbacks != 0) fail("rollback in the stall run");
@@ -1746,83 +1490,9 @@ module tb_top;
     string trace;
     string kind;
     int unsigned value;
-    main_flip_ret_valid = '0;
-    main_flip_ret_pc = '0;
-    main_flip_ret_dst_class = '0;
-    main_flip_ret_dst_index = '0;
-    main_flip_ret_value = '0;
-    main_flip_ret_store = '0;
-    main_flip_ret_st_addr = '0;
-    main_flip_ret_st_data = '0;
-    main_flip_ret_st_mask = '0;
-    main_flip_ret_flags = '0;
-    main_flip_awvalid = '0;
-    main_flip_awid = '0;
-    main_flip_awaddr = '0;
-    main_flip_awlen = '0;
-    main_flip_awsize = '0;
-    main_flip_awburst = '0;
-    main_flip_awlock = '0;
-    main_flip_awcache = '0;
-    main_flip_awprot = '0;
-    main_flip_awuser = '0;
-    main_flip_wvalid = '0;
-    main_flip_wdata = '0;
-    main_flip_wstrb = '0;
-    main_flip_wlast = '0;
-    main_flip_bready = '0;
-    main_flip_arvalid = '0;
-    main_flip_arid = '0;
-    main_flip_araddr = '0;
-    main_flip_arlen = '0;
-    main_flip_arsize = '0;
-    main_flip_arburst = '0;
-    main_flip_arlock = '0;
-    main_flip_arcache = '0;
-    main_flip_arprot = '0;
-    main_flip_rready = '0;
-    main_flip_inv_ready = '0;
-    main_flip_halt_ack = '0;
-    main_flip_restore_ack = '0;
-    chk_flip_ret_valid = '0;
-    chk_flip_ret_pc = '0;
-    chk_flip_ret_dst_class = '0;
-    chk_flip_ret_dst_index = '0;
-    chk_flip_ret_value = '0;
-    chk_flip_ret_store = '0;
-    chk_flip_ret_st_addr = '0;
-    chk_flip_ret_st_data = '0;
-    chk_flip_ret_st_mask = '0;
-    chk_flip_ret_flags = '0;
-    chk_flip_awvalid = '0;
-    chk_flip_awid = '0;
-    chk_flip_awaddr = '0;
-    chk_flip_awlen = '0;
-    chk_flip_awsize = '0;
-    chk_flip_awburst = '0;
-    chk_flip_awlock = '0;
-    chk_flip_awcache = '0;
-    chk_flip_awprot = '0;
-    chk_flip_awuser = '0;
-    chk_flip_wvalid = '0;
-    chk_flip_wdata = '0;
-    chk_flip_wstrb = '0;
-    chk_flip_wlast = '0;
-    chk_flip_bready = '0;
-    chk_flip_arvalid = '0;
-    chk_flip_arid = '0;
-    chk_flip_araddr = '0;
-    chk_flip_arlen = '0;
-    chk_flip_arsize = '0;
-    chk_flip_arburst = '0;
-    chk_flip_arlock = '0;
-    chk_flip_arcache = '0;
-    chk_flip_arprot = '0;
-    chk_flip_rready = '0;
-    chk_flip_inv_ready = '0;
-    chk_flip_halt_ack = '0;
-    chk_flip_restore_ack = '0;
-    irq_lines = '0;
+    flip[MAIN] = '0;
+    flip[CHK]  = '0;
+    irq_lines  = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "program";
     if (!$value$plusargs("kind=%s", kind)) kind = test_name;
     void'($value$plusargs("seed=%d", seed));
@@ -1850,6 +1520,7 @@ module tb_top;
       "fault_in_rollback": test_fault_during_rollback();
       "after_effect": test_after_effect();
       "merged": test_merged();
+      "merge_burst": test_merge_burst();
       "device_replay": test_device_replay(0);
       "device_replay_repeat": test_device_replay(1);
       "excl_replay": test_excl_replay();
@@ -1885,8 +1556,12 @@ module tb_top;
     if (u_model.errors != 0) fail($sformatf("%0d reference model errors", u_model.errors));
     if (u_fcu.errors != 0) fail($sformatf("%0d dual-rail errors", u_fcu.errors));
     if (u_fabric.errors != 0) fail($sformatf("%0d fabric errors", u_fabric.errors));
-    if (u_main.errors != 0 || u_chk.errors != 0)
-      fail($sformatf("core models report %0d and %0d errors", u_main.errors, u_chk.errors));
+    if (g_core[MAIN].u_core.errors != 0 || g_core[CHK].u_core.errors != 0)
+      fail($sformatf(
+           "core models report %0d and %0d errors",
+           g_core[MAIN].u_core.errors,
+           g_core[CHK].u_core.errors
+           ));
     $display("%s: %0d cycles, %0d closes, %0d matches, %0d rollbacks, %0d releases", test_name,
              cycle, u_model.closes, u_model.match_count, u_model.rollbacks, u_model.releases);
     if (u_apb.errors != 0) fail($sformatf("%0d APB errors", u_apb.errors));

@@ -351,7 +351,7 @@ module rdd_ivl_track (
       ivl_close_ckpt_r2 <= rdd_ivl_snap_ckpt;
       ivl_free_valid <= rdd_ivl_free_n != {RDD_CKPTS{1'b0}};
       ivl_free_mask <= rdd_ivl_free_n;
-      ivl_victim_evt <= rdd_ivl_victim;
+      ivl_victim_evt <= rdd_ivl_victim | rdd_ivl_forced;
 
       // target
       ivl_commit_valid <= rdd_ivl_target_move;

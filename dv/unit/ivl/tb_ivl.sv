@@ -390,7 +390,7 @@ module tb_ivl;
     e.free_valid = freem != 0;
     e.free_mask = freem;
     e.commit_valid = tmove;
-    e.victim = victim;
+    e.victim = victim || forced;
 
     // statistics
     if (push) n_close++;
@@ -951,6 +951,20 @@ module tb_ivl;
     expect_more("idle close", count_a, n_empty_idle);
     if (n_empty_idle != count_a + 1) begin
       fail_now($sformatf("idle stretch closed %0d times", n_empty_idle - count_a));
+    end
+    settle_quiet();
+
+    // an idle stretch past the width of the idle count, then a doorbell store
+    count_a = n_close;
+    wait_cycles(135000);
+    if (n_close != count_a) fail_now("idle stretch without a buffered store closed an interval");
+    count_a = n_empty_idle;
+    stream.push_back(store(10, 1));
+    wait_stream_empty();
+    wait_cycles(40);
+    if (n_empty_idle != count_a + 1) begin
+      fail_now($sformatf("idle close after a long stretch happened %0d times",
+                         n_empty_idle - count_a));
     end
     settle_quiet();
 
