@@ -25,7 +25,7 @@ elab:
 
 # Unit and top-level simulations; NAME selects one test, for example NAME=unit/rcm
 test:
-	dv/run_tests.sh $(BUILD_DIR)/sim $(NAME)
+	dv/run_tests.sh $(BUILD_DIR)/sim '$(NAME)'
 
 # Target figures from the top-level tests that measure them
 MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)
