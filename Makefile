@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test measure elab formal mutants model clean
+.PHONY: all lint lint-full lint-reduced test measure elab formal mutants coverage model clean
 
 all: lint elab test
 
@@ -35,6 +35,11 @@ measure:
 	  if (!($$2 in lo) || v < lo[$$2]) lo[$$2] = v; if (!($$2 in hi) || v > hi[$$2]) hi[$$2] = v } \
 	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
 	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }'
+
+# Line, branch and cover-point coverage of every unit and top-level test
+coverage:
+	RDD_COVERAGE=1 dv/run_tests.sh $(BUILD_DIR)/cov
+	python3 dv/coverage/report.py $(BUILD_DIR)/cov
 
 # Deliberate one-line faults, each on a copy of the tree against its test
 mutants:

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level simulations; prints "N passed, N failed".
 # usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME, top/NAME and reduced/NAME)
+# RDD_COVERAGE=1 adds line and cover-point coverage; each run then writes NAME.dat beside its log.
 set -u
 out=${1:-build/sim}
 only=${2:-}
 jobs=$(nproc)
 vflags=(--binary --timing --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j "$jobs" ${VFLAGS_EXTRA:-})
+coverage=${RDD_COVERAGE:-}
+[ -z "$coverage" ] || vflags+=(--coverage-line --coverage-user)
 mkdir -p "$out"
 pass=0
 fail=0
@@ -34,6 +37,11 @@ check_log() {
   grep -q "TEST PASSED" "$1" && ! grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$1"
 }
 
+# Plusarg that names a run's coverage file, empty without RDD_COVERAGE
+cov_arg() {
+  [ -z "$coverage" ] || echo "+verilator+coverage+file+$1"
+}
+
 # Builds FILE_LIST with top module TOP into BDIR/obj/sim
 build_sim() {
   ${VERILATOR:-verilator} "${vflags[@]}" -f "$1" --top-module "$2" \
@@ -45,7 +53,8 @@ unit_one() {
   local dir=$1 bdir=$2 seed
   seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
   if build_sim "$dir/test.f" "tb_$(basename "$dir")" "$bdir"; then
-    timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$bdir/run.log" 2>&1
+    # shellcheck disable=SC2046
+    timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" $(cov_arg "$bdir/run.dat") >"$bdir/run.log" 2>&1
   else
     echo "build error, see $bdir/build.log" >"$bdir/run.log"
   fi
@@ -57,7 +66,7 @@ for dir in dv/unit/*/; do
   [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
   units+=("$name")
   mkdir -p "$out/$name"
-  rm -f "$out/$name/run.log"
+  rm -f "$out/$name/run.log" "$out/$name/run.dat"
   while [ "$(jobs -rp | wc -l)" -ge 4 ]; do wait -n; done
   unit_one "$dir" "$out/$name" &
 done
@@ -85,11 +94,11 @@ top_suite() {
     case "$tname" in "" | \#*) continue ;; esac
     [ -z "$only" ] || [[ "$prefix/$tname" =~ ^($only)$ ]] || continue
     names+=("$tname")
-    rm -f "$bdir/$tname.log"
+    rm -f "$bdir/$tname.log" "$bdir/$tname.dat"
     [ "$built" = 1 ] || continue
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-    # shellcheck disable=SC2086
-    timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args >"$bdir/$tname.log" 2>&1 &
+    # shellcheck disable=SC2086,SC2046
+    timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $args $(cov_arg "$bdir/$tname.dat") >"$bdir/$tname.log" 2>&1 &
   done <"$tlist"
   wait
   for tname in "${names[@]}"; do

@@ -20,3 +20,5 @@ dv/tb/rdd_tb_apb.sv
 dv/tb/rdd_tb_fcu.sv
 dv/tb/rdd_tb_refmodel.sv
 dv/tb/tb_top.sv
+dv/checkers/rdd_cover.sv
+dv/checkers/rdd_top_chk.sv

@@ -590,6 +590,41 @@ module tb_err;
     expect_eq("second in window uncorr", err_uncorr, 1);
   endtask
 
+  // Escalation off: the window count goes on past 255 rollbacks, and a count of 255 set
+  // afterwards escalates the next one
+  task automatic test_escalation_saturate();
+    cfg_esc_count  = 0;
+    cfg_esc_window = 32'hFFFF_FFFF;
+    tick(2);
+    for (int i = 0; i < 260; i++) begin
+      ivl_target_id = 8'(i);
+      cmp_pulse(RDD_GRP_AR);
+      expect_eq("rollback with escalation off", err_rollback_start, 1);
+      wait_rollback_end();
+    end
+    cfg_esc_count = 255;
+    tick(2);
+    ivl_target_id = 8'hA5;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("escalation past 255", err_rollback_start, 0);
+    expect_eq("escalation past 255 uncorr", err_uncorr, 1);
+  endtask
+
+  // Event counters stop at all ones. The close counter is preset close to the top in both the
+  // design and the model, because 2^32 events take too long to simulate.
+  task automatic test_counter_saturate();
+    tick(3);
+    force dut.u_log.err_cnt_close = 32'hFFFF_FFFE;
+    m_cnt[C_CLOSE] = 32'hFFFF_FFFE;
+    tick(1);
+    release dut.u_log.err_cnt_close;
+    ivl_close_evt = 1;
+    tick(4);
+    ivl_close_evt = 0;
+    tick(3);
+    expect_eq("saturated close counter", err_cnt[C_CLOSE], 32'hFFFF_FFFF);
+  endtask
+
   task automatic test_secded();
     ivl_target_tag = 2;
     cps_rd_valid = 1;
@@ -790,6 +825,10 @@ module tb_err;
     test_escalation_one();
     do_reset();
     test_escalation_window();
+    do_reset();
+    test_escalation_saturate();
+    do_reset();
+    test_counter_saturate();
     do_reset();
     cfg_esc_count = 0;
     test_secded();

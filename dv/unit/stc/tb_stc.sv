@@ -710,6 +710,22 @@ module tb_stc;
     if (status[2]) fail("dropped request still shown");
     err_uncorr = 0;
 
+    // The pair turns uncorrectable while a request waits for its intervals
+    ivl_pending_cnt = 1;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    repeat (10) @(negedge clk);
+    read_value(RDD_REG_STATUS, status);
+    if (!status[2] || stc_st_active) fail("request not waiting for the pending interval");
+    err_uncorr = 1;
+    ivl_pending_cnt = 0;
+    repeat (20) begin
+      @(negedge clk);
+      if (stc_st_active) fail("self-test started after the pair turned uncorrectable");
+    end
+    read_value(RDD_REG_STATUS, status);
+    if (status[2]) fail("request still shown after the pair turned uncorrectable");
+    err_uncorr = 0;
+
     // Reset clears the lock and reruns the boot self-test, here with a dead group
     misses_before = misses;
     cmp_mode = CMP_DEAD;

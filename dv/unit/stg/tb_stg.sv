@@ -1244,6 +1244,35 @@ module tb_stg;
       drain("after special halt", 500);
     end
 
+    // A halt cancels a special request in its log lookup, and one held back before it is sent
+    $display("[%0d] halt cancels unsent special requests", now);
+    begin
+      automatic int base = fab_core_ar;
+      automatic int issues_before = rpl_issues;
+      rpl_mode = RplNone;
+      sp_expect_none[15] = 1'b1;
+      ar_todo.push_back('{4'd15, 40'h00_f000_0500, 8'd0, 4'b0000, 1'b0});
+      while (!stg_rpl_req_valid) @(negedge clk);
+      halt_pulse(8);
+      cycles(20);
+      sp_expect_none[14] = 1'b1;
+      ar_todo.push_back('{4'd14, 40'h00_f000_0600, 8'd0, 4'b0000, 1'b0});
+      while (!stg_rpl_req_valid) @(negedge clk);
+      sig_cmp_valid = 1'b1;
+      sig_cmp_mismatch = 1'b1;
+      @(negedge clk);
+      sig_cmp_valid = 1'b0;
+      sig_cmp_mismatch = 1'b0;
+      mismatch_window = 1'b1;
+      cycles(6);
+      halt_pulse(8);
+      cycles(20);
+      if (fab_core_ar != base) fail("special request left after a halt before it was sent");
+      if (rpl_issues != issues_before) fail("cancelled special request logged as sent");
+      rpl_reqs.delete();
+      drain("after cancelled special requests", 500);
+    end
+
     // Uncorrectable: nothing new starts, owed beats go, responses drain
     $display("[%0d] uncorrectable drain", now);
     begin
