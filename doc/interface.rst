@@ -314,19 +314,24 @@ Every close takes a checkpoint of all 96 entries as they stand after the
 closing record. Up to four closed intervals can wait for their compare
 (pending intervals). If four are pending when a close is due, the oldest
 pending checkpoint is dropped and its interval merges with the next, so
-closing never stalls. A compare that arrives in the cycle of a close is
-applied first, so a match in that cycle leaves room for the close. An interval
-that mismatched stays pending until the rollback discards it, so the closes
-that still fall before the halt count it, and can merge. The pool is short
-when the free slot count of either parity group falls below ``RESERVE``. While
-it is short and a pending checkpoint exists, the oldest pending checkpoint is
-dropped, one at a time, each after the slots freed by the previous drop have
-become visible. Only when no pending checkpoint is left does retirement stall,
-on both cores with the stagger. A checkpoint taken at a boundary record is
-never dropped while nothing has retired after it, because a device request may
-be waiting on it. No checkpoint is dropped for a short pool in a cycle with a
-match or a close, and such drops stop while the open interval's tag is more than 2^RDD_TAG_W - 10
-intervals ahead of the target, so tags never wrap past an unreleased store.
+closing never stalls. A close is counted in the cycle the checker's closing
+record is on its port (cycle T of that interval, see the signature timing
+below), and a compare made in that cycle is applied first, so a match in that
+cycle leaves room for the close. An interval that mismatched stays pending
+until the rollback discards it, so the closes that still fall before the halt
+count it, and can merge. While compares run, each interval is compared in its
+T+2 and at most one close falls in a cycle, so a close finds at most one
+interval pending. Four pending intervals, and drops by a full list, therefore
+occur only behind a mismatch. The pool is short when the free slot count of
+either parity group falls below ``RESERVE``. While it is short and a pending
+checkpoint exists, the oldest pending checkpoint is dropped, one at a time,
+each after the slots freed by the previous drop have become visible. Only when
+no pending checkpoint is left does retirement stall, on both cores with the
+stagger. A checkpoint taken at a boundary record is never dropped while
+nothing has retired after it, because a device request may be waiting on it.
+No checkpoint is dropped for a short pool in a cycle with a match or a close,
+and such drops stop while the open interval's tag is more than 2^RDD_TAG_W -
+10 intervals ahead of the target, so tags never wrap past an unreleased store.
 Unmarked closes are not made during a rollback, a freeze after a mismatch or a
 self-test, and the idle close fires in the cycle the run of empty retirement
 cycles reaches ``IDLE_CLOSE``.
