@@ -7,24 +7,33 @@ intervals, an 8-entry store buffer and a 4-entry replay log. Each proof has a
 harness ``formal/rdd_<unit>_formal.sv`` that instantiates the unit, drives its
 inputs from free values under the rules of its neighbours, keeps shadow state
 and checks the property with immediate assertions over that registered
-history. ``formal/run.sh`` runs every task into ``build/formal`` and exits
-non-zero unless each one reports PASS, so a failure, an unknown result or a
-time-out fails the run.
+history. ``make formal`` runs ``formal/run.sh``, which puts every task under
+``$(BUILD_DIR)/formal``, prints each task's result, mode, depth and run time,
+and exits non-zero unless every task reports PASS. A failed proof, an
+undecided induction and a time-out (15 minutes a task) all fail the run.
 
-The same properties are written as concurrent SVA in bound checkers
-``dv/checkers/rdd_<unit>_props.sv``, so they also run in every Verilator
-simulation that compiles them.
+The same properties are written as concurrent SVA in the bound checkers
+``dv/checkers/rdd_<unit>_props.sv``, so they also run in the Verilator
+simulations that compile them.
 
 Results
 -------
 
-Run times are wall-clock on one machine with two cores in use. A bounded
-result covers every trace from reset up to the stated number of cycles and
-says nothing beyond it.
+An unbounded proof is a k-induction: the base case checks every trace from
+reset up to k cycles, and the induction step shows that k cycles in which
+every assertion holds are always followed by one more. The harness of such a
+proof carries the invariants that make its property inductive, written as
+ordinary assertions, so they are proved along with it. A bounded result covers
+every trace from reset up to the stated number of cycles and says nothing
+beyond it. The times below are wall-clock from one ``make formal`` on an
+8-core machine shared with other builds (load average near 20). That run
+took 16 minutes of wall-clock time but only 4.6 minutes of processor time,
+and ``rdd_stg_clean`` alone took 216 s instead of 702 s in an earlier run at
+lower load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 14 14 8 12
+   :widths: 18 34 14 18 8 8
 
    * - task
      - property
@@ -33,53 +42,64 @@ says nothing beyond it.
      - time
      - result
    * - ``rdd_rcm``
-     - no referenced slot is handed out, no slot leaks
+     - no referenced slot is handed out, no slot is both free and referenced,
+       no slot leaks
      - smtbmc bitwuzla
      - bounded, 10 cycles
-     - 32 s
+     - 171 s
      - PASS
    * - ``rdd_stg_stagger``
      - every ``chk_`` output equals the ``main_`` output of two cycles
        earlier
      - smtbmc yices
-     - unbounded (k-induction, k = 4)
-     - 5 s
+     - unbounded (k = 4)
+     - 16 s
      - PASS
    * - ``rdd_stg_clean``
      - no fabric AR or AW carries a core request whose checker copy did not
        compare clean
      - smtbmc yices
      - bounded, 16 cycles
-     - 119 s
+     - 702 s
      - PASS
    * - ``rdd_vsb``
      - releases are verified, in order and exactly once, and a verified
        store at the head goes out
      - smtbmc yices
-     - bounded, 16 cycles
-     - 10 s
+     - bounded, 17 cycles
+     - 80 s
      - PASS
    * - ``rdd_rbk``
      - a rollback reaches resume, and its length without the acknowledge
        waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72
      - smtbmc yices
-     - bounded, 48 cycles
-     - 40 s
+     - unbounded (k = 6)
+     - 3 s
+     - PASS
+   * - ``rdd_rpl``
+     - no special request reaches the fabric twice, and every replay is
+       answered from the log with its own result
+     - smtbmc yices
+     - unbounded (k = 8)
+     - 8 s
      - PASS
 
-Only the stagger closes by induction. The other properties count events
-through long pipelines and queues, so k-induction needs invariants we have not
-written yet, and ``abc pdr`` did not converge within ten minutes on
-``rdd_rcm`` or ``rdd_rbk``. The depths are where each bounded run still ends
-within a few minutes, and they limit what is covered:
+The depth of a bounded proof limits what it covers:
 
-- ``rdd_rcm`` at 10 cycles reaches the first hand-outs after reset and the
-  first replaced slot returning to the matrix, but not a freed slot handed
-  out again, which needs about 13 cycles.
-- ``rdd_rbk`` at 48 cycles covers complete rollbacks only where both halt
-  acknowledges come within about 30 cycles of the halt, not the full 64-cycle window.
-- ``rdd_stg_clean`` at 16 cycles and ``rdd_vsb`` at 16 cycles cover a few
-  requests or stores through the whole pipeline, including a discard.
+- ``rdd_rcm`` at 10 cycles reaches the first hand-outs after reset, a
+  replaced slot returning to the matrix and a snapshot, but not a freed slot
+  handed out again. A freed slot joins the back of its bank's prefetch queue,
+  so it comes out again only after the bank's other free slots, and no trace
+  of 12 cycles from reset reaches that. Depths of 11 and 12 took over 12
+  minutes with each engine we tried (bitwuzla, yices, ``abc bmc3``), so the
+  slot proof stays short of reuse. Reuse is covered in simulation only, where
+  the unit testbench hands out 12,553 slots from 384 under the bound checker.
+- ``rdd_vsb`` at 17 cycles reaches a full buffer (from cycle 9) and the
+  release of a store that retired after a discard (cycle 16), but not the
+  ninth release, where the buffer index wraps (no trace of 17 cycles reaches
+  it).
+- ``rdd_stg_clean`` at 16 cycles covers a few requests through the whole hold
+  pipeline and the fabric master, including a drop at halt.
 
 Properties
 ----------
@@ -95,6 +115,9 @@ Slot ownership (``rdd_rcm`` with ``rdd_cps``)
     - a slot handed out to a lane is referenced by no written entry of the
       live map or of a live checkpoint, lies in the lane's parity group, and
       differs from the other lane's slot;
+    - a referenced slot is never in the free vector or a prefetch queue, and
+      no slot of the allocation row is set in the live row or a checkpoint
+      row, so the free supply and the maps never own a slot together;
     - every referenced slot has a set column in the matrix;
     - a slot that is unreferenced and in no prefetch queue (nor being pushed)
       stays so for at most 6 cycles. This is the static form of "no leak".
@@ -118,13 +141,15 @@ Compare before issue (``rdd_stg``)
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
-    so no two stores merge and each release names its store. The shadow keeps
-    each store's state (held, verified, sent) and its interval tag. A commit
-    marks the held stores with tags in (old target, commit tag] verified, and
-    a discard frees every store still held. The assertions are that
-    ``vsb_rel_valid`` only shows a verified store, that it is the oldest one
-    not yet sent, and that a verified store at the head of that order raises
-    ``vsb_rel_valid`` within 8 cycles.
+    so no two stores merge and each release names its store. A discard hands
+    the dropped numbers out again, so the stores left in the buffer and the
+    new ones stay consecutive. The shadow keeps each store's state (held,
+    verified, sent) and its interval tag. A commit marks the held stores with
+    tags in (old target, commit tag] verified, and a discard frees every store
+    still held. The assertions are that ``vsb_rel_valid`` only shows a
+    verified store, that it is the oldest one not yet sent, and that a
+    verified store at the head of that order raises ``vsb_rel_valid`` within
+    8 cycles. Together they say that no store is lost or sent twice.
 
 Rollback bound (``rdd_rbk``)
     S is the cycle of ``err_rollback_start``. W counts the cycles from S until
@@ -135,6 +160,47 @@ Rollback bound (``rdd_rbk``)
     main core's resume at its port, less W. The assertions are that the
     length is at most 15 and at most 72, that resume comes no later than 86
     cycles after S, and that neither acknowledge timeout fires.
+
+    The induction rests on these invariants: the sequencer never reaches its
+    dead state; a core model that has not acknowledged has counted at least
+    the halt timer less its bundle delay (1 cycle for the main core, 3 for the
+    checker), and likewise for restore acknowledges against the restore
+    timer; a resume owed by a core is always older than the halt wait; the
+    harness and the sequencer agree on which acknowledges are owed; the
+    harness counts a rollback exactly while the sequencer is in its halt,
+    restore or rollback resume state; and the counted length is at most the
+    restore step plus 3.
+
+Replay (``rdd_rpl``)
+    The harness plays the core, ``rdd_stg`` and ``rdd_ivl`` around the log.
+    Special instructions get consecutive 4-bit sequence numbers, carried in
+    the request word and in the response the fabric gives it, together with
+    a free data field. Each one is asked of the log with the
+    ``rdd_stg`` protocol (request, answer one cycle later, otherwise send,
+    then the response), and it starts only when every older special is
+    committed and the open interval is empty, as ``ivl_special_ok`` requires.
+    The core then retires it with its interval tag. Closes, including closes
+    of an empty interval by a boundary record retired again, and commits of
+    one or two intervals are free. A rollback resumes at the oldest special
+    not yet committed, and a requested self-test resumes at the oldest one not
+    yet retired. Halts abandon the special in flight, and its response is
+    still logged. The assertions are:
+
+    - a request goes to the fabric only with the next new sequence number,
+      so nothing is sent twice;
+    - a request that was logged before is answered from the log at once, and
+      the log never reports a mismatch;
+    - a log answer carries the sequence number of its request, and for one
+      watched number chosen at reset, the data the fabric returned for it.
+
+    The induction shows more than the assertions ask. The log never holds an
+    entry older than the oldest uncommitted special, so it holds at most one
+    entry and its full flag never rises. The replay pointer always names the
+    special the core will ask for next, and the wait path of ``rdd_rpl`` (an
+    entry matched before its response) is never used. That case would make
+    ``rdd_stg``, which waits only one cycle for an answer, send the request
+    again. The proof covers it for the model of the ``rdd_stg`` sequence
+    above, not for the ``rdd_stg`` RTL itself.
 
 Neighbour assumptions
 ---------------------
@@ -185,6 +251,15 @@ Neighbour assumptions
        pulses ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of
        resume. Restore reads return ``RDD_CPS_RD_LAT`` cycles after the
        request with free data.
+   * - ``rdd_rpl``
+     - One special request at a time, as ``rdd_stg`` runs it: the request,
+       the answer in the next cycle, the send, and the response, which comes
+       even after a halt. Device reads only, retired in lane 0. A special
+       starts, a commit comes, and a rollback or self-test ends
+       (``rbk_rewind``, ``stc_st_end``) only at least 3 cycles after the last
+       retirement, so the retired record has reached the log. A rollback or
+       self-test ends with no special request being asked or sent. At most
+       two intervals are pending.
 
 Notes on the flow
 -----------------
@@ -194,14 +269,34 @@ hierarchy at once and turns an undriven net into a constant x in every copy
 of it. After ``setundef`` each copy becomes a separate free value, so the
 harness would see a different input from the unit. We therefore make every
 free value a port of the harness, and we load a value that must stay fixed
-(the pool reserve, the watched request words) into a register in the reset
-cycle instead of using ``anyconst``. ``flatten`` and ``memory_map`` run before
-the solver, because array theories made the first steps of ``rdd_rcm`` slow.
+(the pool reserve, the watched request words and sequence number) into a
+register in the reset cycle instead of using ``anyconst``. ``flatten`` and
+``memory_map`` run before the solver, because array theories made the first
+steps of ``rdd_rcm`` slow.
+
+``abc pdr`` did not converge on ``rdd_rbk`` or ``rdd_vsb`` within ten minutes,
+nor on ``rdd_rpl`` within eight, so the unbounded proofs use k-induction with
+written invariants instead. For ``rdd_vsb`` we wrote the invariants that
+tie every buffer entry to its shadow store (sequence number, tag and state by
+position from the head, the release pipeline, the open tail entry and the
+space the ready register stands for), but the induction step did not finish
+in 20 minutes with yices, bitwuzla or boolector, so that proof stays bounded.
 
 The store buffer proof does not cover merging, since every store has its own
 granule, and the stagger proof does not include self-test injection. The
-``rdd_rcm`` proof does not drive restore reads.
+``rdd_rcm`` proof does not drive restore reads, and the ``rdd_rpl`` proof
+logs device reads only (atomics and exclusive stores use the same entries
+with two response halves).
 
-The bound checkers were compiled into the unit testbenches of ``rdd_rcm``,
-``rdd_stg``, ``rdd_rbk`` and ``rdd_vsb`` (full build, seed 1) and passed
-there. They are not yet listed in those ``test.f`` files.
+The bound checkers ``rdd_<unit>_props`` are compiled into the unit
+testbenches of ``rdd_rcm``, ``rdd_stg``, ``rdd_rbk``, ``rdd_vsb`` and
+``rdd_rpl``. ``rdd_rpl_props`` checks the replay properties at the ports of
+``rdd_rpl``, without a model of the core: a request only goes to the fabric if
+it found the replay pointer at the tail, a request that finds a complete
+logged entry at the pointer is answered in the next cycle, and a matched
+answer carries the request and response logged at that position. The props
+checkers are not in the top-level file lists. With the ``rdd_rcm`` and
+``rdd_rpl`` ones added, the full-build top-level tests ``device_replay``,
+``device_replay_repeat``, ``excl_replay``, ``selftest_device``,
+``program_sort``, ``program_short_intervals``, ``sig_chk`` and ``sig_main``
+pass.

@@ -1,7 +1,7 @@
 # Rollback reaches resume within its fixed length, acknowledge waits excluded
 [options]
-mode bmc
-depth 48
+mode prove
+depth 6
 
 [engines]
 smtbmc yices

@@ -236,6 +236,80 @@ module rdd_rbk_formal (
     end
   end
 
+  // Induction invariants
+
+  localparam [2:0] ST_HALT = 3'd2;
+  localparam [2:0] ST_RESTORE = 3'd3;
+  localparam [2:0] ST_RESUME = 3'd4;
+  localparam [2:0] ST_TEST_HALT = 3'd6;
+  localparam [2:0] ST_DEAD = 3'd7;
+
+  wire [2:0] state = u_rbk.rdd_rbk_state_q;
+  wire [6:0] halt_timer = u_rbk.rdd_rbk_halt_timer_q;
+  wire [6:0] restore_timer = u_rbk.rdd_rbk_restore_timer_q;
+  wire halt_wait = (state == ST_HALT) || (state == ST_TEST_HALT);
+  wire [CNT_W-1:0] done_part = since_start_q - wait_q;
+
+  always @(*) begin
+    if (reset_done) begin
+      assert (state != ST_DEAD);
+
+      // Core models
+      assert (u_main_core.halt_cnt_q <= RDD_HALT_ACK_MAX);
+      assert (u_chk_core.halt_cnt_q <= RDD_HALT_ACK_MAX);
+      if (!u_main_core.halt_ack) assert (u_main_core.halt_cnt_q < RDD_HALT_ACK_MAX);
+      if (!u_chk_core.halt_ack) assert (u_chk_core.halt_cnt_q < RDD_HALT_ACK_MAX);
+      if (u_main_core.owed_q) assert (u_main_core.restore_cnt_q < RDD_RESTORE_ACK_MAX);
+      if (u_chk_core.owed_q) assert (u_chk_core.restore_cnt_q < RDD_RESTORE_ACK_MAX);
+
+      // Halt acknowledge deadlines against the halt timer
+      if (halt_wait && !u_main_core.halt_ack && halt_timer >= 7'd1) begin
+        assert ({1'b0, u_main_core.halt_cnt_q} + 8'd1 >= {1'b0, halt_timer});
+      end
+      if (halt_wait && !u_chk_core.halt_ack && halt_timer >= 7'd3) begin
+        assert ({1'b0, u_chk_core.halt_cnt_q} + 8'd3 >= {1'b0, halt_timer});
+      end
+
+      // Restore acknowledge deadlines against the restore timer
+      if (u_rbk.rdd_rbk_main_owed_q && restore_timer >= 7'd2) begin
+        assert (main_rack_q || (u_main_core.owed_q &&
+                ({1'b0, u_main_core.restore_cnt_q} + 8'd2 >= {1'b0, restore_timer})));
+      end
+      if (u_rbk.rdd_rbk_chk_owed_q && restore_timer >= 7'd4) begin
+        assert (chk_rack_q || (u_chk_core.owed_q &&
+                ({1'b0, u_chk_core.restore_cnt_q} + 8'd4 >= {1'b0, restore_timer})));
+      end
+      if (halt_wait && (u_rbk.rdd_rbk_main_owed_q || u_rbk.rdd_rbk_chk_owed_q)) begin
+        assert (restore_timer > halt_timer);
+      end
+      assert (main_owed_q == u_rbk.rdd_rbk_main_owed_q);
+      assert (chk_owed_q == u_rbk.rdd_rbk_chk_owed_q);
+
+      // Length bookkeeping against the schedule
+      assert (active_q == ((state == ST_HALT) || (state == ST_RESTORE) ||
+                           ((state == ST_RESUME) && !u_rbk.rdd_rbk_test_q)));
+      if (active_q && state == ST_HALT) begin
+        assert (since_start_q == {1'b0, halt_timer});
+        assert (done_part <= 8'd2);
+        if (main_seen_q) assert (u_rbk.rdd_rbk_main_seen_q);
+        if (chk_seen_q) assert (u_rbk.rdd_rbk_chk_seen_q);
+        if (done_part != 8'd0) assert (main_seen_q && chk_seen_q);
+        if (done_part == 8'd2) assert (u_rbk.rdd_rbk_main_seen_old_q);
+      end
+      if (state == ST_RESTORE) begin
+        assert (u_rbk.rdd_rbk_step_q <= RBK_CYCLES - 3);
+        assert (done_part <= u_rbk.rdd_rbk_step_q + 3);
+        assert (since_start_q <= u_rbk.rdd_rbk_step_q + WAIT_MAX + 2);
+      end else begin
+        assert (u_rbk.rdd_rbk_step_q == 0);
+      end
+      if (active_q && state == ST_RESUME) begin
+        assert (done_part <= RBK_CYCLES + 1);
+        assert (since_start_q <= WAIT_MAX + RBK_CYCLES);
+      end
+    end
+  end
+
   // Properties
 
   always @(*) begin

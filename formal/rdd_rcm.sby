@@ -1,4 +1,4 @@
-# Slot ownership and leak bound of rdd_rcm with rdd_cps, reduced build
+# Slot ownership, exclusive free supply and leak bound of rdd_rcm with rdd_cps, reduced build
 [options]
 mode bmc
 depth 10

@@ -438,6 +438,9 @@ module rdd_rcm_formal (
       u_rcm.rdd_rcm_ckpt_rows[0+:RDD_SLOTS] | u_rcm.rdd_rcm_ckpt_rows[RDD_SLOTS+:RDD_SLOTS] |
       u_rcm.rdd_rcm_ckpt_rows[2*RDD_SLOTS+:RDD_SLOTS];
 
+  wire [RDD_SLOTS-1:0] mapped_rows = u_rcm.rdd_rcm_live_row |
+      u_rcm.rdd_rcm_ckpt_rows[0+:RDD_SLOTS] | u_rcm.rdd_rcm_ckpt_rows[RDD_SLOTS+:RDD_SLOTS] |
+      u_rcm.rdd_rcm_ckpt_rows[2*RDD_SLOTS+:RDD_SLOTS];
   reg [RDD_SLOTS-1:0] queued;
   reg [LIMBO_W-1:0] limbo_cnt_q[0:RDD_SLOTS-1];
 
@@ -495,6 +498,11 @@ module rdd_rcm_formal (
       if (alloc_r2 == 2'b11) begin
         assert (slot0_r2 != slot1_r2);
       end
+
+      // Exclusive ownership
+      assert ((referenced & u_rcm.rdd_rcm_free_q) == {RDD_SLOTS{1'b0}});
+      assert ((referenced & queued) == {RDD_SLOTS{1'b0}});
+      assert ((u_rcm.rdd_rcm_alloc_row & mapped_rows) == {RDD_SLOTS{1'b0}});
 
       // Leaks
       for (slot = 0; slot < RDD_SLOTS; slot = slot + 1) begin

@@ -1,7 +1,7 @@
 # Ordered, verified, exactly-once release of rdd_vsb
 [options]
 mode bmc
-depth 16
+depth 17
 
 [engines]
 smtbmc yices

@@ -61,9 +61,9 @@ module rdd_vsb_formal (
   reg [RDD_TAG_W-1:0] commit_tag;
   reg [RDD_TAG_W-1:0] target_tag;
   reg discard;
-  reg [2:0] sent_open_q;
+  reg [3:0] sent_open_q;
 
-  wire stg_rel_bvalid = bvalid_pick && (sent_open_q != 3'd0);
+  wire stg_rel_bvalid = bvalid_pick && (sent_open_q != 4'd0);
 
   rdd_vsb u_vsb (
       .clk(clk),
@@ -97,9 +97,9 @@ module rdd_vsb_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_open_q <= 3'd0;
+      sent_open_q <= 4'd0;
     end else begin
-      sent_open_q <= sent_open_q + {2'b00, rel_fire} - {2'b00, stg_rel_bvalid};
+      sent_open_q <= sent_open_q + {3'b000, rel_fire} - {3'b000, stg_rel_bvalid};
     end
   end
 
@@ -110,6 +110,7 @@ module rdd_vsb_formal (
   reg [1:0] phase_q;
   reg [2:0] halt_cycles_q;
   reg [SEQ_W-1:0] seq_next_q;
+  reg [SEQ_W-1:0] restart_seq;
   wire [1:0] lane_valid = {store_pick[1] & store_pick[0], store_pick[0]} & {2{ready_q}};
   wire [SEQ_W-1:0] lane_seq0 = seq_next_q;
   wire [SEQ_W-1:0] lane_seq1 = seq_next_q + {{(SEQ_W - 1) {1'b0}}, lane_valid[0]};
@@ -178,8 +179,14 @@ module rdd_vsb_formal (
       close_age_q <= 3'd0;
     end else begin
       ready_q <= vsb_space_ok && stg_other_ok && (phase_q == PHASE_RUN) && !do_halt;
-      seq_next_q <= seq_next_q + {{(SEQ_W - 1) {1'b0}}, lane_valid[0]} +
-          {{(SEQ_W - 1) {1'b0}}, lane_valid[1]};
+      // A discard hands the dropped sequence numbers out again, so the stores
+      // left in the buffer and the new ones stay consecutive
+      if (discard) begin
+        seq_next_q <= restart_seq;
+      end else begin
+        seq_next_q <= seq_next_q + {{(SEQ_W - 1) {1'b0}}, lane_valid[0]} +
+            {{(SEQ_W - 1) {1'b0}}, lane_valid[1]};
+      end
       rec_r1 <= {port_rec[1], port_rec[0]};
 
       lane_tag_r2 <= {(close_r1 == RDD_CLOSE_L0) ? open_tag_q + 1'b1 : open_tag_q, open_tag_q};
@@ -241,6 +248,27 @@ module rdd_vsb_formal (
     verified_waiting = (seq_state_q[rel_next_q] == SEQ_VERIFIED);
   end
 
+  // Oldest held store, where numbering restarts after a discard
+  always @(*) begin : first_held
+    integer step;
+    reg stop;
+    reg [SEQ_W-1:0] seq;
+
+    restart_seq = seq_next_q;
+    stop = 1'b0;
+    for (step = 0; step < SEQS; step = step + 1) begin
+      seq = rel_next_q + step[SEQ_W-1:0];
+      if (!stop) begin
+        if (seq == seq_next_q) begin
+          stop = 1'b1;
+        end else if (seq_state_q[seq] == SEQ_HELD) begin
+          restart_seq = seq;
+          stop = 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : shadow_regs
     integer seq;
 
@@ -284,8 +312,6 @@ module rdd_vsb_formal (
 
       if (rel_fire) begin
         rel_next_q <= rel_next_q + 1'b1;
-      end else if (discard && seq_state_q[rel_next_q] == SEQ_HELD) begin
-        rel_next_q <= seq_next_q;
       end
 
       if (verified_waiting && !vsb_rel_valid) begin

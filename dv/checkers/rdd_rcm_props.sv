@@ -14,6 +14,7 @@ module rdd_rcm_props (
     ckpt_rows,
     live_row,
     alloc_row,
+    free_vec,
     push,
     push_row,
     queue_cnt,
@@ -41,6 +42,7 @@ module rdd_rcm_props (
   input logic [RDD_CKPTS*RDD_SLOTS-1:0] ckpt_rows;
   input logic [RDD_SLOTS-1:0] live_row;
   input logic [RDD_SLOTS-1:0] alloc_row;
+  input logic [RDD_SLOTS-1:0] free_vec;
   input logic [RDD_BANKS-1:0] push;
   input logic [RDD_BANKS*RDD_ROW_W-1:0] push_row;
   input logic [RDD_BANKS*QCNT_W-1:0] queue_cnt;
@@ -60,6 +62,7 @@ module rdd_rcm_props (
   logic [RDD_SLOTS-1:0] referenced;
   logic [RDD_SLOTS-1:0] queued;
   logic [RDD_SLOTS-1:0] column;
+  logic [RDD_SLOTS-1:0] mapped_rows;
   int limbo_cnt[RDD_SLOTS];
   int stuck_cnt[RDD_SLOTS];
 
@@ -107,8 +110,11 @@ module rdd_rcm_props (
       if (push[bank]) queued[bank*RDD_BANK_SLOTS+int'(push_row[bank*RDD_ROW_W+:RDD_ROW_W])] = 1'b1;
     end
 
-    column = live_row | alloc_row;
-    for (int ckpt = 0; ckpt < RDD_CKPTS; ckpt++) column |= ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS];
+    mapped_rows = live_row;
+    for (int ckpt = 0; ckpt < RDD_CKPTS; ckpt++) begin
+      mapped_rows |= ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS];
+    end
+    column = mapped_rows | alloc_row;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,6 +176,21 @@ module rdd_rcm_props (
   assert property (@(posedge clk) disable iff (!rst_n) (ivl_alloc_r2 == 2'b11) |-> (slot0 != slot1))
   else $error("rdd_rcm_props: both lanes got slot %0h", slot0);
 
+  // Exclusive ownership: the free supply and the maps never share a slot
+  a_free_unreferenced :
+  assert property (@(posedge clk) disable iff (!rst_n) (referenced & free_vec) == '0)
+  else $error("rdd_rcm_props: slots %h are free and referenced", referenced & free_vec);
+
+  a_queued_unreferenced :
+  assert property (@(posedge clk) disable iff (!rst_n) (referenced & queued) == '0)
+  else $error("rdd_rcm_props: slots %h are queued and referenced", referenced & queued);
+
+  a_alloc_row_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_row & mapped_rows) == '0)
+  else
+    $error("rdd_rcm_props: slots %h are in the allocation row and a map row",
+           alloc_row & mapped_rows);
+
   // Leaks
   for (genvar slot = 0; slot < RDD_SLOTS; slot++) begin : g_slot
     a_referenced_counted :
@@ -208,6 +229,7 @@ bind rdd_rcm rdd_rcm_props #(
     .ckpt_rows(rdd_rcm_ckpt_rows),
     .live_row(rdd_rcm_live_row),
     .alloc_row(rdd_rcm_alloc_row),
+    .free_vec(rdd_rcm_free_q),
     .push(rdd_rcm_push),
     .push_row(rdd_rcm_push_row),
     .queue_cnt(rdd_rcm_queue_cnt),

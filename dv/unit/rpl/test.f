@@ -2,4 +2,5 @@
 +incdir+rtl/include/full
 -f rtl/rpl/files.f
 dv/checkers/rdd_rpl_chk.sv
+dv/checkers/rdd_rpl_props.sv
 dv/unit/rpl/tb_rpl.sv
