@@ -157,8 +157,10 @@ Second review
      - medium
      - On ``dc_inv`` each core puts all unrestored state that can change its
        outputs or timing into a fixed state. This is a core contract rule.
-       The testbench core models have no such state, so no test can show it.
-     - contract only
+     - ``hidden_state`` (core models with an instruction cache that follow
+       the rule recover), ``hidden_state_broken`` (a checker that keeps its
+       cache over ``dc_inv`` leaves step after the resume and the pair is
+       declared uncorrectable)
    * - 2.3
      - After a rollback to the boundary before a device read, the boundary
        record retires again and closes an empty interval. Its match frees the
@@ -193,4 +195,7 @@ Second review
      - high
      - Held-read and idle closes look at buffered stores anywhere after the
        newest kept checkpoint, not only in the open interval.
-     - not shown: ``merged`` cannot drop a checkpoint in the full build
+     - ``reduced/held_merged`` holds a read behind the store of a dropped
+       checkpoint's interval and shows no hang, but the close that frees it
+       there is a slot-stall close, so the held-read and idle path of the
+       fix is not shown

@@ -51,12 +51,62 @@ handles the main records of cycle c-2 and the checker records of cycle c, which
 belong to the same retirement. It decides every marked close from the
 interval rules (length, 32 store entries, boundary records, the move of a close
 past a boundary record in lane 1, no close inside an instruction) and checks
-each against the design's close of the same records. The time of an unmarked
-close depends on pool and read-hold state inside the block, so the model takes
-it from ``ivl_close_r2`` and checks that the close is allowed: no record in
-that cycle and at least one record in the open interval. It also fails a run in
-which retirement has been idle for ``IDLE_CLOSE`` + 16 cycles with buffered
-stores in the open interval and no close.
+each against the design's close of the same records.
+
+Of the three unmarked closes, only the idle close can be timed from the ports.
+The model counts the main core's empty retirement cycles and expects the close
+in the cycle the run reaches ``IDLE_CLOSE``, provided the open merged interval
+(the records after the newest kept checkpoint) holds a buffered store. This
+prediction is checked both ways, like a marked close. A run that overlaps a
+halt, a rollback, a mismatch, a self-test or a write to ``IDLE_CLOSE`` is not
+timed, because the specification does not say how those affect the count.
+
+The held-read and slot-stall closes cannot be timed, because the
+specification gives no latency from a compared read to its hold, nor from a
+slot shortage to the close, and a low ``ret_ready`` at the port may come from
+the store buffer as well as from the pool. For these two the model takes the
+close from ``ivl_close_r2`` and accepts it only if it falls in a cycle without
+a record, the open merged interval holds a record, and one of these holds:
+
+- a compared cacheable read that has not reached the fabric, and whose line
+  holds an unacknowledged store, was seen in the last 6 cycles, and the open
+  merged interval holds a buffered store;
+- a run of empty cycles at least ``IDLE_CLOSE`` long that the model could not
+  time, with a buffered store in the open merged interval;
+- no interval is pending, even counting compares due in the next two cycles,
+  and ``main_ret_ready`` is low without halt within 6 cycles of the close.
+
+A read held in that way, with retirement idle and a buffered store in the open
+merged interval, must be followed by a close within 24 cycles, and an idle run
+of ``IDLE_CLOSE`` + 16 cycles with buffered stores and no close fails the run.
+In the present suite every held-read close was made six cycles after the main
+core's read handshake, and every slot-stall close (reduced build) zero to three
+cycles after ``main_ret_ready`` fell. Both figures are observations, not
+checks. If the specification fixed them, the model could time these closes as
+well and would no longer need the internal signal.
+
+The model also predicts every checkpoint dropped by a close. We take a close to
+fall in the checker-side cycle T of its last record, the same frame in which a
+compare arrives in T+2 of its own interval, so the compare of an interval
+closed two cycles earlier is applied before the close. An interval is pending
+from its close until its compare, and a mismatched one stays pending until the
+rollback discards it. When a close finds ``RDD_PENDING`` kept checkpoints
+pending, the oldest is dropped. Because a matching interval is compared two
+cycles after its close, this only happens behind a mismatch. For example, in
+``merge_burst`` the closes after the mismatched fence find one, two, three and
+then four pending, so the fourth and fifth closes before the halt each drop
+one checkpoint.
+
+Drops for a short pool depend on free counts that the ports do not show. The
+model bounds the slots each parity group can hold: the entries of the oldest
+target of the last 16 cycles, one slot for each entry written in every later
+interval, and 32 for the free queues and the write pipeline, which the interface
+does not bound. While the bound plus ``RESERVE`` stays within the group's
+slots (192 in the full build), or ``RESERVE`` is 0, no checkpoint can be
+dropped for a short pool, and every test then reads ``CNT_VICTIM`` at its end
+and compares it with the predicted drops. ``merge_burst`` fails if the bound
+is ever exceeded. Tests that end uncorrectable skip the comparison, because the
+model stops following the main stream there.
 
 For every interval the model computes both CRC-64 signatures bit by bit and
 the architectural state after its last record. A match moves the target, a
@@ -120,8 +170,37 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - checker retirement valids kept wrong until its halt acknowledge
      - after-effects counted, not escalated, recovery completes
    * - ``merged``
-     - synthetic stream, ``RESERVE`` 80, 32-instruction intervals
-     - mismatch after a dropped checkpoint, rollback to the older target
+     - synthetic stream whose bodies rewrite all 48 even entries, ``RESERVE``
+       80, corruption once a checkpoint was dropped
+     - a drop without a mismatch (known failure, see the limits below)
+   * - ``merge_burst``, ``merge_burst_main``
+     - bursts of fences that close an interval every cycle, one fence
+       corrupted in the checker or the main core
+     - closes behind the mismatch that find four pending and merge, exact
+       drop count in ``CNT_VICTIM``, rollback to the exact target
+   * - ``cov_close_moved``
+     - ``mmio`` program with 40-instruction intervals
+     - a length close moved past a boundary record
+   * - ``reduced/merged``, ``reduced/older_target``,
+       ``reduced/older_target_late``
+     - reduced build, synthetic stream with stores, ``RESERVE`` 2, a
+       corruption at a fixed instruction after a short-pool drop
+     - drops by a short pool, a match of a dropped checkpoint, rollback to a
+       target older than the newest match
+   * - ``reduced/merge_burst``
+     - the fence bursts in the reduced build, ``RESERVE`` 0
+     - a drop by a full list, exact drop count
+   * - ``reduced/held_merged``
+     - reduced build, synthetic stream with probe stores on lines of their
+       own, each read back after a few records without stores
+     - a read held behind the store of an interval whose checkpoint was
+       dropped is released after a close and a match, without a hang
+   * - ``hidden_state``, ``hidden_state_broken``
+     - core models with a 16-line instruction cache (20-cycle miss) that the
+       corrupted core's wrong path fills before its halt, ``dc_inv`` resets
+       it, or the checker keeps it in the broken variant
+     - recovery with equal cache state at the resume, or the pair leaves step
+       after the resume and is declared uncorrectable
    * - ``device_replay``
      - mismatch in the interval after a device read, interrupt line held high
      - replay from the log, each scripted device read reaches the device
@@ -227,7 +306,7 @@ Design review cases
    * - 2.1
      - model check of ``st_drained`` and of the fence rule in every test
    * - 2.2
-     - core contract only
+     - ``hidden_state``, ``hidden_state_broken``
    * - 2.3
      - ``device_replay``, ``device_replay_repeat``
    * - 2.4
@@ -235,18 +314,37 @@ Design review cases
    * - 2.5
      - ``excl_replay``
    * - 2.6
-     - ``merged`` with stores at the end of the run
+     - ``reduced/held_merged`` (no hang, freed by a slot-stall close), see
+       the known issues in the README
 
-Cover points
-------------
+Coverage
+--------
 
-The model counts these, and the named test fails when its count is zero: closes
-of each kind including unmarked ones (``program_*``), rollbacks to an older
-target than the newest match (``merged``), a close in the cycle of a mismatch
-(``close_at_mismatch``), replay answers (``device_replay``), ``resume_excl``
-(``excl_replay``), after-effect mismatches (``after_effect``), a write error
-response (``write_error``), and invalidations and interrupt changes at the core
-(``traffic``).
+``make coverage`` runs every unit and top-level test again with Verilator's
+line and user coverage (``RDD_COVERAGE=1`` in ``dv/run_tests.sh``), merges the
+data and checks it with ``dv/coverage/report.py``. Only files under ``rtl/``
+count, without the macro simulation models. A source line is covered when every
+coverage point on it was hit. Every decision arm that Verilator records is one
+branch: the if and else arms (including the empty else), both arms of ``?:``,
+the arms of if-else-if chains and every case item including ``default``. Plain
+``assign`` statements carry no points, so they are outside both figures. The
+check fails below 90% of lines or branches, on a run without coverage data
+(except a listed known failure), on an exclusion whose quoted source line has
+changed, and on an unhit cover point without a waiver. Exclusions and waivers
+are in ``dv/coverage/exclusions.txt``, each with its reason.
+
+The test plan's cover points are ``cover property`` statements in
+``dv/checkers/rdd_cover.sv``, bound into ``rdd_top``: closes of each kind
+(length, stores, boundary, lane, held read, idle, slot stall, moved past a
+boundary, finding four pending), each compare group, recovered, uncorrectable
+and after-effect mismatches, drops, a rollback to a target older than the
+newest match (``reduced/older_target``), replay answers, ``resume_excl``, a
+close in the cycle of a mismatch, write errors, SECDED single and double
+errors, APB errors, lock and fault clear, self-test requests, accesses right
+after reset, invalidations, interrupt changes and the three stall causes.
+The report prints each point with its hit count and the runs that hit it. A
+fence hold at the fabric port cannot be reached with cores that obey the fence
+rule and is waived. It is exercised by ``unit/vsb`` and ``unit/stg``.
 
 Limits
 ------
@@ -257,9 +355,11 @@ Two corner cases cannot happen in the full build. A store-watermark close needs
 never reaches its watermark before the halt. ``close_at_mismatch`` covers the
 same collision with a boundary close instead, and the watermark case is left to
 the reduced build (4-entry watermark) and the protocol model. Likewise the
-target and live maps together pin at most 96 slots of a group, so with a
-4-cycle compare latency the pool rarely becomes short, and ``merged`` reports
-when no checkpoint was dropped. The stall of design review case 6 needs the
+target and live maps together pin at most 96 slots of a group, and a pending
+checkpoint lives only until its compare two cycles after its close, so the
+full build drops a checkpoint only behind a mismatch. ``merged`` fails when no
+checkpoint was dropped, and the rollback to an older target runs in the reduced
+build (``reduced/older_target``). The stall of design review case 6 needs the
 reduced build's 8-slot groups.
 
 Retire-rate randomness comes from the core models, so a port that accepts a

@@ -12,12 +12,19 @@
 //   stall_cycles cycles with a record offered while ret_ready was low
 //   busy_cycles  cycles with a record offered
 //   irq_changes  changes seen on the irq lines
+//   icache_misses      instruction cache misses
+//   wrong_path_fills   lines filled by the wrong path of a corrupted record
 // The model never prints TEST PASSED or TEST FAILED.
 //
 // Plusargs: +trace=FILE (final registers from FILE with .trace replaced by .regs, or
 // +regs=FILE), +seed=N, +corrupt=main|chk, +corrupt_at=N[,N...],
 // +corrupt_kind=value|store|pc|axi, +synthetic=1 with +synthetic_count=N, and with
 // +burst_pairs=N (N > 0), +burst_body=M and +burst_even the fence-burst stream of rdd_tb_pkg.
+// +icache=1 turns on the instruction cache model with +icache_miss=N cycles a miss (20), and
+// +icache_keep=main|chk makes that core ignore dc_inv for it.
+// +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
+// own, followed by +probe_quiet records without a store and then a load of that line (a fill),
+// whose data must be the stored value. With +probe_nowrite those records write no register.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -188,6 +195,13 @@ module rdd_tb_core #(
   localparam int RESTORE_DELAY_MAX = 40;
   localparam int CACHE_SETS = 64;
 
+  // Instruction cache, 16 direct-mapped lines refilled off the AXI port in icache_miss cycles
+  localparam int ICACHE_INDEX_W = 4;
+  localparam int ICACHE_SETS = 1 << ICACHE_INDEX_W;
+  localparam int WRONG_PATH_LINES = 8;
+  // Wrong-path lines land in the half of the cache away from the corrupted record's line
+  localparam logic [63:0] WRONG_PATH_OFFSET = 64'h0001_0200;
+
   typedef enum logic [2:0] {
     BOOT,
     RUN,
@@ -279,6 +293,18 @@ module rdd_tb_core #(
   bit tag_valid[CACHE_SETS];
   logic [RDD_LINE_W-1:0] tag_line[CACHE_SETS];
 
+  // Instruction cache and the wrong path it may see
+  bit icache_on;
+  bit icache_keep;
+  int icache_miss;
+  bit itag_valid[ICACHE_SETS];
+  logic [63-RDD_LINE_LSB:0] itag_line[ICACHE_SETS];
+  int fetch_wait;
+  bit wrong_path;
+  logic [63:0] wrong_path_pc;
+  int icache_misses;
+  int wrong_path_fills;
+
   // Offered lanes, qualified with ret_ready on the way out
   logic [1:0] offer_valid;
   trace_rec_t offer[2];
@@ -288,6 +314,24 @@ module rdd_tb_core #(
 
   // Random words of this cycle
   logic [63:0] draw[4];
+
+  // Probe store and load of the synthetic stream
+  typedef enum logic [1:0] {
+    PROBE_IDLE,
+    PROBE_REQ,
+    PROBE_WAIT,
+    PROBE_DONE
+  } probe_state_t;
+  localparam logic [RDD_PADDR_W-1:0] PROBE_AREA = 40'h00_9000_0000;
+  int probe_period;
+  int probe_quiet;
+  int probe_base;
+  bit probe_nowrite;
+  probe_state_t probe_state;
+  int probe_beat;
+  int probe_loads;
+  int probe_handshakes;
+  logic [63:0] probe_data[int];
 
   assign ret_valid = offer_valid & {2{ret_ready & ~halt}};
 
@@ -350,6 +394,37 @@ module rdd_tb_core #(
     rec.acc_op = '0;
     rec.acc_raw = '0;
     return rec;
+  endfunction
+
+  function automatic int icache_set(logic [63:0] pc);
+    return int'(pc[RDD_LINE_LSB+:ICACHE_INDEX_W]);
+  endfunction
+
+  function automatic bit icache_hit(logic [63:0] pc);
+    return itag_valid[icache_set(pc)] && itag_line[icache_set(pc)] == pc[63:RDD_LINE_LSB];
+  endfunction
+
+  function automatic void icache_fill(logic [63:0] pc);
+    itag_valid[icache_set(pc)] = 1;
+    itag_line[icache_set(pc)]  = pc[63:RDD_LINE_LSB];
+  endfunction
+
+  function automatic void icache_reset();
+    foreach (itag_valid[s]) itag_valid[s] = 0;
+    foreach (itag_line[s]) itag_line[s] = '0;
+    fetch_wait = 0;
+  endfunction
+
+  // A corrupted record sends the core down a wrong path until the halt reaches it. We fill
+  // its lines at the halt, so they change no timing before it and the signatures still find
+  // the fault.
+  function automatic void fill_wrong_path();
+    logic [63:0] line = wrong_path_pc ^ WRONG_PATH_OFFSET;
+    for (int i = 0; i < WRONG_PATH_LINES; i++) begin
+      icache_fill(line + (64'(i) << RDD_LINE_LSB));
+      wrong_path_fills++;
+    end
+    wrong_path = 0;
   endfunction
 
   function automatic logic [63:0] size_mask(int bytes);
@@ -475,6 +550,17 @@ module rdd_tb_core #(
     if (!$value$plusargs("burst_pairs=%d", burst_pairs)) burst_pairs = 0;
     if (!$value$plusargs("burst_body=%d", burst_body)) burst_body = 60;
     burst_even = $test$plusargs("burst_even");
+    if (!$value$plusargs("probe_period=%d", probe_period)) probe_period = 0;
+    if (!$value$plusargs("probe_quiet=%d", probe_quiet)) probe_quiet = 40;
+    if (!$value$plusargs("probe_base=%d", probe_base)) probe_base = 400;
+    probe_nowrite = $test$plusargs("probe_nowrite");
+    if (probe_period > 0 && probe_quiet + 2 > probe_period)
+      $fatal(1, "rdd_tb_core(%s): +probe_quiet must leave room in +probe_period", NAME);
+    if (!$value$plusargs("icache=%d", value)) value = 0;
+    icache_on = (value != 0);
+    if (!$value$plusargs("icache_miss=%d", icache_miss)) icache_miss = 20;
+    if (!$value$plusargs("icache_keep=%s", who)) who = "";
+    icache_keep = (who == NAME);
 
     if (!$value$plusargs("corrupt=%s", who)) who = "";
     corrupt_me = (who == NAME);
@@ -623,8 +709,76 @@ module rdd_tb_core #(
       rec.st_data = ~word_b;
       rec.st_mask = 8'hFF;
     end
+    case (probe_role(number))
+      1: begin
+        rec.store   = 1'b1;
+        rec.st_addr = probe_addr(number);
+        rec.st_data = ~word_b;
+        rec.st_mask = 8'hFF;
+      end
+      2: begin
+        rec.store = 1'b0;
+        if (probe_nowrite) begin
+          rec.cls   = RDD_DST_NONE;
+          rec.index = '0;
+          rec.value = '0;
+        end
+      end
+      3: begin
+        rec.store = 1'b0;
+        rec.cls   = RDD_DST_NONE;
+        rec.index = '0;
+        rec.value = '0;
+      end
+      default: ;
+    endcase
     return rec;
   endfunction
+
+  // 1 probe store, 2 no store allowed, 3 probe load
+  function automatic int probe_role(int number);
+    int phase;
+    if (probe_period <= 0 || number < probe_base) return 0;
+    phase = (number - probe_base) % probe_period;
+    if (phase == 0) return 1;
+    if (phase <= probe_quiet) return 2;
+    if (phase == probe_quiet + 1) return 3;
+    return 0;
+  endfunction
+
+  function automatic logic [RDD_PADDR_W-1:0] probe_addr(int number);
+    return PROBE_AREA + RDD_PADDR_W'((number - probe_base) / probe_period) * 64;
+  endfunction
+
+  task automatic probe_launch(int number);
+    probe_state = PROBE_REQ;
+    probe_beat = 0;
+    arvalid <= 1;
+    arid <= ID_FILL;
+    araddr <= probe_addr(number);
+    arlen <= 8'd3;
+    arsize <= 3'd4;
+    arburst <= 2'b01;
+    arlock <= 0;
+    arcache <= 4'b0011;
+    arprot <= 3'b001;
+  endtask
+
+  task automatic probe_take_r();
+    int key = (synthetic_done - probe_base) / probe_period;
+    logic [63:0] raw = 64'(rdata);
+    if (rid != ID_FILL) fail($sformatf("probe fill answered with ID %0d", rid));
+    if (probe_beat == 0 && (!probe_data.exists(key) || raw !== probe_data[key]))
+      fail($sformatf(
+           "probe load %0d read %h, its store wrote %h",
+           key,
+           raw,
+           probe_data.exists(key) ? probe_data[key] : 64'hx
+           ));
+    probe_beat++;
+    if (rlast != (probe_beat == 4)) fail("probe fill RLAST out of place");
+    if (rlast) probe_state = PROBE_DONE;
+  endtask
 
   // Main loop
 
@@ -646,6 +800,10 @@ module rdd_tb_core #(
     acc_state = ACC_IDLE;
     acc_index = -1;
     synthetic_done = 0;
+    probe_state = PROBE_IDLE;
+    probe_beat = 0;
+    probe_loads = 0;
+    probe_handshakes = 0;
     restore_seen = 0;
     last_pc = start_pc;
     foreach (arch[e]) arch[e] = '0;
@@ -653,6 +811,11 @@ module rdd_tb_core #(
     foreach (restored[e]) restored[e] = '0;
     foreach (tag_valid[s]) tag_valid[s] = 0;
     foreach (corrupt_fired[i]) corrupt_fired[i] = 0;
+    icache_reset();
+    wrong_path = 0;
+    wrong_path_pc = '0;
+    icache_misses = 0;
+    wrong_path_fills = 0;
     offer_valid <= '0;
     offer[0] <= empty_record();
     offer[1] <= empty_record();
@@ -702,8 +865,22 @@ module rdd_tb_core #(
     if (entry >= 0) arch[entry] = rec.value;
     last_pc = rec.pc;
     if (rec.store) store_quiet = 0;
-    if (offer_corrupt[lane] >= 0) corrupt_fired[offer_corrupt[lane]] = 1;
+    if (offer_corrupt[lane] >= 0) begin
+      corrupt_fired[offer_corrupt[lane]] = 1;
+      if (icache_on) begin
+        wrong_path = 1;
+        wrong_path_pc = rec.pc;
+      end
+    end
     if (synthetic) begin
+      case (probe_role(synthetic_done))
+        1: probe_data[(synthetic_done - probe_base) / probe_period] = rec.st_data;
+        3: begin
+          probe_state = PROBE_IDLE;
+          probe_loads++;
+        end
+        default: ;
+      endcase
       synthetic_done++;
       if (is_instruction(rec)) instret++;
       return;
@@ -723,6 +900,10 @@ module rdd_tb_core #(
     trace_rec_t rec;
     int offset;
     logic [63:0] raw;
+    if (state == RUN && synthetic && probe_state == PROBE_WAIT) begin
+      probe_take_r();
+      return;
+    end
     if (state != RUN || acc_index < 0 || acc_state == ACC_DONE) begin
       if (state == RUN) fail($sformatf("R beat with ID %0d and no read outstanding", rid));
       return;
@@ -903,9 +1084,19 @@ module rdd_tb_core #(
     end else if (synthetic) begin
       for (int lane = 0; lane < 2; lane++)
       if (synthetic_done + lane < synthetic_count) begin
+        // The probe load retires in lane 0 once its fill has returned
+        if (probe_role(synthetic_done + lane) == 3) begin
+          if (lane != 0 || probe_state == PROBE_REQ || probe_state == PROBE_WAIT) break;
+          if (probe_state == PROBE_IDLE) begin
+            probe_launch(synthetic_done);
+            break;
+          end
+        end
         valid[lane] = 1;
         lanes[lane] = synthetic_record(synthetic_done + lane, draw[2*lane], draw[2*lane+1]);
       end
+    end else if (icache_on && fetch_wait > 0) begin
+      fetch_wait--;
     end else begin
       case (draw[0][1:0])
         2'd0: rate = 0;
@@ -914,6 +1105,15 @@ module rdd_tb_core #(
       endcase
       for (int lane = 0; lane < rate && k < trace_len; lane++) begin
         bit ready;
+        // A miss fills the line at once and holds its records for icache_miss cycles
+        if (icache_on && !icache_hit(trace[k].pc)) begin
+          if (lane == 0) begin
+            icache_fill(trace[k].pc);
+            fetch_wait = icache_miss;
+            icache_misses++;
+          end
+          break;
+        end
         record_ready(k, lane, draw[1] >> (8 * lane), ready);
         if (!ready) break;
         rec = trace[k];
@@ -948,10 +1148,13 @@ module rdd_tb_core #(
 
   task automatic start_halt();
     state = HALTED;
+    fetch_wait = 0;
+    if (wrong_path) fill_wrong_path();
     delay = 1 + int'(draw[3][7:0]) % HALT_DELAY_MAX;
     restore_seen = 0;
     acc_state = ACC_IDLE;
     acc_index = -1;
+    if (probe_state != PROBE_DONE) probe_state = PROBE_IDLE;
     offer_valid <= '0;
     awvalid <= 0;
     wvalid <= 0;
@@ -1029,6 +1232,10 @@ module rdd_tb_core #(
       if (arvalid && arready) begin
         arvalid <= 0;
         if (acc_state == ACC_REQ) acc_state = ACC_WAIT;
+        if (probe_state == PROBE_REQ) begin
+          probe_state = PROBE_WAIT;
+          probe_handshakes++;
+        end
       end
       if (acc_state == ACC_REQ && aw_done && w_done) acc_state = ACC_WAIT;
       if (rvalid && rready) take_r();
@@ -1041,7 +1248,10 @@ module rdd_tb_core #(
       irq_q = irq;
 
       // Restore port
-      if (dc_inv) foreach (tag_valid[s]) tag_valid[s] = 0;
+      if (dc_inv) begin
+        foreach (tag_valid[s]) tag_valid[s] = 0;
+        if (!icache_keep) icache_reset();
+      end
       for (int lane = 0; lane < 2; lane++)
       if (rst_we[lane]) begin
         automatic int entry = entry_of(rst_class[2*lane+:2], rst_index[5*lane+:5]);

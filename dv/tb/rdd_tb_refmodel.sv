@@ -75,6 +75,15 @@ module rdd_tb_refmodel
   localparam int HISTORY = 8;
   localparam int IRQ_DELAYS = 6;
   localparam int REPORT_LIMIT = 20;
+  // The interface does not bound the slots held by the free queues and the write pipeline, so
+  // the slot bound allows a generous figure per group, and old targets for SETTLE_CYCLES.
+  localparam int QUEUE_SLOTS = 32;
+  localparam int SETTLE_CYCLES = 16;
+  // Unmarked closes on a held read or a slot stall may trail or lead what the ports show by
+  // up to these many cycles
+  localparam int HELD_WINDOW = 6;
+  localparam int STALL_WINDOW = 6;
+  localparam int HELD_CLOSE_LIMIT = 24;
 
   typedef struct {
     logic [RDD_SIG_W-1:0] main_sig;
@@ -89,8 +98,10 @@ module rdd_tb_refmodel
     bit boundary;
     bit empty_close;
     bit kept;
-    bit kept_held;
     longint unsigned passed_cycle;
+    int unsigned stores;
+    int unsigned records;
+    int unsigned written[2];
   } interval_t;
 
   typedef struct {
@@ -152,6 +163,7 @@ module rdd_tb_refmodel
   int unsigned uncorr_events = 0;
   int unsigned after_events = 0;
   int unsigned inexact_targets = 0;
+  int unsigned older_targets = 0;
   int unsigned releases = 0;
   int unsigned release_errors = 0;
   int unsigned core_requests = 0;
@@ -160,9 +172,21 @@ module rdd_tb_refmodel
   int unsigned selftests = 0;
   int unsigned close_coincidences = 0;
   int unsigned dropped = 0;
-  int unsigned dropped_held = 0;
+  int unsigned short_drops = 0;
   int unsigned full_closes = 0;
-  int unsigned loose_full_closes = 0;
+  int unsigned idle_predicted = 0;
+  int unsigned held_closes = 0;
+  int held_delay_min = -1;
+  int held_delay_max = -1;
+  int unsigned stall_closes = 0;
+  int stall_delay_min = 99;
+  int stall_delay_max = -99;
+  longint unsigned ready_fall_cycle = 0;
+  bit ready_q = 0;
+  int unsigned loose_closes = 0;
+  bit short_possible = 0;
+  longint unsigned short_possible_cycle = 0;
+  int unsigned slot_bound_max[2] = '{0, 0};
   int unsigned close_run = 0;
   int unsigned close_run_max = 0;
   longint unsigned last_close_cycle = 0;
@@ -194,6 +218,7 @@ module rdd_tb_refmodel
   logic [RDD_APB_ADDR_W-1:0] cfg_pending_addr;
   logic [RDD_APB_DATA_W-1:0] cfg_pending_data;
   int unsigned cfg_idle_close;
+  int unsigned cfg_reserve;
   int unsigned cfg_esc_count;
   longint unsigned cfg_esc_window;
 
@@ -207,6 +232,7 @@ module rdd_tb_refmodel
   int unsigned open_entries;
   int unsigned open_records;
   int unsigned open_stores;
+  bit [RDD_MAP_ENTRIES-1:0] open_written;
   bit close_due;
   longint unsigned total_insns;
   state_t live;
@@ -231,6 +257,7 @@ module rdd_tb_refmodel
   record_t hist_main_rec[HISTORY][2];
   logic [RDD_CMP_W-1:0] hist_main_cmp[HISTORY];
   logic [RDD_IRQ_W-1:0] hist_irq[HISTORY];
+  logic hist_halt[HISTORY];
   int hist_close[HISTORY];
 
   // Rollback and halt tracking
@@ -262,6 +289,16 @@ module rdd_tb_refmodel
   bit esc_window_open;
   longint unsigned idle_cycles;
   bit idle_reported;
+  int unsigned idle_run;
+  bit idle_exact;
+  longint unsigned held_seen_cycle;
+  int unsigned held_waiting;
+  bit held_reported;
+  longint unsigned stall_seen_cycle;
+  longint unsigned stall_check_cycle;
+  bit stall_check;
+  int target_history_id[$];
+  longint unsigned target_history_cycle[$];
 
   // Fabric side
   request_t chk_ar_queue[$];
@@ -362,6 +399,7 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
+    open_written = '0;
     close_due = 0;
     total_insns = 0;
     foreach (live[e]) live[e] = '0;
@@ -393,6 +431,20 @@ module rdd_tb_refmodel
     esc_window_open = 0;
     idle_cycles = 0;
     idle_reported = 0;
+    idle_run = 0;
+    idle_exact = 0;
+    held_seen_cycle = 0;
+    held_waiting = 0;
+    held_reported = 0;
+    stall_seen_cycle = 0;
+    stall_check = 0;
+    target_history_id.delete();
+    target_history_cycle.delete();
+    target_history_id.push_back(-1);
+    target_history_cycle.push_back(0);
+    dropped = 0;
+    full_closes = 0;
+    short_possible = 0;
     restore_count = 0;
     restored_mask = '0;
     dc_inv_count = 0;
@@ -413,6 +465,7 @@ module rdd_tb_refmodel
     cfg_ivl_len = RDD_IVL_LEN_RESET;
     cfg_pending = 0;
     cfg_idle_close = RDD_IDLE_CLOSE_RESET;
+    cfg_reserve = RDD_RESERVE_RESET;
     cfg_esc_count = RDD_ESC_COUNT_RESET;
     cfg_esc_window = RDD_ESC_WINDOW_RESET;
     foreach (hist_close[i]) hist_close[i] = RDD_CLOSE_NONE;
@@ -444,29 +497,27 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
-  // A close that finds four pending checkpoints drops the oldest, and its interval merges with
-  // the next. An interval stops being pending with its compare in T+2 of its checker close,
-  // which is taken before a close after records of that same cycle. The count with the
-  // opposite order is kept too, to show whether the stimulus tells the two apart. Whether a
-  // mismatching interval still counts as pending until the discard is left open, so the drops
-  // are counted both ways (kept_held holds it pending).
-  function automatic void merge_on_close(longint unsigned main_cycle);
+  // A close counts in the checker-side cycle of its last record, where compares arrive too, and
+  // a compare of that same cycle goes first. A mismatched interval stays pending until the
+  // rollback discards it.
+  function automatic bit is_pending(int id);
+    return ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle;
+  endfunction
+
+  // Pending intervals, counting a compare up to margin cycles ahead as arrived
+  function automatic int pending_now(int unsigned margin = 0);
+    int count = 0;
+    for (int id = (target_id < 0) ? 0 : target_id; id < open_id; id++)
+    if (ivl.exists(id) && (ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle + margin))
+      count++;
+    return count;
+  endfunction
+
+  // A close that finds four pending checkpoints drops the oldest, which merges with the next
+  function automatic void merge_on_close();
     int pending[$];
-    int held[$];
-    int loose;
-    loose = 0;
-    foreach (ivl[id]) begin
-      if (ivl[id].kept_held && (ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > main_cycle))
-        held.push_back(id);
-      if (!ivl[id].kept) continue;
-      if (ivl[id].result == RESULT_NONE || ivl[id].result_cycle > main_cycle) pending.push_back(id);
-      if (ivl[id].result == RESULT_NONE || ivl[id].result_cycle >= main_cycle) loose++;
-    end
-    if (loose >= RDD_PENDING) loose_full_closes++;
-    if (held.size() >= RDD_PENDING) begin
-      ivl[held[0]].kept_held = 0;
-      dropped_held++;
-    end
+    for (int id = (target_id < 0) ? 0 : target_id; id < open_id; id++)
+    if (ivl.exists(id) && ivl[id].kept && is_pending(id)) pending.push_back(id);
     if (pending.size() < RDD_PENDING) return;
     full_closes++;
     dropped++;
@@ -480,9 +531,85 @@ module rdd_tb_refmodel
       );
   endfunction
 
+  // Stores and records since the newest kept checkpoint
+  function automatic int unsigned merged_stores();
+    int unsigned count = open_stores;
+    for (int id = open_id - 1; id >= 0 && ivl.exists(id) && !ivl[id].kept; id--)
+    count += ivl[id].stores;
+    return count;
+  endfunction
+
+  function automatic int unsigned merged_records();
+    int unsigned count = open_records;
+    for (int id = open_id - 1; id >= 0 && ivl.exists(id) && !ivl[id].kept; id--)
+    count += ivl[id].records;
+    return count;
+  endfunction
+
+  // A checkpoint that the test saw dropped for a short pool. Its match, if it has come, moved
+  // no target, so we step the target back to the newest kept match before it.
+  function automatic void note_short_drop(int id);
+    int previous = -1;
+    if (!ivl.exists(id) || !ivl[id].kept) return;
+    ivl[id].kept = 0;
+    short_drops++;
+    if (target_id != id) return;
+    for (int k = id - 1; k >= 0 && previous < 0; k--)
+    if (ivl.exists(k) && ivl[k].kept && ivl[k].result == RESULT_MATCH) previous = k;
+    if (previous < 0) return;
+    target_id = previous;
+    target_insns = ivl[previous].insns;
+    note_target(previous);
+    foreach (ivl[k]) if (k > previous && k <= id) ivl[k].passed_cycle = 0;
+  endfunction
+
+  function automatic int unsigned written_in_group(bit [RDD_MAP_ENTRIES-1:0] mask, int group);
+    int unsigned count = 0;
+    for (int e = group; e < RDD_MAP_ENTRIES; e += 2) count += mask[e];
+    return count;
+  endfunction
+
+  // Slots a parity group can hold at most: the oldest target of the last SETTLE_CYCLES cycles,
+  // one new slot per entry written in each later interval, and the allocation pipeline. While
+  // this stays at or below the group size less RESERVE, no checkpoint can be dropped for a
+  // short pool.
+  function automatic void update_slot_bound();
+    int oldest;
+    int unsigned bound[2];
+    while (target_history_id.size() > 1 && target_history_cycle[1] + SETTLE_CYCLES <= cycle) begin
+      void'(target_history_id.pop_front());
+      void'(target_history_cycle.pop_front());
+    end
+    oldest = target_history_id[0];
+    foreach (target_history_id[i]) if (target_history_id[i] < oldest) oldest = target_history_id[i];
+    for (int group = 0; group < 2; group++) begin
+      bound[group] = (RDD_MAP_ENTRIES + 1 - group) / 2 + QUEUE_SLOTS +
+          written_in_group(open_written, group);
+      for (int id = oldest + 1; id < open_id; id++)
+      if (ivl.exists(id)) bound[group] += ivl[id].written[group];
+      if (bound[group] > slot_bound_max[group]) slot_bound_max[group] = bound[group];
+      if (cfg_reserve > 0 && bound[group] + cfg_reserve > RDD_GROUP_SLOTS && !short_possible) begin
+        short_possible = 1;
+        short_possible_cycle = cycle;
+        if (verbose)
+          $display(
+              "model, cycle %0d: group %0d may hold %0d slots, the pool can run short",
+              cycle,
+              group,
+              bound[group]
+          );
+      end
+    end
+  endfunction
+
+  function automatic void note_target(int id);
+    target_history_id.push_back(id);
+    target_history_cycle.push_back(cycle);
+  endfunction
+
   function automatic void close_main(bit empty);
     interval_t entry;
-    merge_on_close(cycle - 2);
+    merge_on_close();
     if (closes > 0 && cycle - 2 == last_close_cycle + 1) close_run++;
     else close_run = 1;
     if (close_run > close_run_max) close_run_max = close_run;
@@ -499,8 +626,11 @@ module rdd_tb_refmodel
     entry.boundary = last_boundary;
     entry.empty_close = empty;
     entry.kept = 1;
-    entry.kept_held = 1;
     entry.passed_cycle = 0;
+    entry.stores = open_stores;
+    entry.records = open_records;
+    entry.written[0] = written_in_group(open_written, 0);
+    entry.written[1] = written_in_group(open_written, 1);
     ivl[open_id] = entry;
     if (verbose)
       $display(
@@ -517,6 +647,7 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
+    open_written = '0;
     close_due = 0;
     tail_open = 0;
     closes++;
@@ -568,6 +699,7 @@ module rdd_tb_refmodel
     if (entry != ENTRY_NONE) begin
       live[entry] = rec.value;
       written[entry] = 1;
+      open_written[entry] = 1;
     end
     live[RDD_PC_ENTRY] = rec.pc;
     open_records++;
@@ -756,6 +888,7 @@ module rdd_tb_refmodel
   // A match with a kept checkpoint moves the target past every older interval, merged ones too
   function automatic void move_target(int id, longint unsigned when);
     target_id = id;
+    note_target(id);
     target_valid = 1;
     target_insns = ivl[id].insns;
     foreach (ivl[k]) if (k <= id && ivl[k].passed_cycle == 0) ivl[k].passed_cycle = when;
@@ -801,10 +934,12 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
+    open_written = '0;
     close_due = 0;
     tail_open = 0;
     last_boundary = ivl[id].boundary;
     target_id = id;
+    note_target(id);
     target_insns = ivl[id].insns;
     discarding = 0;
     compares_stopped = 0;
@@ -860,6 +995,13 @@ module rdd_tb_refmodel
              "rollback returned to interval %0d, expected the target %0d", actual, target_id));
       $display("model: rollback returned to interval %0d, newest verified is %0d", actual,
                target_id);
+    end
+    // A dropped checkpoint whose interval matched leaves the target behind the newest match
+    if (actual >= 0) begin
+      bit behind;
+      behind = 0;
+      foreach (ivl[id]) if (id > actual && ivl[id].result == RESULT_MATCH) behind = 1;
+      if (behind) older_targets++;
     end
     if (actual >= 0) begin
       if (core_in[MAIN].resume_pc !== ivl[actual].state[RDD_PC_ENTRY])
@@ -1255,6 +1397,70 @@ module rdd_tb_refmodel
     return live[entry];
   endfunction
 
+  // Unmarked closes are held back by a rollback, a mismatch, a self-test and the boot
+  function automatic bit unmarked_allowed();
+    return boot_done && roll_phase == ROLL_NONE && !compares_stopped && !selftest_requested &&
+        !uncorr_state;
+  endfunction
+
+  // A compared cacheable read still short of the fabric whose line holds an unacknowledged store
+  function automatic bit read_held_possible();
+    foreach (chk_ar_queue[i]) begin
+      if (!chk_ar_queue[i].cache[1]) continue;
+      foreach (stores[j])
+      if (!stores[j].acked && stores[j].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] ==
+            chk_ar_queue[i].addr[RDD_PADDR_W-1:RDD_LINE_LSB])
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // An unmarked close that is not a predicted idle close: an idle close in a run the model
+  // cannot time, a held read, or a slot stall with no pending interval. The stall may show at
+  // the port a few cycles after the close, so that check is settled later.
+  function automatic void check_unmarked_close();
+    int pending;
+    if (merged_records() == 0) begin
+      fail("unmarked close of an interval with no record");
+      return;
+    end
+    if (!unmarked_allowed()) begin
+      fail("unmarked close during a rollback, a mismatch or a self-test");
+      return;
+    end
+    if (merged_stores() > 0 && held_seen_cycle + HELD_WINDOW >= cycle) begin
+      held_closes++;
+      if (held_waiting > 0) begin
+        if (held_delay_min < 0 || int'(held_waiting) < held_delay_min)
+          held_delay_min = held_waiting;
+        if (int'(held_waiting) > held_delay_max) held_delay_max = held_waiting;
+      end
+      return;
+    end
+    if (merged_stores() > 0 && !idle_exact && idle_run >= cfg_idle_close) begin
+      loose_closes++;
+      return;
+    end
+    pending = pending_now(2);
+    if (pending != 0) begin
+      fail($sformatf(
+           "unmarked close with %0d pending intervals, no held read and no idle run of %0d cycles",
+           pending,
+           cfg_idle_close
+           ));
+      return;
+    end
+    stall_closes++;
+    if (int'(cycle - ready_fall_cycle) < stall_delay_min)
+      stall_delay_min = int'(cycle - ready_fall_cycle);
+    if (int'(cycle - ready_fall_cycle) > stall_delay_max)
+      stall_delay_max = int'(cycle - ready_fall_cycle);
+    if (stall_seen_cycle + STALL_WINDOW < cycle) begin
+      stall_check = 1;
+      stall_check_cycle = cycle;
+    end
+  endfunction
+
   // Per-cycle model
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1281,6 +1487,7 @@ module rdd_tb_refmodel
         case (cfg_pending_addr)
           RDD_REG_IVL_LEN: cfg_ivl_len = int'(cfg_pending_data[10:0]);
           RDD_REG_IDLE_CLOSE: cfg_idle_close = int'(cfg_pending_data[15:0]);
+          RDD_REG_RESERVE: cfg_reserve = int'(cfg_pending_data[7:0]);
           RDD_REG_ESC_COUNT: cfg_esc_count = int'(cfg_pending_data[7:0]);
           RDD_REG_ESC_WINDOW: cfg_esc_window = longint'(cfg_pending_data);
           default: ;
@@ -1307,21 +1514,41 @@ module rdd_tb_refmodel
       chk_vec = compare_vector(core_out[CHK]);
       hist_main_cmp[slot] = main_vec;
       hist_irq[slot] = irq_lines;
+      hist_halt[slot] = core_in[MAIN].halt;
 
       // Main records of two cycles ago, with the design's close of the same records
       position = RDD_CLOSE_NONE;
       if (!discarding) begin
         logic [1:0] old_valid;
         record_t old_rec[2];
+        bit idle_due;
         old_valid = hist_main_valid[slot2];
         old_rec   = hist_main_rec[slot2];
         position  = process_main(old_valid, old_rec, cycle - 2);
+
+        // Idle run, exact while nothing in it can hold back an unmarked close
+        if (old_valid != 2'b00) begin
+          idle_run   = 0;
+          idle_exact = 1;
+        end else begin
+          idle_run++;
+          if (hist_halt[slot2] || !unmarked_allowed() ||
+              (cfg_pending && cfg_pending_addr == RDD_REG_IDLE_CLOSE))
+            idle_exact = 0;
+        end
+        idle_due = old_valid == 2'b00 && idle_exact && idle_run == cfg_idle_close &&
+            merged_stores() > 0;
+        if (idle_due) idle_predicted++;
         if (old_valid == 2'b00 && design_close == RDD_CLOSE_EMPTY) begin
-          if (open_records == 0) fail("unmarked close of an interval with no record");
-          else if (open_stores == 0 && pending_count() != 0)
-            fail("unmarked close with no buffered store and a pending interval");
+          if (!idle_due) check_unmarked_close();
           close_main(1);
           position = RDD_CLOSE_EMPTY;
+        end else if (idle_due && check_closes && boot_done) begin
+          fail($sformatf(
+               "no idle close after %0d empty retirement cycles with %0d buffered stores",
+               idle_run,
+               merged_stores()
+               ));
         end
         if (check_closes && boot_done && position != int'(design_close))
           fail($sformatf(
@@ -1373,6 +1600,39 @@ module rdd_tb_refmodel
              open_stores
              ));
         idle_reported = 1;
+      end
+
+      // A held read with buffered stores in the open merged interval must close it soon
+      if (!discarding && boot_done) begin
+        bit held;
+        held = read_held_possible();
+        if (held) held_seen_cycle = cycle;
+        if (held && merged_stores() > 0 && main_valid == 0 && !core_in[MAIN].halt &&
+            unmarked_allowed())
+          held_waiting++;
+        else begin
+          held_waiting  = 0;
+          held_reported = 0;
+        end
+        if (held_waiting > HELD_CLOSE_LIMIT && !held_reported) begin
+          fail($sformatf(
+               "a read waits behind a buffered store with %0d stores in the open interval and no close",
+               merged_stores()
+               ));
+          held_reported = 1;
+        end
+        if (!core_in[MAIN].halt && !core_in[MAIN].ret_ready) stall_seen_cycle = cycle;
+        if (!core_in[MAIN].halt && !core_in[MAIN].ret_ready && ready_q) ready_fall_cycle = cycle;
+        ready_q = core_in[MAIN].ret_ready;
+        if (stall_check && stall_seen_cycle >= stall_check_cycle - STALL_WINDOW) stall_check = 0;
+        if (stall_check && cycle > stall_check_cycle + STALL_WINDOW) begin
+          fail($sformatf(
+               "unmarked close in cycle %0d with no idle run, held read or retirement stall",
+               stall_check_cycle
+               ));
+          stall_check = 0;
+        end
+        update_slot_bound();
       end
 
       // Expected fault output rises

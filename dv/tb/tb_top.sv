@@ -359,8 +359,12 @@ module tb_top;
       .fault_irq(fault_irq)
   );
 
-  // The model takes the time of unmarked closes from the interval controller
+  // The model takes the time of held-read and slot-stall closes from the interval controller
+`ifdef RDD_GATE_LEVEL
+  assign design_close = {u_dut.\ivl_close_r2[1] , u_dut.\ivl_close_r2[0] };
+`else
   assign design_close = u_dut.ivl_close_r2;
+`endif
 
   rdd_tb_refmodel u_model (.*);
 
@@ -1001,10 +1005,11 @@ module tb_top;
     wait_rollback_done(1, 400000);
     apb_read(RDD_REG_CNT_VICTIM, victims);
     if (victims == 0) fail("no checkpoint was dropped before the mismatch");
-    if ($test$plusargs("after_victim") && u_model.inexact_targets == 0)
+    if (($test$plusargs("after_victim") || $test$plusargs("older_target")) &&
+        u_model.older_targets == 0)
       fail("the rollback returned to the newest matched interval, not past a merged one");
     $display("merged: %0d checkpoints dropped, %0d rollbacks to an older target", victims,
-             u_model.inexact_targets);
+             u_model.older_targets);
     check_restore_against_log();
     wait_program_end();
     check_final();
@@ -1012,7 +1017,8 @@ module tb_top;
 
   // Bursts of fences close an interval every cycle. One fence of a burst is corrupted, so
   // compares stop while the closes behind it go on until the halt, and each close that finds
-  // four pending drops the oldest checkpoint. Rollback must still return to the target.
+  // four pending (the mismatched one among them) drops the oldest checkpoint. Rollback must
+  // still return to the target. The pool never runs short here, so CNT_VICTIM is exact.
   task automatic test_merge_burst();
     string which;
     int core;
@@ -1070,22 +1076,25 @@ module tb_top;
            "halt rose %0d cycles after the checker's last retire", u_model.last_retire_to_halt));
     wait_program_end();
     apb_read(RDD_REG_CNT_VICTIM, victims);
-    $display("merge_burst: %0d back-to-back closes at most, %0d closes found four pending",
-             u_model.close_run_max, u_model.full_closes);
-    $display("merge_burst: %0d checkpoints dropped, the model expects %0d to %0d", victims,
-             u_model.dropped, u_model.dropped_held);
-    $display("merge_burst: %0d closes would find four if a compare came after a close %s",
-             u_model.loose_full_closes, "of the same cycle");
-    if (u_model.full_closes == 0) fail("no close found four pending intervals");
-    if (victims < u_model.dropped || victims > u_model.dropped_held)
+    $display("merge_burst: %0d back-to-back closes at most, %0d closes found %0d pending",
+             u_model.close_run_max, u_model.full_closes, RDD_PENDING);
+    $display("merge_burst: %0d checkpoints dropped, the model expects %0d", victims,
+             u_model.dropped);
+    if (u_model.full_closes == 0)
+      fail($sformatf("no close found %0d pending intervals", RDD_PENDING));
+    if (u_model.short_possible)
       fail($sformatf(
-           "%0d checkpoints dropped, the model expects %0d to %0d",
-           victims,
-           u_model.dropped,
-           u_model.dropped_held
+           "the pool could run short from cycle %0d, so drops cannot be predicted",
+           u_model.short_possible_cycle
            ));
+    else if (victims != u_model.dropped)
+      fail($sformatf("%0d checkpoints dropped, the model expects %0d", victims, u_model.dropped));
     if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
     if (u_model.inexact_targets != 0) fail("rollback returned to an older checkpoint");
+    $display("merge_burst: %0d rollbacks to an older target than the newest match",
+             u_model.older_targets);
+    if ($test$plusargs("older_target") && u_model.older_targets == 0)
+      fail("no rollback went to a target older than the newest matched interval");
   endtask
 
   // Mismatch in the interval after a device read: the log answers, the device sees it once
@@ -1458,6 +1467,161 @@ module tb_top;
     if (g_core[MAIN].u_core.irq_changes == 0) fail("the core saw no interrupt change");
   endtask
 
+  // Held read behind the store of a merged interval (reduced build). The synthetic stream puts a
+  // store to a line of its own, then records without stores, then a load of that line. When the
+  // store's interval lost its checkpoint to a short pool, its match moves no target, and the load
+  // waits with no store in the open interval. A close of the open interval must still come, and
+  // its match must release the store and then the read.
+  longint unsigned probe_victim_cycle[$];
+  int unsigned probe_victim_value[$];
+  bit probe_dropped[int];
+  bit probe_polling;
+  int unsigned probe_ambiguous;
+
+  task automatic poll_victims();
+    logic [31:0] value;
+    logic [31:0] last;
+    longint unsigned last_cycle;
+    int candidates[$];
+    apb_read(RDD_REG_CNT_VICTIM, last);
+    last_cycle = cycle;
+    while (probe_polling) begin
+      apb_read(RDD_REG_CNT_VICTIM, value);
+      if (value != last) begin
+        candidates.delete();
+        foreach (u_model.ivl[id])
+        if (u_model.ivl[id].kept && u_model.ivl[id].close_cycle <= cycle + 2 &&
+            (u_model.ivl[id].result == 0 || u_model.ivl[id].result_cycle + 12 >= last_cycle))
+          candidates.push_back(id);
+        if (candidates.size() == int'(value - last)) begin
+          foreach (candidates[i]) begin
+            probe_dropped[candidates[i]] = 1;
+            u_model.note_short_drop(candidates[i]);
+          end
+        end else probe_ambiguous++;
+      end
+      last = value;
+      last_cycle = cycle;
+    end
+  endtask
+
+  task automatic test_held_merged();
+    int period;
+    int base;
+    int key;
+    int a;
+    int reached;
+    int skipped;
+    longint unsigned hold;
+    longint unsigned close_cycle;
+    longint unsigned release_cycle;
+    longint unsigned fabric_cycle;
+    longint unsigned done_cycle;
+    longint unsigned limit;
+    int unsigned held_before;
+    int unsigned idle_before;
+    int unsigned loads;
+    int handshakes;
+    logic [RDD_PADDR_W-1:0] line;
+    bit found;
+    bit empty;
+    string how;
+    if (!$value$plusargs("probe_period=%d", period) || period <= 0) begin
+      fail("give +probe_period");
+      return;
+    end
+    if (!$value$plusargs("probe_base=%d", base)) base = 400;
+    reached = 0;
+    skipped = 0;
+    probe_ambiguous = 0;
+    start();
+    probe_polling = 1;
+    fork
+      poll_victims();
+    join_none
+    handshakes = g_core[MAIN].u_core.probe_handshakes;
+    while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state &&
+           cycle < timeout_cycles) begin
+      @(negedge clk);
+      if (g_core[MAIN].u_core.probe_handshakes == handshakes) continue;
+      handshakes = g_core[MAIN].u_core.probe_handshakes;
+      hold = cycle;
+      key = (g_core[MAIN].u_core.synthetic_done - base) / period;
+      line = 40'h00_9000_0000 + RDD_PADDR_W'(key) * 64;
+      held_before = u_model.held_closes;
+      idle_before = u_model.idle_predicted + u_model.loose_closes;
+      loads = g_core[MAIN].u_core.probe_loads;
+      repeat (2) @(negedge clk);
+
+      // The case: the store's interval matched without a checkpoint and the open one has no store
+      found = 0;
+      a = -1;
+      foreach (u_model.stores[i])
+      if (u_model.stores[i].gran == line[RDD_PADDR_W-1:RDD_GRAN_LSB] && !u_model.stores[i].acked) begin
+        found = 1;
+        a = u_model.stores[i].interval;
+      end
+      if (!found || u_model.open_id != a + 1 || u_model.open_stores != 0 ||
+          u_model.ivl[a].result != 1 || !probe_dropped.exists(a)) begin
+        if (skipped < 12)
+          $display("held_merged: probe %0d outside the case (store %0s, interval %0d, open %0d with %0d stores, dropped %0b)",
+                   key, found ? "buffered" : "gone", a, u_model.open_id, u_model.open_stores,
+                   probe_dropped.exists(a));
+        skipped++;
+        continue;
+      end
+
+      // Close of the open interval, its match, the store's release and the read
+      close_cycle = 0;
+      release_cycle = 0;
+      fabric_cycle = 0;
+      done_cycle = 0;
+      empty = 0;
+      limit = cycle + 4 * 64 + 2000;
+      while (done_cycle == 0 && cycle < limit && !u_model.uncorr_state) begin
+        if (close_cycle == 0 && u_model.open_id > a + 1) begin
+          close_cycle = cycle;
+          empty = u_model.ivl[a+1].empty_close;
+        end
+        if (fab_awvalid && fab_awready && fab_awid == RDD_FAB_ID_STORE &&
+            fab_awaddr[RDD_PADDR_W-1:RDD_GRAN_LSB] == line[RDD_PADDR_W-1:RDD_GRAN_LSB])
+          release_cycle = cycle;
+        if (fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1] &&
+            fab_araddr[RDD_PADDR_W-1:RDD_LINE_LSB] == line[RDD_PADDR_W-1:RDD_LINE_LSB])
+          fabric_cycle = cycle;
+        if (g_core[MAIN].u_core.probe_loads != loads) done_cycle = cycle;
+        @(negedge clk);
+      end
+      if (done_cycle == 0) begin
+        fail($sformatf("probe %0d: read held from cycle %0d never completed", key, hold));
+        break;
+      end
+      how = (u_model.held_closes != held_before) ? "held-read" :
+          (u_model.idle_predicted + u_model.loose_closes != idle_before) ? "idle" : "other";
+      $display(
+          "held_merged: probe %0d store in interval %0d (dropped), read held at %0d, %s close of %0d at %0d (%s), match at %0d, store out at %0d, read out at %0d, %0d cycles held",
+          key, a, hold, empty ? "unmarked" : "marked", a + 1, close_cycle, how,
+          u_model.ivl.exists(a + 1) ? u_model.ivl[a+1].result_cycle : 0, release_cycle,
+          fabric_cycle, fabric_cycle - hold);
+      if (close_cycle == 0 || fabric_cycle < close_cycle || release_cycle == 0 ||
+          fabric_cycle < release_cycle)
+        fail($sformatf("probe %0d: the read left before the close and release that should free it",
+                       key));
+      else if (!empty) skipped++;
+      else if (!u_model.ivl.exists(a + 1) || u_model.ivl[a+1].result != 1 ||
+               u_model.ivl[a+1].result_cycle > release_cycle)
+        fail($sformatf("probe %0d: store released without the match of interval %0d", key, a + 1));
+      else reached++;
+    end
+    wait_program_end();
+    probe_polling = 0;
+    wait_cycles(40);
+    $display(
+        "held_merged: %0d cases reached, %0d probes outside the case, %0d drops attributed, %0d ambiguous, %0d probe loads",
+        reached, skipped, u_model.short_drops, probe_ambiguous, g_core[MAIN].u_core.probe_loads);
+    if (reached == 0) fail("no held read behind a dropped checkpoint's store was reached");
+  endtask
+
   // Retirement stall with the synthetic stream
   task automatic test_stall();
     real percent;
@@ -1470,12 +1634,187 @@ module tb_top;
     if (u_model.rollbacks != 0) fail("rollback in the stall run");
   endtask
 
+  // Instruction cache sets that differ between the two cores
+  function automatic int icache_differences();
+    int count = 0;
+    for (int set = 0; set < $size(g_core[MAIN].u_core.itag_valid); set++)
+    if (g_core[MAIN].u_core.itag_valid[set] != g_core[CHK].u_core.itag_valid[set] ||
+        (g_core[MAIN].u_core.itag_valid[set] &&
+         g_core[MAIN].u_core.itag_line[set] != g_core[CHK].u_core.itag_line[set]))
+      count++;
+    return count;
+  endfunction
+
+  // Checker signature corruption with the cores' instruction caches on. The checker's wrong
+  // path leaves lines in its cache before the halt. When both cores clear the cache on dc_inv
+  // the rollback recovers. With +icache_keep=chk the checker keeps its lines and runs ahead of
+  // the main core after the resume. The output compare must then find a mismatch whose
+  // rollback would return to the same target, which is uncorrectable.
+  task automatic test_hidden_state(bit broken);
+    longint unsigned start_cycle;
+    longint unsigned resume_cycle;
+    longint unsigned ack_cycle;
+    longint unsigned ready_cycle;
+    longint diverged;
+    int group;
+    int differ_halt;
+    int differ_resume;
+    logic [RDD_CMP_W-1:0] main_history[2];
+    logic [RDD_CMP_GROUPS-1:0] diff;
+    logic [31:0] info;
+    logic [31:0] count;
+
+    if (!g_core[MAIN].u_core.icache_on || !g_core[CHK].u_core.icache_on) begin
+      fail("the instruction cache model is off, give +icache=1");
+      return;
+    end
+    if (g_core[MAIN].u_core.icache_keep || g_core[CHK].u_core.icache_keep != broken) begin
+      fail("+icache_keep does not fit the test kind");
+      return;
+    end
+    if (!g_core[CHK].u_core.corrupt_me || g_core[CHK].u_core.corrupt_at.size() == 0) begin
+      fail("give +corrupt=chk and +corrupt_at=N");
+      return;
+    end
+    if (broken) check_final_state = 0;
+    start();
+
+    // Both cores are halted when the main core's dc_inv arrives
+    start_cycle = cycle;
+    while (!core_in[MAIN].dc_inv) begin
+      @(negedge clk);
+      if (u_model.uncorr_state || core_done[MAIN] || cycle - start_cycle > timeout_cycles) begin
+        fail("no recoverable rollback reached dc_inv");
+        return;
+      end
+    end
+    differ_halt = icache_differences();
+
+    // Checker outputs against the main core's of two cycles earlier, from the first resume
+    main_history[0] = u_model.compare_vector(core_out[MAIN]);
+    main_history[1] = main_history[0];
+    diverged = -1;
+    group = -1;
+    resume_cycle = 0;
+    ack_cycle = 0;
+    ready_cycle = 0;
+    differ_resume = -1;
+    start_cycle = cycle;
+    while (!u_model.uncorr_state && cycle - start_cycle < 20000 && u_model.rollbacks < 2 &&
+           !(resume_cycle != 0 && !broken && cycle - resume_cycle > 2000)) begin
+      @(negedge clk);
+      if (core_in[MAIN].resume && resume_cycle == 0) begin
+        resume_cycle  = cycle;
+        differ_resume = icache_differences();
+      end
+      if (core_out[CHK].restore_ack && resume_cycle != 0 && ack_cycle == 0) ack_cycle = cycle;
+      if (core_in[MAIN].ret_ready && resume_cycle != 0 && ready_cycle == 0) ready_cycle = cycle;
+      diff = u_model.group_diff(u_model.compare_vector(core_out[CHK]), main_history[1]);
+      main_history[1] = main_history[0];
+      main_history[0] = u_model.compare_vector(core_out[MAIN]);
+      if (resume_cycle != 0 && diff != 0 && diverged < 0) begin
+        diverged = longint'(cycle);
+        for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (diff[g]) group = g;
+        $display("hidden state: checker left step %0d cycles after the resume, %0d after %s",
+                 cycle - resume_cycle, cycle - ack_cycle, "its restore_ack");
+        $display("hidden state: first differing compare group %0d", group);
+      end
+    end
+    $display(
+        "hidden state: %0d of %0d instruction cache sets differ at the halt, %0d at the resume",
+        differ_halt, $size(g_core[MAIN].u_core.itag_valid), differ_resume);
+    $display("hidden state: %0d and %0d wrong-path fills, %0d and %0d misses",
+             g_core[MAIN].u_core.wrong_path_fills, g_core[CHK].u_core.wrong_path_fills,
+             g_core[MAIN].u_core.icache_misses, g_core[CHK].u_core.icache_misses);
+    if (g_core[CHK].u_core.wrong_path_fills == 0 || g_core[MAIN].u_core.wrong_path_fills != 0)
+      fail("only the corrupted checker should follow a wrong path");
+    if (differ_halt == 0) fail("the wrong path left both instruction caches equal");
+    $display("hidden state: main ret_ready rose %0d cycles after the resume",
+             ready_cycle - resume_cycle);
+    if (resume_cycle == 0) begin
+      fail("the rollback never resumed");
+      return;
+    end
+
+    if (!broken) begin
+      if (differ_resume != 0) fail("the instruction caches differ after both dc_inv pulses");
+      if (diverged >= 0) fail("the cores left step after the resume");
+      if (u_model.uncorr_state) fail("the signature mismatch was declared uncorrectable");
+      $display("MEASURE retire_to_rollback %0d", u_model.last_retire_to_halt);
+      if (u_model.last_retire_to_halt != 4)
+        fail($sformatf(
+             "halt rose %0d cycles after the checker's last retire", u_model.last_retire_to_halt));
+      check_restore_against_log();
+      wait_program_end();
+      check_final();
+      if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
+      if (g_core[MAIN].u_core.icache_misses != g_core[CHK].u_core.icache_misses)
+        fail("the cores missed in their instruction caches a different number of times");
+      return;
+    end
+
+    // The checker kept its lines. The mismatch falls after the rollback ended (the checker's
+    // restore_ack), with the target not moved and the escalation count not reached, so the
+    // specification leaves only the repeated-target rule.
+    if (differ_resume == 0) fail("the checker's instruction cache was cleared by dc_inv");
+    if (diverged < 0) begin
+      fail("the checker never left step after the resume");
+      return;
+    end
+    if (ack_cycle == 0 || longint'(ack_cycle) >= diverged)
+      fail("the checker left step before the rollback ended");
+    if (u_model.target_insns != u_model.last_restore_insns)
+      fail("the target moved before the checker left step");
+    if (!u_model.uncorr_state) begin
+      fail($sformatf("the pair was not declared uncorrectable, %0d rollbacks", u_model.rollbacks));
+      return;
+    end
+    wait_cycles(200);
+    if (u_model.rollbacks != 1)
+      fail($sformatf("%0d rollbacks recovered, expected 1", u_model.rollbacks));
+    if (u_fcu.rise_count(0) != 1) fail("recovered fault output not asserted exactly once");
+    if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+    else begin
+      $display("MEASURE mismatch_to_fault %0d", u_fcu.last_rise(1) - diverged);
+      if (u_fcu.last_rise(1) - diverged != 3)
+        fail($sformatf(
+             "uncorrectable fault output %0d cycles after the checker left step",
+             u_fcu.last_rise(1) - diverged
+             ));
+    end
+    if (!core_in[MAIN].halt || !core_in[CHK].halt)
+      fail("cores not halted after an uncorrectable fault");
+    if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+    apb_expect(RDD_REG_STATUS, 32'h8, 32'h8, "status after uncorrectable");
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'd1, "rollback count");
+    apb_expect(RDD_REG_FIRST_INFO, 32'h1F0F, {19'd0, RDD_SRC_SIG, 4'd0, RDD_CLS_RECOVERED},
+               "first error record");
+
+    // Mismatches after the uncorrectable one are recorded too, so the last record may name a
+    // later compare group instead of the one that decided
+    apb_read(RDD_REG_LAST_INFO, info);
+    apb_read(RDD_REG_CNT_MISMATCH, count);
+    $display("hidden state: last record class %0d source %0d, %0d mismatches counted", info[3:0],
+             info[12:8], count);
+    if (info[3:0] !== RDD_CLS_UNCORR ||
+        !(info[12:8] == RDD_SRC_REPEAT || info[12:8] <= RDD_SRC_CMP_INV))
+      fail($sformatf("last record 0x%08h is not an uncorrectable output or repeat mismatch", info));
+  endtask
+
   // Flip one or two data bits of every word in the four pool banks
   task automatic plant_pool_errors(int bits);
     logic [63:0] flip;
     flip = (bits == 2) ? 64'h3 : 64'h1;
 `ifdef RDD_REDUCED
     fail("pool errors are planted in the full build only");
+`elsif RDD_GATE_LEVEL
+    // The flat netlist names each macro by its whole RTL path as one escaped identifier
+    for (int row = 0; row < 128; row++) begin
+      u_dut.\u_cps.u_pool.g_bank[0].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro .mem[row] ^= flip;
+      u_dut.\u_cps.u_pool.g_bank[1].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro .mem[row] ^= flip;
+      u_dut.\u_cps.u_pool.g_bank[2].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro .mem[row] ^= flip;
+      u_dut.\u_cps.u_pool.g_bank[3].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro .mem[row] ^= flip;
+    end
 `else
     for (int row = 0; row < 128; row++) begin
       u_dut.u_cps.u_pool.g_bank[0].u_bank.u_ram.g_macro.g_row[0].g_col[0].u_macro.mem[row] ^= flip;
@@ -1534,6 +1873,9 @@ module tb_top;
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
+      "held_merged": test_held_merged();
+      "hidden_state": test_hidden_state(0);
+      "hidden_state_broken": test_hidden_state(1);
       default: fail($sformatf("unknown test kind %s", kind));
     endcase
     finish_test();
@@ -1549,7 +1891,39 @@ module tb_top;
     finish_test();
   end
 
+  // CNT_VICTIM against the model's drops, wherever the pool cannot have run short
+  task automatic check_victims();
+    logic [31:0] victims;
+    if (!u_model.boot_done || u_model.uncorr_state) return;
+    apb_read(RDD_REG_CNT_VICTIM, victims);
+    if (u_model.short_possible) begin
+      $display("victims: %0d dropped, %0d by full closes, pool short possible from cycle %0d",
+               victims, u_model.dropped, u_model.short_possible_cycle);
+      return;
+    end
+    $display("victims: %0d dropped, the model expects %0d (slot bound %0d and %0d)", victims,
+             u_model.dropped, u_model.slot_bound_max[0], u_model.slot_bound_max[1]);
+    if (victims != u_model.dropped)
+      fail($sformatf("CNT_VICTIM reads %0d, the model expects %0d", victims, u_model.dropped));
+  endtask
+
   task automatic finish_test();
+    check_victims();
+    $display(
+        "unmarked closes: %0d idle predicted, %0d held read, %0d slot stall, %0d idle untimed",
+        u_model.idle_predicted, u_model.held_closes, u_model.stall_closes, u_model.loose_closes);
+    if (u_model.held_closes != 0)
+      $display(
+          "held-read closes %0d to %0d cycles into the wait",
+          u_model.held_delay_min,
+          u_model.held_delay_max
+      );
+    if (u_model.stall_closes != 0)
+      $display(
+          "slot-stall closes %0d to %0d cycles after the ready fell",
+          u_model.stall_delay_min - 2,
+          u_model.stall_delay_max - 2
+      );
     u_model.final_check(expect_drain && !u_model.uncorr_state);
     $display("MEASURE stagger_slip %0d", stagger_slip);
     if (stagger_slip != 0) fail($sformatf("%0d cycles of stagger slip", stagger_slip));
