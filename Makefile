@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test measure elab formal mutants coverage model clean
+.PHONY: all lint lint-full lint-reduced test measure elab formal mutants coverage model synth pnr gls clean
 
 all: lint elab test
 
@@ -51,6 +51,17 @@ formal:
 
 model:
 	$(MAKE) -C model
+
+# ASAP7 synthesis and timing, layout unit by unit, and the gate-level checks (outside CI)
+synth:
+	syn/synth.sh $(BUILD_DIR)/syn
+
+pnr:
+	syn/pnr.sh $(BUILD_DIR)/syn
+	RDD_SYN_DIR=$(BUILD_DIR)/syn RDD_GLS_DIR=$(BUILD_DIR)/gls syn/gls/run.sh
+
+gls:
+	RDD_SYN_DIR=$(BUILD_DIR)/syn RDD_GLS_DIR=$(BUILD_DIR)/gls syn/gls/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)
