@@ -1,0 +1,50 @@
+# OpenROAD-flow-scripts configuration of the block and its units on ASAP7
+# RDD_SIZE selects the build (full or reduced), RDD_TOP the module to run.
+RDD_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
+RDD_SIZE ?= full
+RDD_TOP ?= rdd_top
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(RDD_TOP)
+export DESIGN_NICKNAME = rdd_$(RDD_SIZE)
+export FLOW_VARIANT = $(RDD_TOP)
+export WORK_HOME ?= $(RDD_ROOT)/build/syn/orfs
+
+# Sources from the .f lists, nested lists expanded
+RDD_SOURCES := $(shell cd $(RDD_ROOT) && flist() { while read -r opt name; do \
+  case "$$opt" in (-f) flist < "$$name" ;; (+incdir+*|'') ;; (*) echo "$(RDD_ROOT)/$$opt" ;; esac; \
+  done; }; flist < rtl/$(RDD_SIZE).f)
+export VERILOG_FILES = $(RDD_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(RDD_ROOT)/rtl/include $(RDD_ROOT)/rtl/include/$(RDD_SIZE)
+export SDC_FILE = $(RDD_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# The checkpoint maps are flop arrays by design, because a snapshot copies
+# every entry in one cycle. The largest holds 4,608 bits.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Memory macros
+RDD_MACROS = fakeram7_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(RDD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RDD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: slow for setup, fast for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+# rdd_stg carries both cores' ports and the fabric port, 5,435 pins, so its
+# die is sized by the pin ring rather than by its cells.
+RDD_UTILIZATION_rdd_stg = 18
+export CORE_UTILIZATION ?= $(or $(RDD_UTILIZATION_$(RDD_TOP)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,36 @@
+# Redondo-DCLS timing constraints, shared by synthesis and layout (ASAP7, ps)
+set clk_period 2220
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Core and fabric ports
+# The cores, the fabric and the APB host sit on the same balanced clock tree
+# as the block, so port delays are taken against the clock at one of our
+# register clock pins. Once the tree is built their launch and capture edges
+# then carry our insertion delay instead of none.
+# On the long path we give them 40% of the period and keep 60% for our side.
+# On the short path an input moves no earlier than the sender's fastest
+# clock-to-output and route (5%), and an output must hold for the receiving
+# flop's hold time (1%).
+set io_max_in [expr {0.40 * $clk_period}]
+set io_min_in [expr {0.05 * $clk_period}]
+set io_max_out [expr {0.40 * $clk_period}]
+set io_min_out [expr {-0.01 * $clk_period}]
+
+set data_inputs [all_inputs -no_clocks]
+set clock_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
+set_input_delay -clock clk -reference_pin $clock_ref -max $io_max_in $data_inputs
+set_input_delay -clock clk -reference_pin $clock_ref -min $io_min_in $data_inputs
+set_output_delay -clock clk -reference_pin $clock_ref -max $io_max_out [all_outputs]
+set_output_delay -clock clk -reference_pin $clock_ref -min $io_min_out [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 [all_outputs]
+
+# Reset input
+# At the top rst_n only reaches the asynchronous inputs of the reset
+# synchronizer, so it has no synchronous path to time. A unit laid out on its
+# own gets the synchronized reset on rst_n, which is timed like any input.
+if {[llength [get_cells -quiet u_rst_sync*]]} {
+  set_false_path -from [get_ports rst_n]
+}
