@@ -56,7 +56,7 @@ model:
 synth:
 	syn/synth.sh $(BUILD_DIR)/syn
 
-pnr:
+pnr: synth
 	syn/pnr.sh $(BUILD_DIR)/syn
 	RDD_SYN_DIR=$(BUILD_DIR)/syn RDD_GLS_DIR=$(BUILD_DIR)/gls syn/gls/run.sh
 
