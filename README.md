@@ -193,4 +193,3 @@ nor the simulator.
 - Coverage: a failing test writes no coverage data (Verilator stops at
   `$fatal`), and plain `assign` statements carry no coverage points, so the
   100% figures say little about continuous logic.
-- CI takes longer than the half hour it aims at (CI_TIME_PLACEHOLDER).
