@@ -500,16 +500,15 @@ module rdd_tb_refmodel
   // A close counts in the checker-side cycle of its last record, where compares arrive too, and
   // a compare of that same cycle goes first. A mismatched interval stays pending until the
   // rollback discards it.
-  function automatic bit is_pending(int id);
-    return ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle;
+  function automatic bit is_pending(int id, int unsigned margin = 0);
+    return ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle + margin;
   endfunction
 
   // Pending intervals, counting a compare up to margin cycles ahead as arrived
   function automatic int pending_now(int unsigned margin = 0);
     int count = 0;
     for (int id = (target_id < 0) ? 0 : target_id; id < open_id; id++)
-    if (ivl.exists(id) && (ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle + margin))
-      count++;
+    if (ivl.exists(id) && is_pending(id, margin)) count++;
     return count;
   endfunction
 
