@@ -5,7 +5,7 @@
 set -u
 out=${1:-build/sim}
 only=${2:-}
-jobs=$(nproc)
+jobs=${RDD_JOBS:-$(nproc)}
 vflags=(--binary --timing --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j "$jobs" ${VFLAGS_EXTRA:-})
 coverage=${RDD_COVERAGE:-}
