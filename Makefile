@@ -49,7 +49,12 @@ mutants:
 formal:
 	formal/run.sh
 
+# rumur comes from Debian; install it where it is missing
 model:
+	@command -v rumur >/dev/null || { apt-get update -qq && \
+	  DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur >/dev/null; } || \
+	  { echo "make model: rumur is missing and apt-get could not install it" >&2; exit 1; }
+	@command -v rumur >/dev/null || { echo "make model: rumur still not found" >&2; exit 1; }
 	$(MAKE) -C model
 
 # ASAP7 synthesis and timing, layout unit by unit, and the gate-level checks (outside CI)

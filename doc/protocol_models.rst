@@ -205,11 +205,11 @@ Results
      - result
    * - ``ivl_msg.m``
      - 12.4 million
-     - 20 s to 65 s, depending on machine load
+     - 20 s to 85 s, depending on machine load
      - no error, no stuck state
    * - ``ivl_cycle.m``
      - 0.53 million
-     - 100 s to 120 s, most of it the liveness proof
+     - 100 s to 251 s, most of it the liveness proof
      - no error, liveness holds
 
 The unit test ``unit/ivl`` runs the full build. The reduced build passes the

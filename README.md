@@ -63,7 +63,7 @@ with the rtl-flow machine image.
 | `make formal` | SymbiYosys proofs on the reduced build |
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
 | `make coverage` | reruns every test with line and user coverage and checks lines, branches and cover points |
-| `make model` | runs the rumur protocol models (outside CI) |
+| `make model` | runs the rumur protocol models, installing rumur from Debian where it is missing (outside CI) |
 | `make synth` | ORFS synthesis of the full-size design on ASAP7 and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
 | `make gls` | one top-level test on the synthesized netlist and the start-from-X reset check in Icarus (outside CI) |
