@@ -25,6 +25,9 @@
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
+// +case_stream=held|doorbell|watermark replaces the synthetic stream by a directed one (see
+// case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
+// +case_pause and +case_len.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -333,6 +336,21 @@ module rdd_tb_core #(
   int probe_handshakes;
   logic [63:0] probe_data[int];
 
+  // Directed case streams
+  localparam logic [RDD_PADDR_W-1:0] CASE_AREA = 40'h00_8800_0000;
+  string case_stream;
+  int case_fill;
+  int case_stores;
+  int case_sweep;
+  int case_quiet;
+  int case_tail;
+  int case_pause;
+  int case_len;
+  int case_wait;
+  int case_pauses;
+  logic [RDD_PADDR_W-1:0] last_store;
+  logic [RDD_PADDR_W-1:0] probe_line;
+
   assign ret_valid = offer_valid & {2{ret_ready & ~halt}};
 
   always_comb begin
@@ -554,6 +572,21 @@ module rdd_tb_core #(
     if (!$value$plusargs("probe_quiet=%d", probe_quiet)) probe_quiet = 40;
     if (!$value$plusargs("probe_base=%d", probe_base)) probe_base = 400;
     probe_nowrite = $test$plusargs("probe_nowrite");
+    if (!$value$plusargs("case_stream=%s", case_stream)) case_stream = "";
+    if (!$value$plusargs("case_fill=%d", case_fill)) case_fill = 8;
+    if (!$value$plusargs("case_stores=%d", case_stores)) case_stores = 1;
+    if (!$value$plusargs("case_sweep=%h", case_sweep)) case_sweep = '1;
+    if (!$value$plusargs("case_quiet=%d", case_quiet)) case_quiet = 6;
+    if (!$value$plusargs("case_tail=%d", case_tail)) case_tail = 2;
+    if (!$value$plusargs("case_pause=%d", case_pause)) case_pause = 0;
+    if (!$value$plusargs("case_len=%d", case_len)) case_len = 32;
+    if (case_stream != "" && case_stream != "held" && case_stream != "doorbell" &&
+        case_stream != "watermark")
+      $fatal(1, "rdd_tb_core(%s): unknown +case_stream=%s", NAME, case_stream);
+    if (case_stream != "" && (case_stream == "watermark" ? case_len : case_fill) < RDD_PC_ENTRY)
+      $fatal(1, "rdd_tb_core(%s): the first segment must hold the entry sweep", NAME);
+    if (case_stream != "" && case_stores < 1)
+      $fatal(1, "rdd_tb_core(%s): +case_stores must be at least 1", NAME);
     if (probe_period > 0 && probe_quiet + 2 > probe_period)
       $fatal(1, "rdd_tb_core(%s): +probe_quiet must leave room in +probe_period", NAME);
     if (!$value$plusargs("icache=%d", value)) value = 0;
@@ -738,6 +771,7 @@ module rdd_tb_core #(
   // 1 probe store, 2 no store allowed, 3 probe load
   function automatic int probe_role(int number);
     int phase;
+    if (case_stream != "") return case_role(number);
     if (probe_period <= 0 || number < probe_base) return 0;
     phase = (number - probe_base) % probe_period;
     if (phase == 0) return 1;
@@ -746,16 +780,88 @@ module rdd_tb_core #(
     return 0;
   endfunction
 
+  function automatic int probe_key(int number);
+    if (case_stream != "") return number / case_period();
+    return (number - probe_base) / probe_period;
+  endfunction
+
   function automatic logic [RDD_PADDR_W-1:0] probe_addr(int number);
-    return PROBE_AREA + RDD_PADDR_W'((number - probe_base) / probe_period) * 64;
+    return PROBE_AREA + RDD_PADDR_W'(probe_key(number)) * 64;
+  endfunction
+
+  // Case streams repeat one segment, each store to a granule of its own:
+  //   held       +case_fill records, +case_stores stores (the first a probe store),
+  //              +case_quiet records, the probe load, +case_tail records
+  //   doorbell   +case_fill records, +case_stores stores, +case_quiet records, then a pause
+  //              of +case_pause cycles
+  //   watermark  +case_len records, then +case_stores stores
+  // Only the first records write a register, entry k in record k for the entries set in
+  // +case_sweep, so a stream needs no more slots than the sweep holds.
+  function automatic int case_period();
+    case (case_stream)
+      "watermark": return case_len + case_stores;
+      "doorbell": return case_fill + case_stores + case_quiet;
+      default: return case_fill + case_stores + case_quiet + 1 + case_tail;
+    endcase
+  endfunction
+
+  function automatic int case_offset(int number);
+    return number % case_period();
+  endfunction
+
+  function automatic bit case_store(int number);
+    int fill = (case_stream == "watermark") ? case_len : case_fill;
+    return case_offset(number) >= fill && case_offset(number) < fill + case_stores;
+  endfunction
+
+  // 1 probe store, 2 quiet, 3 probe load, 4 last record before a pause, 0 other
+  function automatic int case_role(int number);
+    int offset = case_offset(number) - case_fill - case_stores;
+    if (case_stream == "doorbell" && case_offset(number) == case_period() - 1) return 4;
+    if (case_stream != "held") return 0;
+    if (offset == -case_stores) return 1;
+    if (offset >= 0 && offset < case_quiet) return 2;
+    if (offset == case_quiet) return 3;
+    return 0;
+  endfunction
+
+  function automatic trace_rec_t case_record(int number);
+    trace_rec_t rec = empty_record();
+    rec.pc = rdd_tb_pkg::stream_pc(number + 1);
+    if (number < RDD_PC_ENTRY && case_sweep[number]) begin
+      {rec.cls, rec.index} = rdd_tb_pkg::entry_target(number);
+      rec.value = rdd_tb_pkg::stream_hash(stream_seed, number, 1);
+    end
+    if (case_store(number)) begin
+      rec.store = 1'b1;
+      rec.st_addr = (case_role(number) == 1) ? probe_addr(number) :
+          CASE_AREA | {24'd0, 12'(number), 4'd0};
+      rec.st_data = ~rdd_tb_pkg::stream_hash(stream_seed, number, 2);
+      rec.st_mask = 8'hFF;
+    end
+    return rec;
+  endfunction
+
+  function automatic void final_check_case();
+    trace_rec_t rec;
+    int entry;
+    foreach (expected[e]) expected[e] = '0;
+    for (int number = 0; number < synthetic_count; number++) begin
+      rec   = case_record(number);
+      entry = entry_of(rec.cls, rec.index);
+      if (entry >= 0) expected[entry] = rec.value;
+      expected[RDD_PC_ENTRY] = rec.pc;
+    end
+    final_check();
   endfunction
 
   task automatic probe_launch(int number);
     probe_state = PROBE_REQ;
     probe_beat = 0;
     arvalid <= 1;
+    probe_line = probe_addr(number);
     arid <= ID_FILL;
-    araddr <= probe_addr(number);
+    araddr <= probe_line;
     arlen <= 8'd3;
     arsize <= 3'd4;
     arburst <= 2'b01;
@@ -765,7 +871,7 @@ module rdd_tb_core #(
   endtask
 
   task automatic probe_take_r();
-    int key = (synthetic_done - probe_base) / probe_period;
+    int key = probe_key(synthetic_done);
     logic [63:0] raw = 64'(rdata);
     if (rid != ID_FILL) fail($sformatf("probe fill answered with ID %0d", rid));
     if (probe_beat == 0 && (!probe_data.exists(key) || raw !== probe_data[key]))
@@ -804,6 +910,8 @@ module rdd_tb_core #(
     probe_beat = 0;
     probe_loads = 0;
     probe_handshakes = 0;
+    case_wait = 0;
+    case_pauses = 0;
     restore_seen = 0;
     last_pc = start_pc;
     foreach (arch[e]) arch[e] = '0;
@@ -873,11 +981,16 @@ module rdd_tb_core #(
       end
     end
     if (synthetic) begin
+      if (rec.store) last_store = rec.st_addr;
       case (probe_role(synthetic_done))
-        1: probe_data[(synthetic_done - probe_base) / probe_period] = rec.st_data;
+        1: probe_data[probe_key(synthetic_done)] = rec.st_data;
         3: begin
           probe_state = PROBE_IDLE;
           probe_loads++;
+        end
+        4: begin
+          case_wait = case_pause;
+          case_pauses++;
         end
         default: ;
       endcase
@@ -1081,6 +1194,22 @@ module rdd_tb_core #(
         valid[lane] = 1;
         lanes[lane] = rec;
       end
+    end else if (synthetic && case_stream != "") begin
+      // Nothing is offered during a pause, and a pause record ends the cycle's offer
+      if (case_wait > 0) case_wait--;
+      else
+        for (int lane = 0; lane < 2 && synthetic_done + lane < synthetic_count; lane++) begin
+          if (case_role(synthetic_done + lane) == 3) begin
+            if (lane != 0 || probe_state == PROBE_REQ || probe_state == PROBE_WAIT) break;
+            if (probe_state == PROBE_IDLE) begin
+              probe_launch(synthetic_done);
+              break;
+            end
+          end
+          valid[lane] = 1;
+          lanes[lane] = case_record(synthetic_done + lane);
+          if (case_role(synthetic_done + lane) == 4) break;
+        end
     end else if (synthetic) begin
       for (int lane = 0; lane < 2; lane++)
       if (synthetic_done + lane < synthetic_count) begin
@@ -1179,7 +1308,8 @@ module rdd_tb_core #(
       if (synthetic) begin
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
         last_pc = resume_pc;
-        if (burst_pairs > 0) synthetic_done = rdd_tb_pkg::stream_restart(resume_pc);
+        if (burst_pairs > 0 || case_stream != "")
+          synthetic_done = rdd_tb_pkg::stream_restart(resume_pc);
       end else begin
         restart = find_restart(resume_pc);
         if (restart < 0) begin
@@ -1300,6 +1430,7 @@ module rdd_tb_core #(
       if (!done && state == RUN) begin
         if (synthetic && synthetic_done >= synthetic_count) begin
           if (burst_pairs > 0) final_check_burst();
+          else if (case_stream != "") final_check_case();
           done <= 1;
         end
         if (!synthetic && position == trace_len && acc_state == ACC_IDLE) begin
