@@ -1622,6 +1622,418 @@ module tb_top;
     if (reached == 0) fail("no held read behind a dropped checkpoint's store was reached");
   endtask
 
+  // Held read or doorbell store behind the store of an interval whose checkpoint was dropped,
+  // with an open interval that holds no store. Only a close that looks past the dropped
+  // checkpoint frees the store: a held-read close for the load, an idle close for the
+  // doorbell. The streams write no register, so retirement never has to wait for slots, and
+  // the test fails if retirement ready falls at all. With RESERVE 1 the reduced build drops a
+  // checkpoint that closes while records still retire, even though the pool holds no slot,
+  // and that is what puts the store behind a dropped checkpoint here.
+  int unsigned ready_low_cycles;
+  bit ready_watch = 0;
+
+  always @(posedge clk)
+    if (ready_watch && u_model.boot_done && !core_in[MAIN].halt && !core_in[MAIN].ret_ready)
+      ready_low_cycles++;
+
+  // Interval of the oldest unacknowledged buffered store to a granule, -1 if none
+  function automatic int store_interval(logic [RDD_PADDR_W-1:0] addr);
+    foreach (u_model.stores[i])
+    if (u_model.stores[i].gran == addr[RDD_PADDR_W-1:RDD_GRAN_LSB] && !u_model.stores[i].acked)
+      return u_model.stores[i].interval;
+    return -1;
+  endfunction
+
+  function automatic bit fabric_store_to(logic [RDD_PADDR_W-1:0] addr);
+    return fab_awvalid && fab_awready && fab_awid == RDD_FAB_ID_STORE &&
+        fab_awaddr[RDD_PADDR_W-1:RDD_GRAN_LSB] == addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
+  endfunction
+
+  // The store's interval matched after its checkpoint was dropped, and the open interval
+  // right after it holds no store
+  function automatic bit behind_dropped(int interval);
+    return interval >= 0 && u_model.ivl.exists(interval) && !u_model.ivl[interval].kept &&
+        u_model.ivl[interval].result == 1 && u_model.open_id == interval + 1 &&
+        u_model.open_stores == 0;
+  endfunction
+
+  task automatic case_stream_start();
+    if (g_core[MAIN].u_core.case_stream == "") begin
+      fail("give +case_stream");
+      return;
+    end
+    probe_ambiguous = 0;
+    start();
+    probe_polling = 1;
+    fork
+      poll_victims();
+    join_none
+    ready_low_cycles = 0;
+    ready_watch = 1;
+  endtask
+
+  task automatic case_stream_end(int reached, int outside, string what);
+    logic [31:0] victims;
+    if (failures == 0) wait_program_end();
+    probe_polling = 0;
+    ready_watch = 0;
+    wait_cycles(40);
+    apb_read(RDD_REG_CNT_VICTIM, victims);
+    $display(
+        "%s: %0d cases reached, %0d outside the case, %0d drops (%0d attributed, %0d ambiguous), %0d cycles with retirement ready low",
+        test_name, reached, outside, victims, u_model.short_drops, probe_ambiguous,
+        ready_low_cycles);
+    if (reached == 0) fail($sformatf("no %s behind a dropped checkpoint's store was reached", what));
+    if (ready_low_cycles != 0)
+      fail($sformatf("retirement ready was low in %0d cycles outside a halt", ready_low_cycles));
+    if (u_model.stall_closes != 0)
+      fail($sformatf("%0d slot-stall closes in a stream that must never stall for slots",
+                     u_model.stall_closes));
+  endtask
+
+  task automatic test_held_dropped();
+    int handshakes;
+    int number;
+    int a;
+    int reached;
+    int outside;
+    int unsigned held_before;
+    int unsigned loads;
+    longint unsigned hold;
+    longint unsigned close_cycle;
+    longint unsigned release_cycle;
+    longint unsigned fabric_cycle;
+    longint unsigned done_cycle;
+    longint unsigned limit;
+    logic [RDD_PADDR_W-1:0] line;
+    reached = 0;
+    outside = 0;
+    case_stream_start();
+    handshakes = g_core[MAIN].u_core.probe_handshakes;
+    while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state &&
+           cycle < timeout_cycles) begin
+      @(negedge clk);
+      if (g_core[MAIN].u_core.probe_handshakes == handshakes) continue;
+      handshakes = g_core[MAIN].u_core.probe_handshakes;
+      hold = cycle;
+      number = g_core[MAIN].u_core.synthetic_done;
+      line = g_core[MAIN].u_core.probe_line;
+      held_before = u_model.held_closes;
+      loads = g_core[MAIN].u_core.probe_loads;
+
+      // The checker's copy is compared and the drop counted before we look
+      repeat (3) @(negedge clk);
+      a = store_interval(line);
+      if (!behind_dropped(a)) begin
+        outside++;
+        continue;
+      end
+
+      // Held-read close of the open interval, its match, the store's release, then the read
+      close_cycle = 0;
+      release_cycle = 0;
+      fabric_cycle = 0;
+      done_cycle = 0;
+      limit = cycle + 400;
+      while (done_cycle == 0 && cycle < limit && !u_model.uncorr_state) begin
+        if (close_cycle == 0 && u_model.open_id > a + 1) close_cycle = cycle;
+        if (fabric_store_to(line)) release_cycle = cycle;
+        if (fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1] &&
+            fab_araddr[RDD_PADDR_W-1:RDD_LINE_LSB] == line[RDD_PADDR_W-1:RDD_LINE_LSB])
+          fabric_cycle = cycle;
+        if (g_core[MAIN].u_core.probe_loads != loads) done_cycle = cycle;
+        @(negedge clk);
+      end
+      $display(
+          "%s: load %0d held at %0d behind interval %0d (dropped), close of %0d at %0d, store out at %0d, read out at %0d, load retired at %0d",
+          test_name, number, hold, a, a + 1, close_cycle, release_cycle, fabric_cycle, done_cycle);
+      if (done_cycle == 0) begin
+        fail($sformatf("read of 0x%0h held from cycle %0d never completed", line, hold));
+        break;
+      end
+      if (close_cycle == 0 || !u_model.ivl.exists(a + 1) || !u_model.ivl[a+1].empty_close ||
+          u_model.held_closes == held_before)
+        fail($sformatf("read held from cycle %0d was not freed by a held-read close", hold));
+      else if (u_model.ivl[a+1].result != 1 || release_cycle == 0 ||
+               u_model.ivl[a+1].result_cycle > release_cycle || fabric_cycle < release_cycle)
+        fail($sformatf("read of 0x%0h left without the match of interval %0d and the release",
+                       line, a + 1));
+      else reached++;
+    end
+    case_stream_end(reached, outside, "held read");
+  endtask
+
+  task automatic test_doorbell_dropped();
+    int pauses;
+    int a;
+    int reached;
+    int outside;
+    int unsigned idle_before;
+    longint unsigned rung;
+    longint unsigned close_cycle;
+    longint unsigned release_cycle;
+    logic [RDD_PADDR_W-1:0] addr;
+    reached = 0;
+    outside = 0;
+    case_stream_start();
+    pauses = g_core[MAIN].u_core.case_pauses;
+    while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state &&
+           cycle < timeout_cycles) begin
+      @(negedge clk);
+      if (g_core[MAIN].u_core.case_pauses == pauses) continue;
+      pauses = g_core[MAIN].u_core.case_pauses;
+      rung = cycle;
+      addr = g_core[MAIN].u_core.last_store;
+      idle_before = u_model.idle_predicted;
+
+      // The doorbell's interval is compared and the drop counted before we look
+      repeat (12) @(negedge clk);
+      a = store_interval(addr);
+      if (!behind_dropped(a)) begin
+        outside++;
+        continue;
+      end
+
+      // Idle close of the open interval and the release, while the core still waits
+      close_cycle   = 0;
+      release_cycle = 0;
+      while (release_cycle == 0 && g_core[MAIN].u_core.case_wait > 0 && !u_model.uncorr_state) begin
+        if (close_cycle == 0 && u_model.open_id > a + 1) close_cycle = cycle;
+        if (fabric_store_to(addr)) release_cycle = cycle;
+        @(negedge clk);
+      end
+      $display(
+          "%s: doorbell to 0x%0h, core waits from %0d behind interval %0d (dropped), close of %0d at %0d, store out at %0d",
+          test_name, addr, rung, a, a + 1, close_cycle, release_cycle);
+      if (release_cycle == 0) begin
+        fail($sformatf("doorbell store to 0x%0h of cycle %0d did not leave while the core waited",
+                       addr, rung));
+        break;
+      end
+      if (close_cycle == 0 || !u_model.ivl.exists(a + 1) || !u_model.ivl[a+1].empty_close ||
+          u_model.idle_predicted == idle_before)
+        fail($sformatf("doorbell store of cycle %0d was not freed by an idle close", rung));
+      else if (u_model.ivl[a+1].result != 1 || u_model.ivl[a+1].result_cycle > release_cycle)
+        fail($sformatf("doorbell store left without the match of interval %0d", a + 1));
+      else reached++;
+    end
+    case_stream_end(reached, outside, "doorbell store");
+  endtask
+
+  // Store-watermark close in the cycle the previous interval's mismatch is classified. Each
+  // segment of the watermark stream is +case_len records, closed by length, and then four
+  // stores. With retirement two records a cycle and no bubble, the fourth store retires
+  // exactly two cycles after the interval's last record, so its watermark close falls in that
+  // interval's T+2. We corrupt one checker record of the length-closed interval of segment
+  // +at_period. In the reduced build retirement ready falls one cycle in three once a parity
+  // group holds two slots, so the stream writes at most one entry of each group and there is
+  // no recovery target, which makes the mismatch uncorrectable.
+  longint unsigned watermark_pc;
+  longint unsigned watermark_retire;
+  logic [1:0] watermark_close;
+  logic [RDD_XLEN-1:0] watermark_close_pc;
+
+  always @(posedge clk) begin
+    if (watermark_pc != 0 && watermark_retire == 0 && core_in[MAIN].ret_ready)
+      for (int lane = 0; lane < 2; lane++)
+      if (core_out[MAIN].ret_valid[lane] &&
+          core_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN] == watermark_pc)
+        watermark_retire = cycle;
+
+    // The design's close and the checker's last record in the classification cycle
+    if (u_model.mismatch_effective != 0 && cycle == u_model.mismatch_effective) begin
+      watermark_close = design_close;
+      watermark_close_pc = core_out[CHK].ret_pc[RDD_XLEN+:RDD_XLEN];
+    end
+  end
+
+  task automatic test_watermark_at_mismatch();
+    int length;
+    int stores;
+    int at_period;
+    int first;
+    int x;
+    int pair;
+    longint unsigned effective;
+    longint unsigned y_close;
+    longint unsigned y_insns;
+    longint unsigned y_pc;
+    longint rise;
+    int unsigned y_stores;
+    bit y_seen;
+    bit y_marked;
+    bit recovered;
+    logic [31:0] count;
+    if (g_core[MAIN].u_core.case_stream != "watermark") begin
+      fail("give +case_stream=watermark");
+      return;
+    end
+    if (!$value$plusargs("at_period=%d", at_period)) at_period = 4;
+    length = g_core[MAIN].u_core.case_len;
+    stores = g_core[MAIN].u_core.case_stores;
+    first = at_period * (length + stores);
+    watermark_pc = stream_pc(first + length + stores);
+    watermark_retire = 0;
+    watermark_close = RDD_CLOSE_NONE;
+    watermark_close_pc = '0;
+    start();
+    if (stores != RDD_VSB_CLOSE_STORES || length != int'(u_model.cfg_ivl_len))
+      fail("the stream does not fit IVL_LEN and the store watermark");
+
+    // The record before the interval's last, counted from 1 as instructions are
+    corrupt_at[CHK].push_back(first + length - 1);
+
+    // The model's classification cycle of the mismatch and its close of the next interval
+    x = -1;
+    y_seen = 0;
+    while (!y_seen && !(core_done[MAIN] && core_done[CHK]) && cycle < timeout_cycles) begin
+      @(negedge clk);
+      if (x < 0 && u_model.mismatches != 0) begin
+        foreach (u_model.ivl[id]) if (x < 0 && u_model.ivl[id].result == 2) x = id;
+        if (x < 0) begin
+          fail("the model classified a mismatch but holds no mismatched interval");
+          return;
+        end
+        effective = u_model.mismatch_effective;
+      end
+      if (x >= 0 && u_model.ivl.exists(x + 1)) begin
+        y_seen = 1;
+        y_close = u_model.ivl[x+1].close_cycle;
+        y_insns = u_model.ivl[x+1].insns - u_model.ivl[x].insns;
+        y_stores = u_model.ivl[x+1].stores;
+        y_pc = u_model.ivl[x+1].state[RDD_PC_ENTRY];
+        y_marked = !u_model.ivl[x+1].empty_close && !u_model.ivl[x+1].boundary;
+      end
+      if (x >= 0 && cycle > effective + 8) break;
+    end
+    if (x < 0) begin
+      fail("no signature mismatch happened");
+      return;
+    end
+    recovered = !u_model.uncorr_state;
+    pair = recovered ? 0 : 1;
+    wait_cycles(200);
+    rise = u_fcu.last_rise(pair);
+    $display("watermark: interval %0d mismatch classified in cycle %0d as %s", x, effective,
+             recovered ? "recovered" : "uncorrectable");
+    if (y_seen)
+      $display(
+          "watermark: interval %0d closed in cycle %0d after %0d instructions and %0d stores, pc %h",
+          x + 1, y_close, y_insns, y_stores, y_pc);
+    $display("watermark: fourth store retired on the main port in cycle %0d, fault output in %0d",
+             watermark_retire, rise);
+
+    // The coincidence: the design closes after the checker's fourth store in the cycle the
+    // model classifies, and the fault output rises in T+3 of the interval before, which is one
+    // cycle after the checker's fourth store
+    $display("watermark: design close %0d after pc %h in the classification cycle",
+             watermark_close, watermark_close_pc);
+    if (watermark_close != RDD_CLOSE_L1 || watermark_close_pc != watermark_pc)
+      fail($sformatf("no close after the segment's fourth store in cycle %0d", effective));
+    if (watermark_retire == 0 || rise != longint'(watermark_retire) + 3)
+      fail($sformatf("fault output in cycle %0d, the watermark store retired in %0d", rise,
+                     watermark_retire));
+
+    // The model stops following the main stream at an uncorrectable classification, so only a
+    // recoverable one leaves its prediction of the close
+    if (recovered && !y_seen)
+      fail($sformatf("the model closed no interval after %0d by cycle %0d", x, effective));
+    if (recovered && y_seen) begin
+      if (y_close != effective)
+        fail($sformatf("interval %0d closed in cycle %0d, the mismatch was classified in %0d",
+                       x + 1, y_close, effective));
+      if (!y_marked || y_stores != stores || y_insns != stores || y_pc != watermark_pc)
+        fail($sformatf("interval %0d was not closed by the segment's store watermark", x + 1));
+    end
+
+    // Outcome
+    if (u_fcu.rise_count(pair) != 1 || u_fcu.rise_count(1 - pair) != 0)
+      fail("the fault outputs do not show exactly the predicted class");
+    if (recovered) begin
+      if (u_model.last_retire_to_halt != 4)
+        fail($sformatf(
+             "halt rose %0d cycles after the checker's last retire", u_model.last_retire_to_halt));
+      wait_program_end();
+      if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
+      if (!g_core[MAIN].u_core.final_ok || !g_core[CHK].u_core.final_ok)
+        fail("final registers differ from the stream");
+      apb_read(RDD_REG_CNT_ROLLBACK, count);
+      if (count != 1) fail($sformatf("CNT_ROLLBACK reads %0d, expected 1", count));
+    end else begin
+      check_final_state = 0;
+      if (!core_in[MAIN].halt || !core_in[CHK].halt)
+        fail("cores not halted after an uncorrectable fault");
+      if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+      foreach (u_model.stores[i])
+      if (u_model.stores[i].interval > x && u_model.stores[i].released)
+        fail($sformatf("store to 0x%0h of interval %0d left after the mismatch",
+                       {u_model.stores[i].gran, 4'h0}, u_model.stores[i].interval));
+      apb_expect(RDD_REG_STATUS, 32'h8, 32'h8, "status after uncorrectable");
+    end
+    check_first_record();
+  endtask
+
+  // First classified mismatch as the model predicts it, for the first error record. The model
+  // marks a signature mismatch through mismatch_effective and counts the rest by path, so the
+  // source comes from that and from our own compare of the cores' outputs.
+  logic [RDD_CMP_W-1:0] first_main_history[2];
+  logic [RDD_CMP_GROUPS-1:0] first_output_diff;
+  bit first_seen = 0;
+  int first_class;
+  int first_source;
+  longint unsigned first_cycle;
+  int unsigned first_counts[4];
+
+  always @(posedge clk) begin
+    first_output_diff = u_model.group_diff(first_main_history[1],
+                                           u_model.compare_vector(core_out[CHK]));
+    first_main_history[1] = first_main_history[0];
+    first_main_history[0] = u_model.compare_vector(core_out[MAIN]);
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n || !u_model.boot_done) begin
+      first_counts = '{
+          u_model.mismatches, u_model.rollbacks, u_model.uncorr_events, u_model.after_events
+      };
+    end else if (!first_seen && u_model.mismatches != first_counts[0]) begin
+      first_seen = 1;
+      first_cycle = cycle;
+      if (u_model.mismatch_effective > cycle) first_source = RDD_SRC_SIG;
+      else begin
+        first_source = -1;
+        for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (first_output_diff[g]) first_source = g;
+      end
+      if (u_model.uncorr_events != first_counts[2]) begin
+        first_class = RDD_CLS_UNCORR;
+        if (!u_model.target_recoverable()) first_source = RDD_SRC_NO_TARGET;
+        else first_source = -1;
+      end
+      else if (u_model.rollbacks != first_counts[1]) first_class = RDD_CLS_RECOVERED;
+      else if (u_model.after_events != first_counts[3]) first_class = RDD_CLS_AFTER;
+      else first_class = -1;
+    end
+  end
+
+  task automatic check_first_record();
+    logic [31:0] info;
+    apb_read(RDD_REG_FIRST_INFO, info);
+    if (!first_seen) begin
+      fail("the model predicted no mismatch, so the first error record cannot be checked");
+      return;
+    end
+    $display("first error record: class %0d source %0d, the model predicts class %0d source %0d",
+             info[3:0], info[12:8], first_class, first_source);
+    // An uncorrectable first event takes the source of the rule that decided it. The model
+    // does not report the rule, so we name only the missing target, which it shows
+    if (first_class < 0 || first_source < 0)
+      fail($sformatf("the model's first mismatch of cycle %0d has no predicted record",
+                     first_cycle));
+    else if (info[3:0] != 4'(first_class) || info[12:8] != 5'(first_source))
+      fail($sformatf("first error record 0x%08h, the model predicts class %0d source %0d", info,
+                     first_class, first_source));
+  endtask
+
   // Retirement stall with the synthetic stream
   task automatic test_stall();
     real percent;
@@ -1787,8 +2199,7 @@ module tb_top;
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
     apb_expect(RDD_REG_STATUS, 32'h8, 32'h8, "status after uncorrectable");
     apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'd1, "rollback count");
-    apb_expect(RDD_REG_FIRST_INFO, 32'h1F0F, {19'd0, RDD_SRC_SIG, 4'd0, RDD_CLS_RECOVERED},
-               "first error record");
+    check_first_record();
 
     // Mismatches after the uncorrectable one are recorded too, so the last record may name a
     // later compare group instead of the one that decided
@@ -1874,6 +2285,9 @@ module tb_top;
       "traffic": test_traffic();
       "stall": test_stall();
       "held_merged": test_held_merged();
+      "held_dropped": test_held_dropped();
+      "doorbell_dropped": test_doorbell_dropped();
+      "watermark_at_mismatch": test_watermark_at_mismatch();
       "hidden_state": test_hidden_state(0);
       "hidden_state_broken": test_hidden_state(1);
       default: fail($sformatf("unknown test kind %s", kind));
