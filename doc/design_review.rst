@@ -195,7 +195,10 @@ Second review
      - high
      - Held-read and idle closes look at buffered stores anywhere after the
        newest kept checkpoint, not only in the open interval.
-     - ``reduced/held_merged`` holds a read behind the store of a dropped
-       checkpoint's interval and shows no hang, but the close that frees it
-       there is a slot-stall close, so the held-read and idle path of the
-       fix is not shown
+     - ``reduced/held_dropped`` (a held-read close frees the read) and
+       ``reduced/doorbell_dropped`` (an idle close frees a doorbell store),
+       both with retirement ready never low. On a copy whose two closes look
+       only at the open interval's stores, as the plan first had them, both
+       fail on their own checks and on the model's. The read never completes
+       and the doorbell store stays buffered while the core waits.
+       ``reduced/held_merged`` shows the slot-stall close of the same case

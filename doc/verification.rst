@@ -195,6 +195,25 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        own, each read back after a few records without stores
      - a read held behind the store of an interval whose checkpoint was
        dropped is released after a close and a match, without a hang
+   * - ``reduced/held_dropped``
+     - reduced build, ``RESERVE`` 1, a stream that writes no register, with
+       one probe store in each length-closed interval and, after the close,
+       records without stores and a load of the probe line
+     - the store's checkpoint is dropped and the read is held with no store in
+       the open interval, a held-read close frees it, retirement ready never
+       falls and no slot-stall close happens
+   * - ``reduced/doorbell_dropped``
+     - the same with a store as the last record of a length-closed interval,
+       four records without stores and a 300-cycle wait, ``IDLE_CLOSE`` 40
+     - the idle close releases the store behind the dropped checkpoint while
+       the core still waits
+   * - ``reduced/watermark_at_mismatch``
+     - reduced build, 32-record intervals closed by length, each followed by
+       four stores, one checker record corrupted, one entry written in each
+       parity group so retirement never stalls
+     - the fourth store closes its interval in the cycle the interval before
+       it is classified (design close and fault output against the store's
+       retire cycle), uncorrectable with no target, nothing released after it
    * - ``hidden_state``, ``hidden_state_broken``
      - core models with a 16-line instruction cache (20-cycle miss) that the
        corrupted core's wrong path fills before its halt, ``dc_inv`` resets
@@ -314,8 +333,8 @@ Design review cases
    * - 2.5
      - ``excl_replay``
    * - 2.6
-     - ``reduced/held_merged`` (no hang, freed by a slot-stall close), see
-       the known issues in the README
+     - ``reduced/held_dropped`` (held-read close), ``reduced/doorbell_dropped``
+       (idle close), ``reduced/held_merged`` (slot-stall close)
 
 Coverage
 --------
@@ -353,8 +372,10 @@ Two corner cases cannot happen in the full build. A store-watermark close needs
 32 buffer entries, at least 16 retirement cycles, while a mismatch is classified
 4 cycles after the main core's close, so the interval after a mismatching one
 never reaches its watermark before the halt. ``close_at_mismatch`` covers the
-same collision with a boundary close instead, and the watermark case is left to
-the reduced build (4-entry watermark) and the protocol model. Likewise the
+same collision with a boundary close instead. The reduced build (4-entry
+watermark) runs the watermark case in ``reduced/watermark_at_mismatch``, but
+only without a recovery target, because its retirement ready falls one cycle
+in three once a parity group holds two slots. Likewise the
 target and live maps together pin at most 96 slots of a group, and a pending
 checkpoint lives only until its compare two cycles after its close, so the
 full build drops a checkpoint only behind a mismatch. ``merged`` fails when no

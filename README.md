@@ -84,7 +84,7 @@ program tests of the full build and collects the figures they print.
 | rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time | 11 |
 | retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.16% | 1 |
 
-`make test` runs 9 unit tests, 41 full-build and 5 reduced-build top-level
+`make test` runs 9 unit tests, 41 full-build and 8 reduced-build top-level
 tests. `make coverage` measures 100% of the RTL's lines and branches after 2
 line and 5 branch exclusions (about 99.6% and 99.3% before them), and every
 cover point of the test plan but one waived as unreachable is hit (see
@@ -157,12 +157,21 @@ nor the simulator.
   `reduced/older_target_late`). For the same reason a close finds four pending
   intervals only behind a mismatch (`merge_burst`).
 - A store-watermark close in the cycle the previous interval mismatches cannot
-  occur in the full build (32 entries need at least 16 retirement cycles). The
-  collision is tested with a boundary close instead (`close_at_mismatch`).
-- Second review case 2.6 (a read held behind the store of an interval whose
-  checkpoint was dropped) runs in `reduced/held_merged` without a hang, but
-  the close that frees the read there is a slot-stall close. The held-read and
-  idle close path of that fix is not shown by a test.
+  occur in the full build (32 entries need at least 16 retirement cycles). In
+  the reduced build `reduced/watermark_at_mismatch` closes an interval at its
+  fourth store in the cycle the interval before it is classified, but only
+  with no recovery target, so that mismatch is uncorrectable. Once a parity
+  group holds two slots, the reduced build drops retirement ready one cycle in
+  three, even for records without a destination, and four stores can then
+  never retire in the two cycles after the previous interval's last record.
+  The recovered outcome of the collision is tested with a boundary close
+  (`close_at_mismatch`).
+- Second review case 2.6 runs in `reduced/held_dropped` (held-read close) and
+  `reduced/doorbell_dropped` (idle close). Both reach the case only because the
+  reduced build, with `RESERVE` at 1, drops a checkpoint that closes while
+  records still retire even when no slot is in use. The specification calls
+  the pool short only when a group's free slot count is below `RESERVE`, so if
+  that drop goes away these tests report that the case was not reached.
 - Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 31
   deliberate one-line faults. One earlier row was dropped because its
   mutated loop does not elaborate, and two rows were drawn to replace it. m17
@@ -187,9 +196,13 @@ nor the simulator.
   each is legal. It does not predict drops by a short pool. It rules them out
   with a slot bound that assumes at most 32 slots in the free queues and the
   write pipeline.
-- `hidden_state_broken` cannot pin the record source of the uncorrectable
-  event, because later mismatches overwrite the latest record before an APB
-  read can see it.
+- `hidden_state_broken` checks the first error record (the recovered
+  signature mismatch) against the model, but it still cannot pin the source of
+  the uncorrectable event, because later mismatches overwrite the latest
+  record before an APB read can see it. The model reports no record, so tests
+  derive the expected class and source of the first error from the model's
+  counters, and for an uncorrectable first error only the missing-target
+  source.
 - Coverage: a failing test writes no coverage data (Verilator stops at
   `$fatal`), and plain `assign` statements carry no coverage points, so the
   100% figures say little about continuous logic.
