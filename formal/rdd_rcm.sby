@@ -1,7 +1,14 @@
 # Slot ownership, exclusive free supply and leak bound of rdd_rcm with rdd_cps, reduced build
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 10
+prove: mode prove
+prove: depth 7
+cover: mode cover
+cover: depth 20
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

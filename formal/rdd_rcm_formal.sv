@@ -480,6 +480,264 @@ module rdd_rcm_formal (
     end
   end
 
+  // Induction invariants
+
+  wire [RDD_SLOTS-1:0] live_after = u_rcm.u_matrix.live_after1;
+  wire [RDD_SLOTS-1:0] snap_row = u_rcm.u_matrix.snap_row;
+  wire [RDD_SLOTS-1:0] free_vec = u_rcm.rdd_rcm_free_q;
+  wire [RDD_SLOTS-1:0] alloc_row = u_rcm.rdd_rcm_alloc_row;
+  wire [1:0] new_valid_r3 = u_rcm.rdd_rcm_new_valid_r3;
+  wire [2*RDD_SLOT_W-1:0] new_slot_r3 = u_rcm.rdd_rcm_new_slot_r3;
+  wire [1:0] close_r3 = u_rcm.rdd_rcm_close_r3;
+  wire [RDD_CKPT_W-1:0] close_ckpt_r3 = u_rcm.rdd_rcm_close_ckpt_r3;
+  wire [RDD_BANKS-1:0] cand_valid;
+  wire [RDD_BANKS*RDD_ROW_W-1:0] cand_row;
+
+  genvar bank_idx;
+  generate
+    for (bank_idx = 0; bank_idx < RDD_BANKS; bank_idx = bank_idx + 1) begin : g_cand
+      assign cand_valid[bank_idx] = u_rcm.g_bank[bank_idx].u_ffs.rdd_rcm_cand_valid_q;
+      assign cand_row[bank_idx*RDD_ROW_W+:RDD_ROW_W] =
+          u_rcm.g_bank[bank_idx].u_ffs.rdd_rcm_cand_row_q;
+    end
+  endgenerate
+
+  reg [RDD_SLOTS-1:0] live_refs;
+  reg [RDD_SLOTS-1:0] ckpt_refs[0:RDD_CKPTS-1];
+  reg [RDD_SLOTS-1:0] in_queue;
+  reg [RDD_SLOTS-1:0] new_bits;
+  reg [RDD_SLOTS-1:0] cand_bits;
+  reg [RDD_CKPTS-1:0] owned;
+
+  always @(*) begin : invariant_sets
+    integer entry;
+    integer ckpt;
+    integer bank;
+    integer pos;
+
+    live_refs = {RDD_SLOTS{1'b0}};
+    for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+      ckpt_refs[ckpt] = {RDD_SLOTS{1'b0}};
+    end
+    for (entry = 0; entry < RDD_MAP_ENTRIES; entry = entry + 1) begin
+      if (live_written_q[entry]) begin
+        live_refs[live_slot_q[entry]] = 1'b1;
+      end
+      for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+        if (ckpt_written_q[ckpt][entry]) begin
+          ckpt_refs[ckpt][ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+entry]] = 1'b1;
+        end
+      end
+    end
+
+    in_queue  = {RDD_SLOTS{1'b0}};
+    cand_bits = {RDD_SLOTS{1'b0}};
+    for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
+      for (pos = 0; pos < QUEUE_DEPTH; pos = pos + 1) begin
+        if (pos < queue_cnt[bank*QCNT_W+:QCNT_W]) begin
+          in_queue[bank*RDD_BANK_SLOTS+queue_entries[(bank*QUEUE_DEPTH+pos)*RDD_ROW_W+:RDD_ROW_W]]
+              = 1'b1;
+        end
+      end
+      if (cand_valid[bank]) begin
+        cand_bits[bank*RDD_BANK_SLOTS+cand_row[bank*RDD_ROW_W+:RDD_ROW_W]] = 1'b1;
+      end
+    end
+
+    new_bits = {RDD_SLOTS{1'b0}};
+    if (new_valid_r3[0]) begin
+      new_bits[new_slot_r3[0+:RDD_SLOT_W]] = 1'b1;
+    end
+    if (new_valid_r3[1]) begin
+      new_bits[new_slot_r3[RDD_SLOT_W+:RDD_SLOT_W]] = 1'b1;
+    end
+
+    owned = {RDD_CKPTS{1'b0}};
+    if (tgt_valid_q) begin
+      owned[tgt_q] = 1'b1;
+    end
+    if (pend_cnt_q != 2'd0) begin
+      owned[pend0_q] = 1'b1;
+    end
+    if (pend_cnt_q == 2'd2) begin
+      owned[pend1_q] = 1'b1;
+    end
+  end
+
+  wire quiet1 = ((phase_q == PHASE_HALT) && (halt_cycles_q >= 3'd1)) ||
+      (phase_q == PHASE_DISCARDED);
+  wire quiet2 = ((phase_q == PHASE_HALT) && (halt_cycles_q >= 3'd2)) ||
+      (phase_q == PHASE_DISCARDED);
+  wire quiet3 = ((phase_q == PHASE_HALT) && (halt_cycles_q >= 3'd3)) ||
+      (phase_q == PHASE_DISCARDED) || restore_live;
+
+  always @(*) begin : invariants
+    integer entry;
+    integer other;
+    integer ckpt;
+    integer bank;
+    integer pos;
+    integer later;
+    reg closing2;
+    reg closing3;
+    reg freeing;
+
+    if (reset_done) begin
+      // Neighbour models
+      assert (phase_q != 2'd3);
+      assert (halt_cycles_q <= 3'd5);
+      assert (pend_cnt_q <= 2'd2);
+      assert (target_ckpt == tgt_q);
+      assert (free_valid == (free_mask != {RDD_CKPTS{1'b0}}));
+      if (tgt_valid_q) begin
+        assert (tgt_q < RDD_CKPTS);
+      end
+      if (pend_cnt_q != 2'd0) begin
+        assert (pend0_q < RDD_CKPTS);
+        assert (!(tgt_valid_q && tgt_q == pend0_q));
+      end
+      if (pend_cnt_q == 2'd2) begin
+        assert (pend1_q < RDD_CKPTS);
+        assert (pend1_q != pend0_q);
+        assert (!(tgt_valid_q && tgt_q == pend1_q));
+      end
+      if (phase_q != PHASE_RUN) begin
+        assert (!ready_q);
+        assert (tgt_valid_q);
+      end
+      if (phase_q == PHASE_DISCARDED) begin
+        assert (pend_cnt_q == 2'd0);
+      end
+      if (quiet1 || restore_live) begin
+        assert (valid_r1 == 2'b00);
+      end
+      if (quiet2 || restore_live) begin
+        assert (alloc_r2 == 2'b00);
+        assert (close_r2 == RDD_CLOSE_NONE);
+      end
+      if (quiet3) begin
+        assert (new_valid_r3 == 2'b00);
+        assert (cps_old_valid_r3 == 2'b00);
+        assert (close_r3 == RDD_CLOSE_NONE);
+      end
+      if (restore_live) begin
+        assert (phase_q == PHASE_RUN);
+        assert (!ready_q);
+        assert (tgt_valid_q);
+        assert (pend_cnt_q == 2'd0);
+        assert (!free_valid);
+      end
+
+      // Checkpoint lifetime: alive while owned by the ivl model, and until
+      // the registered free lands
+      for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+        closing2 = (close_r2 != RDD_CLOSE_NONE) && (close_ckpt_r2 == ckpt[RDD_CKPT_W-1:0]);
+        freeing  = free_valid && free_mask[ckpt];
+        if (!owned[ckpt]) begin
+          assert (ckpt_alive_q[ckpt] == freeing);
+          assert (!closing2);
+        end else if (closing2) begin
+          assert (ckpt_alive_q[ckpt] == freeing);
+        end else begin
+          assert (ckpt_alive_q[ckpt] && !freeing);
+        end
+      end
+
+      // cps maps equal the shadow maps
+      assert (u_cps.u_maps.rdd_cps_live_written_q == live_written_q);
+      for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+        assert (u_cps.u_maps.rdd_cps_ckpt_written_q[ckpt] == ckpt_written_q[ckpt]);
+      end
+      for (entry = 0; entry < RDD_MAP_ENTRIES; entry = entry + 1) begin
+        if (live_written_q[entry]) begin
+          assert (u_cps.u_maps.rdd_cps_live_slot_q[entry] == live_slot_q[entry]);
+          assert (live_slot_q[entry][RDD_SLOT_W-1] == entry[0]);
+        end
+        for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+          if (ckpt_written_q[ckpt][entry]) begin
+            assert (u_cps.u_maps.rdd_cps_ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+entry] ==
+                    ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+entry]);
+            assert (ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+entry][RDD_SLOT_W-1] == entry[0]);
+          end
+        end
+      end
+
+      // No slot twice in one map
+      for (entry = 0; entry < RDD_MAP_ENTRIES; entry = entry + 1) begin
+        for (other = entry + 1; other < RDD_MAP_ENTRIES; other = other + 1) begin
+          if (live_written_q[entry] && live_written_q[other]) begin
+            assert (live_slot_q[entry] != live_slot_q[other]);
+          end
+          for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+            if (ckpt_written_q[ckpt][entry] && ckpt_written_q[ckpt][other]) begin
+              assert (ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+entry] !=
+                      ckpt_slot_q[ckpt*RDD_MAP_ENTRIES+other]);
+            end
+          end
+        end
+      end
+
+      // Matrix rows equal the maps, the r3 updates applied
+      assert (live_after == live_refs);
+      for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
+        closing3 = (close_r3 != RDD_CLOSE_NONE) && (close_ckpt_r3 == ckpt[RDD_CKPT_W-1:0]);
+        if (closing3) begin
+          assert (u_rcm.rdd_rcm_ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS] == {RDD_SLOTS{1'b0}});
+          assert (snap_row == ckpt_refs[ckpt]);
+        end else if (ckpt_alive_q[ckpt]) begin
+          assert (u_rcm.rdd_rcm_ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS] == ckpt_refs[ckpt]);
+        end else begin
+          assert (u_rcm.rdd_rcm_ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS] == {RDD_SLOTS{1'b0}});
+        end
+      end
+
+      // Allocation row holds the queues and the slots on their way to the live row
+      assert (alloc_row == (in_queue | new_bits));
+      assert ((in_queue & new_bits) == {RDD_SLOTS{1'b0}});
+      if (new_valid_r3 == 2'b11) begin
+        assert (new_slot_r3[0+:RDD_SLOT_W] != new_slot_r3[RDD_SLOT_W+:RDD_SLOT_W]);
+      end
+      for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
+        assert (queue_cnt[bank*QCNT_W+:QCNT_W] <= QUEUE_DEPTH);
+        for (pos = 0; pos < QUEUE_DEPTH; pos = pos + 1) begin
+          for (later = pos + 1; later < QUEUE_DEPTH; later = later + 1) begin
+            if (later < queue_cnt[bank*QCNT_W+:QCNT_W]) begin
+              assert (queue_entries[(bank*QUEUE_DEPTH+pos)*RDD_ROW_W+:RDD_ROW_W] !=
+                      queue_entries[(bank*QUEUE_DEPTH+later)*RDD_ROW_W+:RDD_ROW_W]);
+            end
+          end
+        end
+      end
+
+      // Free vector and encoder candidates are never in use
+      assert ((free_vec & (mapped_rows | new_bits)) == {RDD_SLOTS{1'b0}});
+      assert ((cand_bits & column) == {RDD_SLOTS{1'b0}});
+    end
+  end
+
+  // Cover: a slot handed out a second time, so it was freed in between
+
+  reg [RDD_SLOTS-1:0] given_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      given_q <= {RDD_SLOTS{1'b0}};
+    end else begin
+      if (alloc_r2[0]) begin
+        given_q[slot0_r2] <= 1'b1;
+      end
+      if (alloc_r2[1]) begin
+        given_q[slot1_r2] <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (reset_done) begin
+      cover ((alloc_r2[0] && given_q[slot0_r2]) || (alloc_r2[1] && given_q[slot1_r2]));
+    end
+  end
+
   // Properties
 
   always @(*) begin : properties
@@ -497,6 +755,12 @@ module rdd_rcm_formal (
       end
       if (alloc_r2 == 2'b11) begin
         assert (slot0_r2 != slot1_r2);
+      end
+      if (alloc_r2[0]) begin
+        assert (in_queue[slot0_r2]);
+      end
+      if (alloc_r2[1]) begin
+        assert (in_queue[slot1_r2]);
       end
 
       // Exclusive ownership
