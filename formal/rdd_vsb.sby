@@ -1,10 +1,17 @@
 # Ordered, verified, exactly-once release of rdd_vsb
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 17
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 32
+vcd_sim on
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . --top rdd_vsb_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_formal.sv
