@@ -1,10 +1,17 @@
 # No core request reaches the fabric before its checker copy compared clean
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 16
+prove: mode prove
+prove: depth 5
+cover: mode cover
+cover: depth 16
+vcd_sim on
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I . -D RDD_FORMAL_CLEAN --top rdd_stg_formal rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv

@@ -131,7 +131,7 @@ module rdd_stg_formal (
 
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
-  localparam CNT_W = 3;
+  localparam CNT_W = 4;
   localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
   localparam B_W = RDD_CORE_ID_W + 2;
   localparam BUNDLE_W = 4 + (1 + B_W) + (1 + R_W) + (1 + RDD_LINE_W) + RDD_IRQ_W + 1 + 1 + 1 + 2 + 4
@@ -768,10 +768,8 @@ module rdd_stg_formal (
   reg [2:1] aw_watch_h;
   reg [4:3] ar_clean_h;
   reg [4:3] aw_clean_h;
-  reg [CNT_W-1:0] ar_clean_cnt_q;
-  reg [CNT_W-1:0] aw_clean_cnt_q;
-  reg [CNT_W-1:0] ar_fab_cnt_q;
-  reg [CNT_W-1:0] aw_fab_cnt_q;
+  reg [CNT_W-1:0] ar_credit_q;
+  reg [CNT_W-1:0] aw_credit_q;
 
   wire ar_checked = ar_watch_h[2] && chk_arvalid && (chk_ar_req == watch_ar);
   wire aw_checked = aw_watch_h[2] && chk_awvalid && (chk_aw_req == watch_aw);
@@ -779,10 +777,21 @@ module rdd_stg_formal (
       (fab_ar_req == watch_ar);
   wire aw_fab_evt = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1] &&
       (fab_aw_req == watch_aw);
-  wire [CNT_W:0] ar_clean_total = {1'b0, ar_clean_cnt_q} + {{CNT_W{1'b0}}, ar_clean_h[4]};
-  wire [CNT_W:0] aw_clean_total = {1'b0, aw_clean_cnt_q} + {{CNT_W{1'b0}}, aw_clean_h[4]};
-  wire [CNT_W:0] ar_fab_total = {1'b0, ar_fab_cnt_q} + {{CNT_W{1'b0}}, ar_fab_evt};
-  wire [CNT_W:0] aw_fab_total = {1'b0, aw_fab_cnt_q} + {{CNT_W{1'b0}}, aw_fab_evt};
+
+  // Clean compares not yet used by a fabric request. The credit saturates,
+  // which can only take credit away, so the check stays sound for any
+  // number of requests.
+  wire [CNT_W:0] ar_credit_total = {1'b0, ar_credit_q} + {{CNT_W{1'b0}}, ar_clean_h[4]};
+  wire [CNT_W:0] aw_credit_total = {1'b0, aw_credit_q} + {{CNT_W{1'b0}}, aw_clean_h[4]};
+  wire [CNT_W:0] ar_credit_left = ar_credit_total - {{CNT_W{1'b0}}, ar_fab_evt};
+  wire [CNT_W:0] aw_credit_left = aw_credit_total - {{CNT_W{1'b0}}, aw_fab_evt};
+
+  function [CNT_W-1:0] saturate;
+    input [CNT_W:0] credit;
+    begin
+      saturate = credit[CNT_W] ? {CNT_W{1'b1}} : credit[CNT_W-1:0];
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -790,27 +799,106 @@ module rdd_stg_formal (
       aw_watch_h <= 2'b00;
       ar_clean_h <= 2'b00;
       aw_clean_h <= 2'b00;
-      ar_clean_cnt_q <= {CNT_W{1'b0}};
-      aw_clean_cnt_q <= {CNT_W{1'b0}};
-      ar_fab_cnt_q <= {CNT_W{1'b0}};
-      aw_fab_cnt_q <= {CNT_W{1'b0}};
+      ar_credit_q <= {CNT_W{1'b0}};
+      aw_credit_q <= {CNT_W{1'b0}};
     end else begin
       ar_watch_h <= {ar_watch_h[1], main_arvalid && main_arready && (main_ar_req == watch_ar)};
       aw_watch_h <= {aw_watch_h[1], main_awvalid && main_awready && (main_aw_req == watch_aw)};
       ar_clean_h <= {ar_clean_h[3], ar_checked};
       aw_clean_h <= {aw_clean_h[3], aw_checked};
-      ar_clean_cnt_q <= ar_clean_total[CNT_W-1:0];
-      aw_clean_cnt_q <= aw_clean_total[CNT_W-1:0];
-      ar_fab_cnt_q <= ar_fab_total[CNT_W-1:0];
-      aw_fab_cnt_q <= aw_fab_total[CNT_W-1:0];
+      ar_credit_q <= saturate(ar_credit_left);
+      aw_credit_q <= saturate(aw_credit_left);
     end
   end
 
-  // Keep the counters in range
-  always @(*) begin
-    assume (ar_clean_cnt_q != {CNT_W{1'b1}});
-    assume (aw_clean_cnt_q != {CNT_W{1'b1}});
+`ifdef RDD_FORMAL_CLEAN
+  // Cover: a read held behind a buffered store and later sent to the fabric
+
+  reg held_valid_q;
+  reg [AR_REQ_W-1:0] held_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      held_req_q <= {AR_REQ_W{1'b0}};
+    end else if (stg_read_held) begin
+      held_valid_q <= 1'b1;
+      held_req_q <= u_stg.u_issue.slot_q;
+    end
   end
+
+  always @(*) begin
+    if (reset_done) begin
+      cover (held_valid_q && fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1] &&
+             fab_ar_req == held_req_q);
+    end
+  end
+`endif
+
+`ifdef RDD_FORMAL_CLEAN
+  // Induction invariants: watched requests waiting in the read queue, the read
+  // slot, the special write pair and the fabric registers never outnumber the
+  // unused clean compares
+
+  localparam AW_W = AW_REQ_W + 1;
+
+  reg [3:0] ar_waiting;
+  wire special_live = (u_stg.u_issue.sp_state_q == 3'd1) || (u_stg.u_issue.sp_state_q == 3'd3) ||
+      ((u_stg.u_issue.sp_state_q == 3'd2) && !u_stg.u_issue.sp_cancel_q);
+  reg [3:0] aw_waiting;
+
+  always @(*) begin : waiting_requests
+    integer pos;
+    reg [1:0] slot;
+
+    ar_waiting = 4'd0;
+    for (pos = 0; pos < 4; pos = pos + 1) begin
+      slot = u_stg.u_issue.u_read_queue.rd_ptr_q + pos[1:0];
+      if (pos < u_stg.u_issue.u_read_queue.count_q &&
+          u_stg.u_issue.u_read_queue.mem_q[slot] == watch_ar) begin
+        ar_waiting = ar_waiting + 4'd1;
+      end
+    end
+    if (u_stg.u_issue.slot_valid_q && u_stg.u_issue.slot_q == watch_ar) begin
+      ar_waiting = ar_waiting + 4'd1;
+    end
+    if (u_stg.u_fabric.ar_valid_q && u_stg.u_fabric.ar_q == watch_ar) begin
+      ar_waiting = ar_waiting + 4'd1;
+    end
+
+    aw_waiting = 4'd0;
+    for (pos = 0; pos < 2; pos = pos + 1) begin
+      slot = {1'b0, u_stg.u_fabric.u_aw_queue.rd_ptr_q ^ pos[0]};
+      if (pos < u_stg.u_fabric.u_aw_queue.count_q &&
+          u_stg.u_fabric.u_aw_queue.mem_q[slot[0]] == {1'b0, watch_aw}) begin
+        aw_waiting = aw_waiting + 4'd1;
+      end
+    end
+    if (u_stg.u_issue.wp_aw_valid_q && u_stg.u_issue.wp_aw_q == watch_aw) begin
+      aw_waiting = aw_waiting + 4'd1;
+    end
+  end
+
+  always @(*) begin
+    if (reset_done) begin
+      assert (u_stg.u_issue.u_read_queue.count_q <= 3'd4);
+      assert (u_stg.u_issue.u_read_queue.wr_ptr_q ==
+              u_stg.u_issue.u_read_queue.rd_ptr_q + u_stg.u_issue.u_read_queue.count_q[1:0]);
+      assert (u_stg.u_fabric.u_aw_queue.count_q <= 2'd2);
+      assert (u_stg.u_fabric.u_aw_queue.wr_ptr_q ==
+              (u_stg.u_fabric.u_aw_queue.rd_ptr_q ^ u_stg.u_fabric.u_aw_queue.count_q[0]));
+      assert (u_stg.u_issue.sp_state_q <= 3'd4);
+      if (special_live && u_stg.u_issue.sp_wp_q) begin
+        assert (u_stg.u_issue.wp_aw_valid_q);
+      end
+      if (special_live && !u_stg.u_issue.sp_wp_q) begin
+        assert (u_stg.u_issue.slot_valid_q);
+      end
+      assert (ar_waiting <= ar_credit_q);
+      assert (aw_waiting <= aw_credit_q);
+    end
+  end
+`endif
 
   // Properties
 
@@ -822,8 +910,8 @@ module rdd_stg_formal (
       end
 `endif
 `ifdef RDD_FORMAL_CLEAN
-      assert (ar_fab_total <= ar_clean_total);
-      assert (aw_fab_total <= aw_clean_total);
+      assert (ar_credit_total >= {{CNT_W{1'b0}}, ar_fab_evt});
+      assert (aw_credit_total >= {{CNT_W{1'b0}}, aw_fab_evt});
 `endif
     end
   end
