@@ -13,12 +13,33 @@ module rdd_vsb_props (
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_strb,
-    stg_rel_ready
+    stg_rel_ready,
+    head_q,
+    tail_q,
+    rel_q,
+    sent_q,
+    target_tag_q,
+    entry_valid,
+    entry_verified,
+    entry_gran,
+    entry_tag,
+    entry_mask,
+    read_valid,
+    read_gran,
+    out_count,
+    out_rd,
+    out_wr,
+    out_gran,
+    open_q,
+    open_gran
 );
 
   `include "rdd_defs.vh"
 
   localparam STALL_MAX = 8;
+  localparam N = RDD_VSB_ENTRIES;
+  localparam IDX_W = RDD_VSB_IDX_W;
+  localparam PTR_W = RDD_VSB_IDX_W + 1;
 
   input logic clk;
   input logic rst_n;
@@ -34,6 +55,24 @@ module rdd_vsb_props (
   input logic [RDD_GRAN_W-1:0] vsb_rel_addr;
   input logic [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
   input logic stg_rel_ready;
+  input logic [PTR_W-1:0] head_q;
+  input logic [PTR_W-1:0] tail_q;
+  input logic [PTR_W-1:0] rel_q;
+  input logic [PTR_W-1:0] sent_q;
+  input logic [RDD_TAG_W-1:0] target_tag_q;
+  input logic [N-1:0] entry_valid;
+  input logic [N-1:0] entry_verified;
+  input logic [RDD_GRAN_W-1:0] entry_gran[N];
+  input logic [RDD_TAG_W-1:0] entry_tag[N];
+  input logic [RDD_AXI_STRB_W-1:0] entry_mask[N];
+  input logic read_valid;
+  input logic [RDD_GRAN_W-1:0] read_gran;
+  input logic [1:0] out_count;
+  input logic out_rd;
+  input logic out_wr;
+  input logic [RDD_GRAN_W-1:0] out_gran[2];
+  input logic open_q;
+  input logic [RDD_GRAN_W-1:0] open_gran;
 
   typedef struct packed {
     logic [RDD_GRAN_W-1:0] gran;
@@ -80,6 +119,80 @@ module rdd_vsb_props (
     end
     tail_open = 1'b1;
   endtask
+
+  // Buffer entries against the model: position p from the head holds model
+  // entry p - sent_q once the sent ones are passed
+  logic [PTR_W-1:0] count;
+  logic [PTR_W-1:0] issued;
+  logic entries_ok;
+  logic order_ok;
+  logic pipe_ok;
+  logic open_ok;
+
+  always_comb begin
+    int idx;
+    int next;
+    int unsent;
+    int queued_out;
+    logic [RDD_TAG_W-1:0] offset;
+    logic [RDD_TAG_W-1:0] next_offset;
+
+    count = tail_q - head_q;
+    issued = rel_q - head_q;
+    entries_ok = count <= N && sent_q <= issued && issued <= count &&
+        int'(count) - int'(sent_q) == entries.size();
+    order_ok = 1'b1;
+    for (int pos = 0; pos < N; pos++) begin
+      idx = (int'(head_q[IDX_W-1:0]) + pos) % N;
+      next = (idx + 1) % N;
+      unsent = pos - int'(sent_q);
+      if (entry_valid[idx] != (pos < int'(count))) entries_ok = 1'b0;
+      if (pos < int'(count) && unsent >= 0 && unsent < entries.size()) begin
+        if (entry_gran[idx] != entries[unsent].gran || entry_tag[idx] != entries[unsent].tag ||
+            entry_mask[idx] != entries[unsent].strb ||
+            entry_verified[idx] != entries[unsent].verified) begin
+          entries_ok = 1'b0;
+        end
+      end
+      if (pos < int'(issued) && !entry_verified[idx]) entries_ok = 1'b0;
+
+      // Verified entries first, then unverified ones by growing tag
+      offset = entry_tag[idx] - target_tag_q;
+      next_offset = entry_tag[next] - target_tag_q;
+      if (pos < int'(count) && !entry_verified[idx] && !rbk_discard && offset == '0) begin
+        order_ok = 1'b0;
+      end
+      if (pos + 1 < int'(count)) begin
+        if (entry_verified[next] && !entry_verified[idx]) order_ok = 1'b0;
+        if (!entry_verified[idx] && !entry_verified[next] && offset > next_offset) order_ok = 1'b0;
+      end
+    end
+
+    // Read stage and output queue carry the next unreleased entries
+    pipe_ok = {1'b0, issued} == {1'b0, sent_q} + {3'b000, out_count} + {4'b0000, read_valid} &&
+        {1'b0, out_count} + {2'b00, read_valid} <= 3'd2 && out_wr == (out_rd ^ out_count[0]);
+    if (out_count != 2'd0 && (entries.size() < 1 || out_gran[out_rd] != entries[0].gran)) begin
+      pipe_ok = 1'b0;
+    end
+    if (out_count == 2'd2 && (entries.size() < 2 || out_gran[!out_rd] != entries[1].gran)) begin
+      pipe_ok = 1'b0;
+    end
+    queued_out = int'(out_count);
+    if (read_valid) begin
+      if (entries.size() <= queued_out) begin
+        pipe_ok = 1'b0;
+      end else if (read_gran != entries[queued_out].gran) begin
+        pipe_ok = 1'b0;
+      end
+    end
+
+    // The open tail granule is the newest, unverified entry
+    open_ok = open_q == tail_open;
+    if (open_q &&
+        (entries.size() == 0 || open_gran != entries[$].gran || entries[$].verified)) begin
+      open_ok = 1'b0;
+    end
+  end
 
   always_comb begin
     head_ok = 1'b0;
@@ -144,6 +257,30 @@ module rdd_vsb_props (
   assert property (@(posedge clk) disable iff (!rst_n) stall <= STALL_MAX)
   else $error("rdd_vsb_props: a verified entry waits %0d cycles without a release", stall);
 
+  a_entries_match_model :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_ok)
+  else $error("rdd_vsb_props: buffer entries (count %0d, sent %0d) differ from the model (%0d)",
+              count, sent_q, entries.size());
+
+  a_verified_first :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("rdd_vsb_props: an unverified entry precedes a verified one or its tags go back");
+
+  a_release_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok)
+  else $error("rdd_vsb_props: release pipeline (issued %0d, out %0d, read %0b) is out of step",
+              issued, out_count, read_valid);
+
+  a_open_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) open_ok)
+  else $error("rdd_vsb_props: open tail granule is not the newest unverified entry");
+
+  a_waiting_head_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stall <= 2 && (stall == 0 || out_count != 2'd0 || read_valid) &&
+      (stall < 2 || out_count != 2'd0))
+  else $error("rdd_vsb_props: a verified head waits %0d cycles with nothing read", stall);
+
 endmodule
 
 bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
@@ -160,5 +297,23 @@ bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
     .vsb_rel_valid(vsb_rel_valid),
     .vsb_rel_addr(vsb_rel_addr),
     .vsb_rel_strb(vsb_rel_strb),
-    .stg_rel_ready(stg_rel_ready)
+    .stg_rel_ready(stg_rel_ready),
+    .head_q(rdd_vsb_head_q),
+    .tail_q(rdd_vsb_tail_q),
+    .rel_q(rdd_vsb_rel_q),
+    .sent_q(rdd_vsb_sent_q),
+    .target_tag_q(rdd_vsb_target_tag_q),
+    .entry_valid(u_entries.rdd_vsb_valid_q),
+    .entry_verified(u_entries.rdd_vsb_verified_q),
+    .entry_gran(u_entries.rdd_vsb_gran_q),
+    .entry_tag(u_entries.rdd_vsb_tag_q),
+    .entry_mask(u_entries.rdd_vsb_mask_q),
+    .read_valid(u_rel.rdd_vsb_read_valid_q),
+    .read_gran(u_rel.rdd_vsb_read_gran_q),
+    .out_count(u_rel.rdd_vsb_out_count_q),
+    .out_rd(u_rel.rdd_vsb_out_rd_q),
+    .out_wr(u_rel.rdd_vsb_out_wr_q),
+    .out_gran(u_rel.rdd_vsb_out_gran_q),
+    .open_q(u_tail.rdd_vsb_open_q),
+    .open_gran(u_tail.rdd_vsb_open_gran_q)
 );
