@@ -21,7 +21,24 @@ module rdd_stg_props (
     fab_awvalid,
     fab_awready,
     fab_awid,
-    fab_aw_req
+    fab_aw_req,
+    rq_mem,
+    rq_rd_ptr,
+    rq_wr_ptr,
+    rq_count,
+    slot_valid,
+    slot_req,
+    fab_ar_valid,
+    fab_ar_word,
+    wp_aw_valid,
+    wp_aw_req,
+    awq_mem,
+    awq_rd_ptr,
+    awq_wr_ptr,
+    awq_count,
+    sp_state,
+    sp_wp,
+    sp_cancel
 );
 
   `include "rdd_defs.vh"
@@ -30,6 +47,13 @@ module rdd_stg_props (
 
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
+  localparam AW_W = AW_REQ_W + 1;
+  localparam RQ_DEPTH = 4;
+  localparam AWQ_DEPTH = 2;
+  localparam [2:0] SP_ASK = 3'd1;
+  localparam [2:0] SP_ANS = 3'd2;
+  localparam [2:0] SP_SEND = 3'd3;
+  localparam [2:0] SP_WAIT = 3'd4;
 
   input logic clk;
   input logic rst_n;
@@ -53,6 +77,23 @@ module rdd_stg_props (
   input logic fab_awready;
   input logic [RDD_FAB_ID_W-1:0] fab_awid;
   input logic [AW_REQ_W-1:0] fab_aw_req;
+  input logic [AR_REQ_W-1:0] rq_mem[RQ_DEPTH];
+  input logic [1:0] rq_rd_ptr;
+  input logic [1:0] rq_wr_ptr;
+  input logic [2:0] rq_count;
+  input logic slot_valid;
+  input logic [AR_REQ_W-1:0] slot_req;
+  input logic fab_ar_valid;
+  input logic [AR_REQ_W-1:0] fab_ar_word;
+  input logic wp_aw_valid;
+  input logic [AW_REQ_W-1:0] wp_aw_req;
+  input logic [AW_W-1:0] awq_mem[AWQ_DEPTH];
+  input logic awq_rd_ptr;
+  input logic awq_wr_ptr;
+  input logic [1:0] awq_count;
+  input logic [2:0] sp_state;
+  input logic sp_wp;
+  input logic sp_cancel;
 
   int history;
   int ar_clean[logic [AR_REQ_W-1:0]];
@@ -80,6 +121,49 @@ module rdd_stg_props (
         (ar_clean_now && ar_req_h[4] == fab_ar_req);
     aw_issue_ok = (aw_clean.exists(fab_aw_req) && aw_clean[fab_aw_req] > 0) ||
         (aw_clean_now && aw_req_h[4] == fab_aw_req);
+  end
+
+  // Requests on their way to the fabric, and whether the clean compares of
+  // each word cover them. The credit tables are associative arrays, which
+  // always_comb cannot follow, so the check is taken from the settled state
+  // on the falling edge.
+  logic ar_waiting_ok;
+  logic aw_waiting_ok;
+  logic special_live;
+
+  assign special_live = sp_state == SP_ASK || sp_state == SP_SEND ||
+      (sp_state == SP_ANS && !sp_cancel);
+
+  always @(negedge clk) begin
+    int ar_waiting[logic [AR_REQ_W-1:0]];
+    int aw_waiting[logic [AW_REQ_W-1:0]];
+    logic [AR_REQ_W-1:0] ar_word;
+    logic [AW_W-1:0] aw_word;
+
+    ar_waiting.delete();
+    aw_waiting.delete();
+    for (int pos = 0; pos < RQ_DEPTH; pos++) begin
+      ar_word = rq_mem[(int'(rq_rd_ptr) + pos) % RQ_DEPTH];
+      if (pos < int'(rq_count)) ar_waiting[ar_word] = ar_waiting[ar_word] + 1;
+    end
+    if (slot_valid) ar_waiting[slot_req] = ar_waiting[slot_req] + 1;
+    if (fab_ar_valid) ar_waiting[fab_ar_word] = ar_waiting[fab_ar_word] + 1;
+    ar_waiting_ok = 1'b1;
+    foreach (ar_waiting[word]) begin
+      if (!ar_clean.exists(word) || ar_clean[word] < ar_waiting[word]) ar_waiting_ok = 1'b0;
+    end
+
+    for (int pos = 0; pos < AWQ_DEPTH; pos++) begin
+      aw_word = awq_mem[(int'(awq_rd_ptr) + pos) % AWQ_DEPTH];
+      if (pos < int'(awq_count) && !aw_word[AW_W-1]) begin
+        aw_waiting[aw_word[AW_REQ_W-1:0]] = aw_waiting[aw_word[AW_REQ_W-1:0]] + 1;
+      end
+    end
+    if (wp_aw_valid) aw_waiting[wp_aw_req] = aw_waiting[wp_aw_req] + 1;
+    aw_waiting_ok = 1'b1;
+    foreach (aw_waiting[word]) begin
+      if (!aw_clean.exists(word) || aw_clean[word] < aw_waiting[word]) aw_waiting_ok = 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -125,6 +209,26 @@ module rdd_stg_props (
   assert property (@(posedge clk) disable iff (!rst_n) aw_core_issue |-> aw_issue_ok)
   else $error("rdd_stg_props: fabric AW %h was not compared clean", fab_aw_req);
 
+  // Issue queues and the special request engine
+  a_queues_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_count <= RQ_DEPTH && rq_wr_ptr == rq_rd_ptr + rq_count[1:0] &&
+      awq_count <= AWQ_DEPTH && awq_wr_ptr == (awq_rd_ptr ^ awq_count[0]))
+  else $error("rdd_stg_props: read or AW queue count and pointers disagree");
+
+  a_special_holds_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sp_state <= SP_WAIT && (!special_live || (sp_wp ? wp_aw_valid : slot_valid)))
+  else $error("rdd_stg_props: special engine in state %0d without its request", sp_state);
+
+  a_ar_waiting_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_waiting_ok)
+  else $error("rdd_stg_props: a read waiting for the fabric has no clean compare left");
+
+  a_aw_waiting_compared :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_waiting_ok)
+  else $error("rdd_stg_props: a special write waiting for the fabric has no clean compare left");
+
 endmodule
 
 bind rdd_stg rdd_stg_props #(
@@ -168,5 +272,22 @@ bind rdd_stg rdd_stg_props #(
     .fab_aw_req({
       fab_awid[RDD_CORE_ID_W-1:0], fab_awaddr, fab_awlen, fab_awsize, fab_awburst, fab_awlock,
       fab_awcache, fab_awprot, fab_awuser
-    })
+    }),
+    .rq_mem(u_issue.u_read_queue.mem_q),
+    .rq_rd_ptr(u_issue.u_read_queue.rd_ptr_q),
+    .rq_wr_ptr(u_issue.u_read_queue.wr_ptr_q),
+    .rq_count(u_issue.u_read_queue.count_q),
+    .slot_valid(u_issue.slot_valid_q),
+    .slot_req(u_issue.slot_q),
+    .fab_ar_valid(u_fabric.ar_valid_q),
+    .fab_ar_word(u_fabric.ar_q),
+    .wp_aw_valid(u_issue.wp_aw_valid_q),
+    .wp_aw_req(u_issue.wp_aw_q),
+    .awq_mem(u_fabric.u_aw_queue.mem_q),
+    .awq_rd_ptr(u_fabric.u_aw_queue.rd_ptr_q),
+    .awq_wr_ptr(u_fabric.u_aw_queue.wr_ptr_q),
+    .awq_count(u_fabric.u_aw_queue.count_q),
+    .sp_state(u_issue.sp_state_q),
+    .sp_wp(u_issue.sp_wp_q),
+    .sp_cancel(u_issue.sp_cancel_q)
 );
