@@ -7,10 +7,12 @@ intervals, an 8-entry store buffer and a 4-entry replay log. Each proof has a
 harness ``formal/rdd_<unit>_formal.sv`` that instantiates the unit, drives its
 inputs from free values under the rules of its neighbours, keeps shadow state
 and checks the property with immediate assertions over that registered
-history. ``make formal`` runs ``formal/run.sh``, which puts every task under
-``$(BUILD_DIR)/formal``, prints each task's result, mode, depth and run time,
-and exits non-zero unless every task reports PASS. A failed proof, an
-undecided induction and a time-out (15 minutes a task) all fail the run.
+history. ``make formal`` runs ``formal/run.sh``, which runs every task
+three at a time (``FORMAL_JOBS`` sets the number) under
+``$(BUILD_DIR)/formal`` and prints each task's result, mode, depth and run
+time. It exits non-zero unless every task reports PASS. A failed proof, an
+undecided induction, a cover that is not reached, a missing log or status
+line and a time-out (15 minutes a task) all fail the run.
 
 The same properties are written as concurrent SVA in the bound checkers
 ``dv/checkers/rdd_<unit>_props.sv``, so they also run in the Verilator
@@ -19,87 +21,87 @@ simulations that compile them.
 Results
 -------
 
-An unbounded proof is a k-induction: the base case checks every trace from
-reset up to k cycles, and the induction step shows that k cycles in which
-every assertion holds are always followed by one more. The harness of such a
-proof carries the invariants that make its property inductive, written as
-ordinary assertions, so they are proved along with it. A bounded result covers
-every trace from reset up to the stated number of cycles and says nothing
-beyond it. The times below are wall-clock from one ``make formal`` on an
-8-core machine shared with other builds (load average near 20). That run
-took 16 minutes of wall-clock time but only 4.6 minutes of processor time,
-and ``rdd_stg_clean`` alone took 216 s instead of 702 s in an earlier run at
-lower load.
+Every proof is a k-induction: the base case checks every trace from reset up
+to k cycles, and the induction step shows that k cycles in which every
+assertion holds are always followed by one more. The harness of each proof
+carries the invariants that make its property inductive, written as ordinary
+assertions, so they are proved along with it. Each of the three harnesses
+that used to be bounded also has a cover task (``mode cover``), which must
+reach the event that the old bound missed. The cover shows that the harness
+can get there at all, which the induction alone does not.
+
+The times below are wall-clock from one ``make formal`` on an 8-core machine
+shared with other builds (load average near 16). That run took 97 s with
+three tasks at a time. The same machine took 225 s for the six tasks one
+after another before the covers and induction invariants were added, at a
+load average near 20.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 34 14 18 8 8
+   :widths: 18 30 14 14 16 8
 
    * - task
      - property
      - engine
      - depth
+     - cover
      - time
-     - result
    * - ``rdd_rcm``
-     - no referenced slot is handed out, no slot is both free and referenced,
-       no slot leaks
+     - no referenced slot is handed out, every slot handed out comes from a
+       prefetch queue, no slot is both free and referenced, no slot leaks
      - smtbmc bitwuzla
-     - bounded, 10 cycles
-     - 171 s
-     - PASS
+     - unbounded (k = 7)
+     - slot reuse, step 13
+     - 74 s, 15 s
    * - ``rdd_stg_stagger``
      - every ``chk_`` output equals the ``main_`` output of two cycles
        earlier
      - smtbmc yices
      - unbounded (k = 4)
-     - 16 s
-     - PASS
+     -
+     - 4 s
    * - ``rdd_stg_clean``
      - no fabric AR or AW carries a core request whose checker copy did not
        compare clean
-     - smtbmc yices
-     - bounded, 16 cycles
-     - 702 s
-     - PASS
+     - smtbmc bitwuzla
+     - unbounded (k = 5)
+     - held read sent, step 10
+     - 25 s, 7 s
    * - ``rdd_vsb``
      - releases are verified, in order and exactly once, and a verified
        store at the head goes out
-     - smtbmc yices
-     - bounded, 17 cycles
-     - 80 s
-     - PASS
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - index wrap, step 28
+     - 55 s, 50 s
    * - ``rdd_rbk``
      - a rollback reaches resume, and its length without the acknowledge
        waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72
      - smtbmc yices
      - unbounded (k = 6)
-     - 3 s
-     - PASS
+     -
+     - 1 s
    * - ``rdd_rpl``
      - no special request reaches the fabric twice, and every replay is
        answered from the log with its own result
      - smtbmc yices
      - unbounded (k = 8)
-     - 8 s
-     - PASS
+     -
+     - 4 s
 
-The depth of a bounded proof limits what it covers:
+Where two times are given, the first is the proof and the second its cover
+task. The covers are these:
 
-- ``rdd_rcm`` at 10 cycles reaches the first hand-outs after reset, a
-  replaced slot returning to the matrix and a snapshot, but not a freed slot
-  handed out again. A freed slot joins the back of its bank's prefetch queue,
-  so it comes out again only after the bank's other free slots, and no trace
-  of 12 cycles from reset reaches that. Depths of 11 and 12 took over 12
-  minutes with each engine we tried (bitwuzla, yices, ``abc bmc3``), so the
-  slot proof stays short of reuse. Reuse is covered in simulation only, where
-  the unit testbench hands out 12,553 slots from 384 under the bound checker.
-- ``rdd_vsb`` at 17 cycles reaches a full buffer (from cycle 9) and the
-  release of a store that retired after a discard (cycle 16), but not the
-  ninth release, where the buffer index wraps (no trace of 17 cycles reaches
-  it).
-- ``rdd_stg_clean`` at 16 cycles covers a few requests through the whole hold
-  pipeline and the fabric master, including a drop at halt.
+- ``rdd_rcm`` hands out a slot that it has handed out before, so the slot was
+  freed and queued again in between. A freed slot joins the back of its
+  bank's prefetch queue, which is why this takes 13 cycles from reset.
+- ``rdd_vsb`` releases its ninth store, whose buffer index wraps to the first
+  entry again, while a younger store is still buffered behind it. The buffer
+  keeps room for six stores in flight, so its occupancy stays low and the
+  ninth release comes only at cycle 28.
+- ``rdd_stg_clean`` holds a read because ``vsb_lookup_hit`` reports a
+  buffered store to its line (``stg_read_held``), and later sends that same
+  request word to the fabric.
 
 Properties
 ----------
@@ -124,7 +126,25 @@ Slot ownership (``rdd_rcm`` with ``rdd_cps``)
       It holds because the reduced build's queues are as deep as a bank. In
       the full build a queue of 8 may leave free slots waiting, so the bound
       checker only asks there that an unreferenced slot does not keep a set
-      column for more than 6 cycles.
+      column for more than 6 cycles;
+    - every slot handed out to a lane is in a prefetch queue.
+
+    The induction rests on these invariants. The cps live and checkpoint
+    maps equal the shadow maps (written bits, and the slot of every written
+    entry). Every written entry holds a slot of its own parity group, and no
+    map holds one slot twice. The live row, once the r3 updates are applied,
+    is exactly the set of slots the live map references. A checkpoint row is
+    empty while its snapshot is in r3, and that snapshot equals the shadow
+    checkpoint map. Otherwise the row is the map's slot set while the
+    checkpoint is alive and empty when it is not. The allocation row is the
+    queued slots plus the slots in r3, every queue holds distinct rows, and
+    no queue holds an r3 slot. The free vector and the encoder candidates
+    hold no slot that is in use. The harness's own models are tied down too:
+    a checkpoint is alive exactly while the ivl model owns it, or until its
+    registered free lands, the pending and target indices are distinct, and
+    the record, r2 and r3 stages are empty from the second, third and fourth
+    halt cycle on and in the restore cycle. The leak bound needs no invariant
+    of its own, because 7 cycles of history are enough for it.
 
 Stagger (``rdd_stg``)
     The whole core-side bundle (ready, AXI readies and responses,
@@ -135,9 +155,19 @@ Stagger (``rdd_stg``)
 Compare before issue (``rdd_stg``)
     One AR and one AW request word are chosen freely at reset. A main request
     with that word accepted in cycle t counts as clean in t+4 if the checker
-    drives the same word with its valid in t+2. The number of fabric requests
-    with a core ID carrying the word must never exceed the number of clean
-    compares. The counters are 3 bits and are kept below 7 by assumption.
+    drives the same word with its valid in t+2. Each clean compare adds a
+    credit and each fabric request with a core ID carrying the word takes one
+    away, and the assertion is that the credit never goes below zero. The
+    credit counter saturates at 15, which can only take credit away, so the
+    check holds for any number of requests.
+
+    The induction rests on three invariants: the read queue and the fabric's
+    AW queue keep their count within depth and their pointers consistent with
+    it, the special request engine holds a valid write pair or read slot
+    while its request is live, and the watched requests waiting in the read
+    queue, the read slot, the fabric's AR register, the write pair and the AW
+    queue never outnumber the credit. The hold pipeline needs none, because 5
+    cycles of history cover it.
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
@@ -149,7 +179,27 @@ Store release (``rdd_vsb``)
     still held. The assertions are that ``vsb_rel_valid`` only shows a
     verified store, that it is the oldest one not yet sent, and that a
     verified store at the head of that order raises ``vsb_rel_valid`` within
-    8 cycles. Together they say that no store is lost or sent twice.
+    8 cycles. Together they say that no store is lost or sent twice. Only the
+    record fields the harness chooses are registered in r1, so the other
+    record bits are constants in the induction as well.
+
+    The induction closes in one step with these invariants. Entry i of the
+    buffer is valid exactly when it lies between head and tail, its granule
+    is the head's sequence number plus its distance from the head, and its
+    tag and state match the shadow (sent below ``rdd_vsb_sent_q``, verified
+    or held above). Verified entries come first, unverified tags lie in
+    (target, open interval] and do not decrease towards the tail, and every
+    entry already read for release is verified. Sequence numbers outside the
+    buffer are free or sent. The read stage and the output queue hold the
+    next numbers to be released, and the entries read equal the sent ones
+    plus both stages. The stores in r1 and r2 carry the numbers after the
+    buffer, and the r2 tags are those of the open interval. The open tail
+    granule is the newest entry and unverified. The buffer count plus the
+    stores in flight plus two for each of the ready and ``vsb_space_ok``
+    never exceeds 8. A verified head that is not yet shown has been waiting
+    at most 2 cycles and is already in the read stage or the output queue.
+    The ivl model keeps its open tag at the target plus the pending count
+    plus one.
 
 Rollback bound (``rdd_rbk``)
     S is the cycle of ``err_rollback_start``. W counts the cycles from S until
@@ -275,12 +325,13 @@ register in the reset cycle instead of using ``anyconst``. ``flatten`` and
 steps of ``rdd_rcm`` slow.
 
 ``abc pdr`` did not converge on ``rdd_rbk`` or ``rdd_vsb`` within ten minutes,
-nor on ``rdd_rpl`` within eight, so the unbounded proofs use k-induction with
-written invariants instead. For ``rdd_vsb`` we wrote the invariants that
-tie every buffer entry to its shadow store (sequence number, tag and state by
-position from the head, the release pipeline, the open tail entry and the
-space the ready register stands for), but the induction step did not finish
-in 20 minutes with yices, bitwuzla or boolector, so that proof stays bounded.
+nor on ``rdd_rpl`` within eight, so every proof uses k-induction with written
+invariants. The store buffer induction took over ten minutes with yices at
+depth 4 and 90 s with bitwuzla at depth 1, so the three proofs with large
+harnesses use bitwuzla. Traces are written with ``vcd_sim on``, which
+replays the witness in Yosys instead of asking the solver for every signal.
+Asking the solver took several minutes for the 28-step cover trace of
+``rdd_vsb``.
 
 The store buffer proof does not cover merging, since every store has its own
 granule, and the stagger proof does not include self-test injection. The
@@ -300,3 +351,21 @@ checkers are not in the top-level file lists. With the ``rdd_rcm`` and
 ``device_replay_repeat``, ``excl_replay``, ``selftest_device``,
 ``program_sort``, ``program_short_intervals``, ``sig_chk`` and ``sig_main``
 pass.
+
+The induction invariants about the design are in the checkers as well.
+``rdd_rcm_props`` checks the replaced slots that cps reports, that no map
+holds a slot twice, the live and checkpoint rows against its shadow maps, the
+allocation row, the free vector and the encoder candidates, and that every
+slot handed out is queued. ``rdd_vsb_props`` checks every buffer entry
+against its queue model of the unreleased entries, the order of verified
+entries and tags, the read stage and output queue, the open tail granule and
+the waiting verified head. ``rdd_stg_props`` checks the read and AW queue
+pointers, the special engine's request and that every request waiting for the
+fabric is covered by clean compares of its own word. The invariants about the
+harness's own models of the neighbours (checkpoint ownership, pending
+intervals, tags, rollback phases and the ready) have no counterpart in the
+checkers, and neither has the store buffer's space bound, which depends on
+the ready that ``rdd_stg`` derives. The unit tests of ``rdd_rcm``,
+``rdd_vsb`` and ``rdd_stg`` pass with them, and so do the top-level tests
+``program_copysum`` and ``traffic`` and the reduced-build test
+``held_merged`` with the three checkers added to their builds.

@@ -89,8 +89,9 @@ tests. `make coverage` measures 100% of the RTL's lines and branches after 2
 line and 5 branch exclusions (about 99.6% and 99.3% before them), and every
 cover point of the test plan but one waived as unreachable is hit (see
 `doc/verification.rst`). `make formal` proves six properties on the reduced
-build, three of them unbounded (see `doc/formal.rst`). `make model` checks the
-two rumur protocol models (`doc/protocol_models.rst`).
+build, all of them unbounded by k-induction, and reaches three covers (see
+`doc/formal.rst`). `make model` checks the two rumur protocol models
+(`doc/protocol_models.rst`).
 
 `make synth` (outside CI) synthesizes the full-size block with the stock ORFS
 flow on ASAP7 and times the netlist with OpenSTA against `syn/constraints.sdc`
@@ -170,11 +171,12 @@ nor the simulator.
   `dv/mutants/waived.txt`. m34 survives and is proved equivalent by a bounded
   miter (`dv/mutants/equiv`, depth 12 from reset) plus the argument in
   `dv/mutants/equivalent.txt`.
-- Formal: the slot, release and compare-before-issue proofs are bounded at 10,
-  17 and 16 cycles. The slot proof does not reach a slot being reused, and the
-  release proof does not reach the buffer index wrapping. The replay-log proof
-  is unbounded but checks the log against a model of `rdd_stg`'s request
-  sequence, not the `rdd_stg` RTL (`doc/formal.rst`).
+- Formal: every proof is unbounded, but each runs against models of the
+  neighbouring units, and the invariants about those models have no
+  counterpart in the bound checkers. The replay-log proof checks the log
+  against a model of `rdd_stg`'s request sequence, not the `rdd_stg` RTL, and
+  the store buffer proof gives every store its own granule, so merging is
+  not covered (`doc/formal.rst`).
 - The replay-log proof shows that, under the specified protocol, the reduced
   build's log never holds more than one entry, so `rpl_full` never rises and
   the log's answer for an entry still waiting for its response is never used.
