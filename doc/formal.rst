@@ -34,7 +34,9 @@ The times below are wall-clock from one ``make formal`` on an 8-core machine
 shared with other builds (load average near 16). That run took 97 s with
 three tasks at a time. The same machine took 225 s for the six tasks one
 after another before the covers and induction invariants were added, at a
-load average near 20.
+load average near 20. A later run of the new set at a load average near 30
+took 394 s, with the slot proof the longest task at 312 s, so the figures
+scale with the load of the machine.
 
 .. list-table::
    :header-rows: 1
