@@ -32,12 +32,12 @@ run_task() {
     prove) kind="unbounded, k-induction depth $depth" ;;
     bmc) kind="bounded, depth $depth" ;;
     cover)
-      covers=$(grep -c 'summary: *reached cover statement' "$out/$name.log")
-      steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$out/$name.log" |
+      covers=$(grep -c 'summary: *reached cover statement' "$out/$name.log" 2>/dev/null)
+      steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$out/$name.log" 2>/dev/null |
         awk '{ print $NF }' | sort -n | tail -1)
-      kind="cover, $covers reached by step ${steps:-none} of $depth"
+      kind="cover, ${covers:-0} reached by step ${steps:-none} of $depth"
       # An unreached or missing cover fails the task whatever sby says
-      if grep -qi 'unreached cover' "$out/$name.log" || [ "$covers" -eq 0 ]; then
+      if grep -qi 'unreached cover' "$out/$name.log" 2>/dev/null || [ "${covers:-0}" -eq 0 ]; then
         result=${result:+$result, }UNREACHED
       fi
       ;;
