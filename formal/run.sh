@@ -18,26 +18,27 @@ option() {
 }
 
 run_task() {
-  local file=${1%%:*}.sby task= name=${1/:/_} mode depth result kind start took covers steps
+  local file=${1%%:*}.sby task= name=${1/:/_} mode depth result kind start took covers steps log
   [ "$1" = "${1%%:*}" ] || task=${1#*:}
   mode=$(option "$file" "$task" mode)
   depth=$(option "$file" "$task" depth)
+  log=$out/$name.log
   rm -rf "${out:?}/$name"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout 900 sby -f -d "$out/$name" "$file" $task >"$out/$name.log" 2>&1
+  timeout 900 sby -f -d "$out/$name" "$file" $task >"$log" 2>&1
   took=$(($(date +%s) - start))
-  result=$(grep -o 'DONE ([A-Z]*' "$out/$name.log" 2>/dev/null | tail -1 | cut -c7-)
+  result=$(grep -o 'DONE ([A-Z]*' "$log" 2>/dev/null | tail -1 | cut -c7-)
   case $mode in
     prove) kind="unbounded, k-induction depth $depth" ;;
     bmc) kind="bounded, depth $depth" ;;
     cover)
-      covers=$(grep -c 'summary: *reached cover statement' "$out/$name.log" 2>/dev/null)
-      steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$out/$name.log" 2>/dev/null |
+      covers=$(grep -c 'summary: *reached cover statement' "$log" 2>/dev/null)
+      steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$log" 2>/dev/null |
         awk '{ print $NF }' | sort -n | tail -1)
       kind="cover, ${covers:-0} reached by step ${steps:-none} of $depth"
       # An unreached or missing cover fails the task whatever sby says
-      if grep -qi 'unreached cover' "$out/$name.log" 2>/dev/null || [ "${covers:-0}" -eq 0 ]; then
+      if grep -qi 'unreached cover' "$log" 2>/dev/null || [ "${covers:-0}" -eq 0 ]; then
         result=${result:+$result, }UNREACHED
       fi
       ;;
@@ -46,7 +47,7 @@ run_task() {
   if [ "$result" = "PASS" ]; then
     echo "PASS  $name ($kind, ${took} s)" >"$out/$name.result"
   else
-    echo "FAIL  $name ($kind, ${result:-TIMEOUT}, ${took} s, see $out/$name.log)" \
+    echo "FAIL  $name ($kind, ${result:-TIMEOUT}, ${took} s, see $log)" \
       >"$out/$name.result"
   fi
 }
