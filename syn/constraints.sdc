@@ -40,4 +40,6 @@ if {[llength [get_cells -quiet u_rst_sync*]]} {
 # has no load inside the block, so it is removed when rdd_cps is synthesized.
 # When rdd_cps_pool is laid out alone it would be timed as a real output with
 # the input and output budgets on one combinational path, so we exclude it.
-set_false_path -to [get_ports -quiet hold_overflow*]
+if {[llength [get_ports -quiet hold_overflow*]]} {
+  set_false_path -to [get_ports hold_overflow*]
+}
