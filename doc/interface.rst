@@ -299,42 +299,22 @@ in a cycle. When a length or store close and a boundary record meet in one
 cycle, the close moves to after the boundary record, which adds no
 instruction and no store.
 
-Three closes are made in a cycle with no retirement, after the last retired
-record, and only when the open merged interval (everything retired after the
-newest kept checkpoint) holds at least one record:
-
-- a compared core read is held behind a buffered store and the open merged
-  interval holds buffered stores;
-- no record has retired for ``IDLE_CLOSE`` cycles and the open merged
-  interval holds buffered stores (a doorbell store followed by a wait for
-  interrupt);
-- retirement is stalled for pool slots and no pending interval exists.
-
 Every close takes a checkpoint of all 96 entries as they stand after the
-closing record. Up to four closed intervals can wait for their compare
-(pending intervals). If four are pending when a close is due, the oldest
-pending checkpoint is dropped and its interval merges with the next, so
-closing never stalls. A close is counted in the cycle the checker's closing
-record is on its port (cycle T of that interval, see the signature timing
-below), and a compare made in that cycle is applied first, so a match in that
-cycle leaves room for the close. An interval that mismatched stays pending
-until the rollback discards it, so the closes that still fall before the halt
-count it, and can merge. While compares run, each interval is compared in its
-T+2 and at most one close falls in a cycle, so a close finds at most one
-interval pending. Four pending intervals, and drops by a full list, therefore
-occur only behind a mismatch. The pool is short when the free slot count of
-either parity group falls below ``RESERVE``. While it is short and a pending
-checkpoint exists, the oldest pending checkpoint is dropped, one at a time,
-each after the slots freed by the previous drop have become visible. Only when
-no pending checkpoint is left does retirement stall, on both cores with the
-stagger. A checkpoint taken at a boundary record is never dropped while
-nothing has retired after it, because a device request may be waiting on it.
-No checkpoint is dropped for a short pool in a cycle with a match or a close,
-and such drops stop while the open interval's tag is more than 2^RDD_TAG_W -
-10 intervals ahead of the target, so tags never wrap past an unreleased store.
-Unmarked closes are not made during a rollback, a freeze after a mismatch or a
-self-test, and the idle close fires in the cycle the run of empty retirement
-cycles reaches ``IDLE_CLOSE``.
+closing record. A close counts in cycle T-1, where T is the cycle of the
+signature timing below, so a marked close counts in the cycle after the main
+core's closing record is on its port. A compare counts in T+2 of its interval.
+When a close and a match count in one cycle, the match is applied first and
+leaves room for the close.
+
+Up to four closed intervals can wait for their compare (pending intervals).
+If four are pending when a close counts, and no match counts in that cycle,
+the oldest pending checkpoint is dropped and its interval merges with the
+next, so closing never stalls. An interval is pending from the cycle after
+its close counts through its compare cycle, so without a mismatch at most
+three are pending, and in the full build drops by a full list occur only
+behind a mismatch. An interval that mismatched stays pending until the
+rollback discards it, so the closes that still fall before the halt count
+it, and can merge.
 
 Intervals are compared in close order. A match retires the oldest pending
 interval. If its checkpoint is still kept, the target moves to it, the old
@@ -345,6 +325,120 @@ match that has a checkpoint. A mismatch stops all further compares until the
 rollback has discarded them. The target is recoverable once its checkpoint
 holds every entry written since reset. Before that, targets still move for
 store release, but a mismatch is uncorrectable.
+
+Unmarked closes
+~~~~~~~~~~~~~~~
+
+Three closes are made in a main cycle M in which no record retires on the
+main port. One is made in M when the open merged interval (everything retired
+after the newest kept checkpoint) holds at least one record and one of these
+conditions holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - close
+     - condition
+   * - held read
+     - the head read is held in M, and the open merged interval holds a
+       buffered store
+   * - idle
+     - M is at least the ``IDLE_CLOSE``-th cycle of a run of main cycles
+       without retirement, and the open merged interval holds a buffered
+       store
+   * - stall
+     - ``main_ret_ready`` is low and ``main_halt`` is low in M+1, and no
+       interval is pending
+
+A buffered store is a store record that is neither atomic nor exclusive. The
+open merged interval and the pending list are taken as they stand after every
+close, match and drop that counts in M or earlier. The close takes the
+checkpoint as it stands after the last retired record, its T is M+2 (the
+checker-side cycle of M) and it counts in M+1. At most one close falls in a
+cycle, so when several conditions hold one close is made. Retirement ready
+falls for pool slots and for store-buffer space, and either makes the stall
+close. A run of cycles without retirement continues through halts. For
+example, with ``IDLE_CLOSE`` at 64, a doorbell store retired in main cycle 99
+and nothing after it, the idle close is made in cycle 163 and its T is 165.
+A new ``IDLE_CLOSE`` applies from the main cycle of the write's access phase
+on.
+
+Compared core reads wait in one queue in the order of their checker AR
+handshakes, and the oldest one not yet sent is the head read. A read whose
+checker AR handshake is in cycle A becomes the head in A+4. If the read
+before it is still the head then, it becomes the head in the first cycle in
+which that read is valid on ``fab_arvalid``, or, when the replay log answers
+that read, in the cycle before the answer is valid on ``main_rvalid``, which
+requires that no earlier response is still waiting for the main core. The
+head read is held in cycle s when it is cacheable (``arcache[1]`` is 1) and
+its 64-byte line holds a buffered store in s. A buffered store is in the line
+in s when its record retired on the main port in s-1 or earlier and the
+write response of the released write that carries it was not accepted on the
+fabric port (``fab_bvalid`` and ``fab_bready``) before s-1.
+
+No unmarked close is made in M while ``main_halt`` is high in M+1, or when
+M+1 falls in the window of a mismatch given below for drops (so no unmarked
+close has its T from T+4 of the mismatch through the third cycle after the
+later ``restore_ack`` pulse).
+
+Pool slots and drops
+~~~~~~~~~~~~~~~~~~~~
+
+Entry e takes its slots from parity group e mod 2, which has 192 slots. A
+slot holds one write of one entry, and every map that holds that write
+shares the slot. A write is a record whose destination is not none, x0 or
+the PC. The referenced count R of a group is the number of distinct writes to
+its entries held by the live map, the target's checkpoint and the pending
+checkpoints that are kept. The free count of the group is 192 - R - 16, where
+16 stands for the group's two prefetch queues counted full. The pool is short
+in cycle x when the free count of either group, taken from the maps as they
+stand in cycle x-3, is below the ``RESERVE`` value written by an access phase
+in x-2 or earlier. The maps change in these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - event
+     - first cycle with the change
+   * - record on the main port in cycle P (live map)
+     - P+4
+   * - close counting in c (its checkpoint is added)
+     - c+3
+   * - match counting in c that moves the target (the old target's
+       checkpoint leaves)
+     - c+2
+   * - drop in c (the dropped checkpoint leaves)
+     - c+2
+   * - either of the two above when a close counts in c while the target
+       and four kept pending checkpoints exist (the new checkpoint takes the
+       place of the one that leaves)
+     - c+3
+   * - rollback (the live map becomes the target's map)
+     - before ``resume``
+
+While the pool is short, the oldest pending checkpoint is dropped in cycle x
+when all of these hold:
+
+- the oldest pending interval still has its checkpoint;
+- it is not the only pending interval with no record retired after its
+  closing record on the main port up to cycle x-2;
+- no close and no match counts in x;
+- no match that moved the target away from an earlier one and no drop
+  counted in cycles x-4 to x-1, leaving out a match or drop whose
+  checkpoint's place a new checkpoint took;
+- the open interval's tag is at most 2^RDD_TAG_W - 10 intervals ahead of the
+  target's;
+- x is not in the window of a mismatch that starts a rollback or is
+  uncorrectable, which runs from T+3 of the mismatch through the second cycle
+  after the later ``restore_ack`` pulse of the rollback, or to reset after an
+  uncorrectable one.
+
+The dropped interval merges with the next pending one, or with the open
+interval when none is pending. Only when no pending checkpoint is left does
+retirement stall, on both cores with the stagger, and then the stall close
+above lets the next match move the target and free the old target's slots.
 
 Signature timing
 ----------------
@@ -698,7 +792,8 @@ four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
 pending intervals, an 8-entry store buffer that closes an interval at four
 entries, a 4-entry replay log, 3-bit interval tags and a reserve of at most 2.
 Its ports are those of the full build. Records with destinations outside its
-entries must not be driven. Everything else behaves as specified above. Its
+entries must not be driven. A parity group has 8 slots and its prefetch
+queues count 8, so the pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as specified above. Its
 rollback takes 12 cycles.
 
 Testbench access
