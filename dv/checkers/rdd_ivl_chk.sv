@@ -7,6 +7,8 @@ module rdd_ivl_chk (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
+    stg_main_halt,
+    stc_st_active,
     rbk_discard,
     ivl_close_r2,
     ivl_close_tag_r2,
@@ -35,6 +37,8 @@ module rdd_ivl_chk (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire stg_main_halt;
+  input wire stc_st_active;
   input wire rbk_discard;
   input wire [1:0] ivl_close_r2;
   input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
@@ -88,6 +92,10 @@ module rdd_ivl_chk (
   a_close_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_close_r2 == RDD_CLOSE_EMPTY |-> !valid0_r2 && !valid1_r2);
+  a_empty_not_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_close_r2 == RDD_CLOSE_EMPTY |-> !$past(
+      stg_main_halt || stc_st_active
+  ));
   a_lane1_alone :
   assert property (@(posedge clk) disable iff (!rst_n) valid1_r2 |-> valid0_r2);
 
@@ -127,6 +135,10 @@ module rdd_ivl_chk (
   // A drop by a full list can hand its row straight to the new snapshot
   a_victim_frees :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt |-> ivl_free_valid || closing);
+  a_victim_not_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && !closing |-> !$past(
+      stg_main_halt || stc_st_active || rbk_discard
+  ));
   a_one_victim :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && ivl_free_valid |->
       $countones(
@@ -167,6 +179,8 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .sig_cmp_mismatch(sig_cmp_mismatch),
     .sig_cmp_test(sig_cmp_test),
     .sig_cmp_tag(sig_cmp_tag),
+    .stg_main_halt(stg_main_halt),
+    .stc_st_active(stc_st_active),
     .rbk_discard(rbk_discard),
     .ivl_close_r2(ivl_close_r2),
     .ivl_close_tag_r2(ivl_close_tag_r2),

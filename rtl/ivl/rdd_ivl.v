@@ -13,10 +13,13 @@ module rdd_ivl (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
-    rcm_slot_ok,
     rcm_short,
     cps_ckpt_complete,
     cps_live_complete,
+    rcm_slot_ok,
+    vsb_space_ok,
+    rbk_halt_req,
+    stg_main_halt,
     stg_read_held,
     err_freeze,
     rbk_discard,
@@ -54,7 +57,6 @@ module rdd_ivl (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
-  input wire rcm_slot_ok;
   input wire rcm_short;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
   // Completeness comes per checkpoint, and the end of a rollback needs no action here
@@ -62,6 +64,10 @@ module rdd_ivl (
   input wire cps_live_complete;
   input wire rbk_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire rcm_slot_ok;
+  input wire vsb_space_ok;
+  input wire rbk_halt_req;
+  input wire stg_main_halt;
   input wire stg_read_held;
   input wire err_freeze;
   input wire rbk_discard;
@@ -105,6 +111,9 @@ module rdd_ivl (
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_idle_close(cfg_idle_close),
       .rcm_slot_ok(rcm_slot_ok),
+      .vsb_space_ok(vsb_space_ok),
+      .rbk_halt_req(rbk_halt_req),
+      .stg_main_halt(stg_main_halt),
       .stg_read_held(stg_read_held),
       .rbk_discard(rbk_discard),
       .ivl_target_tag(ivl_target_tag),
@@ -139,6 +148,7 @@ module rdd_ivl (
       .err_freeze(err_freeze),
       .rbk_discard(rbk_discard),
       .stc_st_active(stc_st_active),
+      .stg_main_halt(stg_main_halt),
       .close_valid_r1(rdd_ivl_close_valid_r1),
       .close_tag_r1(rdd_ivl_close_tag_r1),
       .close_bnd_r1(rdd_ivl_close_bnd_r1),

@@ -10,6 +10,9 @@ module rdd_ivl_close (
     cfg_ivl_len,
     cfg_idle_close,
     rcm_slot_ok,
+    vsb_space_ok,
+    rbk_halt_req,
+    stg_main_halt,
     stg_read_held,
     rbk_discard,
     ivl_target_tag,
@@ -48,6 +51,9 @@ module rdd_ivl_close (
   input wire [10:0] cfg_ivl_len;
   input wire [15:0] cfg_idle_close;
   input wire rcm_slot_ok;
+  input wire vsb_space_ok;
+  input wire rbk_halt_req;
+  input wire stg_main_halt;
   input wire stg_read_held;
   input wire rbk_discard;
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
@@ -145,9 +151,11 @@ module rdd_ivl_close (
   wire rdd_ivl_held_close_r1 = stg_read_held & rdd_ivl_merged_stores_r1;
   wire rdd_ivl_idle_close_r1 = (rdd_ivl_idle_run_r1 >= {1'b0, cfg_idle_close})
       & rdd_ivl_merged_stores_r1;
-  wire rdd_ivl_stall_close_r1 = ~rcm_slot_ok & track_pend_empty;
+  // The terms of the retirement ready before its port register, so a stall for
+  // slots or store-buffer space shows at the main port one cycle after this.
+  wire rdd_ivl_stall_close_r1 = ~(rcm_slot_ok & vsb_space_ok) & ~rbk_halt_req & track_pend_empty;
   wire rdd_ivl_close_empty_r1 = ~rbk_discard & ~rdd_ivl_valid0_r1 & ~rdd_ivl_valid1_r1
-      & ~track_quiet & rdd_ivl_merged_rec_r1
+      & ~track_quiet & ~stg_main_halt & rdd_ivl_merged_rec_r1
       & (rdd_ivl_held_close_r1 | rdd_ivl_idle_close_r1 | rdd_ivl_stall_close_r1);
 
   assign close_valid_r1 = rdd_ivl_close_l0_r1 | rdd_ivl_close_l1_r1 | rdd_ivl_close_empty_r1;

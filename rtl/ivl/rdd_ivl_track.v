@@ -16,6 +16,7 @@ module rdd_ivl_track (
     err_freeze,
     rbk_discard,
     stc_st_active,
+    stg_main_halt,
     close_valid_r1,
     close_tag_r1,
     close_bnd_r1,
@@ -66,6 +67,7 @@ module rdd_ivl_track (
   input wire err_freeze;
   input wire rbk_discard;
   input wire stc_st_active;
+  input wire stg_main_halt;
   input wire close_valid_r1;
   input wire [RDD_TAG_W-1:0] close_tag_r1;
   input wire close_bnd_r1;
@@ -107,6 +109,7 @@ module rdd_ivl_track (
 
   reg rdd_ivl_target_bnd_q;
   reg rdd_ivl_freeze_q;
+  reg rdd_ivl_discarded_q;
   reg [SETTLE_W-1:0] rdd_ivl_settle_q;
 
   // Next state
@@ -137,8 +140,13 @@ module rdd_ivl_track (
   wire [RDD_TAG_W-1:0] rdd_ivl_head_tag = rdd_ivl_pend_tag_q[RDD_TAG_W-1:0];
   wire rdd_ivl_head_dropped = rdd_ivl_pend_valid_q[0] & ~rdd_ivl_pend_has_ckpt_q[0];
 
+  // The error unit holds its freeze until both restore acknowledges, but an
+  // interval closed after the resume must still be compared, so we stop
+  // honouring that freeze once the rollback has discarded.
+  wire rdd_ivl_err_quiet = err_freeze & ~rdd_ivl_discarded_q;
+
   // Compare events
-  wire rdd_ivl_cmp_act = sig_cmp_valid & ~sig_cmp_test & ~err_freeze & ~stc_st_active
+  wire rdd_ivl_cmp_act = sig_cmp_valid & ~sig_cmp_test & ~rdd_ivl_err_quiet & ~stc_st_active
       & ~rdd_ivl_freeze_q
       & ~rbk_discard;
   wire rdd_ivl_cmp_bad = rdd_ivl_cmp_act & sig_cmp_mismatch;
@@ -157,11 +165,11 @@ module rdd_ivl_track (
   wire rdd_ivl_victim = rcm_short & (rdd_ivl_settle_q == {SETTLE_W{1'b0}})
       & rdd_ivl_pend_valid_q[0] & rdd_ivl_pend_has_ckpt_q[0]
       & ~rdd_ivl_newest_idle & (rdd_ivl_span <= VICTIM_SPAN) & ~rdd_ivl_push & ~rdd_ivl_pop
-          & ~rbk_discard;
+          & ~rbk_discard & ~track_quiet & ~stg_main_halt;
   wire rdd_ivl_combine = rdd_ivl_forced | (rdd_ivl_victim & rdd_ivl_pend_valid_q[1]);
   wire rdd_ivl_drop_alone = rdd_ivl_victim & ~rdd_ivl_combine;
 
-  assign track_quiet = rdd_ivl_freeze_q | err_freeze | stc_st_active;
+  assign track_quiet = rdd_ivl_freeze_q | rdd_ivl_err_quiet | stc_st_active;
   assign track_pend_empty = ~rdd_ivl_pend_valid_q[0];
   assign track_merged_rec = rdd_ivl_merged_rec_q | rdd_ivl_head_dropped;
   assign track_merged_stores = rdd_ivl_merged_stores_q | (rdd_ivl_head_dropped
@@ -313,6 +321,7 @@ module rdd_ivl_track (
       rdd_ivl_merged_instr_q <= 1'b0;
       rdd_ivl_target_bnd_q <= 1'b0;
       rdd_ivl_freeze_q <= 1'b0;
+      rdd_ivl_discarded_q <= 1'b0;
       rdd_ivl_settle_q <= {SETTLE_W{1'b0}};
       ivl_close_ckpt_r2 <= {RDD_CKPT_W{1'b0}};
       ivl_free_valid <= 1'b0;
@@ -343,6 +352,8 @@ module rdd_ivl_track (
       // freeze from a mismatch until the discard
       if (rbk_discard) rdd_ivl_freeze_q <= 1'b0;
       else if (rdd_ivl_cmp_bad) rdd_ivl_freeze_q <= 1'b1;
+      if (rbk_discard) rdd_ivl_discarded_q <= 1'b1;
+      else if (~err_freeze) rdd_ivl_discarded_q <= 1'b0;
 
       // victimization waits for rcm_short to show every freed row
       if (rdd_ivl_free_n != {RDD_CKPTS{1'b0}}) rdd_ivl_settle_q <= SETTLE_LOAD;

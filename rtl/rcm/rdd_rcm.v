@@ -149,7 +149,9 @@ module rdd_rcm (
       .alloc_row(rdd_rcm_alloc_row)
   );
 
-  rdd_rcm_free u_free (
+  rdd_rcm_free #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_free (
       .clk(clk),
       .rst_n(rst_n),
       .ckpt_rows(rdd_rcm_ckpt_rows),

@@ -13,9 +13,12 @@ module rdd_rcm_free (
 
   `include "rdd_defs.vh"
 
+  parameter QUEUE_DEPTH = 8;
+
   localparam CNT_W = $clog2(RDD_BANK_SLOTS + 1);
   localparam GROUP_CNT_W = CNT_W + 1;
-  localparam CMP_W = (GROUP_CNT_W > 8) ? GROUP_CNT_W : 8;
+  localparam CMP_W = ((GROUP_CNT_W > 8) ? GROUP_CNT_W : 8) + 1;
+  localparam [CMP_W-1:0] QUEUE_SLOTS = 2 * QUEUE_DEPTH;
 
   input wire clk;
   input wire rst_n;
@@ -39,16 +42,19 @@ module rdd_rcm_free (
   endfunction
 
   reg [RDD_SLOTS-1:0] used;
+  reg [RDD_SLOTS-1:0] unref_q;
   reg [RDD_BANKS*CNT_W-1:0] bank_free_d;
-  wire [CMP_W-1:0] group0_free;
-  wire [CMP_W-1:0] group1_free;
+  reg [RDD_BANKS*CNT_W-1:0] bank_unref_d;
+  reg [RDD_BANKS*CNT_W-1:0] bank_unref_q;
+  wire [CMP_W-1:0] group0_unref;
+  wire [CMP_W-1:0] group1_unref;
   wire [CMP_W-1:0] reserve;
 
-  // Column OR
+  // Column OR of the map rows
   always @(*) begin : column_or
     integer ckpt;
 
-    used = live_row | alloc_row;
+    used = live_row;
     for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
       used = used | ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS];
     end
@@ -59,16 +65,19 @@ module rdd_rcm_free (
     integer bank;
 
     for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
-      bank_free_d[bank*CNT_W+:CNT_W] = count_ones(free_q[bank*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]);
+      bank_free_d[bank*CNT_W+:CNT_W]  = count_ones(free_q[bank*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]);
+      bank_unref_d[bank*CNT_W+:CNT_W] = count_ones(unref_q[bank*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]);
     end
   end
 
-  // Group counts against the reserve
-  assign group0_free = {{(CMP_W - CNT_W) {1'b0}}, bank_free_q[0*CNT_W+:CNT_W]} +
-      {{(CMP_W - CNT_W) {1'b0}}, bank_free_q[1*CNT_W+:CNT_W]};
-  assign group1_free = {{(CMP_W - CNT_W) {1'b0}}, bank_free_q[2*CNT_W+:CNT_W]} +
-      {{(CMP_W - CNT_W) {1'b0}}, bank_free_q[3*CNT_W+:CNT_W]};
-  assign reserve = {{(CMP_W - 8) {1'b0}}, cfg_reserve};
+  // The short test counts the slots no map references and takes the prefetch
+  // queues as full whatever they hold, so its count follows from the maps alone.
+  // A count below zero stands as zero, so a reserve of 0 is never short.
+  assign group0_unref = {{(CMP_W - CNT_W) {1'b0}}, bank_unref_q[0*CNT_W+:CNT_W]} +
+      {{(CMP_W - CNT_W) {1'b0}}, bank_unref_q[1*CNT_W+:CNT_W]};
+  assign group1_unref = {{(CMP_W - CNT_W) {1'b0}}, bank_unref_q[2*CNT_W+:CNT_W]} +
+      {{(CMP_W - CNT_W) {1'b0}}, bank_unref_q[3*CNT_W+:CNT_W]};
+  assign reserve = {{(CMP_W - 8) {1'b0}}, cfg_reserve} + QUEUE_SLOTS;
 
   // The reset values describe the empty matrix, so the pipeline is
   // consistent from the first cycle.
@@ -76,15 +85,19 @@ module rdd_rcm_free (
     integer bank;
 
     if (!rst_n) begin
-      free_q <= {RDD_SLOTS{1'b1}};
+      free_q  <= {RDD_SLOTS{1'b1}};
+      unref_q <= {RDD_SLOTS{1'b1}};
       for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
-        bank_free_q[bank*CNT_W+:CNT_W] <= RDD_BANK_SLOTS[CNT_W-1:0];
+        bank_free_q[bank*CNT_W+:CNT_W]  <= RDD_BANK_SLOTS[CNT_W-1:0];
+        bank_unref_q[bank*CNT_W+:CNT_W] <= RDD_BANK_SLOTS[CNT_W-1:0];
       end
       short_q <= 1'b0;
     end else begin
-      free_q <= ~used;
+      free_q <= ~(used | alloc_row);
+      unref_q <= ~used;
       bank_free_q <= bank_free_d;
-      short_q <= (group0_free < reserve) || (group1_free < reserve);
+      bank_unref_q <= bank_unref_d;
+      short_q <= (cfg_reserve != 8'd0) && ((group0_unref < reserve) || (group1_unref < reserve));
     end
   end
 

@@ -22,7 +22,10 @@ module tb_ivl;
   reg sig_cmp_mismatch;
   reg sig_cmp_test;
   reg [TW-1:0] sig_cmp_tag;
-  reg rcm_slot_ok;
+  reg slot_ok;
+  reg halt_req;
+  reg space_ok;
+  reg main_halt;
   reg rcm_short;
   reg [RDD_CKPTS-1:0] cps_ckpt_complete;
   reg stg_read_held;
@@ -61,10 +64,13 @@ module tb_ivl;
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .rcm_slot_ok(rcm_slot_ok),
       .rcm_short(rcm_short),
       .cps_ckpt_complete(cps_ckpt_complete),
       .cps_live_complete(1'b1),
+      .rcm_slot_ok(slot_ok),
+      .vsb_space_ok(space_ok),
+      .rbk_halt_req(halt_req),
+      .stg_main_halt(main_halt),
       .stg_read_held(stg_read_held),
       .err_freeze(err_freeze),
       .rbk_discard(rbk_discard),
@@ -184,6 +190,7 @@ module tb_ivl;
   bit t_bnd;
   int t_id;
   bit m_freeze;
+  bit m_discarded;
   int m_settle;
   exp_t e;
 
@@ -205,6 +212,9 @@ module tb_ivl;
   int n_special;
   int n_bnd_kept;
   int n_stall_kept;
+  int n_quiet_kept;
+  int n_tail_commit;
+  int n_halt_blocked;
   int last_victim_cycle;
   int min_victim_gap;
 
@@ -245,6 +255,7 @@ module tb_ivl;
     t_bnd = 0;
     t_id = 0;
     m_freeze = 0;
+    m_discarded = 0;
     m_settle = 0;
     e = '{default: 0};
     e.target_tag = t_tag;
@@ -292,7 +303,8 @@ module tb_ivl;
 
     // unmarked closes
     no_rec = !l0.valid;
-    quiet = m_freeze || err_freeze || stc_st_active;
+    // the error freeze stops counting once the rollback has discarded
+    quiet = m_freeze || (err_freeze && !m_discarded) || stc_st_active;
     mo_rec = m_open_rec || m_mrec || (pq.size() > 0 && !pq[0].has_ckpt);
     mo_st = m_st > 0 || m_mst || (pq.size() > 0 && !pq[0].has_ckpt && pq[0].stores);
     cle = 0;
@@ -300,7 +312,11 @@ module tb_ivl;
     if (!rbk_discard && no_rec && !quiet && mo_rec) begin
       if (stg_read_held && mo_st) reason = 1;
       else if (m_idle + 1 >= cfg_idle_close && mo_st) reason = 2;
-      else if (!rcm_slot_ok && pq.size() == 0) reason = 3;
+      else if (!(slot_ok && space_ok) && !halt_req && pq.size() == 0) reason = 3;
+      if (main_halt && reason != 0) begin
+        n_halt_blocked++;
+        reason = 0;
+      end
       cle = reason != 0;
     end
     close = cl0 ? RDD_CLOSE_L0 : cl1 ? RDD_CLOSE_L1 : cle ? RDD_CLOSE_EMPTY : RDD_CLOSE_NONE;
@@ -318,8 +334,8 @@ module tb_ivl;
     if (a0 && a1 && en0 == en1 && cl0) n_l0_same_entry++;
 
     // compare
-    cmp_act = sig_cmp_valid && !sig_cmp_test && !err_freeze && !stc_st_active && !m_freeze
-              && !rbk_discard;
+    cmp_act = sig_cmp_valid && !sig_cmp_test && !(err_freeze && !m_discarded) && !stc_st_active
+              && !m_freeze && !rbk_discard;
     pop = cmp_act && !sig_cmp_mismatch && pq.size() > 0 && pq[0].tag == sig_cmp_tag;
     tmove = pop && pq[0].has_ckpt;
     pop_dropped = pop && !pq[0].has_ckpt;
@@ -337,7 +353,11 @@ module tb_ivl;
     if (n > 0 && pq[0].has_ckpt && !(n == 1 && !m_open_rec) && rcm_short && m_settle == 0
         && !push && !pop && !eligible)
       n_span_kept++;
-    victim = rcm_short && m_settle == 0 && eligible && !push && !pop && !rbk_discard;
+    victim = rcm_short && m_settle == 0 && eligible && !push && !pop && !rbk_discard && !quiet
+        && !main_halt;
+    if (rcm_short && m_settle == 0 && eligible && !push && !pop && !rbk_discard
+        && (quiet || main_halt))
+      n_quiet_kept++;
     if (rcm_short && m_settle == 0 && eligible && !push && pop && !rbk_discard)
       n_match_over_victim++;
     if (rcm_short && m_settle == 0 && n == 1 && pq[0].has_ckpt && !m_open_rec && !push && !pop) begin
@@ -406,6 +426,7 @@ module tb_ivl;
     end
     if (push && cmp_act && sig_cmp_mismatch) n_close_on_mismatch++;
     if (tmove) n_commit++;
+    if (tmove && err_freeze && m_discarded) n_tail_commit++;
 
     // compare results
     if (cmp_act && sig_cmp_mismatch) m_freeze = 1;
@@ -494,6 +515,8 @@ module tb_ivl;
       m_minstr = 0;
       m_freeze = 0;
     end
+    if (rbk_discard) m_discarded = 1;
+    else if (!err_freeze) m_discarded = 0;
     if (freem != 0) m_settle = RDD_RCM_SETTLE;
     else if (m_settle > 0) m_settle--;
 
@@ -569,6 +592,9 @@ module tb_ivl;
   int hold_cycles;
   int pause_cycles;
   int stall_cycles;
+  int halt_cycles;
+  int cmp_delay;
+  bit force_halt;
   bit wait_special;
   int wait_start;
   int halt_from;
@@ -693,7 +719,7 @@ module tb_ivl;
     l0 = blank();
     l1 = blank();
     if (!rst_n || cycle < resume_at || wait_special) return;
-    if (hold_cycles > 0 || pause_cycles > 0 || !rcm_slot_ok) return;
+    if (hold_cycles > 0 || pause_cycles > 0 || !slot_ok || !space_ok || main_halt) return;
     n = $urandom_range(0, lanes_max);
     if (random_on && $urandom_range(0, 9) < 3) n = 0;
     if (lanes_exact > 0) n = lanes_exact;
@@ -717,14 +743,33 @@ module tb_ivl;
     // pool, read and idle levels
     if (force_short) rcm_short = short_forced;
     else if (random_on && $urandom_range(0, 39) == 0) rcm_short = ~rcm_short;
-    if (force_slot_low) rcm_slot_ok = 0;
+    if (force_slot_low) slot_ok = 0;
     else if (stall_cycles > 0) begin
       stall_cycles--;
-      rcm_slot_ok = stall_cycles == 0;
+      slot_ok = stall_cycles == 0;
     end else if (random_on && $urandom_range(0, 399) == 0) begin
       stall_cycles = $urandom_range(2, 40);
-      rcm_slot_ok  = 0;
-    end else rcm_slot_ok = 1;
+      slot_ok  = 0;
+    end else slot_ok = 1;
+
+    // halt of the main core: a rollback, or a stretch like a requested self-test
+    if (force_halt) main_halt = 1;
+    else if ((rollback_busy && cycle + 1 >= halt_from) || cycle < resume_at) main_halt = 1;
+    else if (halt_cycles > 0) begin
+      halt_cycles--;
+      main_halt = halt_cycles != 0;
+    end else if (random_on && $urandom_range(0, 599) == 0) begin
+      halt_cycles = $urandom_range(2, 80);
+      main_halt = 1;
+    end else main_halt = 0;
+    // the halt request is ahead of the port by a cycle and holds the ready low
+    halt_req = main_halt || (random_on && $urandom_range(0, 49) == 0);
+    // a store-buffer stall stands in for a slot stall now and then
+    space_ok = 1;
+    if (!slot_ok && $urandom_range(0, 1) == 0) begin
+      space_ok = 0;
+      slot_ok = 1;
+    end
     if (hold_cycles > 0) hold_cycles--;
     else if (random_on && $urandom_range(0, 299) == 0) hold_cycles = $urandom_range(1, 40);
     stg_read_held = force_read_held || hold_cycles > 0;
@@ -769,8 +814,11 @@ module tb_ivl;
       rbk_discard = 1;
       n_discard++;
       cq.delete();
-      unfreeze_at = cycle + 2;
+      // the cores resume and retire before the freeze ends, as they do before
+      // their restore acknowledges
+      unfreeze_at = cycle + 2 + $urandom_range(0, 40);
       resume_at = cycle + 4;
+      halt_from = 1 << 30;
       wait_special = 0;
       stream.delete();
     end
@@ -809,13 +857,14 @@ module tb_ivl;
       model_step(l0, l1, kind);
       if (kind != RDD_CLOSE_NONE) begin
         cmp_t c;
-        c.due = cycle + 3;
+        c.due = cycle + cmp_delay;
         c.tag = e.close_tag;
         c.bad = 0;
         if (force_mismatch > 0) begin
           c.bad = 1;
           force_mismatch--;
-        end else if (p_mismatch > 0 && t_valid && $urandom_range(0, 999) < p_mismatch) c.bad = 1;
+        end else if (p_mismatch > 0 && t_valid && !rollback_busy && $urandom_range(0, 999) < p_mismatch)
+          c.bad = 1;
         cq.push_back(c);
       end
       check_on = 1;
@@ -832,7 +881,10 @@ module tb_ivl;
     sig_cmp_mismatch = 0;
     sig_cmp_test = 0;
     sig_cmp_tag = '0;
-    rcm_slot_ok = 1;
+    slot_ok = 1;
+    space_ok = 1;
+    halt_req = 0;
+    main_halt = 0;
     rcm_short = 0;
     stg_read_held = 0;
     err_freeze = 0;
@@ -844,6 +896,9 @@ module tb_ivl;
     hold_cycles = 0;
     pause_cycles = 0;
     stall_cycles = 0;
+    halt_cycles = 0;
+    cmp_delay = 3;
+    force_halt = 0;
     wait_special = 0;
     rollback_busy = 0;
     resume_at = 0;
@@ -920,7 +975,9 @@ module tb_ivl;
              n_commit, n_mismatch, n_victim, n_forced);
     $display("  unmarked closes: held %0d, idle %0d, stall %0d; special requests %0d",
              n_empty_held, n_empty_idle, n_empty_stall, n_special);
-    if (n_commit == 0 || n_mismatch == 0 || n_victim == 0 || n_special == 0) begin
+    $display("  matches after a discard while the error freeze lasts: %0d", n_tail_commit);
+    if (n_commit == 0 || n_mismatch == 0 || n_victim == 0 || n_special == 0 || n_tail_commit == 0)
+    begin
       fail_now($sformatf("random run left out a main event"));
     end
 
@@ -1065,8 +1122,9 @@ module tb_ivl;
     stream.delete();
     wait_cycles(20);
 
-    // victimization one at a time while a mismatch waits for its rollback
+    // no victimization while a mismatch waits for its rollback
     count_a = n_victim;
+    count_b = n_quiet_kept;
     force_mismatch = 1;
     discard_delay = 40;
     for (int i = 0; i < 3; i++) begin
@@ -1083,14 +1141,49 @@ module tb_ivl;
     wait_cycles(2);
     force_short   = 0;
     discard_delay = 6;
-    // a three-bit tag leaves no room for victims behind a mismatch
-    if (victim_span < 4)
-      $display("  victimization one at a time: not reachable with %0d-bit tags", TW);
-    else if (n_victim - count_a < 2)
-      fail_now($sformatf("victimization dropped %0d checkpoints", n_victim - count_a));
-    else $display("  victimization one at a time: ok");
+    if (n_victim != count_a)
+      fail_now($sformatf("%0d checkpoints dropped behind a mismatch", n_victim - count_a));
+    expect_more("pool short behind a mismatch", count_b, n_quiet_kept);
     stream.delete();
     wait_cycles(20);
+
+    // victimization one at a time, with compares held back so that three intervals wait
+    count_a = n_victim;
+    cmp_delay = 60;
+    for (int i = 0; i < 3; i++) begin
+      stream.push_back(boundary(0));
+      stream.push_back(alu(RDD_DST_INT, 8));
+    end
+    lanes_exact = 2;
+    wait_stream_empty();
+    lanes_exact  = 0;
+    force_short  = 1;
+    short_forced = 1;
+    wait_cycles(40);
+    short_forced = 0;
+    wait_cycles(2);
+    force_short = 0;
+    wait_cycles(40);
+    cmp_delay = 3;
+    if (n_victim - count_a < 2)
+      fail_now($sformatf("victimization dropped %0d checkpoints", n_victim - count_a));
+    else $display("  victimization one at a time: ok");
+    settle_quiet();
+
+    // an idle close waits while the main core is halted
+    count_a = n_empty_idle;
+    count_b = n_halt_blocked;
+    cfg_idle_close = 10;
+    stream.push_back(store(11, 1));
+    wait_stream_empty();
+    force_halt = 1;
+    wait_cycles(30);
+    if (n_empty_idle != count_a) fail_now("idle close while the main core is halted");
+    force_halt = 0;
+    wait_cycles(3);
+    expect_more("idle close held back by a halt", count_b, n_halt_blocked);
+    expect_more("idle close once the halt falls", count_a, n_empty_idle);
+    settle_quiet();
 
     // a match and a victimization of the same checkpoint in one cycle
     count_a = n_match_over_victim;

@@ -5,6 +5,8 @@ module tb_rcm;
   `include "rdd_defs.vh"
 
   localparam int GROUP_SLOTS = RDD_SLOTS / 2;
+  // The short test takes each group's two prefetch queues as full
+  localparam int SHORT_QUEUE_SLOTS = 2 * ((RDD_BANK_SLOTS < 8) ? RDD_BANK_SLOTS : 8);
   localparam int QCNT_W = 4;
   localparam int RB_IDLE = 0;
   localparam int RB_DRAIN = 1;
@@ -915,6 +917,13 @@ module tb_rcm;
     req_dbe = 2'b00;
   endtask
 
+  // Free count of the short test, from the referenced slots alone
+  function automatic int short_free(input bit [RDD_SLOTS-1:0] refs, input int group);
+    int count;
+    count = GROUP_SLOTS - count_group(refs, group) - SHORT_QUEUE_SLOTS;
+    return (count < 0) ? 0 : count;
+  endfunction
+
   // Leak check: every slot is referenced, queued or free, and the free
   // count seen through rcm_short matches
   task automatic check_no_leak(input string where);
@@ -949,7 +958,8 @@ module tb_rcm;
              )
              ));
     end
-    min_free = (exp_free[0] < exp_free[1]) ? exp_free[0] : exp_free[1];
+    min_free = short_free(refs, 0);
+    if (short_free(refs, 1) < min_free) min_free = short_free(refs, 1);
     if (min_free < 255) begin
       cfg_reserve = 8'(min_free + 1);
       wait_cycles(2);
@@ -995,12 +1005,10 @@ module tb_rcm;
     mode = MODE_OFF;
 
     refs = drow_refs();
-    for (int g = 0; g < 2; g++)
-      count_before[g] = GROUP_SLOTS - count_group(refs, g) - group_queued(g);
+    for (int g = 0; g < 2; g++) count_before[g] = short_free(refs, g);
     refs = drow_live;
     for (int k = 0; k < RDD_CKPTS; k++) if (k != victim) refs |= drow_ck[k];
-    for (int g = 0; g < 2; g++)
-      count_after[g] = GROUP_SLOTS - count_group(refs, g) - group_queued(g);
+    for (int g = 0; g < 2; g++) count_after[g] = short_free(refs, g);
     reserve = (count_before[0] < count_before[1]) ? count_before[0] + 1 : count_before[1] + 1;
     if (count_after[0] < reserve || count_after[1] < reserve)
       fail($sformatf(
