@@ -348,7 +348,7 @@ conditions holds:
        without retirement, and the open merged interval holds a buffered
        store
    * - stall
-     - ``main_ret_ready`` is low and ``main_halt`` is low in M+1, and no
+     - ``main_ret_ready`` is low and ``main_halt`` is low in M+2, and no
        interval is pending
 
 A buffered store is a store record that is neither atomic nor exclusive. The
@@ -357,12 +357,12 @@ close, match and drop that counts in M or earlier. The close takes the
 checkpoint as it stands after the last retired record, its T is M+2 (the
 checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
-falls for pool slots and for store-buffer space, and either makes the stall
-close. A run of cycles without retirement continues through halts. For
-example, with ``IDLE_CLOSE`` at 64, a doorbell store retired in main cycle 99
-and nothing after it, the idle close is made in cycle 163 and its T is 165.
-A new ``IDLE_CLOSE`` applies from the main cycle of the write's access phase
-on.
+falls without halt for pool slots or for store-buffer space, and either makes
+the stall close. The close lets the next match free the old target's slots.
+A run of cycles without retirement continues through halts. For example,
+with ``IDLE_CLOSE`` at 64, a doorbell store retired in main cycle 99 and
+nothing after it, the idle close is made in cycle 163 and its T is 165. A new
+``IDLE_CLOSE`` applies from the main cycle of the write's access phase on.
 
 Compared core reads wait in one queue in the order of their checker AR
 handshakes, and the oldest one not yet sent is the head read. A read whose
@@ -378,9 +378,9 @@ write response of the released write that carries it was not accepted on the
 fabric port (``fab_bvalid`` and ``fab_bready``) before s-1.
 
 No unmarked close is made in M while ``main_halt`` is high in M+1, or when
-M+1 falls in the window of a mismatch given below for drops (so no unmarked
-close has its T from T+4 of the mismatch through the third cycle after the
-later ``restore_ack`` pulse).
+M+1 is T+3 of a mismatch that starts a rollback or is uncorrectable (halt is
+high from T+4 on), so no unmarked close falls between such a mismatch and
+the ``resume`` of its rollback.
 
 Pool slots and drops
 ~~~~~~~~~~~~~~~~~~~~
@@ -390,11 +390,12 @@ slot holds one write of one entry, and every map that holds that write
 shares the slot. A write is a record whose destination is not none, x0 or
 the PC. The referenced count R of a group is the number of distinct writes to
 its entries held by the live map, the target's checkpoint and the pending
-checkpoints that are kept. The free count of the group is 192 - R - 16, where
-16 stands for the group's two prefetch queues counted full. The pool is short
-in cycle x when the free count of either group, taken from the maps as they
-stand in cycle x-3, is below the ``RESERVE`` value written by an access phase
-in x-2 or earlier. The maps change in these cycles:
+checkpoints that are kept. The free count of the group is 192 - R - 16, or 0
+when that is negative, where 16 stands for the group's two prefetch queues
+counted full. The pool is short in cycle x when the free count of either
+group, taken from the maps as they stand in cycle x-3, is below the
+``RESERVE`` value written by an access phase in x-2 or earlier. The maps
+change in these cycles:
 
 .. list-table::
    :header-rows: 1
@@ -430,15 +431,12 @@ when all of these hold:
   checkpoint's place a new checkpoint took;
 - the open interval's tag is at most 2^RDD_TAG_W - 10 intervals ahead of the
   target's;
-- x is not in the window of a mismatch that starts a rollback or is
-  uncorrectable, which runs from T+3 of the mismatch through the second cycle
-  after the later ``restore_ack`` pulse of the rollback, or to reset after an
-  uncorrectable one.
+- ``main_halt`` is low in x, and x is not T+3 of a mismatch that starts a
+  rollback or is uncorrectable.
 
 The dropped interval merges with the next pending one, or with the open
 interval when none is pending. Only when no pending checkpoint is left does
-retirement stall, on both cores with the stagger, and then the stall close
-above lets the next match move the target and free the old target's slots.
+retirement stall, on both cores with the stagger.
 
 Signature timing
 ----------------

@@ -108,6 +108,17 @@ Inter-unit signals
      - reg
      - a compared core read is waiting because its line hits an unreleased
        or unacknowledged buffered store
+   * - ``main_halt``
+     - stg
+     - ivl
+     - reg
+     - the main core's port value; it holds back unmarked closes and drops
+   * - ``vsb_space_ok``, ``rcm_slot_ok``, ``rbk_halt_req``
+     - vsb, rcm, rbk
+     - ivl
+     - reg
+     - the terms of the retirement ready before its port register; a ready
+       low without a halt request makes the stall close
    * - ``stg_lookup_line`` / ``vsb_lookup_hit``
      - stg / vsb
      - vsb / stg
@@ -239,8 +250,10 @@ Inter-unit signals
      - rcm
      - ivl
      - reg
-     - a parity group's free count is below ``cfg_reserve``; reflects every
-       row change made ``RDD_RCM_SETTLE`` cycles earlier
+     - a parity group's free count (slots in no checkpoint or live row, less
+       the group's two prefetch queues counted full) is below a nonzero
+       ``cfg_reserve``; reflects every row change made ``RDD_RCM_SETTLE``
+       cycles earlier
    * - ``cps_old_valid_r3``, ``cps_old_slot_r3``
      - cps
      - rcm
