@@ -430,7 +430,7 @@ when all of these hold:
   counted in cycles x-4 to x-1, leaving out a match or drop whose
   checkpoint's place a new checkpoint took;
 - the open interval's tag is at most 2^RDD_TAG_W - 10 intervals ahead of the
-  target's;
+  target's (tags are 4 bits wide in both builds, so at most 6);
 - ``main_halt`` is low in x, and x is not T+3 of a mismatch that starts a
   rollback or is uncorrectable.
 
@@ -788,7 +788,7 @@ Reduced build
 The reduced build exists for formal proofs. It has 16 slots in four banks of
 four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
 pending intervals, an 8-entry store buffer that closes an interval at four
-entries, a 4-entry replay log, 3-bit interval tags and a reserve of at most 2.
+entries, a 4-entry replay log and a reserve of at most 2.
 Its ports are those of the full build. Records with destinations outside its
 entries must not be driven. A parity group has 8 slots and its prefetch
 queues count 8, so the pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as specified above. Its

@@ -138,12 +138,16 @@ These hold in the RTL and are checked by the unit testbench.
   request or the checkpoint of a slot-stall close that must reach the target.
 * After any row is freed (target move, drop or discard) the next victim waits
   ``RDD_RCM_SETTLE`` cycles.
+* No checkpoint is victimized while the main core is halted, or from T+3 of a
+  mismatch that starts a rollback or is uncorrectable. Both models still allow
+  victims behind a mismatch until the discard, so there they check more
+  behaviours than the RTL has.
 * Victims stop while the open tag is more than 2^``RDD_TAG_W`` - 10 (at least
   two) ahead of the target tag. A mismatch with the intervals behind it and the
   closes before the halt takes up to seven tags, and a victim lets the target
   stand still while tags move on.
 * Unmarked closes are not made during a freeze, ``err_freeze``,
-  ``stc_st_active`` or a discard, and need at least one record after the newest
+  ``stc_st_active``, a discard or while the main core is halted, and need at least one record after the newest
   existing checkpoint. A close empties that part, so a condition that stays
   true does not close again. The idle close is made in the cycle in which the
   run of cycles without a record reaches ``cfg_idle_close``, that cycle
@@ -212,6 +216,4 @@ Results
      - 100 s to 251 s, most of it the liveness proof
      - no error, liveness holds
 
-The unit test ``unit/ivl`` runs the full build. The reduced build passes the
-same testbench except for victimization behind a mismatch, which three-bit tags
-leave no room for (see the victim span rule above).
+The unit test ``unit/ivl`` runs the full build.
