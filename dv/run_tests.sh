@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Builds and runs the unit and top-level simulations; prints "N passed, N failed".
 # usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME, top/NAME and reduced/NAME)
-# RDD_COVERAGE=1 adds line and cover-point coverage; each run then writes NAME.dat beside its log.
+# RDD_COVERAGE=1 adds line, expression and cover-point coverage; each run then writes NAME.dat beside its log.
 set -u
 out=${1:-build/sim}
 only=${2:-}
@@ -9,7 +9,9 @@ jobs=${RDD_JOBS:-$(nproc)}
 vflags=(--binary --timing --assert --x-assign unique --x-initial unique
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j "$jobs" ${VFLAGS_EXTRA:-})
 coverage=${RDD_COVERAGE:-}
-[ -z "$coverage" ] || vflags+=(--coverage-line --coverage-user)
+# Coverage counters stay out of the testbench and checkers (dv/coverage/scope.vlt), which keeps
+# the runs faster and leaves only the cover points there.
+[ -z "$coverage" ] || vflags+=(--coverage-line --coverage-expr --coverage-user dv/coverage/scope.vlt)
 mkdir -p "$out"
 pass=0
 fail=0

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures of a coverage run (RDD_COVERAGE=1 dv/run_tests.sh DIR)."""
+"""Line, branch, expression and cover-point figures of a coverage run (RDD_COVERAGE=1 dv/run_tests.sh DIR)."""
 
 import collections
 import glob
@@ -77,41 +77,57 @@ def line_set(ranges):
 
 # Exclusion lines: "line FILE:LINE | TEXT | REASON" drops every point of that source line,
 # "branch FILE:LINE ARM | TEXT | REASON" drops one arm (if, else, elsif, case, cond_then,
-# cond_else), "cover NAME | REASON" waives a cover point. TEXT must still be the source line.
+# cond_else), "expr FILE:LINE TERM | TEXT | REASON" drops one expression term as verilator_coverage
+# prints it (for example "(a==1 && b==0) => 1"), and "cover NAME | REASON" waives a cover point.
+# TEXT must still be the source line. Source lines and terms may hold " | ", so the head is
+# matched by pattern and the reason is what follows the last " | ".
+HEADS = (
+    ("line", re.compile(r"^line (\S+):(\d+)() \| (.*)$")),
+    ("branch", re.compile(r"^branch (\S+):(\d+) (if|else|elsif|case|cond_then|cond_else) \| (.*)$")),
+    ("expr", re.compile(r"^expr (\S+):(\d+) (\(.*?\) => [01]) \| (.*)$")),
+)
+
+
 def read_exclusions():
-    lines, arms, covers = {}, {}, {}
+    excluded = {"line": {}, "branch": {}, "expr": {}}
+    covers = {}
     if not os.path.isfile(EXCLUSIONS):
         fail(f"{EXCLUSIONS} is missing")
-        return lines, arms, covers
+        return excluded, covers
     with open(EXCLUSIONS) as handle:
         for number, raw in enumerate(handle, 1):
             text = raw.strip()
             if not text or text.startswith("#"):
                 continue
-            parts = [part.strip() for part in text.split(" | ")]
             where = f"{EXCLUSIONS}:{number}"
-            words = parts[0].split()
-            if words[0] in ("line", "branch") and len(parts) == 3 and parts[2] and \
-                    len(words) == (2 if words[0] == "line" else 3):
-                path, _, lineno = words[1].rpartition(":")
-                try:
-                    source = open(path).read().split("\n")[int(lineno) - 1]
-                except (OSError, ValueError, IndexError):
-                    fail(f"{where}: {words[1]} does not exist")
-                    continue
-                if source.strip() != parts[1]:
-                    fail(f"{where}: {words[1]} no longer reads '{parts[1]}'")
-                    continue
-                if words[0] == "line":
-                    lines[(path, int(lineno))] = parts[2]
-                else:
-                    arms[(path, int(lineno), words[2])] = parts[2]
-            elif words[0] == "cover" and len(words) == 2 and len(parts) == 2 and parts[1]:
-                covers[words[1]] = parts[1]
+            cover = re.match(r"^cover (c_\w+) \| (.+)$", text)
+            if cover:
+                covers[cover.group(1)] = cover.group(2)
+                continue
+            for kind, pattern in HEADS:
+                match = pattern.match(text)
+                if match:
+                    break
             else:
                 fail(f"{where}: expected 'line FILE:LINE | TEXT | REASON', "
-                     "'branch FILE:LINE ARM | TEXT | REASON' or 'cover NAME | REASON'")
-    return lines, arms, covers
+                     "'branch FILE:LINE ARM | TEXT | REASON', 'expr FILE:LINE TERM | TEXT | REASON' "
+                     "or 'cover NAME | REASON'")
+                continue
+            path, lineno, point, rest = match.groups()
+            quoted, _, reason = rest.rpartition(" | ")
+            if not quoted or not reason.strip():
+                fail(f"{where}: no source text or no reason")
+                continue
+            try:
+                source = open(path).read().split("\n")[int(lineno) - 1]
+            except (OSError, ValueError, IndexError):
+                fail(f"{where}: {path}:{lineno} does not exist")
+                continue
+            if source.strip() != quoted.strip():
+                fail(f"{where}: {path}:{lineno} no longer reads '{quoted.strip()}'")
+                continue
+            excluded[kind][(path, int(lineno), point)] = reason.strip()
+    return excluded, covers
 
 
 def unit_of(path):
@@ -135,6 +151,64 @@ def is_branch(point):
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
+
+
+KINDS = ("line", "branch", "expr")
+KIND_NAMES = {"line": "line", "branch": "branch", "expr": "expression"}
+
+
+def figure(pair):
+    return f"{pair[0]:>6}/{pair[1]:<6} {percent(*pair):5.1f}%"
+
+
+def place_order(text):
+    path, _, rest = text.partition(":")
+    return path, int(rest.split()[0]), rest
+
+
+# Hit and total points per unit and kind after the given exclusions. A source line counts once
+# and is covered when every point that lists it in its S range was hit, as verilator_coverage
+# --annotate marks it. Every branch arm and every expression term is one point. A line exclusion
+# drops every point on that line, including its expression terms.
+def tally(rtl, excluded):
+    result = {kind: collections.defaultdict(lambda: [0, 0]) for kind in KINDS}
+    result["used"] = set()
+    result["uncovered"] = []
+    line_state = {}
+    for (path, lineno, _, page, comment), entry in rtl.items():
+        unit = unit_of(path)
+        hit = entry["count"] > 0
+        if (path, lineno, "") in excluded["line"]:
+            result["used"].add((path, lineno, ""))
+            continue
+        if page == "v_expr":
+            if (path, lineno, comment) in excluded["expr"]:
+                result["used"].add((path, lineno, comment))
+                continue
+            result["expr"][unit][1] += 1
+            result["expr"][unit][0] += hit
+            if not hit:
+                result["uncovered"].append(f"{path}:{lineno} expr {comment}")
+            continue
+        if (path, lineno, comment) in excluded["branch"]:
+            result["used"].add((path, lineno, comment))
+            continue
+        for line in entry["lines"]:
+            if (path, line, "") in excluded["line"]:
+                result["used"].add((path, line, ""))
+                continue
+            line_state[(path, line)] = line_state.get((path, line), True) and hit
+        if entry["branch"]:
+            result["branch"][unit][1] += 1
+            result["branch"][unit][0] += hit
+            if not hit:
+                result["uncovered"].append(f"{path}:{lineno} branch {comment}")
+    for (path, line), hit in sorted(line_state.items()):
+        result["line"][unit_of(path)][1] += 1
+        result["line"][unit_of(path)][0] += hit
+        if not hit:
+            result["uncovered"].append(f"{path}:{line} line")
+    return result
 
 
 def main():
@@ -165,91 +239,72 @@ def main():
     if result.returncode != 0 or not os.path.isfile(merged):
         fail("verilator_coverage --write failed: " + result.stderr.strip())
         return 1
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(report_dir, "annotated"),
-                    "--annotate-points", merged], capture_output=True, text=True)
+    result = subprocess.run(["verilator_coverage", "--annotate", os.path.join(report_dir, "annotated"),
+                             "--annotate-points", merged], capture_output=True, text=True)
+    if result.returncode != 0:
+        fail("verilator_coverage --annotate failed: " + result.stderr.strip())
     points = read_points(merged)
-    excluded_lines, excluded_arms, excluded_covers = read_exclusions()
+    excluded, excluded_covers = read_exclusions()
 
-    # RTL points summed over instances and runs. A source line counts once and is covered when
-    # every point that lists it in its S range was hit, as verilator_coverage --annotate marks it.
+    # RTL points summed over instances and runs, keyed by file, line, column, page and comment
     rtl = collections.OrderedDict()
     for point in points:
-        if not is_rtl(point["f"]) or point["page"].split("/")[0] not in ("v_line", "v_branch"):
+        page = point["page"].split("/")[0]
+        if not is_rtl(point["f"]) or page not in ("v_line", "v_branch", "v_expr"):
             continue
-        key = (point["f"], int(point["l"]), point.get("n", ""), point["page"].split("/")[0],
-               point.get("o", ""))
+        key = (point["f"], int(point["l"]), point.get("n", ""), page, point.get("o", ""))
         entry = rtl.setdefault(key, {"count": 0, "lines": set(), "branch": is_branch(point)})
         entry["count"] += point["count"]
         entry["lines"] |= line_set(point.get("S", ""))
-    if not rtl:
-        fail("no RTL line or branch points in the merged data")
+    for page, name in (("v_line", "line"), ("v_branch", "branch"), ("v_expr", "expression")):
+        if not any(key[3] == page for key in rtl):
+            fail(f"no RTL {name} points in the merged data")
 
-    used_exclusions = set()
-    line_state = {}
-    branches = collections.defaultdict(lambda: [0, 0])
-    uncovered = []
-    for (path, lineno, _, kind, comment), entry in rtl.items():
-        if (path, lineno) in excluded_lines:
-            used_exclusions.add((path, lineno))
-            continue
-        if (path, lineno, comment) in excluded_arms:
-            used_exclusions.add((path, lineno, comment))
-            continue
-        hit = entry["count"] > 0
-        for line in entry["lines"]:
-            if (path, line) in excluded_lines:
-                used_exclusions.add((path, line))
-                continue
-            line_state[(path, line)] = line_state.get((path, line), True) and hit
-        if entry["branch"]:
-            branches[unit_of(path)][1] += 1
-            branches[unit_of(path)][0] += hit
-            if not hit:
-                uncovered.append(f"{path}:{lineno} branch {comment}")
-    for place in sorted((excluded_lines.keys() | excluded_arms.keys()) - used_exclusions):
-        fail(f"exclusion {place[0]}:{place[1]} {' '.join(place[2:])} matches no coverage point")
-
-    lines = collections.defaultdict(lambda: [0, 0])
-    for (path, line), hit in sorted(line_state.items()):
-        lines[unit_of(path)][1] += 1
-        lines[unit_of(path)][0] += hit
-        if not hit:
-            uncovered.append(f"{path}:{line} line")
+    raw = tally(rtl, {"line": {}, "branch": {}, "expr": {}})
+    final = tally(rtl, excluded)
+    for kind, places in excluded.items():
+        for place in sorted(places.keys() - final["used"]):
+            fail(f"{kind} exclusion {place[0]}:{place[1]} {place[2]} matches no coverage point")
     with open(os.path.join(report_dir, "uncovered.txt"), "w") as handle:
-        handle.write("\n".join(sorted(uncovered, key=lambda text: (text.split(":")[0],
-                                                                     int(text.split(":")[1].split()[0]))))
-                     + "\n")
+        handle.write("".join(text + "\n" for text in sorted(final["uncovered"], key=place_order)))
 
-    # Figures per unit
-    print(f"{'unit':8} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
-    total_lines, total_branches = [0, 0], [0, 0]
-    for unit in sorted(lines.keys() | branches.keys()):
-        hit_l, all_l = lines[unit]
-        hit_b, all_b = branches[unit]
-        total_lines = [total_lines[0] + hit_l, total_lines[1] + all_l]
-        total_branches = [total_branches[0] + hit_b, total_branches[1] + all_b]
-        print(f"{unit:8} {hit_l:>7}/{all_l:<7} {percent(hit_l, all_l):6.1f}% "
-              f"{hit_b:>7}/{all_b:<7} {percent(hit_b, all_b):6.1f}%")
-    line_pct = percent(*total_lines)
-    branch_pct = percent(*total_branches)
-    print(f"{'rtl':8} {total_lines[0]:>7}/{total_lines[1]:<7} {line_pct:6.1f}% "
-          f"{total_branches[0]:>7}/{total_branches[1]:<7} {branch_pct:6.1f}%")
-    print(f"excluded: {len(excluded_lines)} lines, {len(excluded_arms)} branch arms; uncovered list: "
+    # Figures per unit, before and after the exclusions. The limit applies to the rtl row.
+    print(f"{'unit':8} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'expr terms':>13} {'%':>6}"
+          f"   {'before exclusions':>23}")
+    totals = {}
+    for unit in sorted(set().union(*(raw[kind].keys() for kind in KINDS))):
+        print(f"{unit:8} " + " ".join(figure(final[kind][unit]) for kind in KINDS) + "   "
+              + " ".join(f"{percent(*raw[kind][unit]):6.1f}%" for kind in KINDS))
+        for kind in KINDS:
+            totals.setdefault(kind, [[0, 0], [0, 0]])
+            for index, source in enumerate((final, raw)):
+                totals[kind][index][0] += source[kind][unit][0]
+                totals[kind][index][1] += source[kind][unit][1]
+    print(f"{'rtl':8} " + " ".join(figure(totals[kind][0]) for kind in KINDS) + "   "
+          + " ".join(f"{percent(*totals[kind][1]):6.1f}%" for kind in KINDS))
+    print(f"excluded: {len(excluded['line'])} lines, {len(excluded['branch'])} branch arms, "
+          f"{len(excluded['expr'])} expression terms; uncovered list: "
           f"{os.path.join(report_dir, 'uncovered.txt')}")
-    if line_pct < LIMIT:
-        fail(f"line coverage {line_pct:.1f}% is below {LIMIT:.0f}%")
-    if branch_pct < LIMIT:
-        fail(f"branch coverage {branch_pct:.1f}% is below {LIMIT:.0f}%")
+    print(f"limit: {LIMIT:.0f}% of the rtl row for each kind (all of rtl/ together, not per unit)")
+    for kind in KINDS:
+        value = percent(*totals[kind][0])
+        if value < LIMIT:
+            fail(f"{KIND_NAMES[kind]} coverage {value:.1f}% is below {LIMIT:.0f}%")
 
-    # Cover points, with the runs that hit each
+    # Cover points, with the runs that hit each. Every run must also carry expression points,
+    # to catch a build that lost --coverage-expr.
     declared = re.findall(r"^\s*(c_\w+)\s*:\s*$", open(COVER_FILE).read(), re.M)
     counts = collections.Counter()
     tests = collections.defaultdict(list)
     for name, path in sorted(present.items()):
         seen = collections.Counter()
+        has_expr = False
         for point in read_points(path):
             if point["f"] == COVER_FILE and point["page"].startswith("v_user"):
                 seen[point.get("o", "").split(".")[-1]] += point["count"]
+            has_expr = has_expr or (point["page"].startswith("v_expr") and is_rtl(point["f"]))
+        if not has_expr:
+            fail(f"{path} holds no RTL expression points")
         for cover, count in seen.items():
             counts[cover] += count
             if count:
