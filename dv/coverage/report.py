@@ -123,6 +123,9 @@ def read_exclusions():
             except (OSError, ValueError, IndexError):
                 fail(f"{where}: {path}:{lineno} does not exist")
                 continue
+            if source.strip() == rest.strip():
+                fail(f"{where}: no reason")
+                continue
             if source.strip() != quoted.strip():
                 fail(f"{where}: {path}:{lineno} no longer reads '{quoted.strip()}'")
                 continue

@@ -623,6 +623,9 @@ module tb_stc;
 
     // Partial strobes fail on every writable register
     write_expect(RDD_REG_IVL_LEN, 64, 1, 4'h1);
+    write_expect(RDD_REG_RESERVE, 4, 1, 4'h1);
+    write_expect(RDD_REG_IDLE_CLOSE, 8, 1, 4'h3);
+    write_expect(RDD_REG_ESC_COUNT, 3, 1, 4'hE);
     write_expect(RDD_REG_ESC_WINDOW, 5, 1, 4'h7);
     write_expect(RDD_REG_IRQ_EN, 3, 1, 4'h0);
     write_expect(RDD_REG_FAULT, 1, 1, 4'h1);
@@ -648,6 +651,7 @@ module tb_stc;
     requested_test(CMP_LATE, 5, SIG_GOOD, RESULT_ALL & ~32'h20, 1);
     requested_test(CMP_STICKY, 0, SIG_GOOD, RESULT_ALL & ~32'h1, 1);
     requested_test(CMP_CROSS, 1, SIG_GOOD, RESULT_ALL & ~32'h2, 1);
+    requested_test(CMP_DEAD, 4, SIG_GOOD, RESULT_ALL & ~32'h10, 1);
     requested_test(CMP_DEAD, 6, SIG_GOOD, RESULT_ALL & ~32'h40, 1);
     requested_test(CMP_GOOD, 0, SIG_LATE, RESULT_ALL & ~32'h100, 1);
     requested_test(CMP_GOOD, 0, SIG_EQUAL, RESULT_ALL & ~32'h100, 1);
