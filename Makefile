@@ -36,7 +36,7 @@ measure:
 	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
 	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }'
 
-# Line, branch and cover-point coverage of every unit and top-level test
+# Line, branch, expression and cover-point coverage of every unit and top-level test
 coverage:
 	RDD_COVERAGE=1 dv/run_tests.sh $(BUILD_DIR)/cov
 	python3 dv/coverage/report.py $(BUILD_DIR)/cov

@@ -321,17 +321,166 @@ Coverage
 --------
 
 ``make coverage`` runs every unit and top-level test again with Verilator's
-line and user coverage (``RDD_COVERAGE=1`` in ``dv/run_tests.sh``), merges the
-data and checks it with ``dv/coverage/report.py``. Only files under ``rtl/``
-count, without the macro simulation models. A source line is covered when every
-coverage point on it was hit. Every decision arm that Verilator records is one
-branch: the if and else arms (including the empty else), both arms of ``?:``,
-the arms of if-else-if chains and every case item including ``default``. Plain
-``assign`` statements carry no points, so they are outside both figures. The
-check fails below 90% of lines or branches, on a run without coverage data
-(except a listed known failure), on an exclusion whose quoted source line has
-changed, and on an unhit cover point without a waiver. Exclusions and waivers
-are in ``dv/coverage/exclusions.txt``, each with its reason.
+line, expression and user coverage (``RDD_COVERAGE=1`` in
+``dv/run_tests.sh``), merges the data with ``verilator_coverage`` and checks it
+with ``dv/coverage/report.py``. Only files under ``rtl/`` count, without the
+macro simulation models. ``dv/coverage/scope.vlt`` switches the counters off in
+the testbench and the checkers, which shortens the runs and leaves only the
+cover points there. The report gives three figures for each unit (the folder
+under ``rtl/``) and for the whole RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - figure
+     - what counts
+   * - lines
+     - a source line is covered when every line and branch point on it was hit
+   * - branches
+     - every decision arm that Verilator records: the if and else arms
+       (including the empty else), both arms of ``?:``, the arms of if-else-if
+       chains and every case item including ``default``
+   * - expression terms
+     - every point on Verilator's ``v_expr`` page, in ``assign`` statements as
+       well as in processes
+
+Plain ``assign`` statements carry no line points, and only their ``?:``
+operators carry branch points, so expression coverage is what reaches most of
+the continuous logic. Verilator splits each logical expression into the minimal
+conditions that decide its value and counts each one. For example
+``assign rdd_vsb_pop = vsb_rel_valid & stg_rel_ready;`` gives three terms:
+``(vsb_rel_valid==0) => 0``, ``(stg_rel_ready==0) => 0`` and
+``(vsb_rel_valid==1 && stg_rel_ready==1) => 1``. A term is covered when its
+condition held at least once. Terms are summed over instances and runs, and a
+term of a generate loop or of one build carries its own index or width in its
+text (``i[1:0]`` in the reduced build, ``i[3:0]`` in the full one), so it
+counts separately. Expressions beyond Verilator's ``--coverage-expr-max`` limit
+get no terms. We keep that limit at its default. Toggle coverage is not
+measured.
+
+The limit is 90% of all of ``rtl/`` for each of the three figures, the same
+rule for all three. The rows of the units are printed for reading and do not
+fail the run on their own. The check also fails on a run without coverage data
+(except a listed known failure, because a failing test stops in ``$fatal`` and
+writes none), on a run whose data holds no expression terms, on an exclusion
+whose quoted source line has changed or that matches no point, and on an unhit
+cover point without a waiver. ``build/cov/coverage/uncovered.txt`` lists every
+uncovered line, branch and term.
+
+Exclusions and waivers are in ``dv/coverage/exclusions.txt``, one a line, each
+with the source line it applies to and its reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - form
+     - drops
+   * - ``line FILE:LINE | TEXT | REASON``
+     - every point of the line, its expression terms included
+   * - ``branch FILE:LINE ARM | TEXT | REASON``
+     - one arm (if, else, elsif, case, cond_then, cond_else)
+   * - ``expr FILE:LINE TERM | TEXT | REASON``
+     - one term, written as in ``uncovered.txt``
+   * - ``cover NAME | REASON``
+     - waives a cover point
+
+The expression exclusions fall into four groups. The CRC restart term of
+``rdd_sig_acc`` combines a per-row constant with a data bit, so half of its
+terms cannot occur (one line). In the pool, a restore read never meets a new or
+held write (``a_read_when_idle`` in ``rdd_cps_chk``), and each read lane only
+reads the banks of its entry parity (18 terms). The fabric never answers R on
+the store ID, flush is always set with ``err_uncorr`` in ``rdd_top``, and the
+release queue never holds three words (3 terms). The last term is the
+saturation in ``rdd_ivl_close`` that the store-entry close keeps out of reach,
+already excluded as a branch.
+
+``unit/stg_fabric`` drives ``rdd_stg_fabric`` with reads and special writes on
+all 16 core IDs and checks the fabric channels and the responses toward the
+core against its own model of the port. It halts the core while responses are
+in flight on every ID, fills the write response queue toward the core, and runs
+an uncorrectable error and resets in mid-traffic. The top-level cores use only
+a few fixed IDs, so before this test many of the per-ID counters were never
+exercised.
+
+.. list-table:: Figures of ``make coverage``
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - unit
+     - lines
+     - branches
+     - expression terms
+     - terms before exclusions
+   * - cmp
+     - 11 of 11 (100.0%)
+     - 4 of 4 (100.0%)
+     - 4 of 4 (100.0%)
+     - 100.0%
+   * - cps
+     - 254 of 254 (100.0%)
+     - 82 of 82 (100.0%)
+     - 210 of 210 (100.0%)
+     - 92.5%
+   * - err
+     - 164 of 164 (100.0%)
+     - 55 of 55 (100.0%)
+     - 146 of 146 (100.0%)
+     - 100.0%
+   * - ivl
+     - 232 of 232 (100.0%)
+     - 83 of 83 (100.0%)
+     - 308 of 314 (98.1%)
+     - 97.8%
+   * - lib
+     - 40 of 40 (100.0%)
+     - 28 of 28 (100.0%)
+     - 29 of 29 (100.0%)
+     - 100.0%
+   * - rbk
+     - 114 of 114 (100.0%)
+     - 58 of 58 (100.0%)
+     - 163 of 163 (100.0%)
+     - 100.0%
+   * - rcm
+     - 198 of 198 (100.0%)
+     - 58 of 58 (100.0%)
+     - 117 of 121 (96.7%)
+     - 96.7%
+   * - rpl
+     - 97 of 97 (100.0%)
+     - 32 of 32 (100.0%)
+     - 112 of 117 (95.7%)
+     - 95.7%
+   * - sig
+     - 69 of 69 (100.0%)
+     - 37 of 37 (100.0%)
+     - 55 of 55 (100.0%)
+     - 58.8%
+   * - stc
+     - 241 of 241 (100.0%)
+     - 86 of 86 (100.0%)
+     - 131 of 131 (100.0%)
+     - 100.0%
+   * - stg
+     - 267 of 267 (100.0%)
+     - 111 of 111 (100.0%)
+     - 659 of 659 (100.0%)
+     - 99.7%
+   * - vsb
+     - 227 of 227 (100.0%)
+     - 86 of 86 (100.0%)
+     - 268 of 268 (100.0%)
+     - 99.6%
+   * - all
+     - 1,914 of 1,914 (100.0%)
+     - 720 of 720 (100.0%)
+     - 2,202 of 2,217 (99.3%)
+     - 93.4%
+
+The 15 terms left uncovered are in ``rdd_ivl``, ``rdd_rcm`` and ``rdd_rpl`` and
+are listed in the known issues of the README.
 
 The test plan's cover points are ``cover property`` statements in
 ``dv/checkers/rdd_cover.sv``, bound into ``rdd_top``: closes of each kind

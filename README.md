@@ -62,7 +62,7 @@ with the rtl-flow machine image.
 | `make measure` | runs the measurement tests and prints the target figures |
 | `make formal` | SymbiYosys proofs on the reduced build |
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
-| `make coverage` | reruns every test with line and user coverage and checks lines, branches and cover points |
+| `make coverage` | reruns every test with line, expression and user coverage and checks lines, branches, expression terms and cover points |
 | `make model` | runs the rumur protocol models (outside CI) |
 | `make synth` | ORFS synthesis of the full-size design on ASAP7 and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
@@ -84,11 +84,11 @@ program tests of the full build and collects the figures they print.
 | rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time | 11 |
 | retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.16% | 1 |
 
-`make test` runs 9 unit tests, 41 full-build and 5 reduced-build top-level
-tests. `make coverage` measures 100% of the RTL's lines and branches after 2
-line and 5 branch exclusions (about 99.6% and 99.3% before them), and every
-cover point of the test plan but one waived as unreachable is hit (see
-`doc/verification.rst`). `make formal` proves six properties on the reduced
+`make test` runs 10 unit tests, 41 full-build and 5 reduced-build top-level
+tests. `make coverage` measures 100% of the RTL's lines and branches and 99.3%
+of its expression terms (2,202 of 2,217) after 3 line, 5 branch and 22 term
+exclusions (99.3%, 99.3% and 93.4% before them), and every cover point of the
+test plan but one waived as unreachable is hit (see `doc/verification.rst`). `make formal` proves six properties on the reduced
 build, three of them unbounded (see `doc/formal.rst`). `make model` checks the
 two rumur protocol models (`doc/protocol_models.rst`).
 
@@ -191,5 +191,9 @@ nor the simulator.
   event, because later mismatches overwrite the latest record before an APB
   read can see it.
 - Coverage: a failing test writes no coverage data (Verilator stops at
-  `$fatal`), and plain `assign` statements carry no coverage points, so the
-  100% figures say little about continuous logic.
+  `$fatal`), so `make coverage` counts nothing from `top/merged`. It leaves 15
+  expression terms uncovered: 6 in `rdd_ivl` (a lane-1 atomic or exclusive
+  store record, and four merge cases of pending intervals without instructions
+  or stores), 4 in `rdd_rcm` whose terms test a constant entry base, and 5 in
+  the reduced build's `rdd_rpl`, whose tests issue no device, atomic or
+  exclusive access. Toggle coverage is not measured.
