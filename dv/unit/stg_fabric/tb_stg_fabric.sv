@@ -375,7 +375,7 @@ module tb_stg_fabric;
     aw_t a;
     a.id = {1'b0, 4'($urandom)};
     if (force_special_id >= 0) a.id = 5'(force_special_id);
-    a.addr = {8'h00, 28'($urandom), 4'h0};
+    a.addr  = {8'h00, 28'($urandom), 4'h0};
     a.cache = 4'b0011;
     if (force_atomic == 1 || (force_atomic < 0 && chance(50))) begin
       a.lock = 1'b0;
@@ -434,8 +434,12 @@ module tb_stg_fabric;
         fail($sformatf("b_empty %0b with %0d responses due", b_empty, b_expect.size()));
       if (inv_empty != (inv_expect.size() == 0)) fail("inv_empty differs from the model");
       if (core_idle != (reads_out == 0 && writes_out == 0))
-        fail($sformatf("core_idle %0b with %0d reads and %0d writes outstanding", core_idle,
-                       reads_out, writes_out));
+        fail($sformatf(
+             "core_idle %0b with %0d reads and %0d writes outstanding",
+             core_idle,
+             reads_out,
+             writes_out
+             ));
       if (reads_out == 0 && !rd_room) fail("rd_room low with no read outstanding");
       if (stg_fabric_idle != idle_d2) fail($sformatf("stg_fabric_idle %0b", stg_fabric_idle));
       if (stg_rel_bvalid != rel_b_due || (rel_b_due && stg_rel_berr != rel_b_err))
@@ -648,20 +652,22 @@ module tb_stg_fabric;
       // goes out alone.
       begin
         automatic bit ar_new = 0;
+        automatic bit roll_read = chance(30);
+        automatic bit roll_special = chance(20);
         if (ar_fire || dropping) ar_offer <= 0;
         if (first_offer && !ar_fire && !dropping) begin
           ar_offer <= 1;
           ar_cur   <= first_req;
           ar_new = 1;
         end else if ((!ar_offer || ar_fire) && stim_on && reads_on && !dropping && rd_room &&
-                     !aw_offer && writes_out == 0 && chance(30)) begin
+                     !aw_offer && writes_out == 0 && roll_read) begin
           ar_offer <= 1;
           ar_cur   <= random_read();
           ar_new = 1;
         end
         if (aw_fire || dropping) aw_offer <= 0;
         if (!aw_offer && stim_on && specials_on && !dropping && !ar_offer && !ar_new &&
-            !first_offer && reads_out == 0 && writes_out == 0 && chance(20)) begin
+            !first_offer && reads_out == 0 && writes_out == 0 && roll_special) begin
           aw_offer <= 1;
           aw_cur   <= random_special();
         end
@@ -669,10 +675,10 @@ module tb_stg_fabric;
 
       // Releases, which a halt does not stop
       if (rel_fire || !rel_valid) begin
-        rel_valid <= stim_on && releases_on && chance(25);
-        rel_gran <= RDD_GRAN_W'({$urandom, $urandom});
-        rel_data <= {$urandom, $urandom, $urandom, $urandom};
-        rel_strb <= 16'($urandom);
+        rel_valid  <= stim_on && releases_on && chance(25);
+        rel_gran   <= RDD_GRAN_W'({$urandom, $urandom});
+        rel_data   <= {$urandom, $urandom, $urandom, $urandom};
+        rel_strb   <= 16'($urandom);
         rel_device <= chance(20);
       end
 
@@ -753,7 +759,7 @@ module tb_stg_fabric;
   task automatic reset_window(input int length, input bit access_after);
     rst_n = 0;
     n_resets++;
-    halt = 0;
+    halt   = 0;
     uncorr = 0;
     cycles(length);
     if (access_after) begin
@@ -824,7 +830,7 @@ module tb_stg_fabric;
     $display("[%0d] full write response queue", cycle);
     b_pop_on = 0;
     reads_on = 0;
-    stim_on = 1;
+    stim_on  = 1;
     for (int waited = 0; b_expect.size() < 2 && waited < 2000; waited++) @(negedge clk);
     if (b_expect.size() < 2) fail("write responses did not queue up");
     cycles(50);
@@ -839,14 +845,14 @@ module tb_stg_fabric;
     stim_on = 1;
     cycles(2000);
     drain("slow fabric", 4000);
-    ready_pct = 70;
+    ready_pct   = 70;
     latency_max = 12;
 
     // Uncorrectable: nothing new starts, owed beats go out, every response is dropped
     $display("[%0d] uncorrectable in mid-traffic", cycle);
     stim_on = 1;
     cycles(300);
-    uncorr = 1;
+    uncorr  = 1;
     stim_on = 0;
     begin
       int waited = 0;
