@@ -88,9 +88,10 @@ program tests of the full build and collects the figures they print.
 tests. `make coverage` measures 100% of the RTL's lines and branches and 99.3%
 of its expression terms (2,202 of 2,217) after 3 line, 5 branch and 22 term
 exclusions (99.3%, 99.3% and 93.4% before them), and every cover point of the
-test plan but one waived as unreachable is hit (see `doc/verification.rst`). `make formal` proves six properties on the reduced
-build, three of them unbounded (see `doc/formal.rst`). `make model` checks the
-two rumur protocol models (`doc/protocol_models.rst`).
+test plan but one waived as unreachable is hit (see `doc/verification.rst`).
+`make formal` proves six properties on the reduced build, three of them
+unbounded (see `doc/formal.rst`). `make model` checks the two rumur protocol
+models (`doc/protocol_models.rst`).
 
 `make synth` (outside CI) synthesizes the full-size block with the stock ORFS
 flow on ASAP7 and times the netlist with OpenSTA against `syn/constraints.sdc`
