@@ -19,7 +19,11 @@ module rdd_rpl_chk (
     complete_q,
     retired_q,
     ans_log,
-    free_count
+    commit_valid,
+    commit_tag,
+    target_tag_q,
+    tag_q,
+    head_next
 );
 
   `include "rdd_defs.vh"
@@ -47,15 +51,35 @@ module rdd_rpl_chk (
   input logic [N-1:0] complete_q;
   input logic [N-1:0] retired_q;
   input logic ans_log;
-  input logic [PTR_W-1:0] free_count;
+  input logic commit_valid;
+  input logic [RDD_TAG_W-1:0] commit_tag;
+  input logic [RDD_TAG_W-1:0] target_tag_q;
+  input logic [RDD_TAG_W-1:0] tag_q[N];
+  input logic [PTR_W-1:0] head_next;
 
   logic [PTR_W-1:0] count;
+  logic [PTR_W-1:0] free_count;
+  logic [PTR_W-1:0] leading_done;
   logic freed_retired;
   logic retired_prefix;
   logic [IDX_W-1:0] newest;
 
-  assign count  = tail_q - head_q;
+  assign count = tail_q - head_q;
+  assign free_count = head_next - head_q;
   assign newest = tail_q[IDX_W-1:0] - 1'b1;
+
+  // Leading entries a commit frees, counted one by one from the head
+  always_comb begin
+    automatic logic run = commit_valid;
+    automatic logic [RDD_TAG_W-1:0] window = commit_tag - target_tag_q;
+    leading_done = '0;
+    for (int j = 0; j < N; j++) begin
+      automatic logic [IDX_W-1:0] idx = IDX_W'(head_q[IDX_W-1:0] + IDX_W'(j));
+      automatic logic [RDD_TAG_W-1:0] offset = tag_q[idx] - target_tag_q;
+      run = run && PTR_W'(j) < count && retired_q[idx] && offset != '0 && offset <= window;
+      if (run) leading_done++;
+    end
+  end
 
   always_comb begin
     freed_retired  = 1'b1;
@@ -83,6 +107,10 @@ module rdd_rpl_chk (
   else $error("rpl: retired flags disagree with the retire pointer");
 
   // Freeing
+  a_free_leading :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count == leading_done)
+  else $error("rpl: commit freed %0d entries, %0d lead the log", free_count, leading_done);
+
   a_free_retired :
   assert property (@(posedge clk) disable iff (!rst_n) freed_retired)
   else $error("rpl: entry freed before its instruction retired");
@@ -156,5 +184,9 @@ bind rdd_rpl rdd_rpl_chk u_rdd_rpl_chk (
     .complete_q(rdd_rpl_complete_q),
     .retired_q(rdd_rpl_retired_q),
     .ans_log(rdd_rpl_ans_log),
-    .free_count(rdd_rpl_free_count)
+    .commit_valid(ivl_commit_valid),
+    .commit_tag(ivl_commit_tag),
+    .target_tag_q(rdd_rpl_target_tag_q),
+    .tag_q(rdd_rpl_tag_q),
+    .head_next(rdd_rpl_head_next)
 );

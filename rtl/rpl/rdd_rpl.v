@@ -134,33 +134,60 @@ module rdd_rpl (
   wire [PTR_W-1:0] rdd_rpl_ret_b = rdd_rpl_ret_a + {{IDX_W{1'b0}}, rdd_rpl_ret1};
   wire [IDX_W-1:0] rdd_rpl_ret_a_idx = rdd_rpl_ret_a[IDX_W-1:0];
 
-  // Commit frees the leading retired entries whose interval is in the window
+  // Commit frees the leading retired entries whose interval is in the window.
+  // ivl_commit_tag comes late in the cycle, so we pick the new head directly
+  // instead of counting the freed entries. It is the first entry that stays,
+  // searched from the head index up and, if none stays there, from index 0.
   wire [RDD_TAG_W-1:0] rdd_rpl_window = ivl_commit_tag - rdd_rpl_target_tag_q;
   reg [RDD_TAG_W-1:0] rdd_rpl_tag_offset;
-  reg [N-1:0] rdd_rpl_done;
-  reg [PTR_W-1:0] rdd_rpl_free_count;
-  reg rdd_rpl_free_run;
-  reg [IDX_W-1:0] rdd_rpl_scan_idx;
+  reg [IDX_W-1:0] rdd_rpl_slot_offset;
+  reg [N-1:0] rdd_rpl_stays;
+  reg [N-1:0] rdd_rpl_stays_upper;
+  reg [N-1:0] rdd_rpl_first_upper;
+  reg [N-1:0] rdd_rpl_first_any;
+  reg rdd_rpl_seen_upper;
+  reg rdd_rpl_seen_any;
   integer i;
 
   always @* begin
     for (i = 0; i < N; i = i + 1) begin
       rdd_rpl_tag_offset = rdd_rpl_tag_q[i] - rdd_rpl_target_tag_q;
-      rdd_rpl_done[i] = rdd_rpl_retired_q[i] & (rdd_rpl_tag_offset != {RDD_TAG_W{1'b0}}) &
-          (rdd_rpl_tag_offset <= rdd_rpl_window);
+      rdd_rpl_slot_offset = i[IDX_W-1:0] - rdd_rpl_head_idx;
+      rdd_rpl_stays[i] = ~ivl_commit_valid | ~rdd_rpl_retired_q[i] |
+          (rdd_rpl_tag_offset == {RDD_TAG_W{1'b0}}) | (rdd_rpl_tag_offset > rdd_rpl_window) |
+          ({1'b0, rdd_rpl_slot_offset} >= rdd_rpl_count);
+      rdd_rpl_stays_upper[i] = rdd_rpl_stays[i] & (i[IDX_W-1:0] >= rdd_rpl_head_idx);
     end
-    rdd_rpl_free_count = {PTR_W{1'b0}};
-    rdd_rpl_free_run   = ivl_commit_valid;
+    rdd_rpl_seen_upper = 1'b0;
+    rdd_rpl_seen_any   = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      rdd_rpl_scan_idx = rdd_rpl_head_idx + i[IDX_W-1:0];
-      rdd_rpl_free_run = rdd_rpl_free_run & (i[PTR_W-1:0] < rdd_rpl_count) &
-          rdd_rpl_done[rdd_rpl_scan_idx];
-      rdd_rpl_free_count = rdd_rpl_free_count + {{IDX_W{1'b0}}, rdd_rpl_free_run};
+      rdd_rpl_first_upper[i] = rdd_rpl_stays_upper[i] & ~rdd_rpl_seen_upper;
+      rdd_rpl_first_any[i] = rdd_rpl_stays[i] & ~rdd_rpl_seen_any;
+      rdd_rpl_seen_upper = rdd_rpl_seen_upper | rdd_rpl_stays_upper[i];
+      rdd_rpl_seen_any = rdd_rpl_seen_any | rdd_rpl_stays[i];
     end
   end
 
+  // New head index, with the wrap bit flipped when the search wrapped. If no
+  // entry stays, the log was full and the head moves on by a whole lap.
+  wire [N-1:0] rdd_rpl_head_first = rdd_rpl_seen_upper ? rdd_rpl_first_upper : rdd_rpl_first_any;
+  reg [IDX_W-1:0] rdd_rpl_head_first_idx;
+
+  always @* begin
+    rdd_rpl_head_first_idx = {IDX_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if (rdd_rpl_head_first[i]) begin
+        rdd_rpl_head_first_idx = rdd_rpl_head_first_idx | i[IDX_W-1:0];
+      end
+    end
+  end
+
+  wire [IDX_W-1:0] rdd_rpl_head_next_idx = rdd_rpl_seen_any ? rdd_rpl_head_first_idx :
+      rdd_rpl_head_idx;
+  wire rdd_rpl_head_next_lap = rdd_rpl_head_q[IDX_W] ^ ~rdd_rpl_seen_upper;
+
   // Pointer updates
-  wire [PTR_W-1:0] rdd_rpl_head_next = rdd_rpl_head_q + rdd_rpl_free_count;
+  wire [PTR_W-1:0] rdd_rpl_head_next = {rdd_rpl_head_next_lap, rdd_rpl_head_next_idx};
   wire [PTR_W-1:0] rdd_rpl_tail_next = rdd_rpl_tail_q + {{IDX_W{1'b0}}, rdd_rpl_issue_ok};
   wire [PTR_W-1:0] rdd_rpl_ret_next = rbk_rewind ? rdd_rpl_head_next : rdd_rpl_ret_b;
   reg  [PTR_W-1:0] rdd_rpl_ptr_next;

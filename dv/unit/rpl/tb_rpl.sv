@@ -508,6 +508,25 @@ module tb_rpl;
     tick();
     if (rpl_full || rpl_replay_pending) fail("state left after reset");
 
+    $display("%0d directed: full log freed at once", cycle);
+    // One commit frees a whole lap, starting away from index 0
+    for (int k = 0; k < 3; k++) access (make_req(RDD_RPL_ATOMIC), 1);
+    close_interval();
+    commit_closed();
+    for (int k = 0; k < N; k++) access (make_req(RDD_RPL_DEV_READ), 1);
+    tick();
+    if (!rpl_full) fail("log not full");
+    begin
+      automatic int freed_before = n_freed;
+      close_interval();
+      commit_closed();
+      tick();
+      if (n_freed - freed_before != N || rpl_full || rpl_replay_pending)
+        fail("full log not emptied by its commit");
+    end
+    access (make_req(RDD_RPL_EXCL), 1);
+    if (log_q.size() != 1) fail("entry after a freed lap not logged");
+
     $display("%0d random", cycle);
     // Random traffic with rollbacks, self-test ends and commits
     for (int op = 0; op < 3000; op++) begin
