@@ -141,6 +141,9 @@ module rdd_rpl (
   wire [RDD_TAG_W-1:0] rdd_rpl_window = ivl_commit_tag - rdd_rpl_target_tag_q;
   reg [RDD_TAG_W-1:0] rdd_rpl_tag_offset;
   reg [IDX_W-1:0] rdd_rpl_slot_offset;
+  reg [N-1:0] rdd_rpl_live;
+  reg [N-1:0] rdd_rpl_at_head;
+  reg [N-1:0] rdd_rpl_excl;
   reg [N-1:0] rdd_rpl_stays;
   reg [N-1:0] rdd_rpl_stays_upper;
   reg [N-1:0] rdd_rpl_first_upper;
@@ -153,9 +156,12 @@ module rdd_rpl (
     for (i = 0; i < N; i = i + 1) begin
       rdd_rpl_tag_offset = rdd_rpl_tag_q[i] - rdd_rpl_target_tag_q;
       rdd_rpl_slot_offset = i[IDX_W-1:0] - rdd_rpl_head_idx;
+      rdd_rpl_live[i] = {1'b0, rdd_rpl_slot_offset} < rdd_rpl_count;
+      rdd_rpl_at_head[i] = rdd_rpl_head_idx == i[IDX_W-1:0];
+      rdd_rpl_excl[i] = rdd_rpl_req_q[i][KIND_LSB+:2] == RDD_RPL_EXCL;
       rdd_rpl_stays[i] = ~ivl_commit_valid | ~rdd_rpl_retired_q[i] |
           (rdd_rpl_tag_offset == {RDD_TAG_W{1'b0}}) | (rdd_rpl_tag_offset > rdd_rpl_window) |
-          ({1'b0, rdd_rpl_slot_offset} >= rdd_rpl_count);
+          ~rdd_rpl_live[i];
       rdd_rpl_stays_upper[i] = rdd_rpl_stays[i] & (i[IDX_W-1:0] >= rdd_rpl_head_idx);
     end
     rdd_rpl_seen_upper = 1'b0;
@@ -190,18 +196,18 @@ module rdd_rpl (
   wire [PTR_W-1:0] rdd_rpl_head_next = {rdd_rpl_head_next_lap, rdd_rpl_head_next_idx};
   wire [PTR_W-1:0] rdd_rpl_tail_next = rdd_rpl_tail_q + {{IDX_W{1'b0}}, rdd_rpl_issue_ok};
   wire [PTR_W-1:0] rdd_rpl_ret_next = rbk_rewind ? rdd_rpl_head_next : rdd_rpl_ret_b;
-  reg  [PTR_W-1:0] rdd_rpl_ptr_next;
+  reg [PTR_W-1:0] rdd_rpl_ptr_run;
 
   always @* begin
-    if (rbk_rewind) begin
-      rdd_rpl_ptr_next = rdd_rpl_head_next;
-    end else if (stc_st_end) begin
-      rdd_rpl_ptr_next = rdd_rpl_ret_next;
+    if (stc_st_end) begin
+      rdd_rpl_ptr_run = rdd_rpl_ret_b;
     end else begin
-      rdd_rpl_ptr_next = rdd_rpl_ptr_q + {{IDX_W{1'b0}}, rdd_rpl_advance} +
+      rdd_rpl_ptr_run = rdd_rpl_ptr_q + {{IDX_W{1'b0}}, rdd_rpl_advance} +
           {{IDX_W{1'b0}}, rdd_rpl_issue_ok & ~rdd_rpl_avail};
     end
   end
+
+  wire [PTR_W-1:0] rdd_rpl_ptr_next = rbk_rewind ? rdd_rpl_head_next : rdd_rpl_ptr_run;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,8 +278,18 @@ module rdd_rpl (
     end
   end
 
+  // Status after the commit, taken from the head pick rather than from the
+  // new head pointer to keep the encoder off the commit path. A rewind leaves
+  // entries to replay when one stays or a request is logged, and a commit that
+  // frees the head entry leaves the log short of full.
+  wire rdd_rpl_head_stays = |(rdd_rpl_at_head & rdd_rpl_stays);
+  wire rdd_rpl_left = |(rdd_rpl_live & rdd_rpl_stays);
+  wire rdd_rpl_excl_first = |(rdd_rpl_head_first & rdd_rpl_excl);
+  wire rdd_rpl_rewind_pending = rdd_rpl_left | rdd_rpl_issue_ok;
+  wire rdd_rpl_run_pending = rdd_rpl_ptr_run != rdd_rpl_tail_next;
+  wire [IDX_W-1:0] rdd_rpl_ptr_run_idx = rdd_rpl_ptr_run[IDX_W-1:0];
+
   // Answer and status registers
-  wire [IDX_W-1:0] rdd_rpl_ptr_next_idx = rdd_rpl_ptr_next[IDX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,10 +313,14 @@ module rdd_rpl (
         rpl_ans_resp <= {RDD_RPL_RESP_W{1'b0}};
       end
       rpl_mismatch <= rdd_rpl_ans_diff;
-      rpl_replay_pending <= rdd_rpl_ptr_next != rdd_rpl_tail_next;
-      rpl_full <= (rdd_rpl_tail_next - rdd_rpl_head_next) == N[PTR_W-1:0];
-      rpl_head_excl <= (rdd_rpl_ptr_next != rdd_rpl_tail_next) &
-          (rdd_rpl_req_q[rdd_rpl_ptr_next_idx][KIND_LSB+:2] == RDD_RPL_EXCL);
+      if (rbk_rewind) begin
+        rpl_replay_pending <= rdd_rpl_rewind_pending;
+        rpl_head_excl <= rdd_rpl_rewind_pending & rdd_rpl_excl_first;
+      end else begin
+        rpl_replay_pending <= rdd_rpl_run_pending;
+        rpl_head_excl <= rdd_rpl_run_pending & rdd_rpl_excl[rdd_rpl_ptr_run_idx];
+      end
+      rpl_full <= rdd_rpl_head_stays & ((rdd_rpl_tail_next - rdd_rpl_head_q) == N[PTR_W-1:0]);
     end
   end
 
