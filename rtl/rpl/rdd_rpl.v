@@ -290,7 +290,6 @@ module rdd_rpl (
   wire [IDX_W-1:0] rdd_rpl_ptr_run_idx = rdd_rpl_ptr_run[IDX_W-1:0];
 
   // Answer and status registers
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpl_ans_valid <= 1'b0;
