@@ -75,15 +75,21 @@ module rdd_tb_refmodel
   localparam int HISTORY = 8;
   localparam int IRQ_DELAYS = 6;
   localparam int REPORT_LIMIT = 20;
-  // The interface does not bound the slots held by the free queues and the write pipeline, so
-  // the slot bound allows a generous figure per group, and old targets for SETTLE_CYCLES.
-  localparam int QUEUE_SLOTS = 32;
-  localparam int SETTLE_CYCLES = 16;
-  // Unmarked closes on a held read or a slot stall may trail or lead what the ports show by
-  // up to these many cycles
-  localparam int HELD_WINDOW = 6;
-  localparam int STALL_WINDOW = 6;
-  localparam int HELD_CLOSE_LIMIT = 24;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam int DROP_NONE = 0;
+  localparam int DROP_FULL = 1;
+  localparam int DROP_SHORT = 2;
+  localparam int UNMARKED_NONE = 0;
+  localparam int UNMARKED_HELD = 1;
+  localparam int UNMARKED_IDLE = 2;
+  localparam int UNMARKED_STALL = 3;
+  // The two prefetch queues of a parity group count full in its free count
+`ifdef RDD_REDUCED
+  localparam int QUEUE_SLOTS = 8;
+`else
+  localparam int QUEUE_SLOTS = 16;
+`endif
+  localparam int TAG_LEAD_MAX = (1 << RDD_TAG_W) - 10;
 
   typedef struct {
     logic [RDD_SIG_W-1:0] main_sig;
@@ -101,7 +107,13 @@ module rdd_tb_refmodel
     longint unsigned passed_cycle;
     int unsigned stores;
     int unsigned records;
-    int unsigned written[2];
+    longint unsigned count_cycle;
+    bit compared;
+    int drop_kind;
+    longint unsigned drop_cycle;
+    int map_write[RDD_MAP_ENTRIES];
+    longint unsigned map_in;
+    longint unsigned map_out;
   } interval_t;
 
   typedef struct {
@@ -114,7 +126,35 @@ module rdd_tb_refmodel
     longint unsigned retire_cycle;
     bit released;
     bit acked;
+    longint unsigned ack_cycle;
   } store_t;
+
+  // A compared core read in checker handshake order, until it leaves the head
+  typedef struct {
+    longint unsigned handshake;
+    logic [RDD_CORE_ID_W-1:0] id;
+    logic [RDD_PADDR_W-1:0] addr;
+    logic [3:0] cache;
+    bit sent;
+    longint unsigned sent_cycle;
+  } queued_read_t;
+
+  // Live map change, seen in the free count from cycle due on
+  typedef struct {
+    longint unsigned due;
+    int entry;
+    int write;
+  } live_change_t;
+
+  typedef struct {
+    longint unsigned when;
+    int source;
+  } output_mismatch_t;
+
+  typedef struct {
+    longint unsigned from;
+    int unsigned value;
+  } setting_t;
 
   typedef struct {
     logic [RDD_CORE_ID_W-1:0] id;
@@ -176,21 +216,14 @@ module rdd_tb_refmodel
   int unsigned full_closes = 0;
   int unsigned idle_predicted = 0;
   int unsigned held_closes = 0;
-  int held_delay_min = -1;
-  int held_delay_max = -1;
   int unsigned stall_closes = 0;
-  int stall_delay_min = 99;
-  int stall_delay_max = -99;
-  longint unsigned ready_fall_cycle = 0;
-  bit ready_q = 0;
-  int unsigned loose_closes = 0;
+  int unsigned undecided = 0;
   bit short_possible = 0;
   longint unsigned short_possible_cycle = 0;
-  int unsigned slot_bound_max[2] = '{0, 0};
+  int short_dropped_ids[$];
   int unsigned close_run = 0;
   int unsigned close_run_max = 0;
   longint unsigned last_close_cycle = 0;
-  bit exact_target = 0;
   longint unsigned mismatch_effective = 0;
   int rollback_length = -1;
   int rollback_length_first = -1;
@@ -206,19 +239,25 @@ module rdd_tb_refmodel
   bit uncorr_state = 0;
   longint unsigned uncorr_cycle = 0;
   logic [1:0] previous_recovered;
+  logic [1:0] previous_uncorr;
   bit expect_uncorr_external = 0;
   bit check_closes = 1;
   bit verbose = 0;
+  bit trace = 0;
   bit [IRQ_DELAYS-1:0] irq_delay_ok = '1;
 
-  // Configuration as written over APB
+  // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
+  // of each write's access phase, because each applies at its own lag.
+  setting_t ivl_len_writes[$];
+  setting_t idle_close_writes[$];
+  setting_t reserve_writes[$];
   int unsigned cfg_ivl_len;
+  int unsigned cfg_idle_close;
+  int unsigned cfg_reserve;
   bit cfg_pending;
   longint unsigned cfg_pending_cycle;
   logic [RDD_APB_ADDR_W-1:0] cfg_pending_addr;
   logic [RDD_APB_DATA_W-1:0] cfg_pending_data;
-  int unsigned cfg_idle_close;
-  int unsigned cfg_reserve;
   int unsigned cfg_esc_count;
   longint unsigned cfg_esc_window;
 
@@ -232,7 +271,6 @@ module rdd_tb_refmodel
   int unsigned open_entries;
   int unsigned open_records;
   int unsigned open_stores;
-  bit [RDD_MAP_ENTRIES-1:0] open_written;
   bit close_due;
   longint unsigned total_insns;
   state_t live;
@@ -243,6 +281,34 @@ module rdd_tb_refmodel
   bit last_rollback_valid;
   bit discarding;
   bit compares_stopped;
+  int oldest_pending;
+  longint unsigned open_first_cycle;
+  int results_due[$];
+  output_mismatch_t output_mismatches[$];
+
+  // Events of the cycle being decided
+  bit match_now;
+  bit close_now;
+  bit rows_full;
+  int leaving_target;
+  longint unsigned last_free_event;
+
+  // Writes held by the maps, for the free count of each parity group
+  int write_seq;
+  int live_write[RDD_MAP_ENTRIES];
+  int seen_write[RDD_MAP_ENTRIES];
+  live_change_t live_changes[$];
+  int map_ids[$];
+  int unsigned referenced[2];
+
+  // Mismatch window, no drop and no unmarked close in it
+  bit window_open;
+  longint unsigned window_start;
+  longint unsigned window_end;
+
+  // Compared core reads toward the fabric
+  queued_read_t read_queue[$];
+  bit main_r_waiting;
 
   // Store buffer contents in program order
   store_t stores[$];
@@ -258,7 +324,7 @@ module rdd_tb_refmodel
   logic [RDD_CMP_W-1:0] hist_main_cmp[HISTORY];
   logic [RDD_IRQ_W-1:0] hist_irq[HISTORY];
   logic hist_halt[HISTORY];
-  int hist_close[HISTORY];
+  logic hist_ready[HISTORY];
 
   // Rollback and halt tracking
   int roll_phase;
@@ -287,18 +353,7 @@ module rdd_tb_refmodel
   longint unsigned esc_window_start;
   int unsigned esc_window_count;
   bit esc_window_open;
-  longint unsigned idle_cycles;
-  bit idle_reported;
   int unsigned idle_run;
-  bit idle_exact;
-  longint unsigned held_seen_cycle;
-  int unsigned held_waiting;
-  bit held_reported;
-  longint unsigned stall_seen_cycle;
-  longint unsigned stall_check_cycle;
-  bit stall_check;
-  int target_history_id[$];
-  longint unsigned target_history_cycle[$];
 
   // Fabric side
   request_t chk_ar_queue[$];
@@ -399,7 +454,6 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
-    open_written = '0;
     close_due = 0;
     total_insns = 0;
     foreach (live[e]) live[e] = '0;
@@ -429,25 +483,35 @@ module rdd_tb_refmodel
     selftest_requested = 0;
     boot_done = 0;
     esc_window_open = 0;
-    idle_cycles = 0;
-    idle_reported = 0;
     idle_run = 0;
-    idle_exact = 0;
-    held_seen_cycle = 0;
-    held_waiting = 0;
-    held_reported = 0;
-    stall_seen_cycle = 0;
-    stall_check = 0;
-    target_history_id.delete();
-    target_history_cycle.delete();
-    target_history_id.push_back(-1);
-    target_history_cycle.push_back(0);
     dropped = 0;
     full_closes = 0;
     short_possible = 0;
+    short_dropped_ids.delete();
+    oldest_pending   = 0;
+    open_first_cycle = NEVER;
+    results_due.delete();
+    output_mismatches.delete();
+    match_now = 0;
+    close_now = 0;
+    rows_full = 0;
+    leaving_target = -1;
+    last_free_event = NEVER;
+    write_seq = 0;
+    foreach (live_write[e]) live_write[e] = 0;
+    foreach (seen_write[e]) seen_write[e] = 0;
+    live_changes.delete();
+    map_ids.delete();
+    referenced  = '{0, 0};
+    window_open = 0;
+    read_queue.delete();
+    main_r_waiting = 0;
+    ivl_len_writes.delete();
+    idle_close_writes.delete();
+    reserve_writes.delete();
     restore_count = 0;
     restored_mask = '0;
-    dc_inv_count = 0;
+    dc_inv_count  = 0;
     chk_ar_queue.delete();
     chk_aw_queue.delete();
     aw_order.delete();
@@ -468,8 +532,9 @@ module rdd_tb_refmodel
     cfg_reserve = RDD_RESERVE_RESET;
     cfg_esc_count = RDD_ESC_COUNT_RESET;
     cfg_esc_window = RDD_ESC_WINDOW_RESET;
-    foreach (hist_close[i]) hist_close[i] = RDD_CLOSE_NONE;
     foreach (hist_main_valid[i]) hist_main_valid[i] = '0;
+    foreach (hist_halt[i]) hist_halt[i] = 1;
+    foreach (hist_ready[i]) hist_ready[i] = 0;
     last_halt_rise = 0;
   endfunction
 
@@ -478,7 +543,7 @@ module rdd_tb_refmodel
     logic [RDD_SIG_W-1:0] crc;
     string text;
     verbose = $test$plusargs("model_verbose");
-    exact_target = $test$plusargs("exact_target");
+    trace = $test$plusargs("model_trace");
     text = "123456789";
     crc = RDD_CRC_SEED;
     for (int i = 0; i < text.len(); i++) crc = crc_fold_byte(crc, text[i]);
@@ -491,43 +556,15 @@ module rdd_tb_refmodel
     return target_id >= 0 && ivl[target_id].complete;
   endfunction
 
+  // Closed intervals whose compare has not counted, the mismatched one included
   function automatic int pending_count();
+    return open_id - oldest_pending;
+  endfunction
+
+  function automatic int kept_pending_count();
     int count = 0;
-    foreach (ivl[id]) if (ivl[id].result == RESULT_NONE) count++;
+    for (int id = oldest_pending; id < open_id; id++) if (ivl[id].kept) count++;
     return count;
-  endfunction
-
-  // A close counts in the checker-side cycle of its last record, where compares arrive too, and
-  // a compare of that same cycle goes first. A mismatched interval stays pending until the
-  // rollback discards it.
-  function automatic bit is_pending(int id, int unsigned margin = 0);
-    return ivl[id].result != RESULT_MATCH || ivl[id].result_cycle > cycle + margin;
-  endfunction
-
-  // Pending intervals, counting a compare up to margin cycles ahead as arrived
-  function automatic int pending_now(int unsigned margin = 0);
-    int count = 0;
-    for (int id = (target_id < 0) ? 0 : target_id; id < open_id; id++)
-    if (ivl.exists(id) && is_pending(id, margin)) count++;
-    return count;
-  endfunction
-
-  // A close that finds four pending checkpoints drops the oldest, which merges with the next
-  function automatic void merge_on_close();
-    int pending[$];
-    for (int id = (target_id < 0) ? 0 : target_id; id < open_id; id++)
-    if (ivl.exists(id) && ivl[id].kept && is_pending(id)) pending.push_back(id);
-    if (pending.size() < RDD_PENDING) return;
-    full_closes++;
-    dropped++;
-    ivl[pending[0]].kept = 0;
-    if (verbose)
-      $display(
-          "model, cycle %0d: close finds %0d pending, checkpoint %0d dropped",
-          cycle,
-          pending.size(),
-          pending[0]
-      );
   endfunction
 
   // Stores and records since the newest kept checkpoint
@@ -545,78 +582,123 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
-  // A checkpoint that the test saw dropped for a short pool. Its match, if it has come, moved
-  // no target, so we step the target back to the newest kept match before it.
-  function automatic void note_short_drop(int id);
-    int previous = -1;
-    if (!ivl.exists(id) || !ivl[id].kept) return;
-    ivl[id].kept = 0;
-    short_drops++;
-    if (target_id != id) return;
-    for (int k = id - 1; k >= 0 && previous < 0; k--)
-    if (ivl.exists(k) && ivl[k].kept && ivl[k].result == RESULT_MATCH) previous = k;
-    if (previous < 0) return;
-    target_id = previous;
-    target_insns = ivl[previous].insns;
-    note_target(previous);
-    foreach (ivl[k]) if (k > previous && k <= id) ivl[k].passed_cycle = 0;
+  // Setting in force in the cycle given. Each setting is asked for at one lag, so the cycles
+  // only grow and applied writes can go.
+  function automatic void apply_setting(ref setting_t writes[$], ref int unsigned value,
+                                        input longint unsigned when);
+    while (writes.size() > 0 && writes[0].from <= when) value = writes.pop_front().value;
   endfunction
 
-  function automatic int unsigned written_in_group(bit [RDD_MAP_ENTRIES-1:0] mask, int group);
-    int unsigned count = 0;
-    for (int e = group; e < RDD_MAP_ENTRIES; e += 2) count += mask[e];
-    return count;
-  endfunction
-
-  // Slots a parity group can hold at most: the oldest target of the last SETTLE_CYCLES cycles,
-  // one new slot per entry written in each later interval, and the allocation pipeline. While
-  // this stays at or below the group size less RESERVE, no checkpoint can be dropped for a
-  // short pool.
-  function automatic void update_slot_bound();
-    int oldest;
-    int unsigned bound[2];
-    while (target_history_id.size() > 1 && target_history_cycle[1] + SETTLE_CYCLES <= cycle) begin
-      void'(target_history_id.pop_front());
-      void'(target_history_cycle.pop_front());
+  // Distinct writes of each parity group held by the live map, the target and the kept
+  // pending checkpoints, as the maps stand in cycle when
+  function automatic void advance_live(longint unsigned when);
+    while (live_changes.size() > 0 && live_changes[0].due <= when) begin
+      live_change_t change;
+      change = live_changes.pop_front();
+      seen_write[change.entry] = change.write;
     end
-    oldest = target_history_id[0];
-    foreach (target_history_id[i]) if (target_history_id[i] < oldest) oldest = target_history_id[i];
-    for (int group = 0; group < 2; group++) begin
-      bound[group] = (RDD_MAP_ENTRIES + 1 - group) / 2 + QUEUE_SLOTS +
-          written_in_group(open_written, group);
-      for (int id = oldest + 1; id < open_id; id++)
-      if (ivl.exists(id)) bound[group] += ivl[id].written[group];
-      if (bound[group] > slot_bound_max[group]) slot_bound_max[group] = bound[group];
-      if (cfg_reserve > 0 && bound[group] + cfg_reserve > RDD_GROUP_SLOTS && !short_possible) begin
-        short_possible = 1;
-        short_possible_cycle = cycle;
-        if (verbose)
-          $display(
-              "model, cycle %0d: group %0d may hold %0d slots, the pool can run short",
-              cycle,
-              group,
-              bound[group]
-          );
+  endfunction
+
+  function automatic void count_referenced(longint unsigned when);
+    bit held[int];
+    int keep[$];
+    advance_live(when);
+    referenced = '{0, 0};
+    for (int e = 0; e < RDD_MAP_ENTRIES; e++) begin
+      if (seen_write[e] != 0 && !held.exists(seen_write[e])) begin
+        held[seen_write[e]] = 1;
+        referenced[e%2]++;
       end
     end
+    foreach (map_ids[i]) begin
+      int id;
+      id = map_ids[i];
+      if (!ivl.exists(id) || ivl[id].map_out <= when) continue;
+      keep.push_back(id);
+      if (ivl[id].map_in > when) continue;
+      for (int e = 0; e < RDD_MAP_ENTRIES; e++) begin
+        if (ivl[id].map_write[e] != 0 && !held.exists(ivl[id].map_write[e])) begin
+          held[ivl[id].map_write[e]] = 1;
+          referenced[e%2]++;
+        end
+      end
+    end
+    map_ids = keep;
   endfunction
 
-  function automatic void note_target(int id);
-    target_history_id.push_back(id);
-    target_history_cycle.push_back(cycle);
+  // The free count stops at zero. The reduced build's groups, whose queues count all 8 slots,
+  // are then short at any RESERVE of 1 or more and never at 0, as the interface has it.
+  function automatic int free_count(int group);
+    int count;
+    count = RDD_GROUP_SLOTS - int'(referenced[group]) - QUEUE_SLOTS;
+    return (count < 0) ? 0 : count;
   endfunction
 
-  function automatic void close_main(bit empty);
+  // A dropped checkpoint leaves the free count in cycle leave
+  function automatic void drop_checkpoint(int id, int kind, longint unsigned when,
+                                          longint unsigned leave);
+    ivl[id].kept = 0;
+    ivl[id].drop_kind = kind;
+    ivl[id].drop_cycle = when;
+    ivl[id].map_out = leave;
+    dropped++;
+    if (kind == DROP_SHORT) begin
+      short_drops++;
+      short_dropped_ids.push_back(id);
+      if (!short_possible) begin
+        short_possible = 1;
+        short_possible_cycle = when;
+      end
+    end else begin
+      full_closes++;
+    end
+    if (verbose)
+      $display(
+          "model, cycle %0d: checkpoint %0d dropped in cycle %0d (%s)",
+          cycle,
+          id,
+          when,
+          kind == DROP_SHORT ? "short pool" : "full list"
+      );
+  endfunction
+
+  function automatic void undecided_case(string what);
+    undecided++;
+    if (undecided <= REPORT_LIMIT)
+      $display("ERROR model, cycle %0d: the specification leaves this open: %s", cycle, what);
+  endfunction
+
+  // A close counting in cycle when. One that finds the pending list full drops the oldest
+  // kept checkpoint first, whose place the new one then takes if every row was in use.
+  function automatic void close_main(bit empty, longint unsigned when);
     interval_t entry;
-    merge_on_close();
-    if (closes > 0 && cycle - 2 == last_close_cycle + 1) close_run++;
+    int kept[$];
+    bit full_list;
+    for (int id = oldest_pending; id < open_id; id++) if (ivl[id].kept) kept.push_back(id);
+    full_list = pending_count() >= RDD_PENDING && !match_now;
+    if (full_list != (kept.size() >= RDD_PENDING))
+      undecided_case($sformatf(
+                     "close in cycle %0d finds %0d pending intervals, %0d kept checkpoints and %s match",
+                     when,
+                     pending_count(),
+                     kept.size(),
+                     match_now ? "a" : "no"
+                     ));
+    if (kept.size() > RDD_PENDING)
+      fail($sformatf("%0d kept pending checkpoints at a close", kept.size()));
+    if (kept.size() >= RDD_PENDING) begin
+      drop_checkpoint(kept[0], DROP_FULL, when, rows_full ? when + 3 : when + 2);
+      if (!rows_full) last_free_event = when;
+    end
+
+    if (closes > 0 && when == last_close_cycle + 1) close_run++;
     else close_run = 1;
     if (close_run > close_run_max) close_run_max = close_run;
-    last_close_cycle = cycle - 2;
+    last_close_cycle = when;
     entry.main_sig = main_crc;
     entry.chk_sig = '0;
     entry.chk_closed = 0;
-    entry.close_cycle = cycle;
+    entry.close_cycle = when + 1;
     entry.result = RESULT_NONE;
     entry.result_cycle = 0;
     entry.state = live;
@@ -628,15 +710,22 @@ module rdd_tb_refmodel
     entry.passed_cycle = 0;
     entry.stores = open_stores;
     entry.records = open_records;
-    entry.written[0] = written_in_group(open_written, 0);
-    entry.written[1] = written_in_group(open_written, 1);
+    entry.count_cycle = when;
+    entry.compared = 0;
+    entry.drop_kind = DROP_NONE;
+    entry.drop_cycle = 0;
+    entry.map_write = live_write;
+    entry.map_in = when + 3;
+    entry.map_out = NEVER;
     ivl[open_id] = entry;
+    map_ids.push_back(open_id);
     if (verbose)
       $display(
-          "model, cycle %0d: close %0d%s after %0d instructions, pc %h",
+          "model, cycle %0d: close %0d%s counts in cycle %0d after %0d instructions, pc %h",
           cycle,
           open_id,
           empty ? " (unmarked)" : "",
+          when,
           total_insns,
           live[RDD_PC_ENTRY]
       );
@@ -646,11 +735,42 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
-    open_written = '0;
+    open_first_cycle = NEVER;
     close_due = 0;
     tail_open = 0;
+    close_now = 1;
     closes++;
     if (empty) empty_closes++;
+  endfunction
+
+  // Short-pool drop in cycle when, decided once every event of that cycle is known
+  function automatic void short_drop(longint unsigned when);
+    int unsigned reserve;
+    int lead;
+    if (match_now || close_now || pending_count() == 0) return;
+    if (window_open && when >= window_start && when <= window_end) return;
+    if (!ivl[oldest_pending].kept) return;
+    if (pending_count() == 1 && !(open_first_cycle != NEVER && open_first_cycle + 2 <= when))
+      return;
+    if (last_free_event != NEVER && last_free_event + 4 >= when) return;
+    apply_setting(reserve_writes, cfg_reserve, when - 2);
+    reserve = cfg_reserve;
+    count_referenced(when - 3);
+    if (!(free_count(0) < int'(reserve) || free_count(1) < int'(reserve))) return;
+    if (target_id < 0) begin
+      // No target yet: the tag it is counted from is not given
+      if (open_id + 1 > TAG_LEAD_MAX)
+        undecided_case(
+            $sformatf(
+            "tag lead of open interval %0d with no target, short drop in cycle %0d", open_id, when
+            ));
+      if (open_id > TAG_LEAD_MAX) return;
+    end else begin
+      lead = open_id - target_id;
+      if (lead > TAG_LEAD_MAX) return;
+    end
+    drop_checkpoint(oldest_pending, DROP_SHORT, when, when + 2);
+    last_free_event = when;
   endfunction
 
   function automatic void retire_store(record_t rec, longint unsigned main_cycle);
@@ -675,6 +795,7 @@ module rdd_tb_refmodel
       entry.retire_cycle = main_cycle;
       entry.released = 0;
       entry.acked = 0;
+      entry.ack_cycle = 0;
       stores.push_back(entry);
       open_entries++;
       tail_open = 1;
@@ -698,9 +819,12 @@ module rdd_tb_refmodel
     if (entry != ENTRY_NONE) begin
       live[entry] = rec.value;
       written[entry] = 1;
-      open_written[entry] = 1;
+      write_seq++;
+      live_write[entry] = write_seq;
+      live_changes.push_back('{main_cycle + 4, int'(entry), write_seq});
     end
     live[RDD_PC_ENTRY] = rec.pc;
+    if (open_first_cycle == NEVER) open_first_cycle = main_cycle;
     open_records++;
     last_boundary = rec.flags[RDD_FLAG_BOUNDARY];
     if (is_instruction(rec)) begin
@@ -734,13 +858,14 @@ module rdd_tb_refmodel
     if (is_buffered_store(rec)) retire_store(rec, main_cycle);
   endfunction
 
-  // Main records of cycle c-2 decide the closes the checker sees in cycle c
+  // Main records of cycle c-2 decide the closes that count in c-1, which the checker sees in c
   function automatic int process_main(logic [1:0] valid, record_t rec[2],
                                       longint unsigned main_cycle);
     int position;
     int count;
     bit close_here;
     position = RDD_CLOSE_NONE;
+    apply_setting(ivl_len_writes, cfg_ivl_len, main_cycle);
     count = valid[1] ? 2 : (valid[0] ? 1 : 0);
     for (int lane = 0; lane < count; lane++) begin
       apply_main(rec[lane], main_cycle);
@@ -759,7 +884,7 @@ module rdd_tb_refmodel
         close_due  = 1;
       end
       if (close_here) begin
-        close_main(0);
+        close_main(0, main_cycle + 1);
         position = (lane == 0) ? RDD_CLOSE_L0 : RDD_CLOSE_L1;
       end
     end
@@ -823,7 +948,10 @@ module rdd_tb_refmodel
     rollbacks++;
     expect_halt = 1;
     expect_halt_cycle = when + 2;
-    if (fault_recovered !== RDD_RAIL_ON) begin
+    window_open = 1;
+    window_start = when + 1;
+    window_end = NEVER;
+    if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
       expect_rise_cycle[0] = when + 1;
@@ -843,13 +971,18 @@ module rdd_tb_refmodel
     compares_stopped = 1;
     roll_phase = ROLL_NONE;
     expect_halt = 0;
-    if (fault_uncorr !== RDD_RAIL_ON) begin
+    if (!window_open || window_end != NEVER) window_start = when + 1;
+    window_open = 1;
+    window_end  = NEVER;
+    if (previous_uncorr !== RDD_RAIL_ON) begin
       expect_rise[1] = 1;
       expect_rise_loose[1] = 0;
       expect_rise_cycle[1] = when + 1;
     end
   endfunction
 
+  // The checker's signature is known in T, but the compare counts in T+2 with the other events
+  // of that cycle
   function automatic void close_chk(longint unsigned chk_cycle);
     if (!ivl.exists(chk_open_id)) begin
       fail($sformatf("checker closed interval %0d that the main stream never closed", chk_open_id));
@@ -860,6 +993,13 @@ module rdd_tb_refmodel
     ivl[chk_open_id].chk_sig = chk_crc;
     ivl[chk_open_id].chk_closed = 1;
     chk_crc = RDD_CRC_SEED;
+    if (ivl[chk_open_id].count_cycle + 1 != chk_cycle)
+      fail($sformatf(
+           "checker closed interval %0d in cycle %0d, its close counted in cycle %0d",
+           chk_open_id,
+           chk_cycle,
+           ivl[chk_open_id].count_cycle
+           ));
     if (!compares_stopped) begin
       ivl[chk_open_id].result_cycle = chk_cycle + 2;
       if (verbose)
@@ -872,25 +1012,54 @@ module rdd_tb_refmodel
         );
       if (ivl[chk_open_id].chk_sig == ivl[chk_open_id].main_sig) begin
         ivl[chk_open_id].result = RESULT_MATCH;
-        match_count++;
-        if (ivl[chk_open_id].kept) move_target(chk_open_id, chk_cycle + 2);
       end else begin
         ivl[chk_open_id].result = RESULT_MISMATCH;
-        last_retire_to_halt = -1;
         mismatch_effective = chk_cycle + 2;
-        classify(chk_cycle + 2, 0, RDD_SRC_SIG);
       end
+      results_due.push_back(chk_open_id);
     end
     chk_open_id++;
   endfunction
 
-  // A match with a kept checkpoint moves the target past every older interval, merged ones too
+  // Compares and output mismatches counting in cycle when, compares first
+  function automatic void apply_compares(longint unsigned when);
+    while (results_due.size() > 0 && ivl[results_due[0]].result_cycle <= when) begin
+      int id;
+      id = results_due.pop_front();
+      if (compares_stopped) begin
+        ivl[id].result = RESULT_NONE;
+        continue;
+      end
+      if (id != oldest_pending)
+        fail($sformatf("compare of interval %0d with %0d the oldest pending", id, oldest_pending));
+      if (ivl[id].result == RESULT_MATCH) begin
+        match_now = 1;
+        match_count++;
+        ivl[id].compared = 1;
+        oldest_pending   = id + 1;
+        if (ivl[id].kept) move_target(id, when);
+      end else begin
+        last_retire_to_halt = -1;
+        classify(when, 0, RDD_SRC_SIG);
+      end
+    end
+    while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
+      output_mismatch_t item;
+      item = output_mismatches.pop_front();
+      last_mismatch_to_fault = -1;
+      classify(item.when, 1, item.source);
+    end
+  endfunction
+
+  // A match with a kept checkpoint moves the target past every older interval, merged ones
+  // too. The old target's checkpoint leaves once the cycle's close is known.
   function automatic void move_target(int id, longint unsigned when);
+    leaving_target = target_id;
     target_id = id;
-    note_target(id);
     target_valid = 1;
     target_insns = ivl[id].insns;
-    foreach (ivl[k]) if (k <= id && ivl[k].passed_cycle == 0) ivl[k].passed_cycle = when;
+    for (int k = id; k >= 0 && ivl.exists(k) && ivl[k].passed_cycle == 0; k--)
+    ivl[k].passed_cycle = when;
     free_log_entries();
   endfunction
 
@@ -924,6 +1093,13 @@ module rdd_tb_refmodel
     foreach (replay_log[i])
     if (replay_log[i].retired && replay_log[i].retire_interval > id) replay_log[i].retired = 0;
     live = ivl[id].state;
+    live_write = ivl[id].map_write;
+    seen_write = ivl[id].map_write;
+    live_changes.delete();
+    results_due.delete();
+    oldest_pending   = id + 1;
+    open_first_cycle = NEVER;
+    read_queue.delete();
     total_insns = ivl[id].insns;
     open_id = id + 1;
     chk_open_id = id + 1;
@@ -933,12 +1109,10 @@ module rdd_tb_refmodel
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
-    open_written = '0;
     close_due = 0;
     tail_open = 0;
     last_boundary = ivl[id].boundary;
     target_id = id;
-    note_target(id);
     target_insns = ivl[id].insns;
     discarding = 0;
     compares_stopped = 0;
@@ -989,11 +1163,8 @@ module rdd_tb_refmodel
       actual = target_id;
     end else if (actual != target_id) begin
       inexact_targets++;
-      if (exact_target)
-        fail($sformatf(
-             "rollback returned to interval %0d, expected the target %0d", actual, target_id));
-      $display("model: rollback returned to interval %0d, newest verified is %0d", actual,
-               target_id);
+      fail($sformatf("rollback returned to interval %0d, expected the target %0d", actual, target_id
+           ));
     end
     // A dropped checkpoint whose interval matched leaves the target behind the newest match
     if (actual >= 0) begin
@@ -1100,6 +1271,13 @@ module rdd_tb_refmodel
     return 0;
   endfunction
 
+  // Every closed interval matched, the newest kept at a boundary and nothing retired since
+  function automatic bit at_boundary_target();
+    if (open_id == 0 || open_records != 0 || !last_boundary || !ivl[open_id-1].kept) return 0;
+    for (int id = oldest_pending; id < open_id; id++) if (ivl[id].result != RESULT_MATCH) return 0;
+    return 1;
+  endfunction
+
   function automatic void check_special(string what);
     if (fab_core_outstanding != 0)
       fail($sformatf("%s went out with %0d core requests outstanding", what, fab_core_outstanding));
@@ -1107,7 +1285,7 @@ module rdd_tb_refmodel
     if (!stores[i].acked && stores[i].interval < open_id)
       fail($sformatf(
            "%s went out before the store to 0x%0h was acknowledged", what, {stores[i].gran, 4'h0}));
-    if (pending_count() != 0 || open_records != 0 || !last_boundary || target_id != open_id - 1)
+    if (!at_boundary_target())
       fail($sformatf("%s went out with the target not at the boundary before it", what));
   endfunction
 
@@ -1279,9 +1457,8 @@ module rdd_tb_refmodel
     index = store_index(seq);
     if (index >= 0) begin
       stores[index].acked = 1;
+      stores[index].ack_cycle = cycle;
       if (resp != 2'b00) release_errors++;
-      // Acknowledged stores leave the list once they are the oldest
-      while (stores.size() > 0 && stores[0].acked) void'(stores.pop_front());
     end
   endfunction
 
@@ -1389,75 +1566,82 @@ module rdd_tb_refmodel
   endfunction
 
   function automatic int unacked_stores();
-    return stores.size();
+    int count = 0;
+    foreach (stores[i]) if (!stores[i].acked) count++;
+    return count;
   endfunction
 
   function automatic logic [RDD_XLEN-1:0] live_value(int entry);
     return live[entry];
   endfunction
 
-  // Unmarked closes are held back by a rollback, a mismatch, a self-test and the boot
-  function automatic bit unmarked_allowed();
-    return boot_done && roll_phase == ROLL_NONE && !compares_stopped && !selftest_requested &&
-        !uncorr_state;
+  // Head of the compared reads in cycle s, -1 when there is none
+  function automatic int head_read(longint unsigned s);
+    for (int i = 0; i < read_queue.size(); i++) begin
+      if (read_queue[i].sent && read_queue[i].sent_cycle <= s) continue;
+      return (read_queue[i].handshake + 4 <= s) ? i : -1;
+    end
+    return -1;
   endfunction
 
-  // A compared cacheable read still short of the fabric whose line holds an unacknowledged store
-  function automatic bit read_held_possible();
-    foreach (chk_ar_queue[i]) begin
-      if (!chk_ar_queue[i].cache[1]) continue;
-      foreach (stores[j])
-      if (!stores[j].acked && stores[j].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] ==
-            chk_ar_queue[i].addr[RDD_PADDR_W-1:RDD_LINE_LSB])
-        return 1;
-    end
+  // The head read is held in s by a buffered store of its line retired by s-1 whose write
+  // response was not taken before s-1
+  function automatic bit read_held(longint unsigned s);
+    int head;
+    logic [RDD_LINE_W-1:0] line;
+    head = head_read(s);
+    if (head < 0 || !read_queue[head].cache[1]) return 0;
+    line = read_queue[head].addr[RDD_PADDR_W-1:RDD_LINE_LSB];
+    foreach (stores[j])
+    if (stores[j].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] == line &&
+          stores[j].retire_cycle + 1 <= s && (!stores[j].acked || stores[j].ack_cycle + 1 >= s))
+      return 1;
     return 0;
   endfunction
 
-  // An unmarked close that is not a predicted idle close: an idle close in a run the model
-  // cannot time, a held read, or a slot stall with no pending interval. The stall may show at
-  // the port a few cycles after the close, so that check is settled later.
-  function automatic void check_unmarked_close();
-    int pending;
-    if (merged_records() == 0) begin
-      fail("unmarked close of an interval with no record");
+  // A read leaves the head when it is first valid at the fabric port
+  function automatic void read_presented();
+    for (int i = 0; i < read_queue.size(); i++) begin
+      if (read_queue[i].sent) continue;
+      if (read_queue[i].addr !== fab_araddr || {1'b0, read_queue[i].id} !== fab_arid)
+        fail($sformatf(
+             "fabric read id %0d to 0x%0h presented ahead of the compared read id %0d to 0x%0h",
+             fab_arid,
+             fab_araddr,
+             read_queue[i].id,
+             read_queue[i].addr
+             ));
+      read_queue[i].sent = 1;
+      read_queue[i].sent_cycle = cycle;
       return;
     end
-    if (!unmarked_allowed()) begin
-      fail("unmarked close during a rollback, a mismatch or a self-test");
-      return;
-    end
-    if (merged_stores() > 0 && held_seen_cycle + HELD_WINDOW >= cycle) begin
-      held_closes++;
-      if (held_waiting > 0) begin
-        if (held_delay_min < 0 || int'(held_waiting) < held_delay_min)
-          held_delay_min = held_waiting;
-        if (int'(held_waiting) > held_delay_max) held_delay_max = held_waiting;
+    fail($sformatf("fabric read to 0x%0h presented with no compared read waiting", fab_araddr));
+  endfunction
+
+  // A device read answered from the replay log leaves the head the cycle before its answer
+  function automatic void read_answered();
+    for (int i = 0; i < read_queue.size(); i++) begin
+      if (read_queue[i].sent) continue;
+      if (!read_queue[i].cache[1]) begin
+        read_queue[i].sent = 1;
+        read_queue[i].sent_cycle = cycle - 1;
       end
       return;
     end
-    if (merged_stores() > 0 && !idle_exact && idle_run >= cfg_idle_close) begin
-      loose_closes++;
-      return;
-    end
-    pending = pending_now(2);
-    if (pending != 0) begin
-      fail($sformatf(
-           "unmarked close with %0d pending intervals, no held read and no idle run of %0d cycles",
-           pending,
-           cfg_idle_close
-           ));
-      return;
-    end
-    stall_closes++;
-    if (int'(cycle - ready_fall_cycle) < stall_delay_min)
-      stall_delay_min = int'(cycle - ready_fall_cycle);
-    if (int'(cycle - ready_fall_cycle) > stall_delay_max)
-      stall_delay_max = int'(cycle - ready_fall_cycle);
-    if (stall_seen_cycle + STALL_WINDOW < cycle) begin
-      stall_check = 1;
-      stall_check_cycle = cycle;
-    end
+  endfunction
+
+  // Unmarked close made in main cycle M, from the state after every event counting up to M.
+  // The port signals of M+1 come from the delay line.
+  function automatic int unmarked_kind(longint unsigned main_cycle, int next_slot);
+    if (hist_halt[next_slot]) return UNMARKED_NONE;
+    if (window_open && main_cycle + 1 >= window_start && main_cycle + 1 <= window_end)
+      return UNMARKED_NONE;
+    if (merged_records() == 0) return UNMARKED_NONE;
+    apply_setting(idle_close_writes, cfg_idle_close, main_cycle);
+    if (merged_stores() > 0 && read_held(main_cycle)) return UNMARKED_HELD;
+    if (merged_stores() > 0 && idle_run >= cfg_idle_close) return UNMARKED_IDLE;
+    if (!hist_ready[next_slot] && pending_count() == 0) return UNMARKED_STALL;
+    return UNMARKED_NONE;
   endfunction
 
   // Per-cycle model
@@ -1466,6 +1650,7 @@ module rdd_tb_refmodel
       reset_model();
     end else begin
       int slot;
+      int slot1;
       int slot2;
       logic [1:0] main_valid;
       logic [1:0] chk_valid;
@@ -1478,15 +1663,13 @@ module rdd_tb_refmodel
       request_t req;
 
       slot  = int'(cycle % HISTORY);
+      slot1 = int'((cycle + HISTORY - 1) % HISTORY);
       slot2 = int'((cycle + HISTORY - 2) % HISTORY);
 
-      // Configuration writes apply to the main records retired from the write cycle on, which
-      // this model handles two cycles later
+      // Escalation settings apply from two cycles after the write. Interval length, idle count
+      // and reserve are kept with the cycle of the access phase.
       if (cfg_pending && cycle >= cfg_pending_cycle) begin
         case (cfg_pending_addr)
-          RDD_REG_IVL_LEN: cfg_ivl_len = int'(cfg_pending_data[10:0]);
-          RDD_REG_IDLE_CLOSE: cfg_idle_close = int'(cfg_pending_data[15:0]);
-          RDD_REG_RESERVE: cfg_reserve = int'(cfg_pending_data[7:0]);
           RDD_REG_ESC_COUNT: cfg_esc_count = int'(cfg_pending_data[7:0]);
           RDD_REG_ESC_WINDOW: cfg_esc_window = longint'(cfg_pending_data);
           default: ;
@@ -1495,10 +1678,17 @@ module rdd_tb_refmodel
       end
       if (psel && penable && pready && pwrite && !pslverr) begin
         if (paddr == RDD_REG_CTRL && pwdata[0]) selftest_requested = 1;
-        cfg_pending = 1;
-        cfg_pending_cycle = cycle + 2;
-        cfg_pending_addr = paddr;
-        cfg_pending_data = pwdata;
+        case (paddr)
+          RDD_REG_IVL_LEN: ivl_len_writes.push_back('{cycle, int'(pwdata[10:0])});
+          RDD_REG_IDLE_CLOSE: idle_close_writes.push_back('{cycle, int'(pwdata[15:0])});
+          RDD_REG_RESERVE: reserve_writes.push_back('{cycle, int'(pwdata[7:0])});
+          default: begin
+            cfg_pending = 1;
+            cfg_pending_cycle = cycle + 2;
+            cfg_pending_addr = paddr;
+            cfg_pending_data = pwdata;
+          end
+        endcase
       end
 
       // Port samples into the delay lines
@@ -1514,52 +1704,77 @@ module rdd_tb_refmodel
       hist_main_cmp[slot] = main_vec;
       hist_irq[slot] = irq_lines;
       hist_halt[slot] = core_in[MAIN].halt;
+      hist_ready[slot] = core_in[MAIN].ret_ready;
 
-      // Main records of two cycles ago, with the design's close of the same records
+      // Events counting in cycle c-1, in order: compares, a close from the main records of
+      // c-2 or an unmarked close of main cycle c-2, then a short-pool drop. The design's close
+      // of the same records is the check.
       position = RDD_CLOSE_NONE;
+      match_now = 0;
+      close_now = 0;
+      leaving_target = -1;
       if (!discarding) begin
         logic [1:0] old_valid;
         record_t old_rec[2];
-        bit idle_due;
+        int unmarked;
         old_valid = hist_main_valid[slot2];
         old_rec   = hist_main_rec[slot2];
-        position  = process_main(old_valid, old_rec, cycle - 2);
-
-        // Idle run, exact while nothing in it can hold back an unmarked close
-        if (old_valid != 2'b00) begin
-          idle_run   = 0;
-          idle_exact = 1;
-        end else begin
-          idle_run++;
-          if (hist_halt[slot2] || !unmarked_allowed() ||
-              (cfg_pending && cfg_pending_addr == RDD_REG_IDLE_CLOSE))
-            idle_exact = 0;
+        if (old_valid != 2'b00) idle_run = 0;
+        else idle_run++;
+        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1) : UNMARKED_NONE;
+        if (trace)
+          $display(
+              "model trace, main cycle %0d: valid %b, next ready %b halt %b, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
+              cycle - 2,
+              old_valid,
+              hist_ready[slot1],
+              hist_halt[slot1],
+              pending_count(),
+              merged_records(),
+              merged_stores(),
+              idle_run,
+              read_held(
+                  cycle - 2
+              )
+          );
+        rows_full = target_id >= 0 && kept_pending_count() == RDD_PENDING;
+        apply_compares(cycle - 1);
+        if (!discarding) begin
+          position = process_main(old_valid, old_rec, cycle - 2);
+          if (unmarked != UNMARKED_NONE) begin
+            if (verbose)
+              $display(
+                  "model, cycle %0d: %s close of main cycle %0d",
+                  cycle,
+                  unmarked == UNMARKED_HELD ? "held-read" : unmarked == UNMARKED_IDLE ? "idle" : "stall",
+                  cycle - 2
+              );
+            close_main(1, cycle - 1);
+            position = RDD_CLOSE_EMPTY;
+            case (unmarked)
+              UNMARKED_HELD: held_closes++;
+              UNMARKED_IDLE: idle_predicted++;
+              default: stall_closes++;
+            endcase
+          end
+          if (leaving_target >= 0) begin
+            ivl[leaving_target].map_out = (close_now && rows_full) ? cycle + 2 : cycle + 1;
+            if (!(close_now && rows_full)) last_free_event = cycle - 1;
+          end
+          short_drop(cycle - 1);
+          advance_live(cycle - 4);
+          if (boot_done && position != int'(design_close))
+            fail($sformatf(
+                 "close position %0d for main cycle %0d, design closed at %0d",
+                 position,
+                 cycle - 2,
+                 design_close
+                 ));
         end
-        idle_due = old_valid == 2'b00 && idle_exact && idle_run == cfg_idle_close &&
-            merged_stores() > 0;
-        if (idle_due) idle_predicted++;
-        if (old_valid == 2'b00 && design_close == RDD_CLOSE_EMPTY) begin
-          if (!idle_due) check_unmarked_close();
-          close_main(1);
-          position = RDD_CLOSE_EMPTY;
-        end else if (idle_due && check_closes && boot_done) begin
-          fail($sformatf(
-               "no idle close after %0d empty retirement cycles with %0d buffered stores",
-               idle_run,
-               merged_stores()
-               ));
-        end
-        if (check_closes && boot_done && position != int'(design_close))
-          fail($sformatf(
-               "close position %0d for the records of cycle %0d, design closed at %0d",
-               position,
-               cycle - 2,
-               design_close
-               ));
       end
 
-      // Coverage of a close decided in the cycle a signature mismatch is classified
-      if (mismatch_effective != 0 && cycle == mismatch_effective && design_close != RDD_CLOSE_NONE)
+      // Coverage of a close in the cycle a signature mismatch is classified
+      if (mismatch_effective != 0 && cycle == mismatch_effective && position != RDD_CLOSE_NONE)
         close_coincidences++;
 
       // Checker records of this cycle
@@ -1573,66 +1788,23 @@ module rdd_tb_refmodel
         if (position == RDD_CLOSE_EMPTY) close_chk(cycle);
       end
 
-      // Output compare against the main outputs of two cycles ago
+      // Output compare against the main outputs of two cycles ago, classified in T+2 with the
+      // compares. Halted cores still compare, a difference then is an after-effect or a fault
+      // in rollback.
       diff = group_diff(hist_main_cmp[slot2], chk_vec);
-      if (boot_done && diff != 0 && !main_halt_q) begin
+      if (boot_done && diff != 0) begin
         int group;
         group = 0;
         for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (diff[g]) group = g;
-        last_mismatch_to_fault = -1;
-        classify(cycle + 2, 1, group);
-      end else if (boot_done && diff != 0) begin
-        // Halted cores still compare, a difference then is an after-effect or a fault in rollback
-        classify(cycle + 2, 1, 0);
+        if (main_halt_q) group = 0;
+        output_mismatches.push_back('{cycle + 2, group});
       end
 
-      // Idle close must come
-      if (main_valid == 0 && !core_in[MAIN].halt && !discarding && !compares_stopped) idle_cycles++;
-      else begin
-        idle_cycles   = 0;
-        idle_reported = 0;
-      end
-      if (idle_cycles > cfg_idle_close + 16 && open_stores > 0 && !idle_reported) begin
-        fail($sformatf(
-             "retirement idle for %0d cycles with %0d buffered stores in the open interval and no close",
-             idle_cycles,
-             open_stores
-             ));
-        idle_reported = 1;
-      end
-
-      // A held read with buffered stores in the open merged interval must close it soon
-      if (!discarding && boot_done) begin
-        bit held;
-        held = read_held_possible();
-        if (held) held_seen_cycle = cycle;
-        if (held && merged_stores() > 0 && main_valid == 0 && !core_in[MAIN].halt &&
-            unmarked_allowed())
-          held_waiting++;
-        else begin
-          held_waiting  = 0;
-          held_reported = 0;
-        end
-        if (held_waiting > HELD_CLOSE_LIMIT && !held_reported) begin
-          fail($sformatf(
-               "a read waits behind a buffered store with %0d stores in the open interval and no close",
-               merged_stores()
-               ));
-          held_reported = 1;
-        end
-        if (!core_in[MAIN].halt && !core_in[MAIN].ret_ready) stall_seen_cycle = cycle;
-        if (!core_in[MAIN].halt && !core_in[MAIN].ret_ready && ready_q) ready_fall_cycle = cycle;
-        ready_q = core_in[MAIN].ret_ready;
-        if (stall_check && stall_seen_cycle >= stall_check_cycle - STALL_WINDOW) stall_check = 0;
-        if (stall_check && cycle > stall_check_cycle + STALL_WINDOW) begin
-          fail($sformatf(
-               "unmarked close in cycle %0d with no idle run, held read or retirement stall",
-               stall_check_cycle
-               ));
-          stall_check = 0;
-        end
-        update_slot_bound();
-      end
+      // Acknowledged stores stay for the held-read check a few cycles longer
+      while (stores.size() > 0 && stores[0].acked && stores[0].ack_cycle + 4 < cycle)
+      void'(stores.pop_front());
+      while (read_queue.size() > 0 && read_queue[0].sent && read_queue[0].sent_cycle + 4 < cycle)
+      void'(read_queue.pop_front());
 
       // Expected fault output rises
       for (int pair = 0; pair < 2; pair++) begin
@@ -1676,6 +1848,7 @@ module rdd_tb_refmodel
           !expect_rise[0] && cycle != expect_rise_cycle[0] && cycle != expect_rise_cycle[0] + 1)
         fail("recovered fault output asserted with no predicted recovered fault");
       previous_recovered = fault_recovered;
+      previous_uncorr = fault_uncorr;
       if (fault_uncorr === RDD_RAIL_ON && !uncorr_state) begin
         if (!expect_uncorr_external) fail("uncorrectable fault output with no uncorrectable event");
         declare_uncorr(cycle - 1);
@@ -1746,6 +1919,7 @@ module rdd_tb_refmodel
           selftest_requested = 0;
           chk_ar_queue.delete();
           chk_aw_queue.delete();
+          read_queue.delete();
           last_resume_cycle = cycle;
         end else begin
           fail("resume pulse with no rollback or self-test");
@@ -1759,7 +1933,10 @@ module rdd_tb_refmodel
       if (roll_phase == ROLL_ACKS) begin
         if (core_out[MAIN].restore_ack) main_restore_acked = 1;
         if (core_out[CHK].restore_ack) chk_restore_acked = 1;
-        if (main_restore_acked && chk_restore_acked) roll_phase = ROLL_NONE;
+        if (main_restore_acked && chk_restore_acked) begin
+          roll_phase = ROLL_NONE;
+          window_end = cycle + 2;
+        end
       end
       if (uncorr_state && core_in[MAIN].resume) fail("resume after an uncorrectable fault");
       main_halt_q = core_in[MAIN].halt;
@@ -1779,6 +1956,8 @@ module rdd_tb_refmodel
           '0
         );
         chk_ar_queue.push_back(req);
+        read_queue.push_back('{cycle, core_out[CHK].arid, core_out[CHK].araddr,
+                             core_out[CHK].arcache, 1'b0, 0});
         if (verbose)
           $display(
               "model, cycle %0d: checker read id %0d addr 0x%0h cache %b",
@@ -1804,8 +1983,11 @@ module rdd_tb_refmodel
       end
 
       // New fabric requests from the cores are barred from a mismatch to its resume
-      if (fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready) && (rollback_blocks() || stopped()))
-        fail($sformatf("new core read to 0x%0h presented during a rollback", fab_araddr));
+      if (fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready)) begin
+        if (rollback_blocks() || stopped())
+          fail($sformatf("new core read to 0x%0h presented during a rollback", fab_araddr));
+        else read_presented();
+      end
       if (fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
           ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) || stopped()))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
@@ -1813,6 +1995,13 @@ module rdd_tb_refmodel
       prev_fab_arready = fab_arready;
       prev_fab_awvalid = fab_awvalid;
       prev_fab_awready = fab_awready;
+
+      // First cycle of a main R beat that no fabric response is waiting for: a log answer
+      if (core_in[MAIN].rvalid && !main_r_waiting && !(deliver_r.exists(
+              int'(core_in[MAIN].rid)
+          ) && deliver_r[int'(core_in[MAIN].rid)].size() > 0))
+        read_answered();
+      main_r_waiting = core_in[MAIN].rvalid && !core_out[MAIN].rready;
 
       // Fabric handshakes
       if (fab_arvalid && fab_arready) begin
@@ -1896,9 +2085,11 @@ module rdd_tb_refmodel
   // End-of-test checks
   function automatic void final_check(bit expect_drained);
     if (expect_drained && !uncorr_state) begin
-      if (stores.size() != 0)
-        fail($sformatf("%0d buffered stores never released or acknowledged", stores.size()));
+      if (unacked_stores() != 0)
+        fail($sformatf("%0d buffered stores never released or acknowledged", unacked_stores()));
     end
     if (irq_delay_ok == 0) fail("interrupt lines reach the main core with no fixed delay");
+    if (undecided != 0)
+      fail($sformatf("%0d cases met that the specification leaves open", undecided));
   endfunction
 endmodule

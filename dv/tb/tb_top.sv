@@ -359,7 +359,8 @@ module tb_top;
       .fault_irq(fault_irq)
   );
 
-  // The model takes the time of held-read and slot-stall closes from the interval controller
+  // The model predicts every close from the ports and checks it against the interval
+  // controller's close, cycle by cycle. It reads nothing else inside the design.
 `ifdef RDD_GATE_LEVEL
   assign design_close = {u_dut.\ivl_close_r2[1] , u_dut.\ivl_close_r2[0] };
 `else
@@ -1476,32 +1477,18 @@ module tb_top;
   int unsigned probe_victim_value[$];
   bit probe_dropped[int];
   bit probe_polling;
-  int unsigned probe_ambiguous;
 
+  // Checkpoints the model dropped for a short pool
   task automatic poll_victims();
-    logic [31:0] value;
-    logic [31:0] last;
-    longint unsigned last_cycle;
-    int candidates[$];
-    apb_read(RDD_REG_CNT_VICTIM, last);
-    last_cycle = cycle;
+    int seen;
+    seen = 0;
     while (probe_polling) begin
-      apb_read(RDD_REG_CNT_VICTIM, value);
-      if (value != last) begin
-        candidates.delete();
-        foreach (u_model.ivl[id])
-        if (u_model.ivl[id].kept && u_model.ivl[id].close_cycle <= cycle + 2 &&
-            (u_model.ivl[id].result == 0 || u_model.ivl[id].result_cycle + 12 >= last_cycle))
-          candidates.push_back(id);
-        if (candidates.size() == int'(value - last)) begin
-          foreach (candidates[i]) begin
-            probe_dropped[candidates[i]] = 1;
-            u_model.note_short_drop(candidates[i]);
-          end
-        end else probe_ambiguous++;
+      @(negedge clk);
+      if (u_model.short_dropped_ids.size() < seen) seen = 0;
+      while (seen < u_model.short_dropped_ids.size()) begin
+        probe_dropped[u_model.short_dropped_ids[seen]] = 1;
+        seen++;
       end
-      last = value;
-      last_cycle = cycle;
     end
   endtask
 
@@ -1533,7 +1520,6 @@ module tb_top;
     if (!$value$plusargs("probe_base=%d", base)) base = 400;
     reached = 0;
     skipped = 0;
-    probe_ambiguous = 0;
     start();
     probe_polling = 1;
     fork
@@ -1549,7 +1535,7 @@ module tb_top;
       key = (g_core[MAIN].u_core.synthetic_done - base) / period;
       line = 40'h00_9000_0000 + RDD_PADDR_W'(key) * 64;
       held_before = u_model.held_closes;
-      idle_before = u_model.idle_predicted + u_model.loose_closes;
+      idle_before = u_model.idle_predicted;
       loads = g_core[MAIN].u_core.probe_loads;
       repeat (2) @(negedge clk);
 
@@ -1597,7 +1583,7 @@ module tb_top;
         break;
       end
       how = (u_model.held_closes != held_before) ? "held-read" :
-          (u_model.idle_predicted + u_model.loose_closes != idle_before) ? "idle" : "other";
+          (u_model.idle_predicted != idle_before) ? "idle" : "other";
       $display(
           "held_merged: probe %0d store in interval %0d (dropped), read held at %0d, %s close of %0d at %0d (%s), match at %0d, store out at %0d, read out at %0d, %0d cycles held",
           key, a, hold, empty ? "unmarked" : "marked", a + 1, close_cycle, how,
@@ -1617,8 +1603,8 @@ module tb_top;
     probe_polling = 0;
     wait_cycles(40);
     $display(
-        "held_merged: %0d cases reached, %0d probes outside the case, %0d drops attributed, %0d ambiguous, %0d probe loads",
-        reached, skipped, u_model.short_drops, probe_ambiguous, g_core[MAIN].u_core.probe_loads);
+        "held_merged: %0d cases reached, %0d probes outside the case, %0d short-pool drops, %0d probe loads",
+        reached, skipped, u_model.short_drops, g_core[MAIN].u_core.probe_loads);
     if (reached == 0) fail("no held read behind a dropped checkpoint's store was reached");
   endtask
 
@@ -1891,39 +1877,22 @@ module tb_top;
     finish_test();
   end
 
-  // CNT_VICTIM against the model's drops, wherever the pool cannot have run short
+  // CNT_VICTIM against the model's drops. The model stops following the main stream at an
+  // uncorrectable fault, so such a run is not compared.
   task automatic check_victims();
     logic [31:0] victims;
     if (!u_model.boot_done || u_model.uncorr_state) return;
     apb_read(RDD_REG_CNT_VICTIM, victims);
-    if (u_model.short_possible) begin
-      $display("victims: %0d dropped, %0d by full closes, pool short possible from cycle %0d",
-               victims, u_model.dropped, u_model.short_possible_cycle);
-      return;
-    end
-    $display("victims: %0d dropped, the model expects %0d (slot bound %0d and %0d)", victims,
-             u_model.dropped, u_model.slot_bound_max[0], u_model.slot_bound_max[1]);
+    $display("victims: %0d dropped, the model expects %0d (%0d by full lists, %0d by a short pool)",
+             victims, u_model.dropped, u_model.full_closes, u_model.short_drops);
     if (victims != u_model.dropped)
       fail($sformatf("CNT_VICTIM reads %0d, the model expects %0d", victims, u_model.dropped));
   endtask
 
   task automatic finish_test();
     check_victims();
-    $display(
-        "unmarked closes: %0d idle predicted, %0d held read, %0d slot stall, %0d idle untimed",
-        u_model.idle_predicted, u_model.held_closes, u_model.stall_closes, u_model.loose_closes);
-    if (u_model.held_closes != 0)
-      $display(
-          "held-read closes %0d to %0d cycles into the wait",
-          u_model.held_delay_min,
-          u_model.held_delay_max
-      );
-    if (u_model.stall_closes != 0)
-      $display(
-          "slot-stall closes %0d to %0d cycles after the ready fell",
-          u_model.stall_delay_min - 2,
-          u_model.stall_delay_max - 2
-      );
+    $display("unmarked closes: %0d idle, %0d held read, %0d slot stall", u_model.idle_predicted,
+             u_model.held_closes, u_model.stall_closes);
     u_model.final_check(expect_drain && !u_model.uncorr_state);
     $display("MEASURE stagger_slip %0d", stagger_slip);
     if (stagger_slip != 0) fail($sformatf("%0d cycles of stagger slip", stagger_slip));
