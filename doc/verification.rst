@@ -46,67 +46,59 @@ after a rollback.
 Reference model
 ---------------
 
-The model keeps the main stream two cycles behind the port, so in each cycle it
-handles the main records of cycle c-2 and the checker records of cycle c, which
-belong to the same retirement. It decides every marked close from the
-interval rules (length, 32 store entries, boundary records, the move of a close
-past a boundary record in lane 1, no close inside an instruction) and checks
-each against the design's close of the same records.
+The model keeps the main stream two cycles behind the port. In cycle c it
+decides the events that count in c-1, in the order the interface gives: the
+compare of that cycle (and any output mismatch classified in it), then the
+close made by the main records of c-2 or the unmarked close of main cycle c-2,
+then a drop for a short pool. The checker records of cycle c then close the
+checker's signature at the same position, which is T of that interval. Every
+close is predicted from the ports and compared with the design's close of the
+same main cycle (``ivl_close_r2``) in both directions, so a missing, extra,
+early or late close fails the run. That compare is the only signal inside the
+design the model reads.
 
-Of the three unmarked closes, only the idle close can be timed from the ports.
-The model counts the main core's empty retirement cycles and expects the close
-in the cycle the run reaches ``IDLE_CLOSE``, provided the open merged interval
-(the records after the newest kept checkpoint) holds a buffered store. This
-prediction is checked both ways, like a marked close. A run that overlaps a
-halt, a rollback, a mismatch, a self-test or a write to ``IDLE_CLOSE`` is not
-timed, because the specification does not say how those affect the count.
+Marked closes follow the interval rules (length, 32 store entries, boundary
+records, the move of a close past a boundary record in lane 1, no close
+inside an instruction). The unmarked closes follow the conditions of the
+interface for a main cycle M without retirement:
 
-The held-read and slot-stall closes cannot be timed, because the
-specification gives no latency from a compared read to its hold, nor from a
-slot shortage to the close, and a low ``ret_ready`` at the port may come from
-the store buffer as well as from the pool. For these two the model takes the
-close from ``ivl_close_r2`` and accepts it only if it falls in a cycle without
-a record, the open merged interval holds a record, and one of these holds:
+- held read: the model queues compared reads in the order of their checker
+  AR handshakes. A read becomes the head 4 cycles after its handshake, or
+  when the read before it is first valid on ``fab_arvalid`` or is answered
+  from the log. The head is held in M when it is cacheable and its line holds
+  a buffered store that retired by M-1 and whose write response was not taken
+  before M-1;
+- idle: the run of main cycles without retirement, counted through halts, has
+  reached ``IDLE_CLOSE`` as written by M;
+- stall: ``main_ret_ready`` is low and ``main_halt`` low in M+1 and no
+  interval is pending.
 
-- a compared cacheable read that has not reached the fabric, and whose line
-  holds an unacknowledged store, was seen in the last 6 cycles, and the open
-  merged interval holds a buffered store;
-- a run of empty cycles at least ``IDLE_CLOSE`` long that the model could not
-  time, with a buffered store in the open merged interval;
-- no interval is pending, even counting compares due in the next two cycles,
-  and ``main_ret_ready`` is low without halt within 6 cycles of the close.
+Each also needs a record in the open merged interval, and none is made while
+``main_halt`` is high in M+1 or M+1 lies in a mismatch window.
 
-A read held in that way, with retirement idle and a buffered store in the open
-merged interval, must be followed by a close within 24 cycles, and an idle run
-of ``IDLE_CLOSE`` + 16 cycles with buffered stores and no close fails the run.
-In the present suite every held-read close was made six cycles after the main
-core's read handshake, and every slot-stall close (reduced build) zero to three
-cycles after ``main_ret_ready`` fell. Both figures are observations, not
-checks. If the specification fixed them, the model could time these closes as
-well and would no longer need the internal signal.
+For the free count the model numbers every write (a record whose destination
+is not none or x0) and keeps, for the live map and every checkpoint, the write
+that holds each entry. A record reaches the counted live map four cycles after
+it retires, a checkpoint three cycles after its close counts, and a
+checkpoint that leaves (the old target on a match, or a dropped one) two
+cycles after, or three when the close of that cycle takes its row. A group's
+free count is its slots less the distinct writes held by the live map, the
+target and the kept pending checkpoints, less the 16 slots of its prefetch
+queues (8 in the reduced build), and never below zero. A drop for a short pool
+is predicted in its exact cycle from the conditions of the interface, and a
+drop by a full list at the close that finds the list full. For example, in the
+reduced build with ``RESERVE`` 2 every group is short, so the newest pending
+checkpoint is dropped two cycles after its close counts, once a record has
+retired after it and no target move or drop came in the four cycles before.
 
-The model also predicts every checkpoint dropped by a close. We take a close to
-fall in the checker-side cycle T of its last record, the same frame in which a
-compare arrives in T+2 of its own interval, so the compare of an interval
-closed two cycles earlier is applied before the close. An interval is pending
-from its close until its compare, and a mismatched one stays pending until the
-rollback discards it. When a close finds ``RDD_PENDING`` kept checkpoints
-pending, the oldest is dropped. Because a matching interval is compared two
-cycles after its close, this only happens behind a mismatch. For example, in
-``merge_burst`` the closes after the mismatched fence find one, two, three and
-then four pending, so the fourth and fifth closes before the halt each drop
-one checkpoint.
-
-Drops for a short pool depend on free counts that the ports do not show. The
-model bounds the slots each parity group can hold: the entries of the oldest
-target of the last 16 cycles, one slot for each entry written in every later
-interval, and 32 for the free queues and the write pipeline, which the interface
-does not bound. While the bound plus ``RESERVE`` stays within the group's
-slots (192 in the full build), or ``RESERVE`` is 0, no checkpoint can be
-dropped for a short pool, and every test then reads ``CNT_VICTIM`` at its end
-and compares it with the predicted drops. ``merge_burst`` fails if the bound
-is ever exceeded. Tests that end uncorrectable skip the comparison, because the
-model stops following the main stream there.
+A predicted drop is checked through what it changes at the ports. Every test
+that does not end uncorrectable reads ``CNT_VICTIM`` at its end and compares it
+with the predicted drops. Every rollback must restore exactly the predicted
+target, so a wrong checkpoint dropped moves the rollback. A drop also decides
+whether the next match moves the target, which the store release check sees,
+and it widens the open merged interval, which the unmarked closes see. The
+testbench has no signal for the drop itself, so a drop made a cycle late that
+changes none of these passes.
 
 For every interval the model computes both CRC-64 signatures bit by bit and
 the architectural state after its last record. A match moves the target, a
@@ -114,22 +106,30 @@ mismatch is classified in T+2 by the rules of the error table, and the model
 then expects the fault output edge in T+3 and the main core's halt in T+4. For
 the output compare it builds the seven compare groups from both cores' ports
 and classifies any difference the same way. On a rollback it collects the
-restore writes, checks their order, class and index, finds which verified
-checkpoint they equal, checks ``resume_pc`` and ``resume_excl``, and measures
+restore writes, checks their order, class and index, checks that they equal
+the predicted target, checks ``resume_pc`` and ``resume_excl``, and measures
 the rollback length as defined in the interface specification.
 
 At the fabric port the model checks that every core request matches a checker
-request that handshook in an earlier cycle, that released stores leave in
-program order with the predicted granule, mask and data (coalescing in the open
-tail only), each after its interval matched and the target passed it, and the
-ordering rules (line hold, fence, special requests alone at the target). It
-checks that responses, invalidations and interrupts reach the main core
-unchanged and in order, that abandoned responses are not delivered, and that
-replayed requests are answered from the log.
+request that handshook in an earlier cycle, that core reads leave in the order
+of their checker handshakes, that released stores leave in program order with
+the predicted granule, mask and data (coalescing in the open tail only), each
+after its interval matched and the target passed it, and the ordering rules
+(line hold, fence, special requests alone at the target). It checks that
+responses, invalidations and interrupts reach the main core unchanged and in
+order, that abandoned responses are not delivered, and that replayed requests
+are answered from the log.
 
-When a victimized checkpoint makes the real target older than the newest
-matched interval, the restored state identifies the real target and the model
-continues from there. Such a rollback is counted and printed.
+Where the interface leaves a case open that changes a prediction, the model
+prints it and fails the run instead of picking a reading. Two such cases are
+known. The first is a close whose pending list is full by one count and not
+by the other. The interface counts the pending intervals and drops only when
+no match counts in that cycle, while the checkpoint rows need a drop whenever
+the kept pending checkpoints fill them after the match. The two differ in the
+reduced build when three closes come in consecutive cycles, and once a
+short-pool drop has left an interval pending without its checkpoint. The
+second is a short-pool drop before any target exists, when the open interval
+is near the tag limit. Neither has occurred in the suite.
 
 Tests
 -----
@@ -278,9 +278,8 @@ Design review cases
    * - case
      - test
    * - 1
-     - ``program_idle_close`` and the end of every program (idle close), the
-       model's idle check; the held-read close is taken from the design and
-       checked for legality
+     - ``program_idle_close`` and the end of every program (idle close),
+       held-read closes in the ``program_*`` runs, each predicted by the model
    * - 2
      - ``cmp_ar`` (read fails comparison while rollback starts), ``sig_*``
    * - 3

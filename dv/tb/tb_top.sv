@@ -955,7 +955,7 @@ module tb_top;
     if (!$value$plusargs("at=%d", at)) at = 700;
     start();
     corrupt_at[1].push_back(at);
-    while (u_model.roll_phase != 1) begin
+    while (u_model.mismatch_effective == 0) begin
       @(negedge clk);
       if (core_done[MAIN] && core_done[CHK]) begin
         fail("no rollback started");
