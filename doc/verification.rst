@@ -70,11 +70,12 @@ interface for a main cycle M without retirement:
   before M-1;
 - idle: the run of main cycles without retirement, counted through halts, has
   reached ``IDLE_CLOSE`` as written by M;
-- stall: ``main_ret_ready`` is low and ``main_halt`` low in M+1 and no
+- stall: ``main_ret_ready`` is low and ``main_halt`` low in M+2 and no
   interval is pending.
 
 Each also needs a record in the open merged interval, and none is made while
-``main_halt`` is high in M+1 or M+1 lies in a mismatch window.
+``main_halt`` is high in M+1 or when M+1 is T+3 of a mismatch that starts a
+rollback or is uncorrectable.
 
 For the free count the model numbers every write (a record whose destination
 is not none or x0) and keeps, for the live map and every checkpoint, the write
@@ -86,10 +87,11 @@ free count is its slots less the distinct writes held by the live map, the
 target and the kept pending checkpoints, less the 16 slots of its prefetch
 queues (8 in the reduced build), and never below zero. A drop for a short pool
 is predicted in its exact cycle from the conditions of the interface, and a
-drop by a full list at the close that finds the list full. For example, in the
-reduced build with ``RESERVE`` 2 every group is short, so the newest pending
-checkpoint is dropped two cycles after its close counts, once a record has
-retired after it and no target move or drop came in the four cycles before.
+drop by a full list at the close that finds the list full. For example, in
+the reduced build with ``RESERVE`` 2 every group is short, so the newest
+pending checkpoint is dropped two cycles after its close counts, once a
+record has retired after it, while halt is low and no target move or drop
+came in the four cycles before.
 
 A predicted drop is checked through what it changes at the ports. Every test
 that does not end uncorrectable reads ``CNT_VICTIM`` at its end and compares it

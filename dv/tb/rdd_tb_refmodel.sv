@@ -301,10 +301,8 @@ module rdd_tb_refmodel
   int map_ids[$];
   int unsigned referenced[2];
 
-  // Mismatch window, no drop and no unmarked close in it
-  bit window_open;
-  longint unsigned window_start;
-  longint unsigned window_end;
+  // T+3 of the last mismatch that started a rollback or was uncorrectable
+  longint unsigned stop_cycle;
 
   // Compared core reads toward the fabric
   queued_read_t read_queue[$];
@@ -502,8 +500,8 @@ module rdd_tb_refmodel
     foreach (seen_write[e]) seen_write[e] = 0;
     live_changes.delete();
     map_ids.delete();
-    referenced  = '{0, 0};
-    window_open = 0;
+    referenced = '{0, 0};
+    stop_cycle = NEVER;
     read_queue.delete();
     main_r_waiting = 0;
     ivl_len_writes.delete();
@@ -626,8 +624,8 @@ module rdd_tb_refmodel
     map_ids = keep;
   endfunction
 
-  // The free count stops at zero. The reduced build's groups, whose queues count all 8 slots,
-  // are then short at any RESERVE of 1 or more and never at 0, as the interface has it.
+  // The free count stops at zero, so the reduced build's groups, whose queues count all 8
+  // slots, are short at any RESERVE of 1 or more and never at 0
   function automatic int free_count(int group);
     int count;
     count = RDD_GROUP_SLOTS - int'(referenced[group]) - QUEUE_SLOTS;
@@ -744,11 +742,11 @@ module rdd_tb_refmodel
   endfunction
 
   // Short-pool drop in cycle when, decided once every event of that cycle is known
-  function automatic void short_drop(longint unsigned when);
+  function automatic void short_drop(longint unsigned when, logic halted);
     int unsigned reserve;
     int lead;
     if (match_now || close_now || pending_count() == 0) return;
-    if (window_open && when >= window_start && when <= window_end) return;
+    if (halted || when == stop_cycle) return;
     if (!ivl[oldest_pending].kept) return;
     if (pending_count() == 1 && !(open_first_cycle != NEVER && open_first_cycle + 2 <= when))
       return;
@@ -948,9 +946,7 @@ module rdd_tb_refmodel
     rollbacks++;
     expect_halt = 1;
     expect_halt_cycle = when + 2;
-    window_open = 1;
-    window_start = when + 1;
-    window_end = NEVER;
+    stop_cycle = when + 1;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -971,9 +967,7 @@ module rdd_tb_refmodel
     compares_stopped = 1;
     roll_phase = ROLL_NONE;
     expect_halt = 0;
-    if (!window_open || window_end != NEVER) window_start = when + 1;
-    window_open = 1;
-    window_end  = NEVER;
+    stop_cycle = when + 1;
     if (previous_uncorr !== RDD_RAIL_ON) begin
       expect_rise[1] = 1;
       expect_rise_loose[1] = 0;
@@ -1631,16 +1625,15 @@ module rdd_tb_refmodel
   endfunction
 
   // Unmarked close made in main cycle M, from the state after every event counting up to M.
-  // The port signals of M+1 come from the delay line.
-  function automatic int unmarked_kind(longint unsigned main_cycle, int next_slot);
-    if (hist_halt[next_slot]) return UNMARKED_NONE;
-    if (window_open && main_cycle + 1 >= window_start && main_cycle + 1 <= window_end)
-      return UNMARKED_NONE;
+  // The port signals of M+1 and M+2 come from the delay line.
+  function automatic int unmarked_kind(longint unsigned main_cycle, int next_slot, int stall_slot);
+    if (hist_halt[next_slot] || main_cycle + 1 == stop_cycle) return UNMARKED_NONE;
     if (merged_records() == 0) return UNMARKED_NONE;
     apply_setting(idle_close_writes, cfg_idle_close, main_cycle);
     if (merged_stores() > 0 && read_held(main_cycle)) return UNMARKED_HELD;
     if (merged_stores() > 0 && idle_run >= cfg_idle_close) return UNMARKED_IDLE;
-    if (!hist_ready[next_slot] && pending_count() == 0) return UNMARKED_STALL;
+    if (!hist_ready[stall_slot] && !hist_halt[stall_slot] && pending_count() == 0)
+      return UNMARKED_STALL;
     return UNMARKED_NONE;
   endfunction
 
@@ -1721,14 +1714,16 @@ module rdd_tb_refmodel
         old_rec   = hist_main_rec[slot2];
         if (old_valid != 2'b00) idle_run = 0;
         else idle_run++;
-        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1) : UNMARKED_NONE;
+        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1, slot) : UNMARKED_NONE;
         if (trace)
           $display(
-              "model trace, main cycle %0d: valid %b, next ready %b halt %b, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
+              "model trace, main cycle %0d: valid %b, ready %b %b and halt %b %b in the next two cycles, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
               cycle - 2,
               old_valid,
               hist_ready[slot1],
+              hist_ready[slot],
               hist_halt[slot1],
+              hist_halt[slot],
               pending_count(),
               merged_records(),
               merged_stores(),
@@ -1761,7 +1756,7 @@ module rdd_tb_refmodel
             ivl[leaving_target].map_out = (close_now && rows_full) ? cycle + 2 : cycle + 1;
             if (!(close_now && rows_full)) last_free_event = cycle - 1;
           end
-          short_drop(cycle - 1);
+          short_drop(cycle - 1, hist_halt[slot1]);
           advance_live(cycle - 4);
           if (boot_done && position != int'(design_close))
             fail($sformatf(
@@ -1933,10 +1928,7 @@ module rdd_tb_refmodel
       if (roll_phase == ROLL_ACKS) begin
         if (core_out[MAIN].restore_ack) main_restore_acked = 1;
         if (core_out[CHK].restore_ack) chk_restore_acked = 1;
-        if (main_restore_acked && chk_restore_acked) begin
-          roll_phase = ROLL_NONE;
-          window_end = cycle + 2;
-        end
+        if (main_restore_acked && chk_restore_acked) roll_phase = ROLL_NONE;
       end
       if (uncorr_state && core_in[MAIN].resume) fail("resume after an uncorrectable fault");
       main_halt_q = core_in[MAIN].halt;

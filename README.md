@@ -181,17 +181,6 @@ nor the simulator.
   The 16-entry log of the full build is larger than that suggests. The top
   level asserts in every test that `rdd_stg` never asks about an entry still
   waiting (`dv/checkers/rdd_top_chk.sv`).
-- The slot-stall close disagrees with the interface specification, and 18
-  top-level tests fail on it (listed in `dv/known_failures.txt`). The
-  specification makes the close in a main cycle without retirement when
-  `main_ret_ready` is low and `main_halt` low in the next cycle and no interval
-  is pending. The full build never makes it. In `top/program_sort`, for
-  example, `main_ret_ready` is low in main cycle 7429 alone with nothing
-  pending and 35 records in the open interval, and no close follows. The
-  reduced build makes it a cycle late, in the last cycle of the ready drop
-  (`reduced/older_target`: ready low in main cycles 51 and 52, close expected
-  in 51 and made in 52). Every close after the first such cycle then differs,
-  so these runs check little beyond it.
 - The reference model predicts every close and every drop from the ports and
   checks each close against the design's close cycle by cycle. A drop has no
   signal of its own, so it is checked through `CNT_VICTIM` at the end of a
