@@ -193,12 +193,12 @@ nor the simulator.
   The 16-entry log of the full build is larger than that suggests. The top
   level asserts in every test that `rdd_stg` never asks about an entry still
   waiting (`dv/checkers/rdd_top_chk.sv`).
-- The reference model predicts idle closes exactly but takes the timing of
-  held-read and slot-stall closes from the design's internal close signal,
-  because the specification gives no latency for them, and checks only that
-  each is legal. It does not predict drops by a short pool. It rules them out
-  with a slot bound that assumes at most 32 slots in the free queues and the
-  write pipeline.
+- The reference model predicts every close and every drop from the ports and
+  checks each close against the design's close cycle by cycle. A drop has no
+  signal of its own, so it is checked through `CNT_VICTIM` at the end of a
+  run, the rollback target, the target moves that store release depends on
+  and the unmarked closes. A drop made a cycle late that changes none of these
+  is not seen.
 - `hidden_state_broken` checks the first error record (the recovered
   signature mismatch) against the model, but it still cannot pin the source of
   the uncorrectable event, because later mismatches overwrite the latest
