@@ -1648,7 +1648,6 @@ module tb_top;
       fail("give +case_stream");
       return;
     end
-    probe_ambiguous = 0;
     start();
     probe_polling = 1;
     fork
@@ -1666,9 +1665,8 @@ module tb_top;
     wait_cycles(40);
     apb_read(RDD_REG_CNT_VICTIM, victims);
     $display(
-        "%s: %0d cases reached, %0d outside the case, %0d drops (%0d attributed, %0d ambiguous), %0d cycles with retirement ready low",
-        test_name, reached, outside, victims, u_model.short_drops, probe_ambiguous,
-        ready_low_cycles);
+        "%s: %0d cases reached, %0d outside the case, %0d drops (%0d predicted), %0d cycles with retirement ready low",
+        test_name, reached, outside, victims, u_model.short_drops, ready_low_cycles);
     if (reached == 0) fail($sformatf("no %s behind a dropped checkpoint's store was reached", what));
     if (ready_low_cycles != 0)
       fail($sformatf("retirement ready was low in %0d cycles outside a halt", ready_low_cycles));
