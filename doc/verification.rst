@@ -210,12 +210,15 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - the idle close releases the store behind the dropped checkpoint while
        the core still waits
    * - ``reduced/watermark_at_mismatch``
-     - reduced build, 32-record intervals closed by length, each followed by
-       four stores, one checker record corrupted, one entry written in each
-       parity group so retirement never stalls
-     - the fourth store closes its interval in the cycle the interval before
+     - reduced build, segments of 34 records and four stores with 32-record
+       intervals, every entry written, one checker record corrupted
+     - the close at the fourth store counts in the cycle the interval before
        it is classified (design close and fault output against the store's
-       retire cycle), uncorrectable with no target, nothing released after it
+       retire cycle), recovered
+   * - ``reduced/watermark_no_target``
+     - the same with 38-record segments and one entry written in each parity
+       group, so there is no recovery target
+     - the same coincidence, uncorrectable, nothing released after it
    * - ``hidden_state``, ``hidden_state_broken``
      - core models with a 16-line instruction cache (20-cycle miss) that the
        corrupted core's wrong path fills before its halt, ``dc_inv`` resets
@@ -523,9 +526,9 @@ Two corner cases cannot happen in the full build. A store-watermark close needs
 4 cycles after the main core's close, so the interval after a mismatching one
 never reaches its watermark before the halt. ``close_at_mismatch`` covers the
 same collision with a boundary close instead. The reduced build (4-entry
-watermark) runs the watermark case in ``reduced/watermark_at_mismatch``, but
-only without a recovery target, because its retirement ready falls one cycle
-in three once a parity group holds two slots. Likewise the
+watermark) runs the watermark case recovered in
+``reduced/watermark_at_mismatch`` and without a target in
+``reduced/watermark_no_target``. Likewise the
 target and live maps together pin at most 96 slots of a group, and a pending
 checkpoint lives only until its compare two cycles after its close, so the
 full build drops a checkpoint only behind a mismatch. ``merged`` fails when no

@@ -225,6 +225,9 @@ module rdd_tb_refmodel
   int unsigned close_run_max = 0;
   longint unsigned last_close_cycle = 0;
   longint unsigned mismatch_effective = 0;
+  int first_record_class = -1;
+  int first_record_source = -1;
+  longint unsigned first_record_cycle = 0;
   int rollback_length = -1;
   int rollback_length_first = -1;
   longint last_retire_to_halt = -1;
@@ -465,6 +468,8 @@ module rdd_tb_refmodel
     discarding = 0;
     compares_stopped = 0;
     uncorr_state = 0;
+    first_record_class = -1;
+    first_record_source = -1;
     stores.delete();
     store_seq   = 0;
     tail_open   = 0;
@@ -900,21 +905,39 @@ module rdd_tb_refmodel
     return last;
   endfunction
 
+  // First error record, kept from the first classified event on
+  function automatic void note_record(int record_class, int source, longint unsigned when);
+    if (first_record_class >= 0) return;
+    first_record_class  = record_class;
+    first_record_source = source;
+    first_record_cycle  = when;
+  endfunction
+
   // Classification of any mismatch, effective in the cycle given
   function automatic void classify(longint unsigned when, bit output_path, int source);
     bit uncorr;
+    int rule;
     mismatches++;
     if (uncorr_state) return;
     if (roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
       after_events++;
+      note_record(RDD_CLS_AFTER, source, when);
       return;
     end
+
+    // An uncorrectable mismatch is recorded with the rule that decided it. A mismatch after
+    // both halt acknowledges has no rule of its own, so it keeps its path.
     uncorr = 0;
+    rule = source;
     if (roll_phase != ROLL_NONE) uncorr = 1;
-    else if (!target_recoverable()) uncorr = 1;
-    else if (last_rollback_valid && ivl[target_id].insns == ivl[last_rollback_target].insns)
+    else if (!target_recoverable()) begin
       uncorr = 1;
-    else begin
+      rule = RDD_SRC_NO_TARGET;
+    end else if (last_rollback_valid && ivl[target_id].insns == ivl[last_rollback_target].insns)
+    begin
+      uncorr = 1;
+      rule = RDD_SRC_REPEAT;
+    end else begin
       if (!esc_window_open || when >= esc_window_start + cfg_esc_window) begin
         esc_window_open  = 1;
         esc_window_start = when;
@@ -922,8 +945,12 @@ module rdd_tb_refmodel
       end else begin
         esc_window_count++;
       end
-      if (esc_window_count >= cfg_esc_count) uncorr = 1;
+      if (esc_window_count >= cfg_esc_count) begin
+        uncorr = 1;
+        rule = RDD_SRC_ESCALATE;
+      end
     end
+    note_record(uncorr ? RDD_CLS_UNCORR : RDD_CLS_RECOVERED, rule, when);
     // Records retired before the halt still close intervals, so the main stream is followed
     // on until the rollback discards it
     compares_stopped = 1;
@@ -1768,8 +1795,8 @@ module rdd_tb_refmodel
         end
       end
 
-      // Coverage of a close in the cycle a signature mismatch is classified
-      if (mismatch_effective != 0 && cycle == mismatch_effective && position != RDD_CLOSE_NONE)
+      // Coverage of a close that counts in the cycle a signature mismatch is classified
+      if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)
         close_coincidences++;
 
       // Checker records of this cycle
@@ -1791,7 +1818,6 @@ module rdd_tb_refmodel
         int group;
         group = 0;
         for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (diff[g]) group = g;
-        if (main_halt_q) group = 0;
         output_mismatches.push_back('{cycle + 2, group});
       end
 
@@ -1846,6 +1872,7 @@ module rdd_tb_refmodel
       previous_uncorr = fault_uncorr;
       if (fault_uncorr === RDD_RAIL_ON && !uncorr_state) begin
         if (!expect_uncorr_external) fail("uncorrectable fault output with no uncorrectable event");
+        note_record(RDD_CLS_UNCORR, -1, cycle - 1);
         declare_uncorr(cycle - 1);
         expect_rise[1] = 0;
       end

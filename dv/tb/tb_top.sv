@@ -1805,13 +1805,16 @@ module tb_top;
   endtask
 
   // Store-watermark close in the cycle the previous interval's mismatch is classified. Each
-  // segment of the watermark stream is +case_len records, closed by length, and then four
-  // stores. With retirement two records a cycle and no bubble, the fourth store retires
-  // exactly two cycles after the interval's last record, so its watermark close falls in that
-  // interval's T+2. We corrupt one checker record of the length-closed interval of segment
-  // +at_period. In the reduced build retirement ready falls one cycle in three once a parity
-  // group holds two slots, so the stream writes at most one entry of each group and there is
-  // no recovery target, which makes the mismatch uncorrectable.
+  // segment of the watermark stream is +case_len records and then four stores. A compare
+  // counts in T+2 and a close in T-1, so the two meet when the fourth store retires on the main
+  // port three cycles after the last record of the interval before. We corrupt one checker
+  // record of the length-closed interval of segment +at_period. The stores hold retirement
+  // ready low until they are released, and the records that retire before it falls are cut off
+  // by a stall close, so +case_len covers those records as well as IVL_LEN. With every entry
+  // written (+case_sweep=7f) ready also falls one cycle in three, the four stores fill the three
+  // cycles with one bubble and the mismatch is recovered. With two entries (+case_sweep=3)
+  // there is no recovery target, two records a cycle retire, two plain records fill the gap and
+  // the mismatch is uncorrectable.
   longint unsigned watermark_pc;
   longint unsigned watermark_retire;
   logic [1:0] watermark_close;
@@ -1824,8 +1827,9 @@ module tb_top;
           core_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN] == watermark_pc)
         watermark_retire = cycle;
 
-    // The design's close and the checker's last record in the classification cycle
-    if (u_model.mismatch_effective != 0 && cycle == u_model.mismatch_effective) begin
+    // The design's close that counts in the classification cycle, seen with the checker's
+    // record one cycle later
+    if (u_model.mismatch_effective != 0 && cycle == u_model.mismatch_effective + 1) begin
       watermark_close = design_close;
       watermark_close_pc = core_out[CHK].ret_pc[RDD_XLEN+:RDD_XLEN];
     end
@@ -1838,6 +1842,7 @@ module tb_top;
     int first;
     int x;
     int pair;
+    int ivl_len;
     longint unsigned effective;
     longint unsigned y_close;
     longint unsigned y_insns;
@@ -1861,11 +1866,13 @@ module tb_top;
     watermark_close = RDD_CLOSE_NONE;
     watermark_close_pc = '0;
     start();
-    if (stores != RDD_VSB_CLOSE_STORES || length != int'(u_model.cfg_ivl_len))
+    ivl_len = int'(u_model.cfg_ivl_len);
+    if (stores != RDD_VSB_CLOSE_STORES || length < ivl_len || length + stores >= 2 * ivl_len)
       fail("the stream does not fit IVL_LEN and the store watermark");
 
-    // The record before the interval's last, counted from 1 as instructions are
-    corrupt_at[CHK].push_back(first + length - 1);
+    // Segment record IVL_LEN - 1, counted from 1 as instructions are, which the length-closed
+    // interval holds however many records the stall close cut off before it
+    corrupt_at[CHK].push_back(first + ivl_len);
 
     // The model's classification cycle of the mismatch and its close of the next interval
     x = -1;
@@ -1882,7 +1889,7 @@ module tb_top;
       end
       if (x >= 0 && u_model.ivl.exists(x + 1)) begin
         y_seen = 1;
-        y_close = u_model.ivl[x+1].close_cycle;
+        y_close = u_model.ivl[x+1].count_cycle;
         y_insns = u_model.ivl[x+1].insns - u_model.ivl[x].insns;
         y_stores = u_model.ivl[x+1].stores;
         y_pc = u_model.ivl[x+1].state[RDD_PC_ENTRY];
@@ -1902,19 +1909,19 @@ module tb_top;
              recovered ? "recovered" : "uncorrectable");
     if (y_seen)
       $display(
-          "watermark: interval %0d closed in cycle %0d after %0d instructions and %0d stores, pc %h",
+          "watermark: interval %0d close counted in cycle %0d after %0d instructions and %0d stores, pc %h",
           x + 1, y_close, y_insns, y_stores, y_pc);
     $display("watermark: fourth store retired on the main port in cycle %0d, fault output in %0d",
              watermark_retire, rise);
 
-    // The coincidence: the design closes after the checker's fourth store in the cycle the
-    // model classifies, and the fault output rises in T+3 of the interval before, which is one
-    // cycle after the checker's fourth store
-    $display("watermark: design close %0d after pc %h in the classification cycle",
+    // The coincidence: the design's close after the checker's fourth store counts in the cycle
+    // the model classifies, and the fault output rises in T+3 of the interval before, which is
+    // the cycle the checker's fourth store is on its port
+    $display("watermark: design close %0d after pc %h counted in the classification cycle",
              watermark_close, watermark_close_pc);
     if (watermark_close != RDD_CLOSE_L1 || watermark_close_pc != watermark_pc)
-      fail($sformatf("no close after the segment's fourth store in cycle %0d", effective));
-    if (watermark_retire == 0 || rise != longint'(watermark_retire) + 3)
+      fail($sformatf("no close after the segment's fourth store counted in cycle %0d", effective));
+    if (watermark_retire == 0 || rise != longint'(watermark_retire) + 2)
       fail($sformatf("fault output in cycle %0d, the watermark store retired in %0d", rise,
                      watermark_retire));
 
@@ -1957,65 +1964,23 @@ module tb_top;
     check_first_record();
   endtask
 
-  // First classified mismatch as the model predicts it, for the first error record. The model
-  // marks a signature mismatch through mismatch_effective and counts the rest by path, so the
-  // source comes from that and from our own compare of the cores' outputs.
-  logic [RDD_CMP_W-1:0] first_main_history[2];
-  logic [RDD_CMP_GROUPS-1:0] first_output_diff;
-  bit first_seen = 0;
-  int first_class;
-  int first_source;
-  longint unsigned first_cycle;
-  int unsigned first_counts[4];
-
-  always @(posedge clk) begin
-    first_output_diff = u_model.group_diff(first_main_history[1],
-                                           u_model.compare_vector(core_out[CHK]));
-    first_main_history[1] = first_main_history[0];
-    first_main_history[0] = u_model.compare_vector(core_out[MAIN]);
-  end
-
-  always @(negedge clk) begin
-    if (!rst_n || !u_model.boot_done) begin
-      first_counts = '{
-          u_model.mismatches, u_model.rollbacks, u_model.uncorr_events, u_model.after_events
-      };
-    end else if (!first_seen && u_model.mismatches != first_counts[0]) begin
-      first_seen = 1;
-      first_cycle = cycle;
-      if (u_model.mismatch_effective > cycle) first_source = RDD_SRC_SIG;
-      else begin
-        first_source = -1;
-        for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (first_output_diff[g]) first_source = g;
-      end
-      if (u_model.uncorr_events != first_counts[2]) begin
-        first_class = RDD_CLS_UNCORR;
-        if (!u_model.target_recoverable()) first_source = RDD_SRC_NO_TARGET;
-        else first_source = -1;
-      end
-      else if (u_model.rollbacks != first_counts[1]) first_class = RDD_CLS_RECOVERED;
-      else if (u_model.after_events != first_counts[3]) first_class = RDD_CLS_AFTER;
-      else first_class = -1;
-    end
-  end
-
+  // First error record against the model's own classification
   task automatic check_first_record();
     logic [31:0] info;
     apb_read(RDD_REG_FIRST_INFO, info);
-    if (!first_seen) begin
-      fail("the model predicted no mismatch, so the first error record cannot be checked");
+    if (u_model.first_record_class < 0) begin
+      fail("the model predicted no error event, so the first error record cannot be checked");
       return;
     end
     $display("first error record: class %0d source %0d, the model predicts class %0d source %0d",
-             info[3:0], info[12:8], first_class, first_source);
-    // An uncorrectable first event takes the source of the rule that decided it. The model
-    // does not report the rule, so we name only the missing target, which it shows
-    if (first_class < 0 || first_source < 0)
-      fail($sformatf("the model's first mismatch of cycle %0d has no predicted record",
-                     first_cycle));
-    else if (info[3:0] != 4'(first_class) || info[12:8] != 5'(first_source))
+             info[3:0], info[12:8], u_model.first_record_class, u_model.first_record_source);
+    if (u_model.first_record_source < 0)
+      fail($sformatf("the model's first event of cycle %0d has no predicted source",
+                     u_model.first_record_cycle));
+    else if (info[3:0] != 4'(u_model.first_record_class) ||
+             info[12:8] != 5'(u_model.first_record_source))
       fail($sformatf("first error record 0x%08h, the model predicts class %0d source %0d", info,
-                     first_class, first_source));
+                     u_model.first_record_class, u_model.first_record_source));
   endtask
 
   // Retirement stall with the synthetic stream

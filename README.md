@@ -159,15 +159,13 @@ nor the simulator.
   `reduced/older_target_late`). For the same reason a close finds four pending
   intervals only behind a mismatch (`merge_burst`).
 - A store-watermark close in the cycle the previous interval mismatches cannot
-  occur in the full build (32 entries need at least 16 retirement cycles). In
-  the reduced build `reduced/watermark_at_mismatch` closes an interval at its
-  fourth store in the cycle the interval before it is classified, but only
-  with no recovery target, so that mismatch is uncorrectable. Once a parity
-  group holds two slots, the reduced build drops retirement ready one cycle in
-  three, even for records without a destination, and four stores can then
-  never retire in the two cycles after the previous interval's last record.
-  The recovered outcome of the collision is tested with a boundary close
-  (`close_at_mismatch`).
+  occur in the full build (32 entries need at least 16 retirement cycles). The
+  reduced build runs it recovered (`reduced/watermark_at_mismatch`) and with no
+  recovery target (`reduced/watermark_no_target`). Both streams are tuned to
+  when the reduced build's retirement ready falls (while four stores wait for
+  release, and one cycle in three once a parity group holds two slots), so if
+  that changes the tests report that the close missed the classification
+  cycle.
 - Second review case 2.6 runs in `reduced/held_dropped` (held-read close) and
   `reduced/doorbell_dropped` (idle close). Both reach the case only because the
   reduced build, with `RESERVE` at 1, drops a checkpoint that closes while
@@ -202,10 +200,11 @@ nor the simulator.
 - `hidden_state_broken` checks the first error record (the recovered
   signature mismatch) against the model, but it still cannot pin the source of
   the uncorrectable event, because later mismatches overwrite the latest
-  record before an APB read can see it. The model reports no record, so tests
-  derive the expected class and source of the first error from the model's
-  counters, and for an uncorrectable first error only the missing-target
-  source.
+  record before an APB read can see it. The model predicts the first record of
+  a mismatch, with the deciding rule as source when it is uncorrectable. A
+  mismatch after both halt acknowledges keeps its own path as source, which
+  the specification does not state, and an uncorrectable event that the model
+  sees only on the fault output has no predicted source.
 - Coverage: a failing test writes no coverage data (Verilator stops at
   `$fatal`), so `make coverage` counts nothing from `top/merged`. It leaves 15
   expression terms uncovered: 6 in `rdd_ivl` (a lane-1 atomic or exclusive
