@@ -72,9 +72,9 @@ First review
      - medium
      - A slot stall with no pending checkpoint makes an unmarked close, whose
        match frees the old target's slots. The reserve register is bounded.
-     - ``reduced/merged`` runs to its end in the 16-slot build, where slot
-       stalls and unmarked closes occur (seen with a probe, not asserted by
-       the test)
+     - ``reduced/merged`` runs to its end in the 16-slot build. The model
+       predicts every slot-stall close from the ports, checks each against
+       the design cycle by cycle, and the test fails if none was made
    * - 7
      - Reset, or an uncorrectable halt, with fabric transactions outstanding.
        A stale response answers a new request, or an AW is left without its W.

@@ -1013,6 +1013,8 @@ module tb_top;
              u_model.older_targets);
     check_restore_against_log();
     wait_program_end();
+    if ($test$plusargs("expect_stall_close") && u_model.stall_closes == 0)
+      fail("no slot-stall close was made in the whole run");
     check_final();
   endtask
 
