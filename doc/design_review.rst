@@ -114,14 +114,16 @@ First review
      - Pool data in one fakeram7_128x64 per bank with check bits in flops.
        Store-buffer tail in flops and a staging FIFO into two
        fakeregfile_64x64 with release bypass.
-     - ``stall``; no layout run yet
+     - ``stall``, and ``make pnr`` of ``rdd_cps_pool`` with its four macros
+       (placed and globally routed, detailed routing not finished)
    * - 12
      - Separate lane-0 and lane-1 CRC variants cost about 37,000 cells per
        core.
      - low
      - The linear data terms are shared and each accumulator is its own
        module.
-     - no test; needs the separate layout run
+     - ``make pnr`` lays ``rdd_sig`` out as its own run (24,033 cells after
+       synthesis), globally routed, detailed routing not finished
    * - 13
      - Back-to-back MMIO writes (fence, device store, fence, device store)
        needed two closes in one cycle.
