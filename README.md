@@ -82,11 +82,11 @@ program tests of the full build and collects the figures they print.
 | output mismatch to fault outputs | exactly 3 cycles | 3 in every compare group | 7 |
 | last checker retire to rollback start (main halt) | exactly 4 cycles | 4 | 4 |
 | rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time | 11 |
-| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.16% | 1 |
+| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.09% | 1 |
 
-`make test` runs 10 unit tests, 41 full-build and 8 reduced-build top-level
-tests. `make coverage` measures 100% of the RTL's lines and branches and 99.3%
-of its expression terms (2,202 of 2,217) after 3 line, 5 branch and 22 term
+`make test` runs 10 unit tests, 41 full-build and 9 reduced-build top-level
+tests. `make coverage` measures 100% of the RTL's lines and branches and 99.1%
+of its expression terms (2,308 of 2,330) after 3 line, 5 branch and 22 term
 exclusions (99.3%, 99.3% and 93.4% before them), and every cover point of the
 test plan but one waived as unreachable is hit (see `doc/verification.rst`).
 `make formal` proves six properties on the reduced build, all of them
@@ -126,7 +126,7 @@ parasitics at both corners. The rows marked earlier come from the previous
 | unit | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|
 | ivl | routed | +261.3 / +856.9 | +84.8 / +38.1 |
-RPL_ROW
+| rpl | detailed routing, first pass at 30%, stopped for time | +168.5 slow after global routing (the earlier run: -38.0) | not measured |
 | cmp | routed (earlier) | +860.9 / +1121.5 | +67.0 / +30.7 |
 | rbk | routed (earlier) | +183.6 / +322.5 | +101.0 / +37.0 |
 | err | routed (earlier) | +576.6 / +991.4 | +82.3 / +37.6 |
@@ -144,18 +144,21 @@ nor the simulator.
 
 ## Known issues
 
-- `make pnr` is not complete after two sessions of layout runs. ivl, rpl and
-  the earlier cmp, rbk, err and stc are routed clean. sig was stopped in
-  detailed routing by the out-of-memory killer (8.7 GB peak with two other
-  units routing beside it on a 24 GB machine), and its setup slack after
-  global routing is only +0.05 ps at the slow corner, so its CRC update may
-  need a pipeline change once routed. stg was stopped at 40% of its first
-  detailed-routing pass to keep memory for the others, so its fast-corner
-  hold (+0.7 ps before routing in the earlier run) is still unchecked after
-  routing. cps_pool was stopped for time in its second detailed-routing pass,
-  rcm after placement, and cps and vsb at reduced size were not run. The paths between units are timed only through the SDC's port
-  budgets (40% of the period on each side), and the block as a whole only by
-  `make synth` before placement.
+- `make pnr` is not complete after two sessions of layout runs. ivl and the
+  earlier cmp, rbk, err and stc are routed clean. rpl, with its head pick
+  rebuilt, reached global routing at +168.5 ps setup at the slow corner (the
+  earlier layout missed by 38 ps) and was stopped for time in its first
+  detailed-routing pass. sig was stopped in detailed routing by the
+  out-of-memory killer (8.7 GB peak with two other units routing beside it on
+  a 24 GB machine), and its setup slack after global routing is only +0.05 ps
+  at the slow corner, so its CRC update may need a pipeline change once
+  routed. stg was stopped at 40% of its first detailed-routing pass to keep
+  memory for the others, so its fast-corner hold (+0.7 ps before routing in
+  the earlier run) is still unchecked after routing. cps_pool was stopped for
+  time in its second detailed-routing pass, rcm after placement, and cps and
+  vsb at reduced size were not run. The paths between units are timed only
+  through the SDC's port budgets (40% of the period on each side), and the
+  block as a whole only by `make synth` before placement.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
@@ -221,9 +224,11 @@ nor the simulator.
   the specification does not state, and an uncorrectable event that the model
   sees only on the fault output has no predicted source.
 - Coverage: a failing test writes no coverage data (Verilator stops at
-  `$fatal`), so `make coverage` counts nothing from `top/merged`. It leaves 15
+  `$fatal`), so `make coverage` counts nothing from `top/merged`. It leaves 22
   expression terms uncovered: 6 in `rdd_ivl` (a lane-1 atomic or exclusive
   store record, and four merge cases of pending intervals without instructions
-  or stores), 4 in `rdd_rcm` whose terms test a constant entry base, and 5 in
-  the reduced build's `rdd_rpl`, whose tests issue no device, atomic or
-  exclusive access. Toggle coverage is not measured.
+  or stores), 4 in `rdd_rcm` whose terms test a constant entry base, and 12 in
+  `rdd_rpl`, in the head pick and the entry write enables, most of them in the
+  reduced build, whose tests issue no device, atomic or exclusive access.
+  `make coverage` lists each in its uncovered-terms file. Toggle coverage is
+  not measured.
