@@ -1475,24 +1475,9 @@ module tb_top;
   // store's interval lost its checkpoint to a short pool, its match moves no target, and the load
   // waits with no store in the open interval. A close of the open interval must still come, and
   // its match must release the store and then the read.
-  longint unsigned probe_victim_cycle[$];
-  int unsigned probe_victim_value[$];
-  bit probe_dropped[int];
-  bit probe_polling;
-
-  // Checkpoints the model dropped for a short pool
-  task automatic poll_victims();
-    int seen;
-    seen = 0;
-    while (probe_polling) begin
-      @(negedge clk);
-      if (u_model.short_dropped_ids.size() < seen) seen = 0;
-      while (seen < u_model.short_dropped_ids.size()) begin
-        probe_dropped[u_model.short_dropped_ids[seen]] = 1;
-        seen++;
-      end
-    end
-  endtask
+  function automatic bit short_dropped(int interval);
+    return u_model.ivl.exists(interval) && u_model.ivl[interval].drop_kind == u_model.DROP_SHORT;
+  endfunction
 
   task automatic test_held_merged();
     int period;
@@ -1523,10 +1508,6 @@ module tb_top;
     reached = 0;
     skipped = 0;
     start();
-    probe_polling = 1;
-    fork
-      poll_victims();
-    join_none
     handshakes = g_core[MAIN].u_core.probe_handshakes;
     while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state &&
            cycle < timeout_cycles) begin
@@ -1550,11 +1531,11 @@ module tb_top;
         a = u_model.stores[i].interval;
       end
       if (!found || u_model.open_id != a + 1 || u_model.open_stores != 0 ||
-          u_model.ivl[a].result != 1 || !probe_dropped.exists(a)) begin
+          u_model.ivl[a].result != 1 || !short_dropped(a)) begin
         if (skipped < 12)
           $display("held_merged: probe %0d outside the case (store %0s, interval %0d, open %0d with %0d stores, dropped %0b)",
                    key, found ? "buffered" : "gone", a, u_model.open_id, u_model.open_stores,
-                   probe_dropped.exists(a));
+                   short_dropped(a));
         skipped++;
         continue;
       end
@@ -1602,7 +1583,6 @@ module tb_top;
       else reached++;
     end
     wait_program_end();
-    probe_polling = 0;
     wait_cycles(40);
     $display(
         "held_merged: %0d cases reached, %0d probes outside the case, %0d short-pool drops, %0d probe loads",
@@ -1651,10 +1631,6 @@ module tb_top;
       return;
     end
     start();
-    probe_polling = 1;
-    fork
-      poll_victims();
-    join_none
     ready_low_cycles = 0;
     ready_watch = 1;
   endtask
@@ -1662,7 +1638,6 @@ module tb_top;
   task automatic case_stream_end(int reached, int outside, string what);
     logic [31:0] victims;
     if (failures == 0) wait_program_end();
-    probe_polling = 0;
     ready_watch = 0;
     wait_cycles(40);
     apb_read(RDD_REG_CNT_VICTIM, victims);
