@@ -331,8 +331,8 @@ Unmarked closes
 
 Three closes are made in a main cycle M in which no record retires on the
 main port. One is made in M when the open merged interval (everything retired
-after the newest kept checkpoint) holds at least one record and one of these
-conditions holds:
+after the newest kept checkpoint) holds at least one record, its last record
+does not carry the continued flag, and one of these conditions holds:
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +359,13 @@ checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
 falls without halt for pool slots or for store-buffer space, and either makes
 the stall close. The close lets the next match free the old target's slots.
+Like every close, an unmarked close never falls between the records of one
+instruction, because a checkpoint taken there would resume the core after an
+instruction that was only partly restored. The rest of the instruction still
+retires: in the full build the pool is never short while no interval is
+pending (the free count is then at least 80), store-buffer space returns as
+released stores drain, and the reduced build has no entry that an instruction
+can change beside its destination, so it sees no continued record.
 A run of cycles without retirement continues through halts. For example,
 with ``IDLE_CLOSE`` at 64, a doorbell store retired in main cycle 99 and
 nothing after it, the idle close is made in cycle 163 and its T is 165. A new
