@@ -1,0 +1,8 @@
++incdir+rtl/include
++incdir+rtl/include/reduced
++define+RDD_REDUCED
+-f rtl/rpl/files.f
+dv/checkers/rdd_rpl_chk.sv
+dv/checkers/rdd_rpl_props.sv
+dv/unit/rpl/tb_rpl.sv
+dv/unit/rpl_reduced/tb_rpl_reduced.sv
