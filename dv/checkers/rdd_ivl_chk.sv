@@ -25,7 +25,9 @@ module rdd_ivl_chk (
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt,
-    ivl_close_evt
+    ivl_close_evt,
+    track_merged_q,
+    track_pend_valid_q
 );
 
   `include "rdd_defs.vh"
@@ -56,6 +58,8 @@ module rdd_ivl_chk (
   input wire ivl_special_ok;
   input wire ivl_victim_evt;
   input wire ivl_close_evt;
+  input wire [2:0] track_merged_q;
+  input wire [RDD_PENDING-1:0] track_pend_valid_q;
 
   localparam TW = RDD_TAG_W;
 
@@ -98,6 +102,13 @@ module rdd_ivl_chk (
   ));
   a_lane1_alone :
   assert property (@(posedge clk) disable iff (!rst_n) valid1_r2 |-> valid0_r2);
+  // The core issues an atomic or exclusive store only after its boundary record
+  // has retired, so the flagged record is the oldest of its cycle.
+  a_special_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT] |->
+      !stg_main_rec_r1[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] &&
+      !stg_main_rec_r1[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL]);
 
   // tags
   a_tag_order :
@@ -139,6 +150,11 @@ module rdd_ivl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && !closing |-> !$past(
       stg_main_halt || stc_st_active || rbk_discard
   ));
+  // Only a head that was dropped alone pops into the merged flags, and the next
+  // push clears them, so they are never set beside a pending entry.
+  a_merged_list_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_merged_q != '0 |-> track_pend_valid_q == '0);
   a_one_victim :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && ivl_free_valid |->
       $countones(
@@ -197,5 +213,9 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .ivl_pending_cnt(ivl_pending_cnt),
     .ivl_special_ok(ivl_special_ok),
     .ivl_victim_evt(ivl_victim_evt),
-    .ivl_close_evt(ivl_close_evt)
+    .ivl_close_evt(ivl_close_evt),
+    .track_merged_q({
+      u_track.rdd_ivl_merged_instr_q, u_track.rdd_ivl_merged_stores_q, u_track.rdd_ivl_merged_rec_q
+    }),
+    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q)
 );

@@ -215,6 +215,7 @@ module tb_ivl;
   int n_quiet_kept;
   int n_tail_commit;
   int n_halt_blocked;
+  int n_bare_drop;
   int last_victim_cycle;
   int min_victim_gap;
 
@@ -360,6 +361,7 @@ module tb_ivl;
       n_quiet_kept++;
     if (rcm_short && m_settle == 0 && eligible && !push && pop && !rbk_discard)
       n_match_over_victim++;
+    if (victim && n == 1 && !pq[0].instr && m_cnt == 0 && !inst0) n_bare_drop++;
     if (rcm_short && m_settle == 0 && n == 1 && pq[0].has_ckpt && !m_open_rec && !push && !pop) begin
       if (pq[0].bnd) n_bnd_kept++;
       else n_stall_kept++;
@@ -1205,6 +1207,40 @@ module tb_ivl;
       lanes_max = 2;
     end
     expect_more("match wins over a victim of the same checkpoint", count_a, n_match_over_victim);
+    settle_quiet();
+
+    // a boundary whose instruction traps, with the pool short between the trap's
+    // records, drops an interval that holds no instruction
+    reset_all();
+    count_a   = n_bare_drop;
+    count_b   = n_victim;
+    cmp_delay = 60;
+    stream.push_back(boundary(0));
+    begin
+      rec_t trap_rec;
+      trap_rec = alu(RDD_DST_CSR, 8);
+      trap_rec.cont = 1;
+      stream.push_back(trap_rec);
+      lanes_exact = 1;
+      wait_stream_empty();
+      force_short  = 1;
+      short_forced = 1;
+      wait_cycles(6);
+      short_forced = 0;
+      wait_cycles(2);
+      force_short = 0;
+      trap_rec = alu(RDD_DST_CSR, 9);
+      trap_rec.cont = 1;
+      stream.push_back(trap_rec);
+      stream.push_back(alu(RDD_DST_CSR, 1));
+      wait_stream_empty();
+      lanes_exact = 0;
+    end
+    wait_cycles(70);
+    cmp_delay = 3;
+    if (n_victim != count_b + 1)
+      fail_now($sformatf("trap records: %0d checkpoints dropped", n_victim - count_b));
+    expect_more("drop of an interval without instructions", count_a, n_bare_drop);
     settle_quiet();
 
     if (min_victim_gap <= RDD_RCM_SETTLE)
