@@ -409,15 +409,39 @@ with the source line it applies to and its reason:
    * - ``cover NAME | REASON``
      - waives a cover point
 
-The expression exclusions fall into four groups. The CRC restart term of
-``rdd_sig_acc`` combines a per-row constant with a data bit, so half of its
-terms cannot occur (one line). In the pool, a restore read never meets a new or
-held write (``a_read_when_idle`` in ``rdd_cps_chk``), and each read lane only
-reads the banks of its entry parity (18 terms). The fabric never answers R on
-the store ID, flush is always set with ``err_uncorr`` in ``rdd_top``, and the
-release queue never holds three words (3 terms). The last term is the
-saturation in ``rdd_ivl_close`` that the store-entry close keeps out of reach,
-already excluded as a branch.
+The expression exclusions fall into these groups:
+
+- Constants decide half of some terms. The CRC restart term of
+  ``rdd_sig_acc`` combines a per-row constant with a data bit (one line), and
+  the entry parity in ``rdd_rcm`` uses bit 0 of ``RDD_FP_BASE`` and
+  ``RDD_CSR_BASE``, which is 1 in both builds (4 terms).
+- In the pool, a restore read never meets a new or held write
+  (``a_read_when_idle`` in ``rdd_cps_chk``), and each read lane only reads the
+  banks of its entry parity (18 terms).
+- The fabric never answers R on the store ID, flush is always set with
+  ``err_uncorr`` in ``rdd_top``, and the release queue never holds three words
+  (3 terms).
+- In ``rdd_ivl``, an atomic or exclusive store record never comes on lane 1,
+  because the core issues it only after its boundary record has retired and
+  retires it only after its response (core contract rules 2 and 4, asserted
+  as ``a_special_lane0`` in ``rdd_ivl_chk``). The merged flags of
+  ``rdd_ivl_track`` are never set while an interval is pending, because only
+  a head that was dropped alone pops into them and the next push clears them
+  (``a_merged_list_empty``). The saturation in ``rdd_ivl_close`` that the
+  store-entry close keeps out of reach is already excluded as a branch. These
+  are 5 terms.
+- In the head pick of ``rdd_rpl``, Verilator 5.052 counts the terms of a loop
+  body after the last statement of the body. By then ``rdd_rpl_seen_upper``
+  and ``rdd_rpl_seen_any`` already include the entry itself, so the term that
+  needs the entry's own bit high with the seen flag low is never counted,
+  although the condition holds in every cycle in which an entry stays
+  (4 terms, two in each build).
+
+``unit/rpl_reduced`` runs the testbench of ``unit/rpl`` on the reduced
+build's 4-entry log. The reduced top-level tests issue no device read, atomic
+or exclusive store, so without it the reduced log's wrap, full and lane-1
+retirement terms were never reached. Like ``unit/rpl``, it fills the log
+further than the top level can (see ``formal.rst``).
 
 ``unit/stg_fabric`` drives ``rdd_stg_fabric`` with reads and special writes on
 all 16 core IDs and checks the fabric channels and the responses toward the
