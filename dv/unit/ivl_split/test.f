@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/ivl/files.f
+dv/checkers/rdd_ivl_chk.sv
+dv/unit/ivl_split/tb_ivl_split.sv
