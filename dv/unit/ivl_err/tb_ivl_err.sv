@@ -199,6 +199,8 @@ module tb_ivl_err;
   bit rollback_on;
   int starts_seen;
   int commits_seen;
+  int fault_cycle;
+  int commit_cycle;
 
   // A recoverable rollback as rdd_rbk runs it for a pair that acknowledges at once.
   // Halt rises with the start, the window closes in S+6 and the discard follows.
@@ -211,6 +213,7 @@ module tb_ivl_err;
     sig_cmp_tag = '0;
     rbk_discard = 1'b0;
     rbk_done = 1'b0;
+    cmp_mismatch_q = (cycle == fault_cycle) ? 7'b000_0001 : 7'b000_0000;
     if (!rst_n) begin
       compares.delete();
       rollback_on = 1'b0;
@@ -219,7 +222,10 @@ module tb_ivl_err;
       rbk_window = 1'b0;
       rbk_halted = 1'b0;
     end else begin
-      if (ivl_commit_valid) commits_seen++;
+      if (ivl_commit_valid) begin
+        commits_seen++;
+        commit_cycle = cycle;
+      end
 
       // closes are compared three cycles after their r1 decision
       if (ivl_close_evt) compares.push_back('{due: cycle + 2, tag: ivl_close_tag_r2});
@@ -274,7 +280,7 @@ module tb_ivl_err;
   task automatic do_reset();
     rst_n = 1'b0;
     rec_r1 = '0;
-    cmp_mismatch_q = '0;
+    fault_cycle = -1;
     wait_cycles(3);
     rst_n = 1'b1;
     commits_seen = 0;
@@ -308,11 +314,8 @@ module tb_ivl_err;
   task automatic output_fault(output bit recovered, output bit uncorrectable);
     int starts_before;
     starts_before = starts_seen;
-    @(negedge clk);
-    cmp_mismatch_q = 7'b000_0001;
-    @(negedge clk);
-    cmp_mismatch_q = '0;
-    wait_cycles(3);
+    fault_cycle   = cycle + 1;
+    wait_cycles(5);
     recovered = starts_seen > starts_before;
     uncorrectable = err_uncorr;
   endtask
@@ -361,6 +364,43 @@ module tb_ivl_err;
       fail($sformatf("repeat record source %0d", err_last_info[12:8]));
   endtask
 
+  // An output mismatch classified in the cycle in which a match moves the target.
+  // The rollback restores the moved target, so a second fault before any
+  // further instruction retires is a rollback to the same target.
+  task automatic run_match_at_fault();
+    bit recovered;
+    bit uncorrectable;
+    logic [RDD_TARGET_ID_W-1:0] first_id;
+    string outcome;
+
+    do_reset();
+    run_intervals(1);
+    first_id = ivl_target_id;
+
+    // the compare of this interval is driven three cycles after its records
+    @(negedge clk);
+    rec_r1 = {boundary_rec(), alu_rec(7)};
+    fault_cycle = cycle + 3;
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(4);
+    recovered = starts_seen > 0;
+    if (!recovered || err_uncorr) fail("the fault next to the match was not recovered");
+    if (ivl_target_id == first_id) fail("the match in the fault cycle did not move the target");
+    if (commit_cycle != rollback_start)
+      fail($sformatf("target moved in %0d, rollback started in %0d", commit_cycle, rollback_start));
+    wait_rollback_end();
+    $display("tb_ivl_err: match in the fault cycle, target id %0d before it, %0d restored",
+             first_id, ivl_target_id);
+
+    output_fault(recovered, uncorrectable);
+    outcome = uncorrectable ? "uncorrectable" : recovered ? "recovered" : "not classified";
+    $display("tb_ivl_err: second fault on the restored target %s, last record %h", outcome,
+             err_last_info);
+    if (!uncorrectable || recovered)
+      fail("second fault on the target of the previous rollback was not uncorrectable");
+  endtask
+
   initial begin
     if (RDD_TARGET_ID_W != 8) $display("tb_ivl_err: target id is %0d bits", RDD_TARGET_ID_W);
     run_case(0);
@@ -368,6 +408,7 @@ module tb_ivl_err;
     run_case(255);
     // The target id is RDD_TARGET_ID_W bits wide and wraps after this many moves.
     run_case(1 << RDD_TARGET_ID_W);
+    run_match_at_fault();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
