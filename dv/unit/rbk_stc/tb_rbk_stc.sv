@@ -1,0 +1,395 @@
+// rdd_rbk, rdd_err and the self-test sequencer together: a rollback start that
+// meets the start of a requested self-test
+`timescale 1ns / 1ps
+
+module tb_rbk_stc;
+
+  `include "rdd_defs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus
+  logic st_request;
+  logic [RDD_CMP_GROUPS-1:0] fault_flags;
+
+  // Acknowledges as rdd_stg registers them at the ports
+  logic main_halt_ack_q;
+  logic chk_halt_ack_q;
+  logic main_restore_ack_q;
+  logic chk_restore_ack_q;
+
+  // Sequencer
+  wire rbk_halt_req;
+  wire rbk_dc_inv;
+  wire [1:0] rbk_rst_we;
+  wire [3:0] rbk_rst_class;
+  wire [9:0] rbk_rst_index;
+  wire [2*RDD_XLEN-1:0] rbk_rst_value;
+  wire rbk_resume;
+  wire [RDD_XLEN-1:0] rbk_resume_pc;
+  wire rbk_resume_excl;
+  wire rbk_discard;
+  wire rbk_rd_valid;
+  wire [RDD_PAIR_W-1:0] rbk_rd_pair;
+  wire rbk_restore_live;
+  wire rbk_rewind;
+  wire rbk_busy;
+  wire rbk_window;
+  wire rbk_halted;
+  wire rbk_halt_timeout;
+  wire rbk_restore_timeout;
+  wire rbk_done;
+
+  // Error unit
+  wire err_rollback_start;
+  wire err_uncorr;
+  wire err_freeze;
+  wire [3:0] err_fault_status;
+  wire [31:0] err_first_info;
+  wire [RDD_PADDR_W-1:0] err_first_addr;
+  wire [31:0] err_last_info;
+  wire [RDD_PADDR_W-1:0] err_last_addr;
+  wire [31:0] err_cnt_rollback;
+  wire [31:0] err_cnt_mismatch;
+  wire [31:0] err_cnt_after;
+  wire [31:0] err_cnt_latent;
+  wire [31:0] err_cnt_wrerr;
+  wire [31:0] err_cnt_victim;
+  wire [31:0] err_cnt_close;
+  wire [1:0] fault_recovered;
+  wire [1:0] fault_uncorr;
+  wire [1:0] fault_latent;
+  wire fault_irq;
+
+  // Self-test sequencer
+  wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  wire stc_sig_test;
+  wire stc_st_active;
+  wire stc_st_halt;
+  wire stc_boot_done;
+  wire stc_st_miss;
+  wire stc_st_end;
+  wire st_busy;
+  wire st_done;
+  wire st_pass;
+  wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
+  wire st_sig_detect;
+
+  // Compare flags: the fault pulses and the injections, each two cycles late as rdd_cmp gives them
+  logic [RDD_CMP_GROUPS-1:0] inject_d1;
+  logic [RDD_CMP_GROUPS-1:0] inject_d2;
+  logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+
+  // Signature self-test answer, RDD_SIG_TEST_LAT cycles after the request
+  logic [RDD_SIG_TEST_LAT-1:0] sig_test_pipe;
+  wire sig_cmp_valid = sig_test_pipe[RDD_SIG_TEST_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_d1 <= '0;
+      inject_d2 <= '0;
+      sig_test_pipe <= '0;
+    end else begin
+      inject_d1 <= stc_cmp_inject;
+      inject_d2 <= inject_d1;
+      sig_test_pipe <= {sig_test_pipe[RDD_SIG_TEST_LAT-2:0], stc_sig_test};
+    end
+  end
+
+  assign cmp_mismatch_q = inject_d2 | fault_flags;
+
+  rdd_rbk u_rbk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .stg_main_halt_ack_q(main_halt_ack_q),
+      .stg_chk_halt_ack_q(chk_halt_ack_q),
+      .stg_main_restore_ack_q(main_restore_ack_q),
+      .stg_chk_restore_ack_q(chk_restore_ack_q),
+      .ivl_target_valid(1'b1),
+      .cps_wr_idle(1'b1),
+      .cps_live_pc(64'h8000_1000),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_value('0),
+      .rpl_head_excl(1'b0),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_dc_inv(rbk_dc_inv),
+      .rbk_rst_we(rbk_rst_we),
+      .rbk_rst_class(rbk_rst_class),
+      .rbk_rst_index(rbk_rst_index),
+      .rbk_rst_value(rbk_rst_value),
+      .rbk_resume(rbk_resume),
+      .rbk_resume_pc(rbk_resume_pc),
+      .rbk_resume_excl(rbk_resume_excl),
+      .rbk_discard(rbk_discard),
+      .rbk_rd_valid(rbk_rd_valid),
+      .rbk_rd_pair(rbk_rd_pair),
+      .rbk_restore_live(rbk_restore_live),
+      .rbk_rewind(rbk_rewind),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done)
+  );
+
+  rdd_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_valid),
+      .sig_cmp_test(sig_cmp_valid),
+      .sig_cmp_tag('0),
+      .ivl_target_recoverable(1'b1),
+      .ivl_target_tag(4'd3),
+      .ivl_target_id(8'd9),
+      .ivl_victim_evt(1'b0),
+      .ivl_close_evt(1'b0),
+      .rbk_busy(rbk_busy),
+      .rbk_window(rbk_window),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(rbk_halt_timeout),
+      .rbk_restore_timeout(rbk_restore_timeout),
+      .rbk_done(rbk_done),
+      .cps_rd_valid(cps_rd_valid),
+      .cps_rd_pair(cps_rd_pair),
+      .cps_rd_sbe(2'b00),
+      .cps_rd_dbe(2'b00),
+      .rpl_mismatch(1'b0),
+      .vsb_wr_err_valid(1'b0),
+      .vsb_wr_err_addr('0),
+      .stc_st_active(stc_st_active),
+      .stc_st_miss(stc_st_miss),
+      .stc_fault_clear(4'd0),
+      .cfg_esc_count(8'd4),
+      .cfg_esc_window(32'h0010_0000),
+      .cfg_irq_en(4'hF),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .err_freeze(err_freeze),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
+      .fault_recovered(fault_recovered),
+      .fault_uncorr(fault_uncorr),
+      .fault_latent(fault_latent),
+      .fault_irq(fault_irq)
+  );
+
+  rdd_stc_test u_stc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .st_request(st_request),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_valid),
+      .sig_cmp_test(sig_cmp_valid),
+      .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
+      .rbk_busy(rbk_busy),
+      .rbk_halted(rbk_halted),
+      .err_uncorr(err_uncorr),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_sig_test(stc_sig_test),
+      .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .stc_st_miss(stc_st_miss),
+      .stc_st_end(stc_st_end),
+      .st_busy(st_busy),
+      .st_done(st_done),
+      .st_pass(st_pass),
+      .st_cmp_detect(st_cmp_detect),
+      .st_sig_detect(st_sig_detect)
+  );
+
+  // Target map reads come back RDD_CPS_RD_LAT cycles later
+  logic [RDD_CPS_RD_LAT-1:0] read_valid_pipe;
+  logic [RDD_PAIR_W-1:0] read_pair_pipe[RDD_CPS_RD_LAT];
+  wire cps_rd_valid = read_valid_pipe[RDD_CPS_RD_LAT-1];
+  wire [RDD_PAIR_W-1:0] cps_rd_pair = read_pair_pipe[RDD_CPS_RD_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_pipe <= '0;
+      for (int i = 0; i < RDD_CPS_RD_LAT; i++) read_pair_pipe[i] <= '0;
+    end else begin
+      read_valid_pipe   <= {read_valid_pipe[RDD_CPS_RD_LAT-2:0], rbk_rd_valid};
+      read_pair_pipe[0] <= rbk_rd_pair;
+      for (int i = 1; i < RDD_CPS_RD_LAT; i++) read_pair_pipe[i] <= read_pair_pipe[i-1];
+    end
+  end
+
+  // Core models: halt reaches the main core through the bundle and the checker
+  // two cycles later. Each holds its acknowledge from the cycle after it sees
+  // halt until halt falls, and pulses its restore acknowledge two cycles after
+  // its resume.
+  logic [3:0] halt_line;
+  logic [3:0] resume_line;
+  logic main_ack;
+  logic chk_ack;
+  logic [2:0] main_restore_pipe;
+  logic [2:0] chk_restore_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_line <= 4'hF;
+      resume_line <= '0;
+      main_ack <= 1'b0;
+      chk_ack <= 1'b0;
+      main_restore_pipe <= '0;
+      chk_restore_pipe <= '0;
+      main_halt_ack_q <= 1'b0;
+      chk_halt_ack_q <= 1'b0;
+      main_restore_ack_q <= 1'b0;
+      chk_restore_ack_q <= 1'b0;
+    end else begin
+      halt_line <= {halt_line[2:0], rbk_halt_req};
+      resume_line <= {resume_line[2:0], rbk_resume};
+      main_ack <= halt_line[0];
+      chk_ack <= halt_line[2];
+      main_restore_pipe <= {main_restore_pipe[1:0], resume_line[0]};
+      chk_restore_pipe <= {chk_restore_pipe[1:0], resume_line[2]};
+      main_halt_ack_q <= main_ack;
+      chk_halt_ack_q <= chk_ack;
+      main_restore_ack_q <= main_restore_pipe[1];
+      chk_restore_ack_q <= chk_restore_pipe[1];
+    end
+  end
+
+  // Helpers
+
+  task automatic fail(input string what);
+    errors++;
+    $display("TEST FAILED: cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    st_request = 1'b0;
+    fault_flags = '0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    while (!stc_boot_done) @(negedge clk);
+    wait_cycles(10);
+  endtask
+
+  task automatic pulse_fault();
+    fault_flags = 7'b000_0001;
+    @(negedge clk);
+    fault_flags = '0;
+  endtask
+
+  // A self-test request, and `offset` cycles later an output mismatch. A
+  // second mismatch after the discard, while both cores are still halted for
+  // the restore, must be uncorrectable whenever the first one was recovered.
+  task automatic run_offset(input int offset, output bit raced);
+    int guard;
+    bit recovered;
+    int test_start;
+    int busy_start;
+    string outcome;
+    bit done_seen;
+    bit test_done_seen;
+
+    do_reset();
+    st_request = 1'b1;
+    @(negedge clk);
+    st_request = 1'b0;
+    wait_cycles(offset);
+    pulse_fault();
+
+    // watch the start of each sequence
+    test_start = -1;
+    busy_start = -1;
+    recovered = 1'b0;
+    guard = 0;
+    while (!rbk_discard && !err_uncorr && guard < 200) begin
+      if (stc_st_active && test_start < 0) test_start = cycle;
+      if (rbk_busy && busy_start < 0) busy_start = cycle;
+      if (err_rollback_start) recovered = 1'b1;
+      @(negedge clk);
+      guard++;
+    end
+    raced = recovered && test_start >= 0;
+    if (!recovered) begin
+      // the mismatch fell inside the test and was masked, or came before the halt
+      wait_cycles(150);
+      return;
+    end
+    if (guard >= 200) fail($sformatf("offset %0d: no discard after a recovered mismatch", offset));
+
+    wait_cycles(4);
+    if (!rbk_busy || !rbk_halted)
+      fail($sformatf("offset %0d: pair not halted after discard", offset));
+    pulse_fault();
+    wait_cycles(4);
+    outcome = err_uncorr ? "uncorrectable" : "missed";
+    $display("tb_rbk_stc: offset %0d, self-test active from %0d, rollback busy from %0d, %s",
+             offset, test_start, busy_start, outcome);
+    if (!err_uncorr) begin
+      fail($sformatf(
+           "offset %0d: mismatch during the restore was not uncorrectable (self-test active %0d)",
+           offset,
+           stc_st_active
+           ));
+    end
+
+    // both sequences must still finish
+    done_seen = 0;
+    test_done_seen = 0;
+    for (int i = 0; i < 150; i++) begin
+      done_seen |= rbk_done;
+      test_done_seen |= stc_st_end;
+      @(negedge clk);
+    end
+    if (!err_uncorr && !done_seen) fail($sformatf("offset %0d: rollback never ended", offset));
+    if (test_start >= 0 && !test_done_seen)
+      fail($sformatf("offset %0d: self-test never ended", offset));
+  endtask
+
+  initial begin
+    bit raced;
+    int races;
+    races = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      run_offset(offset, raced);
+      races += raced;
+    end
+    if (races == 0) fail("no offset started the self-test and a rollback together");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #100000;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule

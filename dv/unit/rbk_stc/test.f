@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/rbk/files.f
+-f rtl/err/files.f
+rtl/stc/rdd_stc_test.v
+dv/checkers/rdd_rbk_chk.sv
+dv/checkers/rdd_rbk_props.sv
+dv/checkers/rdd_err_chk.sv
+dv/unit/rbk_stc/tb_rbk_stc.sv
