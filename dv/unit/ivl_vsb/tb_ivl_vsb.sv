@@ -1,0 +1,278 @@
+// rdd_ivl and rdd_vsb together: a run of back-to-back fence closes, then a
+// store whose interval never closes, which must never be released
+`timescale 1ns / 1ps
+
+module tb_ivl_vsb;
+
+  `include "rdd_defs.vh"
+
+  localparam int TW = RDD_TAG_W;
+  localparam [RDD_PADDR_W-1:0] STORE_ADDR = 40'h00_8000_4000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Stimulus
+  logic [2*RDD_REC_W-1:0] rec_r1;
+  logic sig_cmp_valid;
+  logic [TW-1:0] sig_cmp_tag;
+
+  // Interval controller outputs
+  wire [1:0] ivl_close_r2;
+  wire [TW-1:0] ivl_close_tag_r2;
+  wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
+  wire [1:0] ivl_alloc_r2;
+  wire [2*RDD_ENTRY_W-1:0] ivl_entry_r2;
+  wire [2*TW-1:0] ivl_lane_tag_r2;
+  wire ivl_free_valid;
+  wire [RDD_CKPTS-1:0] ivl_free_mask;
+  wire ivl_commit_valid;
+  wire [TW-1:0] ivl_commit_tag;
+  wire ivl_target_valid;
+  wire ivl_target_recoverable;
+  wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
+  wire [TW-1:0] ivl_target_tag;
+  wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  wire ivl_special_ok;
+  wire ivl_victim_evt;
+  wire ivl_close_evt;
+
+  // Store buffer outputs
+  wire vsb_lookup_hit;
+  wire vsb_rel_valid;
+  wire [RDD_GRAN_W-1:0] vsb_rel_addr;
+  wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
+  wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
+  wire vsb_rel_device;
+  wire vsb_fence_hold;
+  wire vsb_drained;
+  wire vsb_space_ok;
+  wire vsb_wr_err_valid;
+  wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+
+  rdd_ivl u_ivl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_main_rec_r1(rec_r1),
+      .cfg_ivl_len(11'd1024),
+      .cfg_idle_close(16'hFFFF),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(1'b0),
+      .sig_cmp_test(1'b0),
+      .sig_cmp_tag(sig_cmp_tag),
+      .rcm_short(1'b0),
+      .cps_ckpt_complete({RDD_CKPTS{1'b1}}),
+      .cps_live_complete(1'b1),
+      .rcm_slot_ok(1'b1),
+      .vsb_space_ok(1'b1),
+      .rbk_halt_req(1'b0),
+      .stg_main_halt(1'b0),
+      .stg_read_held(1'b0),
+      .err_freeze(1'b0),
+      .rbk_discard(1'b0),
+      .rbk_done(1'b0),
+      .stc_st_active(1'b0),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_close_tag_r2(ivl_close_tag_r2),
+      .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
+      .ivl_alloc_r2(ivl_alloc_r2),
+      .ivl_entry_r2(ivl_entry_r2),
+      .ivl_lane_tag_r2(ivl_lane_tag_r2),
+      .ivl_free_valid(ivl_free_valid),
+      .ivl_free_mask(ivl_free_mask),
+      .ivl_commit_valid(ivl_commit_valid),
+      .ivl_commit_tag(ivl_commit_tag),
+      .ivl_target_valid(ivl_target_valid),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_ckpt(ivl_target_ckpt),
+      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_id(ivl_target_id),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .ivl_special_ok(ivl_special_ok),
+      .ivl_victim_evt(ivl_victim_evt),
+      .ivl_close_evt(ivl_close_evt)
+  );
+
+  rdd_vsb u_vsb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_main_rec_r1(rec_r1),
+      .ivl_lane_tag_r2(ivl_lane_tag_r2),
+      .ivl_close_r2(ivl_close_r2),
+      .ivl_commit_valid(ivl_commit_valid),
+      .ivl_commit_tag(ivl_commit_tag),
+      .ivl_target_tag(ivl_target_tag),
+      .rbk_discard(1'b0),
+      .err_uncorr(1'b0),
+      .stg_lookup_line({RDD_LINE_W{1'b0}}),
+      .vsb_lookup_hit(vsb_lookup_hit),
+      .vsb_rel_valid(vsb_rel_valid),
+      .vsb_rel_addr(vsb_rel_addr),
+      .vsb_rel_data(vsb_rel_data),
+      .vsb_rel_strb(vsb_rel_strb),
+      .vsb_rel_device(vsb_rel_device),
+      .stg_rel_ready(1'b1),
+      .stg_rel_bvalid(1'b0),
+      .stg_rel_berr(1'b0),
+      .vsb_fence_hold(vsb_fence_hold),
+      .vsb_drained(vsb_drained),
+      .vsb_space_ok(vsb_space_ok),
+      .vsb_wr_err_valid(vsb_wr_err_valid),
+      .vsb_wr_err_addr(vsb_wr_err_addr)
+  );
+
+  // Records
+
+  function automatic logic [RDD_REC_W-1:0] alu_rec(input int index);
+    logic [RDD_REC_W-1:0] word;
+    word = '0;
+    word[RDD_REC_VALID_BIT] = 1'b1;
+    word[RDD_REC_DCLS_LSB+:2] = RDD_DST_INT;
+    word[RDD_REC_DIDX_LSB+:5] = 5'(1 + index % RDD_INT_ENTRIES);
+    word[RDD_REC_VALUE_LSB+:64] = 64'(index);
+    return word;
+  endfunction
+
+  function automatic logic [RDD_REC_W-1:0] flag_rec(input int flag);
+    logic [RDD_REC_W-1:0] word;
+    word = '0;
+    word[RDD_REC_VALID_BIT] = 1'b1;
+    word[RDD_REC_FLAGS_LSB+flag] = 1'b1;
+    return word;
+  endfunction
+
+  function automatic logic [RDD_REC_W-1:0] store_rec();
+    logic [RDD_REC_W-1:0] word;
+    word = '0;
+    word[RDD_REC_VALID_BIT] = 1'b1;
+    word[RDD_REC_STORE_BIT] = 1'b1;
+    word[RDD_REC_SADDR_LSB+:RDD_PADDR_W] = STORE_ADDR;
+    word[RDD_REC_SDATA_LSB+:64] = 64'h5555_AAAA_0000_FFFF;
+    word[RDD_REC_MASK_LSB+:8] = 8'hFF;
+    return word;
+  endfunction
+
+  // Compares three cycles after each close decision, all matching
+
+  typedef struct {
+    int due;
+    logic [TW-1:0] tag;
+  } compare_t;
+
+  compare_t compares[$];
+  int closes;
+  int drops;
+  bit store_open;
+  int store_cycle;
+
+  always @(negedge clk) begin
+    sig_cmp_valid = 1'b0;
+    sig_cmp_tag   = '0;
+    if (!rst_n) begin
+      compares.delete();
+    end else begin
+      if (ivl_close_evt) begin
+        compares.push_back('{due: cycle + 2, tag: ivl_close_tag_r2});
+        closes++;
+      end
+      if (ivl_victim_evt) drops++;
+      if (compares.size() > 0 && compares[0].due <= cycle) begin
+        compare_t next;
+        next = compares.pop_front();
+        sig_cmp_valid = 1'b1;
+        sig_cmp_tag = next.tag;
+      end
+
+      // the store's interval is never closed, so nothing of it may leave
+      if (store_open && vsb_rel_valid && vsb_rel_addr == STORE_ADDR[RDD_PADDR_W-1:RDD_GRAN_LSB])
+      begin
+        errors++;
+        $display("TEST FAILED: cycle %0d: store retired in %0d released before its interval closed",
+                 cycle, store_cycle);
+        store_open = 1'b0;
+      end
+    end
+  end
+
+  // Helpers
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    rec_r1 = '0;
+    store_open = 1'b0;
+    closes = 0;
+    drops = 0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // A target first, then `run` cycles that each retire a fence and the next
+  // fence's boundary record, then the store in an interval left open
+  task automatic run_fences(input int run);
+    int target_closes;
+    string outcome;
+    do_reset();
+    @(negedge clk);
+    rec_r1 = {flag_rec(RDD_FLAG_BOUNDARY), alu_rec(1)};
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(6);
+    if (!ivl_target_valid) begin
+      errors++;
+      $display("TEST FAILED: run %0d: no target before the fences", run);
+    end
+
+    target_closes = closes;
+    for (int i = 0; i < run; i++) begin
+      @(negedge clk);
+      rec_r1 = {flag_rec(RDD_FLAG_BOUNDARY), flag_rec(RDD_FLAG_FENCE)};
+    end
+    @(negedge clk);
+    rec_r1 = {alu_rec(2), store_rec()};
+    store_open = 1'b1;
+    store_cycle = cycle;
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(20);
+    if (ivl_pending_cnt != 0) begin
+      errors++;
+      $display("TEST FAILED: run %0d: %0d intervals still pending", run, ivl_pending_cnt);
+    end
+    outcome = store_open ? "kept" : "released";
+    $display("tb_ivl_vsb: %0d back-to-back closes, %0d dropped, target tag %0d, open store %s",
+             closes - target_closes, drops, ivl_target_tag, outcome);
+    store_open = 1'b0;
+
+    // A close every cycle keeps three intervals pending, so a list of three or
+    // more never drops without a mismatch.
+    if (RDD_PENDING >= 3 && drops != 0) begin
+      errors++;
+      $display("TEST FAILED: run %0d: %0d checkpoints dropped without a mismatch", run, drops);
+    end
+  endtask
+
+  initial begin
+    for (int run = 8; run < 8 + 2 * (1 << TW); run++) run_fences(run);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #100000;
+    $display("TEST FAILED: timeout");
+    $finish;
+  end
+
+endmodule
