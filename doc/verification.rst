@@ -264,6 +264,47 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        instructions an interval
      - retirement stall under 3%
 
+Unit pairs
+~~~~~~~~~~
+
+A few corners sit between two checkpoint-side units and need both RTL units
+in one testbench, with the rest of the block replaced by a small model of its
+timing. Each test takes its expected outcome from ``interface.rst``. The three
+that fail on the current RTL are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - test
+     - stimulus
+     - expected
+   * - ``unit/ivl_err``
+     - ``rdd_ivl`` and ``rdd_err``. A recovered output mismatch, then 0, 1,
+       255 or 256 target moves that each retire an instruction, then a second
+       one. Also an output mismatch classified in the cycle in which a match
+       moves the target, then a second one with nothing retired in between
+     - the second fault is uncorrectable (repeated target) exactly when no
+       instruction retired since the first rollback's target. Fails in the
+       256-move case and in the same-cycle case
+   * - ``unit/rbk_stc``
+     - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models. A
+       self-test request and an output mismatch 0 to 15 cycles later, then a
+       second mismatch after the discard
+     - every recovered rollback makes the second mismatch uncorrectable. Fails
+       when the mismatch is classified in the cycle the self-test starts or the
+       one before
+   * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
+     - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
+       8 to 39 cycles that each retire a fence and the next boundary record,
+       then a store in an interval that never closes
+     - the store is never released, and the full build drops no checkpoint.
+       The reduced build fails from 16 closes on
+   * - ``unit/rcm_ready``
+     - ``rdd_rcm`` and ``rdd_cps``. Every entry written twice with a
+       checkpoint between, then 1,500 cycles of two writes into the even group
+     - the slot ready never falls in the full build
+
 Measurements
 ------------
 
