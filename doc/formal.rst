@@ -64,7 +64,7 @@ scale with the load of the machine.
      - 4 s
    * - ``rdd_stg_clean``
      - no fabric AR or AW carries a core request whose checker copy did not
-       compare clean
+       compare clean, and the fabric master's two input rules hold
      - smtbmc bitwuzla
      - unbounded (k = 5)
      - held read sent, step 10
@@ -170,6 +170,11 @@ Compare before issue (``rdd_stg``)
     queue, the read slot, the fabric's AR register, the write pair and the AW
     queue never outnumber the credit. The hold pipeline needs none, because 5
     cycles of history cover it.
+
+    The same task also proves the two input rules of the fabric master
+    (``microarchitecture.rst``): a special write is offered only with
+    ``core_aw_want``, and an AR and an atomic are never accepted in one cycle.
+    Both follow from the special engine's state without extra invariants.
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,

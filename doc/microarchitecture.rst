@@ -58,6 +58,63 @@ unmarked close in a cycle with no record). A close after the last valid record
 is ``RDD_CLOSE_L1`` when lane 1 is valid and ``RDD_CLOSE_L0`` otherwise. Every
 close takes a snapshot into checkpoint map and row ``ivl_close_ckpt_r2``.
 
+Core requests and the fabric master
+-----------------------------------
+
+Inside ``rdd_stg``, compared core requests leave the hold pipeline at stage 4
+and enter ``rdd_stg_issue``. Reads wait in a four-entry queue and then in the
+read slot, where their line is looked up in the store buffer. The write pair
+(AW and W) of an atomic or exclusive store waits in its own registers. A
+device read, atomic or exclusive store is handled by the special engine
+(idle, ask, answer, send, wait), which asks the replay log first and sends
+the request only when the log did not answer it.
+
+``rdd_stg_issue`` hands requests to the fabric master ``rdd_stg_fabric``
+through ``core_ar_valid`` / ``core_ar_ready`` and ``core_aw_valid`` /
+``core_aw_ready``. The master keeps one AR register, a shared AW and W queue
+for special writes and released stores, and per-ID counts of outstanding core
+reads and writes. The counts decide which responses are dropped after a halt,
+and their totals give ``core_idle`` (nothing outstanding) and ``rd_room``
+(fewer than 8 reads outstanding) back to the issue stage.
+
+The master takes two rules on these inputs for granted. The issue stage keeps
+both by construction, and nothing outside ``rdd_stg`` can break them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - rule
+     - why the master needs it, and how the issue stage keeps it
+   * - ``core_aw_valid`` implies ``core_aw_want``
+     - The round robin between a released store and the special write looks
+       only at ``core_aw_want``. With a valid but no want, both could be
+       accepted in one cycle, the AW queue would take the special write, and
+       the store would be acknowledged to ``rdd_vsb`` and lost. The issue
+       stage raises ``core_aw_want`` throughout the send state of a write pair
+       and ``core_aw_valid`` in the same state when nothing blocks it (a
+       mismatch, halt, discard or the uncorrectable state).
+   * - ``core_ar_valid`` and an atomic on ``core_aw_valid`` are never high
+       together
+     - The read total adds one per cycle for ``ar_load | atomic_fire``, so an
+       AR and an atomic accepted together would count as one read. When both
+       responses return, the total would wrap below zero, ``core_idle`` would
+       never rise again and no later device read, atomic or exclusive store
+       could start. The issue stage offers a normal read only while the
+       special engine is idle and no write pair is complete, offers an atomic
+       only in the send state of a write pair, and never sends a special read
+       and a special write together.
+
+A third rule follows from the way a special request starts. The response
+queues toward the core take one push a cycle, and a log answer
+(``ans_r_push``, ``ans_b_push``) wins over a response from the fabric. The
+special engine starts only when ``core_idle`` is high and no normal read can
+be sent until it returns to idle, so no fabric response for a core ID can
+arrive while a log answer is pushed. The bound checker ``rdd_stg_chk``
+asserts all three in every test that contains ``rdd_stg``, and the
+``rdd_stg_clean`` proof also proves the first two (the proof leaves the
+fabric free, so it cannot show the third).
+
 Inter-unit signals
 ------------------
 

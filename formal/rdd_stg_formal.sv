@@ -912,6 +912,10 @@ module rdd_stg_formal (
 `ifdef RDD_FORMAL_CLEAN
       assert (ar_credit_total >= {{CNT_W{1'b0}}, ar_fab_evt});
       assert (aw_credit_total >= {{CNT_W{1'b0}}, aw_fab_evt});
+
+      // Input rules of the fabric master
+      assert (!u_stg.u_fabric.core_aw_valid || u_stg.u_fabric.core_aw_want);
+      assert (!(u_stg.u_fabric.ar_load && u_stg.u_fabric.atomic_fire));
 `endif
     end
   end

@@ -127,7 +127,15 @@ module rdd_stg_chk (
     input logic inv_push,
     input logic inv_pop,
     input logic inv_full,
-    input logic inv_empty
+    input logic inv_empty,
+    input logic fab_core_aw_valid,
+    input logic fab_core_aw_want,
+    input logic fab_ar_load,
+    input logic fab_atomic_fire,
+    input logic fab_r_deliver,
+    input logic fab_ans_r_push,
+    input logic fab_b_deliver,
+    input logic fab_ans_b_push
 );
 
   // Stagger: every checker input is the main input of two cycles earlier
@@ -356,6 +364,20 @@ module rdd_stg_chk (
   a_inv_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !(inv_pop && inv_empty));
 
+  // Input rules of rdd_stg_fabric
+  a_aw_valid_wants :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_aw_valid |-> fab_core_aw_want)
+  else $error("rdd_stg: special write offered without core_aw_want, a release could be lost");
+  a_one_read_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fab_ar_load && fab_atomic_fire))
+  else $error("rdd_stg: AR and atomic accepted in one cycle, the read total undercounts");
+  a_r_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fab_r_deliver && fab_ans_r_push))
+  else $error("rdd_stg: fabric R and log answer pushed in one cycle");
+  a_b_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fab_b_deliver && fab_ans_b_push))
+  else $error("rdd_stg: fabric B and log answer pushed in one cycle");
+
   // No transfer accepted in reset
   a_reset_readies :
   assert property (@(posedge clk) !rst_n |-> !(main_ret_ready || main_arready || main_awready ||
@@ -388,5 +410,13 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .inv_push(u_fabric.u_inv_queue.push),
     .inv_pop(u_fabric.u_inv_queue.pop),
     .inv_full(u_fabric.u_inv_queue.full),
-    .inv_empty(u_fabric.u_inv_queue.empty)
+    .inv_empty(u_fabric.u_inv_queue.empty),
+    .fab_core_aw_valid(u_fabric.core_aw_valid),
+    .fab_core_aw_want(u_fabric.core_aw_want),
+    .fab_ar_load(u_fabric.ar_load),
+    .fab_atomic_fire(u_fabric.atomic_fire),
+    .fab_r_deliver(u_fabric.r_deliver),
+    .fab_ans_r_push(u_fabric.ans_r_push),
+    .fab_b_deliver(u_fabric.b_deliver),
+    .fab_ans_b_push(u_fabric.ans_b_push)
 );
