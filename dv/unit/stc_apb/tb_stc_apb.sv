@@ -1,0 +1,286 @@
+// Back-to-back APB transfers to rdd_stc, with the next setup phase right after each access
+`timescale 1ns / 1ps
+module tb_stc_apb;
+
+  `include "rdd_defs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+
+  logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  logic sig_cmp_valid;
+  logic rbk_halted;
+  logic [31:0] counters[7];
+
+  wire [10:0] cfg_ivl_len;
+  wire [7:0] cfg_reserve;
+  wire [15:0] cfg_idle_close;
+  wire [7:0] cfg_esc_count;
+  wire [31:0] cfg_esc_window;
+  wire [3:0] cfg_irq_en;
+  wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  wire stc_sig_test;
+  wire stc_st_active;
+  wire stc_st_halt;
+  wire stc_boot_done;
+  wire stc_st_miss;
+  wire stc_st_end;
+  wire [3:0] stc_fault_clear;
+
+  rdd_stc u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(3'b000),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_valid),
+      .sig_cmp_test(sig_cmp_valid),
+      .ivl_target_recoverable(1'b0),
+      .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
+      .rbk_busy(1'b0),
+      .rbk_halted(rbk_halted),
+      .err_uncorr(1'b0),
+      .stg_fabric_idle(1'b1),
+      .err_fault_status(4'h0),
+      .err_first_info(32'h0),
+      .err_first_addr({RDD_PADDR_W{1'b0}}),
+      .err_last_info(32'h0),
+      .err_last_addr({RDD_PADDR_W{1'b0}}),
+      .err_cnt_rollback(counters[0]),
+      .err_cnt_mismatch(counters[1]),
+      .err_cnt_after(counters[2]),
+      .err_cnt_latent(counters[3]),
+      .err_cnt_wrerr(counters[4]),
+      .err_cnt_victim(counters[5]),
+      .err_cnt_close(counters[6]),
+      .cfg_ivl_len(cfg_ivl_len),
+      .cfg_reserve(cfg_reserve),
+      .cfg_idle_close(cfg_idle_close),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_sig_test(stc_sig_test),
+      .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
+      .stc_boot_done(stc_boot_done),
+      .stc_st_miss(stc_st_miss),
+      .stc_st_end(stc_st_end),
+      .stc_fault_clear(stc_fault_clear)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string reason);
+    errors++;
+    $display("ERROR %0t: %s", $time, reason);
+  endtask
+
+  // Detectors that always work, and a halt acknowledged a few cycles after the request
+  logic [RDD_CMP_GROUPS-1:0] inject_d1;
+  logic [7:0] sig_history;
+  int halt_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_d1 <= '0;
+      cmp_mismatch_q <= '0;
+      sig_history <= '0;
+      halt_count <= 0;
+      rbk_halted <= 1'b0;
+    end else begin
+      inject_d1 <= stc_cmp_inject;
+      cmp_mismatch_q <= inject_d1;
+      sig_history <= {sig_history[6:0], stc_sig_test};
+      halt_count <= stc_st_halt ? halt_count + 1 : 0;
+      rbk_halted <= stc_st_halt && (halt_count >= 4);
+    end
+  end
+
+  assign sig_cmp_valid = sig_history[RDD_SIG_TEST_LAT-1];
+
+  // APB host. A transfer starts with its setup phase in the cycle after the
+  // previous access, so psel never drops between transfers of one burst.
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+  } xfer_t;
+
+  typedef struct {
+    logic [31:0] rdata;
+    bit err;
+  } result_t;
+
+  task automatic burst(input xfer_t xfers[$], output result_t results[$]);
+    results.delete();
+    foreach (xfers[i]) begin
+      result_t res;
+      int waits = 0;
+      @(negedge clk);
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = xfers[i].write;
+      paddr = xfers[i].addr;
+      pwdata = xfers[i].data;
+      pstrb = xfers[i].write ? xfers[i].strb : 4'h0;
+      @(negedge clk);
+      penable = 1'b1;
+      #1;
+      while (!pready) begin
+        @(negedge clk);
+        #1;
+        if (++waits > 4) fail("pready never rose");
+      end
+      if (waits != 0) fail($sformatf("transfer %0d took %0d wait states", i, waits));
+      res.rdata = prdata;
+      res.err   = pslverr;
+      results.push_back(res);
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  function automatic xfer_t wr(input logic [11:0] addr, input logic [31:0] data);
+    return '{1'b1, addr, data, 4'hF};
+  endfunction
+
+  function automatic xfer_t rd(input logic [11:0] addr);
+    return '{1'b0, addr, 32'h0, 4'h0};
+  endfunction
+
+  task automatic expect_ok(input result_t res, input string what);
+    if (res.err) fail($sformatf("%s: PSLVERR", what));
+  endtask
+
+  task automatic expect_err(input result_t res, input string what);
+    if (!res.err) fail($sformatf("%s: accepted, expected PSLVERR", what));
+  endtask
+
+  task automatic expect_read(input result_t res, input logic [31:0] mask, input logic [31:0] value,
+                             input string what);
+    if (res.err) fail($sformatf("%s: PSLVERR", what));
+    else if ((res.rdata & mask) !== value)
+      fail($sformatf("%s: read %08h, expected %08h under mask %08h", what, res.rdata, value, mask));
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int cycles = 0;
+    while (stc_st_halt || stc_st_active || !stc_boot_done) begin
+      @(negedge clk);
+      if (++cycles > limit) begin
+        fail("self-test did not finish");
+        break;
+      end
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  xfer_t   xfers  [$];
+  result_t results[$];
+
+  initial begin
+    for (int i = 0; i < 7; i++) counters[i] = 32'(i * 17 + 3);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    wait_idle(200);
+
+    // A configuration write is seen by the read right behind it
+    $display("[%0t] configuration write, then read", $time);
+    xfers = '{
+        wr(RDD_REG_IVL_LEN, 32'd100),
+        rd(RDD_REG_IVL_LEN),
+        wr(RDD_REG_RESERVE, 32'd81),
+        rd(RDD_REG_RESERVE),
+        wr(RDD_REG_IRQ_EN, 32'h5),
+        rd(RDD_REG_IRQ_EN),
+        wr(RDD_REG_IDLE_CLOSE, 32'h0),
+        rd(RDD_REG_IDLE_CLOSE)
+    };
+    burst(xfers, results);
+    expect_ok(results[0], "IVL_LEN write");
+    expect_read(results[1], 32'hFFFF_FFFF, 32'd100, "IVL_LEN read after its write");
+    expect_err(results[2], "RESERVE write of 81");
+    expect_read(results[3], 32'hFFFF_FFFF, RDD_RESERVE_RESET, "RESERVE after a refused write");
+    expect_ok(results[4], "IRQ_EN write");
+    expect_read(results[5], 32'hFFFF_FFFF, 32'h5, "IRQ_EN read after its write");
+    expect_err(results[6], "IDLE_CLOSE write of 0");
+    expect_read(results[7], 32'hFFFF_FFFF, RDD_IDLE_CLOSE_RESET,
+                "IDLE_CLOSE after a refused write");
+
+    // A self-test request is visible in STATUS bit 2 from the next transfer on
+    $display("[%0t] self-test request, then STATUS", $time);
+    xfers = '{wr(RDD_REG_CTRL, 32'h1), rd(RDD_REG_STATUS), rd(RDD_REG_STATUS)};
+    burst(xfers, results);
+    expect_ok(results[0], "self-test request");
+    expect_read(results[1], 32'h4, 32'h4, "STATUS right after the self-test request");
+    expect_read(results[2], 32'h4, 32'h4, "STATUS two transfers after the self-test request");
+    wait_idle(300);
+
+    // Lock, then writes in the very next transfers
+    $display("[%0t] lock, then writes", $time);
+    xfers = '{
+        wr(RDD_REG_CTRL, 32'h2),
+        wr(RDD_REG_IVL_LEN, 32'd64),
+        rd(RDD_REG_IVL_LEN),
+        rd(RDD_REG_STATUS),
+        rd(RDD_REG_CTRL),
+        wr(RDD_REG_CTRL, 32'hFFFF_FFFC),
+        wr(RDD_REG_CTRL, 32'h2),
+        wr(RDD_REG_CTRL, 32'h3),
+        wr(RDD_REG_FAULT, 32'hF),
+        rd(RDD_REG_CTRL)
+    };
+    burst(xfers, results);
+    expect_ok(results[0], "lock write");
+    expect_err(results[1], "IVL_LEN write right after the lock");
+    expect_read(results[2], 32'hFFFF_FFFF, 32'd100, "IVL_LEN after the refused write");
+    expect_read(results[3], 32'h800, 32'h800, "STATUS lock bit right after the lock");
+    expect_read(results[4], 32'hFFFF_FFFF, 32'h2, "CTRL right after the lock");
+    expect_ok(results[5], "CTRL write of reserved bits only, after the lock");
+    expect_err(results[6], "CTRL lock bit written again");
+    expect_err(results[7], "CTRL lock bit with a self-test request");
+    expect_ok(results[8], "FAULT clear after the lock");
+    expect_read(results[9], 32'hFFFF_FFFF, 32'h2, "CTRL after the refused writes");
+    repeat (4) @(negedge clk);
+    if (stc_st_halt || stc_st_active) fail("a refused or reserved-bit write started a self-test");
+
+    // A self-test request stays allowed under the lock
+    $display("[%0t] self-test request under the lock", $time);
+    xfers = '{wr(RDD_REG_CTRL, 32'h1), rd(RDD_REG_STATUS)};
+    burst(xfers, results);
+    expect_ok(results[0], "self-test request under the lock");
+    expect_read(results[1], 32'h4, 32'h4, "STATUS right after the request under the lock");
+    wait_idle(300);
+    if (cfg_ivl_len != 11'd100 || cfg_reserve != RDD_RESERVE_RESET[7:0] || cfg_irq_en != 4'h5)
+      fail("configuration outputs changed under the lock");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/stc/files.f
+dv/checkers/rdd_stc_chk.sv
+dv/unit/stc_apb/tb_stc_apb.sv
