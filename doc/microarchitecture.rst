@@ -77,8 +77,9 @@ reads and writes. The counts decide which responses are dropped after a halt,
 and their totals give ``core_idle`` (nothing outstanding) and ``rd_room``
 (fewer than 8 reads outstanding) back to the issue stage.
 
-The master takes two rules on these inputs for granted. The issue stage keeps
-both by construction, and nothing outside ``rdd_stg`` can break them.
+The master takes three rules on these inputs for granted. The issue stage
+keeps all of them by construction, and nothing outside ``rdd_stg`` can break
+them.
 
 .. list-table::
    :header-rows: 1
@@ -104,16 +105,24 @@ both by construction, and nothing outside ``rdd_stg`` can break them.
        special engine is idle and no write pair is complete, offers an atomic
        only in the send state of a write pair, and never sends a special read
        and a special write together.
+   * - ``core_ar_valid`` implies ``rd_room``
+     - The per-ID and total read counts are 4 bits wide. Holding the total at
+       8 keeps every count from wrapping, which would send a response of a
+       live read to the drop path or deliver one the core abandoned. A normal
+       read has ``rd_room`` in its offer, and a special read is offered only
+       after the engine started with ``core_idle`` high and no other read
+       could leave.
 
-A third rule follows from the way a special request starts. The response
+One more rule follows from the way a special request starts. The response
 queues toward the core take one push a cycle, and a log answer
 (``ans_r_push``, ``ans_b_push``) wins over a response from the fabric. The
 special engine starts only when ``core_idle`` is high and no normal read can
 be sent until it returns to idle, so no fabric response for a core ID can
 arrive while a log answer is pushed. The bound checker ``rdd_stg_chk``
-asserts all three in every test that contains ``rdd_stg``, and the
-``rdd_stg_clean`` proof also proves the first two (the proof leaves the
-fabric free, so it cannot show the third).
+asserts all four in every test that contains ``rdd_stg``, and the
+``rdd_stg_clean`` proof also proves the first two. The proof leaves the
+fabric free, and a response that nobody asked for moves the read counts, so
+it cannot show the other two.
 
 Inter-unit signals
 ------------------

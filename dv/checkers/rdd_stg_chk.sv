@@ -130,6 +130,8 @@ module rdd_stg_chk (
     input logic inv_empty,
     input logic fab_core_aw_valid,
     input logic fab_core_aw_want,
+    input logic fab_core_ar_valid,
+    input logic fab_rd_room,
     input logic fab_ar_load,
     input logic fab_atomic_fire,
     input logic fab_r_deliver,
@@ -371,6 +373,9 @@ module rdd_stg_chk (
   a_one_read_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(fab_ar_load && fab_atomic_fire))
   else $error("rdd_stg: AR and atomic accepted in one cycle, the read total undercounts");
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_ar_valid |-> fab_rd_room)
+  else $error("rdd_stg: read offered without rd_room, the read counts could wrap");
   a_r_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(fab_r_deliver && fab_ans_r_push))
   else $error("rdd_stg: fabric R and log answer pushed in one cycle");
@@ -413,6 +418,8 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .inv_empty(u_fabric.u_inv_queue.empty),
     .fab_core_aw_valid(u_fabric.core_aw_valid),
     .fab_core_aw_want(u_fabric.core_aw_want),
+    .fab_core_ar_valid(u_fabric.core_ar_valid),
+    .fab_rd_room(u_fabric.rd_room),
     .fab_ar_load(u_fabric.ar_load),
     .fab_atomic_fire(u_fabric.atomic_fire),
     .fab_r_deliver(u_fabric.r_deliver),

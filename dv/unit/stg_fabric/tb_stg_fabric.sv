@@ -81,6 +81,10 @@ module tb_stg_fabric;
   int latency_max = 12;
   int force_special_id = -1;
   int force_atomic = -1;
+  int force_read_id = -1;
+  int rel_pct = 25;
+  int aw_block_pct = 0;
+  bit store_slow = 0;
   bit first_offer = 0;
   bit first_pending = 0;
   ar_t first_req;
@@ -89,6 +93,7 @@ module tb_stg_fabric;
   bit ar_offer = 0;
   ar_t ar_cur;
   bit aw_offer = 0;
+  bit aw_block = 0;
   aw_t aw_cur;
   logic rel_valid = 1'b0;
   logic [RDD_GRAN_W-1:0] rel_gran = '0;
@@ -114,9 +119,12 @@ module tb_stg_fabric;
   logic fab_inv_valid = 1'b0;
   logic [RDD_LINE_W-1:0] fab_inv_addr = '0;
 
-  // Requests are gated by the halt and by the uncorrectable state, as the issue stage does
+  // Requests are gated by the halt, the uncorrectable state and the read room, as the issue stage
+  // does. A special write keeps core_aw_want while its valid is held back, as in the issue stage's
+  // send state when a mismatch blocks it.
+  wire rd_room;
   wire dropping = halt | uncorr;
-  wire core_ar_valid = (ar_offer | first_offer) & !dropping;
+  wire core_ar_valid = (ar_offer | first_offer) & !dropping & rd_room;
   ar_t core_ar_src;
   assign core_ar_src = first_offer && !ar_offer ? first_req : ar_cur;
   wire [AR_REQ_W-1:0] core_ar_req = {
@@ -129,7 +137,8 @@ module tb_stg_fabric;
     core_ar_src.cache,
     3'b000
   };
-  wire core_aw_valid = aw_offer & !dropping;
+  wire core_aw_valid = aw_offer & !dropping & !aw_block;
+  wire core_aw_want = aw_offer;
   wire [AW_REQ_W-1:0] core_aw_req = {
     aw_cur.id[3:0], aw_cur.addr, 8'd0, 3'd3, 2'b01, aw_cur.lock, aw_cur.cache, 3'b000, aw_cur.user
   };
@@ -148,7 +157,6 @@ module tb_stg_fabric;
   wire [RDD_LINE_W-1:0] inv_head;
   wire inv_empty;
   wire core_idle;
-  wire rd_room;
   wire r_space;
   wire b_space;
   wire r_core_fire;
@@ -196,7 +204,7 @@ module tb_stg_fabric;
       .core_aw_valid(core_aw_valid),
       .core_aw_req(core_aw_req),
       .core_w_req(core_w_req),
-      .core_aw_want(core_aw_valid),
+      .core_aw_want(core_aw_want),
       .core_aw_ready(core_aw_ready),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(rel_gran),
@@ -319,6 +327,11 @@ module tb_stg_fabric;
   int n_resets = 0;
   int n_uncorr_drops = 0;
   int n_first_cycle = 0;
+  int n_full_id_halt = 0;
+  int n_store_limit = 0;
+  int n_want_blocked = 0;
+  int max_reads_one_id = 0;
+  int max_stores_out = 0;
 
   task automatic fail(input string reason);
     errors++;
@@ -364,9 +377,10 @@ module tb_stg_fabric;
   function automatic ar_t random_read();
     ar_t a;
     a.id = 4'($urandom);
-    a.len = chance(40) ? 8'd3 : 8'd0;
-    a.addr = {8'h00, 26'($urandom), 6'h00};
-    a.lock = (a.len == 0) && chance(10);
+    if (force_read_id >= 0) a.id = 4'(force_read_id);
+    a.len   = chance(40) ? 8'd3 : 8'd0;
+    a.addr  = {8'h00, 26'($urandom), 6'h00};
+    a.lock  = (a.len == 0) && chance(10);
     a.cache = chance(15) ? 4'b0000 : 4'b0011;
     return a;
   endfunction
@@ -565,7 +579,8 @@ module tb_stg_fabric;
         w_got--;
         if (a.id[4]) begin
           bresp = chance(10) ? SLVERR : OKAY;
-          rsp_b[STORE_QUEUE].push_back('{a.addr, 1, 0, cycle + latency(), 0, bresp});
+          rsp_b[STORE_QUEUE].push_back(
+              '{a.addr, 1, 0, cycle + (store_slow ? 60 + $urandom % 20 : latency()), 0, bresp});
         end else begin
           bresp = a.lock ? (chance(70) ? EXOKAY : OKAY) : OKAY;
           if (a.user != RDD_AMO_NONE)
@@ -643,6 +658,16 @@ module tb_stg_fabric;
       idle_d1 = reads_out == 0 && writes_out == 0 && stores_out == 0 && aw_queued == 0 &&
           w_queued == 0;
 
+      // Limits reached
+      for (int i = 0; i < IDS; i++) begin
+        if (reads[i].size() > max_reads_one_id) max_reads_one_id = reads[i].size();
+      end
+      if (stores_out > max_stores_out) max_stores_out = stores_out;
+      if (vsb_rel_valid && !stg_rel_ready && !aw_offer && aw_queued == 0 && w_queued == 0 &&
+          !uncorr)
+        n_store_limit++;
+      if (core_aw_want && !core_aw_valid && vsb_rel_valid && !dropping) n_want_blocked++;
+
       // Fairness between special writes and releases
       core_aw_wait = (core_aw_valid && !aw_fire) ? core_aw_wait + 1 : 0;
       rel_wait = (vsb_rel_valid && !rel_fire && aw_offer) ? rel_wait + 1 : 0;
@@ -666,6 +691,7 @@ module tb_stg_fabric;
           ar_new = 1;
         end
         if (aw_fire || dropping) aw_offer <= 0;
+        aw_block <= chance(aw_block_pct);
         if (!aw_offer && stim_on && specials_on && !dropping && !ar_offer && !ar_new &&
             !first_offer && reads_out == 0 && writes_out == 0 && roll_special) begin
           aw_offer <= 1;
@@ -675,7 +701,7 @@ module tb_stg_fabric;
 
       // Releases, which a halt does not stop
       if (rel_fire || !rel_valid) begin
-        rel_valid  <= stim_on && releases_on && chance(25);
+        rel_valid  <= stim_on && releases_on && chance(rel_pct);
         rel_gran   <= RDD_GRAN_W'({$urandom, $urandom});
         rel_data   <= {$urandom, $urandom, $urandom, $urandom};
         rel_strb   <= 16'($urandom);
@@ -848,6 +874,58 @@ module tb_stg_fabric;
     ready_pct   = 70;
     latency_max = 12;
 
+    // Every read a single ID can have outstanding, abandoned by one halt, then new reads on
+    // that ID, which must not be taken for the abandoned ones
+    $display("[%0d] full read count on one ID through a halt", cycle);
+    for (int round = 0; round < 2; round++) begin
+      force_read_id = round == 0 ? 0 : IDS - 1;
+      slow = 1;
+      specials_on = 0;
+      releases_on = 0;
+      stim_on = 1;
+      for (int waited = 0; rd_room && waited < 2000; waited++) @(negedge clk);
+      if (rd_room) fail("rd_room never fell with reads on one ID");
+      stim_on = 0;
+      cycles(3);
+      if (reads[force_read_id].size() == reads_out && reads_out == max_reads_one_id)
+        n_full_id_halt++;
+      halt_window(4);
+      slow = 0;
+      stim_on = 1;
+      cycles(300);
+      drain("reads on one ID", 3000);
+    end
+    force_read_id = -1;
+    specials_on   = 1;
+    releases_on   = 1;
+
+    // Releases until the store write responses outstanding stop them
+    $display("[%0d] store write responses held back", cycle);
+    reads_on = 0;
+    specials_on = 0;
+    rel_pct = 100;
+    store_slow = 1;
+    stim_on = 1;
+    cycles(400);
+    drain("slow store responses", 3000);
+    store_slow = 0;
+    rel_pct = 25;
+    reads_on = 1;
+    specials_on = 1;
+
+    // Special writes held back while they keep their want, with releases waiting behind them
+    $display("[%0d] special writes held back", cycle);
+    aw_block_pct = 60;
+    rel_pct = 80;
+    stim_on = 1;
+    for (int i = 0; i < 20; i++) begin
+      cycles(40 + $urandom % 60);
+      halt_window(2 + $urandom % 6);
+    end
+    drain("held special writes", 3000);
+    aw_block_pct = 0;
+    rel_pct = 25;
+
     // Uncorrectable: nothing new starts, owed beats go out, every response is dropped
     $display("[%0d] uncorrectable in mid-traffic", cycle);
     stim_on = 1;
@@ -896,9 +974,15 @@ module tb_stg_fabric;
     $display("halts %0d, resets %0d, drops after uncorrectable %0d, full B queue cycles %0d",
              n_halts, n_resets, n_uncorr_drops, n_b_full);
     $display("reads taken in the first cycles after reset %0d", n_first_cycle);
+    $display("most reads on one ID %0d, halts with all of them on one ID %0d", max_reads_one_id,
+             n_full_id_halt);
+    $display("most stores outstanding %0d, release cycles stopped by them %0d", max_stores_out,
+             n_store_limit);
+    $display("cycles with a special write wanted but held and a release waiting %0d",
+             n_want_blocked);
     if (read_ids != IDS || atomic_ids != IDS || late_read_ids != IDS || late_write_ids != IDS ||
         n_store_err == 0 || n_invs == 0 || n_b_full == 0 || n_uncorr_drops == 0 ||
-        n_first_cycle == 0)
+        n_first_cycle == 0 || n_full_id_halt != 2 || n_store_limit == 0 || n_want_blocked == 0)
       fail("a scenario was not reached");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
