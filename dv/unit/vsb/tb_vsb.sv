@@ -120,6 +120,7 @@ module tb_vsb;
   int uncorr_left;
   int reset_left;
   bit first_access;
+  bit directed;
 
   // Phase knobs
   int p_lane0;
@@ -151,6 +152,8 @@ module tb_vsb;
   int n_resets;
   int n_uncorr_blocked;
   int n_bypass;
+  int n_full_discard;
+  int most_entries;
 
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
@@ -462,6 +465,7 @@ module tb_vsb;
           end else kept++;
         end
         if (kept > 0) n_discard_kept++;
+        if (buffer.size() == 0 && size_pre >= N - 12) n_full_discard++;
         n_discard++;
         tail_open   = 0;
         r2_lanes[0] = '{default: 0};
@@ -475,6 +479,7 @@ module tb_vsb;
       exp_fence_hold = 0;
       foreach (buffer[i]) if (buffer[i].fence_older) exp_fence_hold = 1;
       prev_size = size_pre;
+      if (buffer.size() > most_entries) most_entries = buffer.size();
       if (r1_store || r2_store) idle_cycles = 0;
       else idle_cycles++;
     end
@@ -500,7 +505,7 @@ module tb_vsb;
       return;
     end
 
-    if (!draining && $urandom_range(999) == 0) new_phase();
+    if (!draining && !directed && $urandom_range(999) == 0) new_phase();
 
     // Ready register as rdd_stg drives it
     port = '0;
@@ -577,7 +582,8 @@ module tb_vsb;
         quiet = draining ? 1 : 0;
         close = RDD_CLOSE_NONE;
       end
-    end else if (!draining && !ivl_commit_valid && !target_late_update && uncorr_left == 0 &&
+    end else if (!draining && !directed && !ivl_commit_valid && !target_late_update &&
+                 uncorr_left == 0 &&
                $urandom_range(
             599
         ) == 0) begin
@@ -642,6 +648,43 @@ module tb_vsb;
     start_reset();
     wait (cycle == CYCLES);
 
+    // No commit until the buffer is nearly full of unverified stores to distinct granules, then
+    // a discard that drops every entry at once wherever the head index stands
+    for (int round = 0; round < 3; round++) begin
+      int waited = 0;
+      directed = 1;
+      quiet = 1;
+      p_close = 100;
+      p_commit = 100;
+      p_ready = 100;
+      max_latency = 2;
+      while (buffer.size() != 0 && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (buffer.size() != 0) fail("buffer did not empty before the fill");
+      quiet = 0;
+      p_lane0 = 100;
+      p_lane1 = 100;
+      p_store = 90;
+      p_far = 100;
+      p_close = 10;
+      p_commit = 0;
+      waited = 0;
+      while (buffer.size() < N - 12 && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (buffer.size() < N - 12) fail($sformatf("buffer reached only %0d entries", buffer.size()));
+      discard_wait = 1;
+      quiet = 1;
+      repeat (8) @(posedge clk);
+      quiet = 0;
+      directed = 0;
+      new_phase();
+      repeat (200) @(posedge clk);
+    end
+
     // Drain: stop retiring, close and commit everything
     draining = 1;
     quiet = 1;
@@ -662,9 +705,12 @@ module tb_vsb;
     $display("write errors %0d, lookup hits %0d, space low cycles %0d, resets %0d, blocked %0d",
              n_berr, n_hits, n_space_low, n_resets, n_uncorr_blocked);
     $display("releases read from staging %0d", n_bypass);
+    $display("most entries %0d, discards of a nearly full buffer %0d", most_entries,
+             n_full_discard);
     if (n_merge_tail == 0 || n_merge_lane == 0 || n_device == 0 || n_triple == 0 ||
         n_discard == 0 || n_discard_kept == 0 || n_fence_hold == 0 || n_berr == 0 ||
-        n_hits == 0 || n_space_low == 0 || n_resets < 2 || n_uncorr_blocked == 0 || n_bypass == 0)
+        n_hits == 0 || n_space_low == 0 || n_resets < 2 || n_uncorr_blocked == 0 || n_bypass == 0 ||
+        n_full_discard < 3)
       fail("a scenario was not reached");
     if (n_released + n_dropped + n_reset_lost != n_entries)
       fail($sformatf(
