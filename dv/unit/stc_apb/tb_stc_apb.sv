@@ -21,7 +21,28 @@ module tb_stc_apb;
   logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   logic sig_cmp_valid;
   logic rbk_halted;
-  logic [31:0] counters[7];
+  logic wr_err_valid = 1'b0;
+  logic [RDD_PADDR_W-1:0] wr_err_addr = '0;
+
+  wire [3:0] err_fault_status;
+  wire [31:0] err_first_info;
+  wire [RDD_PADDR_W-1:0] err_first_addr;
+  wire [31:0] err_last_info;
+  wire [RDD_PADDR_W-1:0] err_last_addr;
+  wire [31:0] err_cnt_rollback;
+  wire [31:0] err_cnt_mismatch;
+  wire [31:0] err_cnt_after;
+  wire [31:0] err_cnt_latent;
+  wire [31:0] err_cnt_wrerr;
+  wire [31:0] err_cnt_victim;
+  wire [31:0] err_cnt_close;
+  wire err_uncorr;
+  wire err_rollback_start;
+  wire err_freeze;
+  wire [1:0] fault_recovered;
+  wire [1:0] fault_uncorr;
+  wire [1:0] fault_latent;
+  wire fault_irq;
 
   wire [10:0] cfg_ivl_len;
   wire [7:0] cfg_reserve;
@@ -59,20 +80,20 @@ module tb_stc_apb;
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(1'b0),
       .rbk_halted(rbk_halted),
-      .err_uncorr(1'b0),
+      .err_uncorr(err_uncorr),
       .stg_fabric_idle(1'b1),
-      .err_fault_status(4'h0),
-      .err_first_info(32'h0),
-      .err_first_addr({RDD_PADDR_W{1'b0}}),
-      .err_last_info(32'h0),
-      .err_last_addr({RDD_PADDR_W{1'b0}}),
-      .err_cnt_rollback(counters[0]),
-      .err_cnt_mismatch(counters[1]),
-      .err_cnt_after(counters[2]),
-      .err_cnt_latent(counters[3]),
-      .err_cnt_wrerr(counters[4]),
-      .err_cnt_victim(counters[5]),
-      .err_cnt_close(counters[6]),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -87,6 +108,60 @@ module tb_stc_apb;
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
       .stc_fault_clear(stc_fault_clear)
+  );
+
+  // The error unit holds FAULT, whose clear comes from rdd_stc
+  rdd_err u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .sig_cmp_valid(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_valid),
+      .sig_cmp_test(sig_cmp_valid),
+      .sig_cmp_tag({RDD_TAG_W{1'b0}}),
+      .ivl_target_recoverable(1'b0),
+      .ivl_target_tag({RDD_TAG_W{1'b0}}),
+      .ivl_target_id({RDD_TARGET_ID_W{1'b0}}),
+      .ivl_victim_evt(1'b0),
+      .ivl_close_evt(1'b0),
+      .rbk_busy(1'b0),
+      .rbk_window(1'b0),
+      .rbk_halted(rbk_halted),
+      .rbk_halt_timeout(1'b0),
+      .rbk_restore_timeout(1'b0),
+      .rbk_done(1'b0),
+      .cps_rd_valid(1'b0),
+      .cps_rd_pair({RDD_PAIR_W{1'b0}}),
+      .cps_rd_sbe(2'b00),
+      .cps_rd_dbe(2'b00),
+      .rpl_mismatch(1'b0),
+      .vsb_wr_err_valid(wr_err_valid),
+      .vsb_wr_err_addr(wr_err_addr),
+      .stc_st_active(stc_st_active),
+      .stc_st_miss(stc_st_miss),
+      .stc_fault_clear(stc_fault_clear),
+      .cfg_esc_count(cfg_esc_count),
+      .cfg_esc_window(cfg_esc_window),
+      .cfg_irq_en(cfg_irq_en),
+      .err_rollback_start(err_rollback_start),
+      .err_uncorr(err_uncorr),
+      .err_freeze(err_freeze),
+      .err_fault_status(err_fault_status),
+      .err_first_info(err_first_info),
+      .err_first_addr(err_first_addr),
+      .err_last_info(err_last_info),
+      .err_last_addr(err_last_addr),
+      .err_cnt_rollback(err_cnt_rollback),
+      .err_cnt_mismatch(err_cnt_mismatch),
+      .err_cnt_after(err_cnt_after),
+      .err_cnt_latent(err_cnt_latent),
+      .err_cnt_wrerr(err_cnt_wrerr),
+      .err_cnt_victim(err_cnt_victim),
+      .err_cnt_close(err_cnt_close),
+      .fault_recovered(fault_recovered),
+      .fault_uncorr(fault_uncorr),
+      .fault_latent(fault_latent),
+      .fault_irq(fault_irq)
   );
 
   int errors = 0;
@@ -203,7 +278,6 @@ module tb_stc_apb;
   result_t results[$];
 
   initial begin
-    for (int i = 0; i < 7; i++) counters[i] = 32'(i * 17 + 3);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     wait_idle(200);
@@ -277,6 +351,23 @@ module tb_stc_apb;
     wait_idle(300);
     if (cfg_ivl_len != 11'd100 || cfg_reserve != RDD_RESERVE_RESET[7:0] || cfg_irq_en != 4'h5)
       fail("configuration outputs changed under the lock");
+
+    // A write error sets FAULT bit 3, and a W1C write clears it for the read right behind it
+    $display("[%0t] write error, then FAULT clear and read", $time);
+    @(negedge clk);
+    wr_err_valid = 1'b1;
+    wr_err_addr  = 40'h00_8000_1230;
+    @(negedge clk);
+    wr_err_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    xfers = '{rd(RDD_REG_FAULT), wr(RDD_REG_FAULT, 32'h8), rd(RDD_REG_FAULT), rd(RDD_REG_FAULT)};
+    burst(xfers, results);
+    expect_read(results[0], 32'hF, 32'h8, "FAULT after a write error");
+    expect_ok(results[1], "FAULT clear");
+    expect_read(results[2], 32'hF, 32'h0, "FAULT right after its clear");
+    expect_read(results[3], 32'hF, 32'h0, "FAULT two transfers after its clear");
+    if (err_uncorr || err_fault_status[2:0] != 3'b000)
+      fail("a self-test or the write error raised another fault");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

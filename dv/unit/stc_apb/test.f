@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
 -f rtl/stc/files.f
+-f rtl/err/files.f
 dv/checkers/rdd_stc_chk.sv
 dv/unit/stc_apb/tb_stc_apb.sv
