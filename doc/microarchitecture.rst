@@ -94,7 +94,7 @@ them.
        the store would be acknowledged to ``rdd_vsb`` and lost. The issue
        stage raises ``core_aw_want`` throughout the send state of a write pair
        and ``core_aw_valid`` in the same state when nothing blocks it (a
-       mismatch, halt, discard or the uncorrectable state).
+       mismatch, a rollback or self-test halt, or the uncorrectable state).
    * - ``core_ar_valid`` and an atomic on ``core_aw_valid`` are never high
        together
      - The read total adds one per cycle for ``ar_load | atomic_fire``, so an
@@ -120,9 +120,11 @@ special engine starts only when ``core_idle`` is high and no normal read can
 be sent until it returns to idle, so no fabric response for a core ID can
 arrive while a log answer is pushed. The bound checker ``rdd_stg_chk``
 asserts all four in every test that contains ``rdd_stg``, and the
-``rdd_stg_clean`` proof also proves the first two. The proof leaves the
-fabric free, and a response that nobody asked for moves the read counts, so
-it cannot show the other two.
+``rdd_stg_clean`` proof also proves the first two. That proof leaves every
+port and neighbour of ``rdd_stg`` free except the comparator, so no
+neighbour can break those two. It cannot show the other two, because a free
+fabric can return a response that nobody asked for, which moves the read
+counts.
 
 Inter-unit signals
 ------------------
