@@ -425,7 +425,46 @@ core against its own model of the port. It halts the core while responses are
 in flight on every ID, fills the write response queue toward the core, and runs
 an uncorrectable error and resets in mid-traffic. The top-level cores use only
 a few fixed IDs, so before this test many of the per-ID counters were never
-exercised.
+exercised. It also fills the read count on a single ID (8 reads) and abandons
+all of them at one halt, keeps 16 released stores waiting for their write
+responses, and holds special writes back with ``core_aw_want`` high while
+releases wait, as the issue stage does when a mismatch blocks a send. Its
+stimulus keeps the fabric master's input rules (``microarchitecture.rst``).
+
+A few unit tests pin single corners that the larger tests reach only by
+chance, or not at all. Each checks against its own reference, taken from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - corner
+   * - ``unit/vsb`` (last phase)
+     - the buffer is filled with unverified stores to distinct granules
+       until it holds at least 52 entries, and a discard drops all of them in
+       one cycle. This runs three times, so the cut crosses the index wrap.
+   * - ``unit/stg_fabric_idle``
+     - one read, one released store and one exclusive store on an idle
+       port, with the fabric ready and then stalling. ``fabric_idle`` must be
+       low in every cycle where a request is valid on the fabric port, a
+       write beat is owed or a response is missing. It fails (see
+       ``dv/known_failures.txt``).
+   * - ``unit/stc_apb``
+     - back-to-back APB transfers to ``rdd_stc`` with ``rdd_err`` behind
+       it, the next setup phase in the cycle after each access: reads right
+       behind configuration writes, writes right behind the lock, reserved
+       bits of ``CTRL`` under the lock, and reads of ``STATUS`` and ``FAULT``
+       right behind a self-test request and a fault clear. The last two fail
+       (see ``dv/known_failures.txt``).
+   * - ``unit/rpl_wait``
+     - a replayed request reaches ``rdd_rpl`` from three cycles before to two
+       cycles after the response of the entry it matches, which is still
+       waiting after a requested self-test. The answer must come in the cycle
+       after the later of the two. The request in the response's own cycle
+       is never answered (see ``dv/known_failures.txt``). ``rdd_stg`` cannot
+       produce this case.
 
 .. list-table:: Figures of ``make coverage``
    :header-rows: 1
