@@ -444,7 +444,8 @@ specification.
    * - ``unit/vsb`` (last phase)
      - the buffer is filled with unverified stores to distinct granules
        until it holds at least 52 entries, and a discard drops all of them in
-       one cycle. This runs three times, so the cut crosses the index wrap.
+       one cycle. This runs three times, and the test fails unless at least one
+       of the dropped runs of entries crosses the index wrap.
    * - ``unit/stg_fabric_idle``
      - one read, one released store and one exclusive store on an idle
        port, with the fabric ready and then stalling. ``fabric_idle`` must be

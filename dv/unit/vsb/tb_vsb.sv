@@ -153,6 +153,7 @@ module tb_vsb;
   int n_uncorr_blocked;
   int n_bypass;
   int n_full_discard;
+  int n_wrap_discard;
   int most_entries;
 
   function automatic void fail(string msg);
@@ -465,7 +466,10 @@ module tb_vsb;
           end else kept++;
         end
         if (kept > 0) n_discard_kept++;
-        if (buffer.size() == 0 && size_pre >= N - 12) n_full_discard++;
+        if (buffer.size() == 0 && size_pre >= N - 12) begin
+          n_full_discard++;
+          if (int'(dut.rdd_vsb_head_q[RDD_VSB_IDX_W-1:0]) + size_pre > N) n_wrap_discard++;
+        end
         n_discard++;
         tail_open   = 0;
         r2_lanes[0] = '{default: 0};
@@ -705,12 +709,12 @@ module tb_vsb;
     $display("write errors %0d, lookup hits %0d, space low cycles %0d, resets %0d, blocked %0d",
              n_berr, n_hits, n_space_low, n_resets, n_uncorr_blocked);
     $display("releases read from staging %0d", n_bypass);
-    $display("most entries %0d, discards of a nearly full buffer %0d", most_entries,
-             n_full_discard);
+    $display("most entries %0d, discards of a nearly full buffer %0d (across the wrap %0d)",
+             most_entries, n_full_discard, n_wrap_discard);
     if (n_merge_tail == 0 || n_merge_lane == 0 || n_device == 0 || n_triple == 0 ||
         n_discard == 0 || n_discard_kept == 0 || n_fence_hold == 0 || n_berr == 0 ||
         n_hits == 0 || n_space_low == 0 || n_resets < 2 || n_uncorr_blocked == 0 || n_bypass == 0 ||
-        n_full_discard < 3)
+        n_full_discard < 3 || n_wrap_discard == 0)
       fail("a scenario was not reached");
     if (n_released + n_dropped + n_reset_lost != n_entries)
       fail($sformatf(
