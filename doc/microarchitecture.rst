@@ -78,8 +78,8 @@ and their totals give ``core_idle`` (nothing outstanding) and ``rd_room``
 (fewer than 8 reads outstanding) back to the issue stage.
 
 The master takes three rules on these inputs for granted. The issue stage
-keeps all of them by construction, and nothing outside ``rdd_stg`` can break
-them.
+keeps all of them by construction. The third also needs a fabric that
+answers only the requests it was sent, as AXI requires.
 
 .. list-table::
    :header-rows: 1
