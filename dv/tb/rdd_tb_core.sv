@@ -25,9 +25,9 @@
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
-// +case_stream=held|doorbell|watermark replaces the synthetic stream by a directed one (see
-// case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
-// +case_pause and +case_len.
+// +case_stream=held|doorbell|watermark|fence replaces the synthetic stream by a directed one
+// (see case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
+// +case_pause, +case_len and +case_pairs.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -346,6 +346,7 @@ module rdd_tb_core #(
   int case_tail;
   int case_pause;
   int case_len;
+  int case_pairs;
   int case_wait;
   int case_pauses;
   logic [RDD_PADDR_W-1:0] last_store;
@@ -580,10 +581,13 @@ module rdd_tb_core #(
     if (!$value$plusargs("case_tail=%d", case_tail)) case_tail = 2;
     if (!$value$plusargs("case_pause=%d", case_pause)) case_pause = 0;
     if (!$value$plusargs("case_len=%d", case_len)) case_len = 32;
+    if (!$value$plusargs("case_pairs=%d", case_pairs)) case_pairs = 3;
     if (case_stream != "" && case_stream != "held" && case_stream != "doorbell" &&
-        case_stream != "watermark")
+        case_stream != "watermark" && case_stream != "fence")
       $fatal(1, "rdd_tb_core(%s): unknown +case_stream=%s", NAME, case_stream);
-    if (case_stream != "" && (case_stream == "watermark" ? case_len : case_fill) < RDD_PC_ENTRY)
+    if (case_stream != "" &&
+        ((case_stream == "watermark" || case_stream == "fence") ? case_len : case_fill) <
+        RDD_PC_ENTRY)
       $fatal(1, "rdd_tb_core(%s): the first segment must hold the entry sweep", NAME);
     if (case_stream != "" && case_stores < 1)
       $fatal(1, "rdd_tb_core(%s): +case_stores must be at least 1", NAME);
@@ -795,11 +799,14 @@ module rdd_tb_core #(
   //   doorbell   +case_fill records, +case_stores stores, +case_quiet records, then a pause
   //              of +case_pause cycles
   //   watermark  +case_len records, then +case_stores stores
+  //   fence      +case_len records, a boundary and its fence, +case_quiet records, then
+  //              +case_pairs boundary and fence pairs, with no store at all
   // Only the first records write a register, entry k in record k for the entries set in
   // +case_sweep, so a stream needs no more slots than the sweep holds.
   function automatic int case_period();
     case (case_stream)
       "watermark": return case_len + case_stores;
+      "fence": return case_len + 2 + case_quiet + 2 * case_pairs;
       "doorbell": return case_fill + case_stores + case_quiet;
       default: return case_fill + case_stores + case_quiet + 1 + case_tail;
     endcase
@@ -811,6 +818,7 @@ module rdd_tb_core #(
 
   function automatic bit case_store(int number);
     int fill = (case_stream == "watermark") ? case_len : case_fill;
+    if (case_stream == "fence") return 0;
     return case_offset(number) >= fill && case_offset(number) < fill + case_stores;
   endfunction
 
@@ -825,9 +833,24 @@ module rdd_tb_core #(
     return 0;
   endfunction
 
+  // Boundary or fence flag of a fence-stream record, -1 for a plain record
+  function automatic int case_fence_flag(int number);
+    int offset = case_offset(number) - case_len;
+    if (case_stream != "fence" || offset < 0) return -1;
+    if (offset < 2) return offset[0] ? RDD_FLAG_FENCE : RDD_FLAG_BOUNDARY;
+    offset -= 2 + case_quiet;
+    if (offset < 0) return -1;
+    return offset[0] ? RDD_FLAG_FENCE : RDD_FLAG_BOUNDARY;
+  endfunction
+
   function automatic trace_rec_t case_record(int number);
     trace_rec_t rec = empty_record();
+    int flag = case_fence_flag(number);
     rec.pc = rdd_tb_pkg::stream_pc(number + 1);
+    if (flag >= 0) begin
+      rec.flags[flag] = 1'b1;
+      return rec;
+    end
     if (number < RDD_PC_ENTRY && case_sweep[number]) begin
       {rec.cls, rec.index} = rdd_tb_pkg::entry_target(number);
       rec.value = rdd_tb_pkg::stream_hash(stream_seed, number, 1);
@@ -1173,6 +1196,7 @@ module rdd_tb_core #(
   // Offer for the next cycle
   task automatic plan_offer();
     int rate;
+    bit fence;
     int k = position;
     int armed;
     trace_rec_t rec;
@@ -1206,6 +1230,8 @@ module rdd_tb_core #(
               break;
             end
           end
+          fence = case_fence_flag(synthetic_done + lane) == RDD_FLAG_FENCE;
+          if (fence && !(lane == 0 && st_drained && store_quiet >= DRAIN_LAG)) break;
           valid[lane] = 1;
           lanes[lane] = case_record(synthetic_done + lane);
           if (case_role(synthetic_done + lane) == 4) break;

@@ -1781,6 +1781,44 @@ module tb_top;
     case_stream_end(reached, outside, "doorbell store");
   endtask
 
+  // Drop cases on the fence stream, chosen by +open_case: count (a close behind a mismatch
+  // finds two pending intervals, one of them dropped by the short pool), rows (a close in the
+  // cycle of a dropped checkpoint's match still finds both rows in use) and lead (short-pool
+  // drops from reset, before any target). +at corrupts one checker instruction.
+  task automatic test_open_case();
+    string which;
+    longint unsigned at;
+    int unsigned reached;
+    if (!$value$plusargs("open_case=%s", which)) which = "";
+    if (which != "count" && which != "rows" && which != "lead") begin
+      fail("give +open_case=count, rows or lead");
+      return;
+    end
+    if (g_core[MAIN].u_core.case_stream != "fence") begin
+      fail("give +case_stream=fence");
+      return;
+    end
+    start();
+    if ($value$plusargs("at=%d", at)) begin
+      corrupt_at[CHK].push_back(at);
+      wait_rollback_done(1, 400000);
+      if (u_model.uncorr_state) fail("the mismatch was declared uncorrectable");
+    end
+    wait_program_end();
+    wait_cycles(40);
+
+    case (which)
+      "count": reached = u_model.full_count_only;
+      "rows":  reached = u_model.full_at_match;
+      default: reached = u_model.lead_untargeted;
+    endcase
+    $display(
+        "%s: %0d closes full by pending count only, %0d full at a match, %0d drops stopped by the lead before any target, %0d back-to-back closes at most",
+        test_name, u_model.full_count_only, u_model.full_at_match, u_model.lead_untargeted,
+        u_model.close_run_max);
+    if (reached == 0) fail($sformatf("the %s case was never reached", which));
+  endtask
+
   // Store-watermark close in the cycle the previous interval's mismatch is classified. Each
   // segment of the watermark stream is +case_len records and then four stores. A compare
   // counts in T+2 and a close in T-1, so the two meet when the fourth store retires on the main
@@ -2213,6 +2251,7 @@ module tb_top;
       "held_merged": test_held_merged();
       "held_dropped": test_held_dropped();
       "doorbell_dropped": test_doorbell_dropped();
+      "open_case": test_open_case();
       "watermark_at_mismatch": test_watermark_at_mismatch();
       "hidden_state": test_hidden_state(0);
       "hidden_state_broken": test_hidden_state(1);
