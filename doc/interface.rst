@@ -306,15 +306,26 @@ core's closing record is on its port. A compare counts in T+2 of its interval.
 When a close and a match count in one cycle, the match is applied first and
 leaves room for the close.
 
-Up to four closed intervals can wait for their compare (pending intervals).
-If four are pending when a close counts, and no match counts in that cycle,
-the oldest pending checkpoint is dropped and its interval merges with the
-next, so closing never stalls. An interval is pending from the cycle after
-its close counts through its compare cycle, so without a mismatch at most
-three are pending, and in the full build drops by a full list occur only
-behind a mismatch. An interval that mismatched stays pending until the
-rollback discards it, so the closes that still fall before the halt count
-it, and can merge.
+Closed intervals wait for their compare (pending intervals), and up to four
+of them keep their checkpoints. The list is full when four pending
+checkpoints are kept after the match of the cycle has been applied. A close
+that finds the list full drops the oldest kept pending checkpoint, and its
+interval merges with the next, so closing never stalls. A pending interval
+whose checkpoint was dropped earlier takes no place in the list, and its
+match frees none. An interval is pending from the cycle after its close
+counts through its compare cycle, so without a mismatch at most three are
+pending, and in the full build drops by a full list occur only behind a
+mismatch. An interval that mismatched stays pending until the rollback
+discards it, so the closes that still fall before the halt count it, and can
+merge.
+
+The reduced build keeps two pending checkpoints, so the list fills in normal
+operation. For example, when closes count in cycles c, c+1, c+2 and c+3, the
+close of c+2 drops the checkpoint of c, and the close of c+3 drops the
+checkpoint of c+1, although the match of interval c counts in c+3. In the
+other direction, when a short pool drops the checkpoint of interval A, A
+mismatches and two closes follow before the halt, the second close finds two
+pending intervals but only one kept checkpoint, and it drops nothing.
 
 Intervals are compared in close order. A match retires the oldest pending
 interval. If its checkpoint is still kept, the target moves to it, the old
@@ -430,7 +441,11 @@ when all of these hold:
   counted in cycles x-4 to x-1, leaving out a match or drop whose
   checkpoint's place a new checkpoint took;
 - the open interval's tag is at most 2^RDD_TAG_W - 10 intervals ahead of the
-  target's (tags are 4 bits wide in both builds, so at most 6);
+  target's (tags are 4 bits wide in both builds, so at most 6). Until the
+  first target exists, the lead is counted from the interval before the
+  first one after reset, so interval n (counting from 0 at reset) is n + 1
+  ahead. With no target, a short pool can drop the checkpoints of intervals 0
+  to 4 but not that of interval 5;
 - ``main_halt`` is low in x, and x is not T+3 of a mismatch that starts a
   rollback or is uncorrectable.
 
@@ -774,7 +789,7 @@ from reset release.
      - 0
      - saturating counters of rollbacks, classified mismatches, after-effect
        mismatches, latent faults, write errors, dropped checkpoints (by a
-       close that finds four pending or by a short pool) and closes
+       close that finds the pending list full or by a short pool) and closes
 
 Record classes are 1 recovered, 2 uncorrectable, 3 latent, 4 write error and
 5 after-effect. Record sources are 0 to 6 for the compare groups in the order
@@ -787,7 +802,7 @@ Reduced build
 
 The reduced build exists for formal proofs. It has 16 slots in four banks of
 four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
-pending intervals, an 8-entry store buffer that closes an interval at four
+pending checkpoints, an 8-entry store buffer that closes an interval at four
 entries, a 4-entry replay log and a reserve of at most 2. Its ports are those
 of the full build. Records with destinations outside its entries must not be
 driven. A parity group has 8 slots and its prefetch queues count 8, so the

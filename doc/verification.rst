@@ -122,16 +122,19 @@ responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
 are answered from the log.
 
-Where the interface leaves a case open that changes a prediction, the model
-prints it and fails the run instead of picking a reading. Two such cases are
-known. The first is a close whose pending list is full by one count and not
-by the other. The interface counts the pending intervals and drops only when
-no match counts in that cycle, while the checkpoint rows need a drop whenever
-the kept pending checkpoints fill them after the match. The two differ in the
-reduced build when three closes come in consecutive cycles, and once a
-short-pool drop has left an interval pending without its checkpoint. The
-second is a short-pool drop before any target exists, when the open interval
-is near the tag limit. Neither has occurred in the suite.
+The model follows the interface on two drop rules that are easy to misread.
+A close drops a checkpoint only when the kept pending checkpoints
+fill the list after the match of its cycle, whatever the number of pending
+intervals. The model counts the two kinds of close where that differs from
+counting pending intervals: a close that finds the list full of intervals but
+not of kept checkpoints (a short-pool drop behind a mismatch), and a close
+that finds the list full of kept checkpoints in the cycle of a match (the
+match of a checkpoint that a full list dropped). Before the first target,
+the tag lead of a short-pool drop is counted from the interval before the
+first one, and the model counts the drops this stops that a lead counted
+from the first interval would have allowed. Each count has a reduced-build
+test that fails when it stays zero, and each outcome is checked through
+``CNT_VICTIM`` and the release and close checks.
 
 Tests
 -----
@@ -209,6 +212,23 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        four records without stores and a 300-cycle wait, ``IDLE_CLOSE`` 40
      - the idle close releases the store behind the dropped checkpoint while
        the core still waits
+   * - ``reduced/pending_full_dropped``
+     - reduced build, fence stream (40-record segments ending in a boundary,
+       a fence, two records and three boundary and fence pairs, no stores),
+       every entry written, one checker instruction corrupted in an interval
+       whose checkpoint the short pool drops
+     - two closes behind the mismatch, the second finding two pending
+       intervals but one kept checkpoint, no drop by it, exact drop count
+   * - ``reduced/rows_full_at_match``
+     - the fence stream with four pairs and no register written, so four
+       closes come in consecutive cycles
+     - a close that finds both rows kept in the cycle of the match of a
+       checkpoint dropped by a full list, and drops, exact drop count
+   * - ``reduced/lead_no_target``
+     - the fence stream with no pairs and no register written, length closes
+       from reset
+     - short-pool drops of intervals 0 to 4 with no target, interval 5 kept
+       and made the target, exact drop count
    * - ``reduced/watermark_at_mismatch``
      - reduced build, segments of 34 records and four stores with 32-record
        intervals, every entry written, one checker record corrupted
