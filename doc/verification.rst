@@ -225,10 +225,11 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - a close that finds both rows kept in the cycle of the match of a
        checkpoint dropped by a full list, and drops, exact drop count
    * - ``reduced/lead_no_target``
-     - the fence stream with no pairs and no register written, length closes
-       from reset
+     - the watermark stream with 100-record segments and one store each, no
+       register written, length closes from reset
      - short-pool drops of intervals 0 to 4 with no target, interval 5 kept
-       and made the target, exact drop count
+       and made the target, so its match releases the stores before it,
+       exact drop count
    * - ``reduced/watermark_at_mismatch``
      - reduced build, segments of 34 records and four stores with 32-record
        intervals, every entry written, one checker record corrupted

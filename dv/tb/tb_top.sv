@@ -1781,10 +1781,10 @@ module tb_top;
     case_stream_end(reached, outside, "doorbell store");
   endtask
 
-  // Drop cases on the fence stream, chosen by +open_case: count (a close behind a mismatch
-  // finds two pending intervals, one of them dropped by the short pool), rows (a close in the
-  // cycle of a dropped checkpoint's match still finds both rows in use) and lead (short-pool
-  // drops from reset, before any target). +at corrupts one checker instruction.
+  // Drop cases chosen by +open_case: count (a close behind a mismatch finds two pending
+  // intervals, one of them dropped by the short pool), rows (a close in the cycle of a dropped
+  // checkpoint's match still finds both rows in use), both on the fence stream, and lead
+  // (short-pool drops from reset, before any target). +at corrupts one checker instruction.
   task automatic test_open_case();
     string which;
     longint unsigned at;
@@ -1794,7 +1794,7 @@ module tb_top;
       fail("give +open_case=count, rows or lead");
       return;
     end
-    if (g_core[MAIN].u_core.case_stream != "fence") begin
+    if (which != "lead" && g_core[MAIN].u_core.case_stream != "fence") begin
       fail("give +case_stream=fence");
       return;
     end
