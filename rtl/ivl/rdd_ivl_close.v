@@ -1,8 +1,9 @@
 // Close decision of the interval controller. The r1 records are decoded
 // against the open interval's instruction and store-entry counts, which picks
 // the close position of the cycle, the slot needs of each lane and the tags.
-// A cycle without records can still close (RDD_CLOSE_EMPTY) when a held read,
-// an idle stretch or a slot stall would otherwise never see another close.
+// A cycle without records can still close (RDD_CLOSE_EMPTY) after the last
+// record of an instruction, when a held read, an idle stretch or a slot stall
+// would otherwise never see another close.
 module rdd_ivl_close (
     clk,
     rst_n,
@@ -83,6 +84,7 @@ module rdd_ivl_close (
   reg [RDD_GRAN_W-1:0] rdd_ivl_last_gran_q;
   reg [RDD_TAG_W-1:0] rdd_ivl_open_tag_q;
   reg [IDLE_W-1:0] rdd_ivl_idle_q;
+  reg rdd_ivl_mid_instr_q;
 
   // Lane fields
   wire [RDD_REC_W-1:0] rdd_ivl_rec0_r1 = stg_main_rec_r1[RDD_REC_W-1:0];
@@ -154,8 +156,11 @@ module rdd_ivl_close (
   // The terms of the retirement ready before its port register, so a stall for
   // slots or store-buffer space shows at the main port one cycle after this.
   wire rdd_ivl_stall_close_r1 = ~(rcm_slot_ok & vsb_space_ok) & ~rbk_halt_req & track_pend_empty;
+  // No unmarked close falls between the records of one instruction. Waiting is
+  // safe because the last record still retires: a slot stall cannot last while
+  // nothing is pending, and a buffer stall ends as released stores drain.
   wire rdd_ivl_close_empty_r1 = ~rbk_discard & ~rdd_ivl_valid0_r1 & ~rdd_ivl_valid1_r1
-      & ~track_quiet & ~stg_main_halt & rdd_ivl_merged_rec_r1
+      & ~track_quiet & ~stg_main_halt & rdd_ivl_merged_rec_r1 & ~rdd_ivl_mid_instr_q
       & (rdd_ivl_held_close_r1 | rdd_ivl_idle_close_r1 | rdd_ivl_stall_close_r1);
 
   assign close_valid_r1 = rdd_ivl_close_l0_r1 | rdd_ivl_close_l1_r1 | rdd_ivl_close_empty_r1;
@@ -221,9 +226,15 @@ module rdd_ivl_close (
       rdd_ivl_last_gran_q <= {RDD_GRAN_W{1'b0}};
       rdd_ivl_open_tag_q <= {RDD_TAG_W{1'b0}};
       rdd_ivl_idle_q <= {IDLE_W{1'b0}};
+      rdd_ivl_mid_instr_q <= 1'b0;
       open_rec_q <= 1'b0;
     end else begin
       open_rec_q <= open_rec_next;
+
+      // newest record continued
+      if (rbk_discard) rdd_ivl_mid_instr_q <= 1'b0;
+      else if (rdd_ivl_valid1_r1) rdd_ivl_mid_instr_q <= rdd_ivl_cont1_r1;
+      else if (rdd_ivl_valid0_r1) rdd_ivl_mid_instr_q <= rdd_ivl_cont0_r1;
 
       // idle run
       if (rdd_ivl_valid0_r1 | rbk_discard) rdd_ivl_idle_q <= {IDLE_W{1'b0}};
