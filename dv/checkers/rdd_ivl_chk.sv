@@ -66,13 +66,20 @@ module rdd_ivl_chk (
   // Record of the closing cycle, one stage behind the decision
   reg [2*RDD_REC_W-1:0] rec_r2;
   reg [TW-1:0] exp_tag_q;
+  reg mid_instr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_r2 <= '0;
       exp_tag_q <= '0;
+      mid_instr_q <= 1'b0;
     end else begin
       rec_r2 <= stg_main_rec_r1;
+      if (rbk_discard) mid_instr_q <= 1'b0;
+      else if (stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT])
+        mid_instr_q <= stg_main_rec_r1[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
+      else if (stg_main_rec_r1[RDD_REC_VALID_BIT])
+        mid_instr_q <= stg_main_rec_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
       if (rbk_discard) exp_tag_q <= ivl_target_tag + 1'b1;
       else if (ivl_close_r2 != RDD_CLOSE_NONE) exp_tag_q <= ivl_close_tag_r2 + 1'b1;
     end
@@ -96,6 +103,13 @@ module rdd_ivl_chk (
   a_close_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_close_r2 == RDD_CLOSE_EMPTY |-> !valid0_r2 && !valid1_r2);
+  // The record before the close point must end its instruction. For an empty
+  // close that is the newest record of an earlier cycle. A discard clears it,
+  // because the rollback resumes after a whole instruction.
+  a_close_whole_instr :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |->
+      !((ivl_close_r2 == RDD_CLOSE_L0) ? cont0_r2
+      : (ivl_close_r2 == RDD_CLOSE_L1) ? cont1_r2 : mid_instr_q));
   a_empty_not_halted :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_close_r2 == RDD_CLOSE_EMPTY |-> !$past(
       stg_main_halt || stc_st_active
