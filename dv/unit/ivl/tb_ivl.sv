@@ -179,6 +179,7 @@ module tb_ivl;
   bit m_last_dev;
   logic [RDD_GRAN_W-1:0] m_last_gran;
   bit m_open_rec;
+  bit m_last_cont;
   int m_open_tag;
   int m_idle;
   bit m_mrec;
@@ -245,6 +246,7 @@ module tb_ivl;
     m_last_dev = 0;
     m_last_gran = '0;
     m_open_rec = 0;
+    m_last_cont = 0;
     m_open_tag = 0;
     m_idle = 0;
     m_mrec = 0;
@@ -310,7 +312,8 @@ module tb_ivl;
     mo_st = m_st > 0 || m_mst || (pq.size() > 0 && !pq[0].has_ckpt && pq[0].stores);
     cle = 0;
     reason = 0;
-    if (!rbk_discard && no_rec && !quiet && mo_rec) begin
+    // never while the open merged interval ends inside an instruction
+    if (!rbk_discard && no_rec && !quiet && mo_rec && !m_last_cont) begin
       if (stg_read_held && mo_st) reason = 1;
       else if (m_idle + 1 >= cfg_idle_close && mo_st) reason = 2;
       else if (!(slot_ok && space_ok) && !halt_req && pq.size() == 0) reason = 3;
@@ -510,6 +513,9 @@ module tb_ivl;
     end
     if (l0.valid || rbk_discard) m_idle = 0;
     else m_idle = m_idle + 1;
+    if (rbk_discard) m_last_cont = 0;
+    else if (l1.valid) m_last_cont = l1.cont;
+    else if (l0.valid) m_last_cont = l0.cont;
     if (rbk_discard) begin
       pq.delete();
       m_mrec = 0;

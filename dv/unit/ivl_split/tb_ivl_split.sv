@@ -96,6 +96,7 @@ module tb_ivl_split;
   int errors = 0;
   int closes_inside = 0;
   int closes_outside = 0;
+  int closes_before;
   bit mid_instruction;
 
   always @(posedge clk) begin
@@ -130,6 +131,15 @@ module tb_ivl_split;
     repeat (4) @(negedge clk);
   endtask
 
+  // Once the last record has retired the condition closes the interval
+  task automatic expect_one_close(string condition, int start_count);
+    if (closes_outside - start_count != 1) begin
+      $display("%s: %0d closes after the instruction, expected 1", condition,
+               closes_outside - start_count);
+      errors++;
+    end
+  endtask
+
   initial begin
     rec_r1 = '0;
     cfg_idle_close = 16'd1000;
@@ -146,26 +156,38 @@ module tb_ivl_split;
     repeat (8) @(negedge clk);
     slot_ok = 1'b1;
     finish_instruction();
+    closes_before = closes_outside;
+    slot_ok = 1'b0;
+    repeat (4) @(negedge clk);
+    slot_ok = 1'b1;
+    repeat (4) @(negedge clk);
+    expect_one_close("stall", closes_before);
 
     // held read with a buffered store in the open interval
     open_instruction();
     @(negedge clk);
     stg_read_held = 1'b1;
     repeat (8) @(negedge clk);
-    stg_read_held = 1'b0;
+    closes_before = closes_outside;
     finish_instruction();
+    stg_read_held = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_one_close("held read", closes_before);
 
     // idle stretch after a buffered store
     cfg_idle_close = 16'd6;
     open_instruction();
     repeat (20) @(negedge clk);
+    closes_before = closes_outside;
     finish_instruction();
+    repeat (10) @(negedge clk);
+    expect_one_close("idle", closes_before);
 
     $display("closes between the records of one instruction %0d, elsewhere %0d", closes_inside,
              closes_outside);
     if (closes_inside != 0) errors++;
     if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d unmarked closes split an instruction", closes_inside);
+    else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 
