@@ -27,7 +27,8 @@ module rdd_ivl_chk (
     ivl_victim_evt,
     ivl_close_evt,
     track_merged_q,
-    track_pend_valid_q
+    track_pend_valid_q,
+    track_pend_instr_q
 );
 
   `include "rdd_defs.vh"
@@ -60,6 +61,7 @@ module rdd_ivl_chk (
   input wire ivl_close_evt;
   input wire [2:0] track_merged_q;
   input wire [RDD_PENDING-1:0] track_pend_valid_q;
+  input wire [RDD_PENDING-1:0] track_pend_instr_q;
 
   localparam TW = RDD_TAG_W;
 
@@ -169,6 +171,15 @@ module rdd_ivl_chk (
   a_merged_list_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_merged_q != '0 |-> track_pend_valid_q == '0);
+  // Every interval ends after a whole instruction and the core retires the
+  // announced instruction, or a trap, after each boundary record. An interval
+  // without instructions therefore holds only a boundary record, and two of them
+  // never follow each other.
+  for (genvar p = 0; p < RDD_PENDING - 1; p++) begin : g_bare_pair
+    a_no_bare_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_pend_valid_q[p+1] |-> track_pend_instr_q[p] || track_pend_instr_q[p+1]);
+  end
   a_one_victim :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && ivl_free_valid |->
       $countones(
@@ -231,5 +242,6 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .track_merged_q({
       u_track.rdd_ivl_merged_instr_q, u_track.rdd_ivl_merged_stores_q, u_track.rdd_ivl_merged_rec_q
     }),
-    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q)
+    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q),
+    .track_pend_instr_q(u_track.rdd_ivl_pend_instr_q)
 );
