@@ -58,6 +58,13 @@ unmarked close in a cycle with no record). A close after the last valid record
 is ``RDD_CLOSE_L1`` when lane 1 is valid and ``RDD_CLOSE_L0`` otherwise. Every
 close takes a snapshot into checkpoint map and row ``ivl_close_ckpt_r2``.
 
+An empty close is made only after the last record of an instruction.
+``rdd_ivl_close`` keeps the continued flag of the newest record on the main
+port in a register that ``rbk_discard`` clears, and holds ``RDD_CLOSE_EMPTY``
+back while it is set. For example, when a slot stall begins between the
+records of a trap, the stall close is made in the first cycle without a record
+after the trap's last record, provided the stall still holds then.
+
 Inter-unit signals
 ------------------
 
