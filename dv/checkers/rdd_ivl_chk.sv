@@ -27,7 +27,8 @@ module rdd_ivl_chk (
     ivl_victim_evt,
     ivl_close_evt,
     track_merged_q,
-    track_pend_valid_q
+    track_pend_valid_q,
+    track_pend_instr_q
 );
 
   `include "rdd_defs.vh"
@@ -60,19 +61,27 @@ module rdd_ivl_chk (
   input wire ivl_close_evt;
   input wire [2:0] track_merged_q;
   input wire [RDD_PENDING-1:0] track_pend_valid_q;
+  input wire [RDD_PENDING-1:0] track_pend_instr_q;
 
   localparam TW = RDD_TAG_W;
 
   // Record of the closing cycle, one stage behind the decision
   reg [2*RDD_REC_W-1:0] rec_r2;
   reg [TW-1:0] exp_tag_q;
+  reg mid_instr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_r2 <= '0;
       exp_tag_q <= '0;
+      mid_instr_q <= 1'b0;
     end else begin
       rec_r2 <= stg_main_rec_r1;
+      if (rbk_discard) mid_instr_q <= 1'b0;
+      else if (stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT])
+        mid_instr_q <= stg_main_rec_r1[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
+      else if (stg_main_rec_r1[RDD_REC_VALID_BIT])
+        mid_instr_q <= stg_main_rec_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_CONT];
       if (rbk_discard) exp_tag_q <= ivl_target_tag + 1'b1;
       else if (ivl_close_r2 != RDD_CLOSE_NONE) exp_tag_q <= ivl_close_tag_r2 + 1'b1;
     end
@@ -96,6 +105,13 @@ module rdd_ivl_chk (
   a_close_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_close_r2 == RDD_CLOSE_EMPTY |-> !valid0_r2 && !valid1_r2);
+  // The record before the close point must end its instruction. For an empty
+  // close that is the newest record of an earlier cycle. A discard clears it,
+  // because the rollback resumes after a whole instruction.
+  a_close_whole_instr :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |->
+      !((ivl_close_r2 == RDD_CLOSE_L0) ? cont0_r2
+      : (ivl_close_r2 == RDD_CLOSE_L1) ? cont1_r2 : mid_instr_q));
   a_empty_not_halted :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_close_r2 == RDD_CLOSE_EMPTY |-> !$past(
       stg_main_halt || stc_st_active
@@ -155,6 +171,15 @@ module rdd_ivl_chk (
   a_merged_list_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_merged_q != '0 |-> track_pend_valid_q == '0);
+  // Every interval ends after a whole instruction and the core retires the
+  // announced instruction, or a trap, after each boundary record. An interval
+  // without instructions therefore holds only a boundary record, and two of them
+  // never follow each other.
+  for (genvar p = 0; p < RDD_PENDING - 1; p++) begin : g_bare_pair
+    a_no_bare_pair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        track_pend_valid_q[p+1] |-> track_pend_instr_q[p] || track_pend_instr_q[p+1]);
+  end
   a_one_victim :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_victim_evt && ivl_free_valid |->
       $countones(
@@ -217,5 +242,6 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .track_merged_q({
       u_track.rdd_ivl_merged_instr_q, u_track.rdd_ivl_merged_stores_q, u_track.rdd_ivl_merged_rec_q
     }),
-    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q)
+    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q),
+    .track_pend_instr_q(u_track.rdd_ivl_pend_instr_q)
 );
