@@ -219,7 +219,8 @@ The cores must follow these rules. The testbench core models obey them.
 4. Before a fence, a device load or store, an atomic or an exclusive store,
    the core retires a boundary record. It has no destination and no store,
    counts as no instruction, and its PC is the address of the instruction it
-   announces. A device read, atomic or exclusive store is issued on AXI only
+   announces. That instruction, or a trap taken in its place, retires before
+   the next boundary record. A device read, atomic or exclusive store is issued on AXI only
    after its boundary record, is single-beat, and is the only such access
    outstanding. The instruction retires after its response, with the device,
    atomic or exclusive flag set. Exactly one record of such an instruction
