@@ -217,6 +217,11 @@ module rdd_tb_refmodel
   int unsigned idle_predicted = 0;
   int unsigned held_closes = 0;
   int unsigned stall_closes = 0;
+
+  // Pauses inside an instruction that met a held-read or idle condition
+  int unsigned split_held_pauses = 0;
+  int unsigned split_idle_pauses = 0;
+
   int unsigned undecided = 0;
   bit short_possible = 0;
   longint unsigned short_possible_cycle = 0;
@@ -279,6 +284,9 @@ module rdd_tb_refmodel
   state_t live;
   bit [RDD_MAP_ENTRIES-1:0] written;
   bit last_boundary;
+  bit last_continued;
+  bit split_held_seen;
+  bit split_idle_seen;
   int target_id;
   int last_rollback_target;
   bit last_rollback_valid;
@@ -460,6 +468,9 @@ module rdd_tb_refmodel
     foreach (live[e]) live[e] = '0;
     written = '0;
     last_boundary = 0;
+    last_continued = 0;
+    split_held_seen = 0;
+    split_idle_seen = 0;
     target_id = -1;
     target_valid = 0;
     target_insns = 0;
@@ -829,7 +840,10 @@ module rdd_tb_refmodel
     live[RDD_PC_ENTRY] = rec.pc;
     if (open_first_cycle == NEVER) open_first_cycle = main_cycle;
     open_records++;
-    last_boundary = rec.flags[RDD_FLAG_BOUNDARY];
+    last_boundary   = rec.flags[RDD_FLAG_BOUNDARY];
+    last_continued  = rec.flags[RDD_FLAG_CONT];
+    split_held_seen = 0;
+    split_idle_seen = 0;
     if (is_instruction(rec)) begin
       open_insns++;
       total_insns++;
@@ -1133,6 +1147,7 @@ module rdd_tb_refmodel
     close_due = 0;
     tail_open = 0;
     last_boundary = ivl[id].boundary;
+    last_continued = 0;
     target_id = id;
     target_insns = ivl[id].insns;
     discarding = 0;
@@ -1654,11 +1669,25 @@ module rdd_tb_refmodel
   // Unmarked close made in main cycle M, from the state after every event counting up to M.
   // The port signals of M+1 and M+2 come from the delay line.
   function automatic int unmarked_kind(longint unsigned main_cycle, int next_slot, int stall_slot);
+    bit held, idle;
     if (hist_halt[next_slot] || main_cycle + 1 == stop_cycle) return UNMARKED_NONE;
     if (merged_records() == 0) return UNMARKED_NONE;
     apply_setting(idle_close_writes, cfg_idle_close, main_cycle);
-    if (merged_stores() > 0 && read_held(main_cycle)) return UNMARKED_HELD;
-    if (merged_stores() > 0 && idle_run >= cfg_idle_close) return UNMARKED_IDLE;
+    held = merged_stores() > 0 && read_held(main_cycle);
+    idle = merged_stores() > 0 && idle_run >= cfg_idle_close;
+
+    // Every record of the merged interval but the newest ended its instruction, so a continued
+    // newest record means the close would split one instruction.
+    if (last_continued) begin
+      if (held && !split_held_seen) split_held_pauses++;
+      if (idle && !split_idle_seen) split_idle_pauses++;
+      split_held_seen |= held;
+      split_idle_seen |= idle;
+      return UNMARKED_NONE;
+    end
+
+    if (held) return UNMARKED_HELD;
+    if (idle) return UNMARKED_IDLE;
     if (!hist_ready[stall_slot] && !hist_halt[stall_slot] && pending_count() == 0)
       return UNMARKED_STALL;
     return UNMARKED_NONE;
