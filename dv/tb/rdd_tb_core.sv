@@ -27,7 +27,9 @@
 // whose data must be the stored value. With +probe_nowrite those records write no register.
 // +case_stream=held|doorbell|watermark replaces the synthetic stream by a directed one (see
 // case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
-// +case_pause and +case_len.
+// +case_pause and +case_len. With +case_split=1 the doorbell record before each pause is the
+// first record of a two-record CSR instruction, and with +split_fill=1 the core reads the line
+// of its last store during the pause without waiting for the data.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -349,7 +351,17 @@ module rdd_tb_core #(
   int case_wait;
   int case_pauses;
   logic [RDD_PADDR_W-1:0] last_store;
+  logic [63:0] last_store_data;
   logic [RDD_PADDR_W-1:0] probe_line;
+
+  // Instructions split by a pause, and the line fill made inside the pause
+  bit case_split;
+  bit split_fill;
+  acc_state_t fill_state;
+  int fill_beat;
+  logic [RDD_PADDR_W-1:0] fill_addr;
+  logic [63:0] fill_data;
+  int split_fills;
 
   assign ret_valid = offer_valid & {2{ret_ready & ~halt}};
 
@@ -580,6 +592,12 @@ module rdd_tb_core #(
     if (!$value$plusargs("case_tail=%d", case_tail)) case_tail = 2;
     if (!$value$plusargs("case_pause=%d", case_pause)) case_pause = 0;
     if (!$value$plusargs("case_len=%d", case_len)) case_len = 32;
+    if (!$value$plusargs("case_split=%d", value)) value = 0;
+    case_split = (value != 0);
+    if (!$value$plusargs("split_fill=%d", value)) value = 0;
+    split_fill = (value != 0);
+    if ((case_split || split_fill) && case_stream != "doorbell")
+      $fatal(1, "rdd_tb_core(%s): +case_split and +split_fill need +case_stream=doorbell", NAME);
     if (case_stream != "" && case_stream != "held" && case_stream != "doorbell" &&
         case_stream != "watermark")
       $fatal(1, "rdd_tb_core(%s): unknown +case_stream=%s", NAME, case_stream);
@@ -839,6 +857,15 @@ module rdd_tb_core #(
       rec.st_data = ~rdd_tb_pkg::stream_hash(stream_seed, number, 2);
       rec.st_mask = 8'hFF;
     end
+
+    // The next record ends the instruction, so both carry its PC
+    if (case_split && case_role(number) == 4 && number + 1 < synthetic_count) begin
+      rec.cls = RDD_DST_CSR;
+      rec.index = 5'd4;
+      rec.value = rdd_tb_pkg::stream_hash(stream_seed, number, 3);
+      rec.flags[RDD_FLAG_CONT] = 1'b1;
+      rec.pc = rdd_tb_pkg::stream_pc(number + 2);
+    end
     return rec;
   endfunction
 
@@ -868,6 +895,34 @@ module rdd_tb_core #(
     arlock <= 0;
     arcache <= 4'b0011;
     arprot <= 3'b001;
+  endtask
+
+  task automatic fill_launch();
+    fill_state = ACC_REQ;
+    fill_beat  = 0;
+    fill_addr  = last_store;
+    fill_data  = last_store_data;
+    split_fills++;
+    arvalid <= 1;
+    arid <= ID_FILL;
+    araddr <= {last_store[RDD_PADDR_W-1:RDD_LINE_LSB], 6'd0};
+    arlen <= 8'd3;
+    arsize <= 3'd4;
+    arburst <= 2'b01;
+    arlock <= 0;
+    arcache <= 4'b0011;
+    arprot <= 3'b001;
+  endtask
+
+  task automatic fill_take_r();
+    logic [63:0] word = 64'(rdata >> (64 * int'(fill_addr[3])));
+    if (rid != ID_FILL) fail($sformatf("line fill answered with ID %0d", rid));
+    if (fill_beat == int'(fill_addr[5:4]) && word !== fill_data)
+      fail($sformatf(
+           "line fill read %h at %h, the store before it wrote %h", word, fill_addr, fill_data));
+    fill_beat++;
+    if (rlast != (fill_beat == 4)) fail("line fill RLAST out of place");
+    if (rlast) fill_state = ACC_IDLE;
   endtask
 
   task automatic probe_take_r();
@@ -912,6 +967,9 @@ module rdd_tb_core #(
     probe_handshakes = 0;
     case_wait = 0;
     case_pauses = 0;
+    fill_state = ACC_IDLE;
+    fill_beat = 0;
+    split_fills = 0;
     restore_seen = 0;
     last_pc = start_pc;
     foreach (arch[e]) arch[e] = '0;
@@ -981,7 +1039,10 @@ module rdd_tb_core #(
       end
     end
     if (synthetic) begin
-      if (rec.store) last_store = rec.st_addr;
+      if (rec.store) begin
+        last_store = rec.st_addr;
+        last_store_data = rec.st_data;
+      end
       case (probe_role(synthetic_done))
         1: probe_data[probe_key(synthetic_done)] = rec.st_data;
         3: begin
@@ -1013,6 +1074,10 @@ module rdd_tb_core #(
     trace_rec_t rec;
     int offset;
     logic [63:0] raw;
+    if (state == RUN && fill_state == ACC_WAIT) begin
+      fill_take_r();
+      return;
+    end
     if (state == RUN && synthetic && probe_state == PROBE_WAIT) begin
       probe_take_r();
       return;
@@ -1196,8 +1261,10 @@ module rdd_tb_core #(
       end
     end else if (synthetic && case_stream != "") begin
       // Nothing is offered during a pause, and a pause record ends the cycle's offer
-      if (case_wait > 0) case_wait--;
-      else
+      if (case_wait > 0) begin
+        if (split_fill && case_wait == case_pause && fill_state == ACC_IDLE) fill_launch();
+        case_wait--;
+      end else
         for (int lane = 0; lane < 2 && synthetic_done + lane < synthetic_count; lane++) begin
           if (case_role(synthetic_done + lane) == 3) begin
             if (lane != 0 || probe_state == PROBE_REQ || probe_state == PROBE_WAIT) break;
@@ -1284,6 +1351,7 @@ module rdd_tb_core #(
     acc_state = ACC_IDLE;
     acc_index = -1;
     if (probe_state != PROBE_DONE) probe_state = PROBE_IDLE;
+    fill_state = ACC_IDLE;
     offer_valid <= '0;
     awvalid <= 0;
     wvalid <= 0;
@@ -1366,6 +1434,7 @@ module rdd_tb_core #(
           probe_state = PROBE_WAIT;
           probe_handshakes++;
         end
+        if (fill_state == ACC_REQ) fill_state = ACC_WAIT;
       end
       if (acc_state == ACC_REQ && aw_done && w_done) acc_state = ACC_WAIT;
       if (rvalid && rready) take_r();
@@ -1428,7 +1497,7 @@ module rdd_tb_core #(
 
       // End of the stream
       if (!done && state == RUN) begin
-        if (synthetic && synthetic_done >= synthetic_count) begin
+        if (synthetic && synthetic_done >= synthetic_count && fill_state == ACC_IDLE) begin
           if (burst_pairs > 0) final_check_burst();
           else if (case_stream != "") final_check_case();
           done <= 1;

@@ -1960,6 +1960,40 @@ module tb_top;
                      u_model.first_record_class, u_model.first_record_source));
   endtask
 
+  // Doorbell pauses that fall inside a two-record CSR instruction, with a line fill of the last
+  // store's line in each pause. The model must see the held-read and the idle condition met
+  // inside at least +split_min of them, and it checks every close against the design.
+  task automatic test_split_close();
+    int minimum;
+    if (!$value$plusargs("split_min=%d", minimum)) minimum = 8;
+    if (!g_core[MAIN].u_core.case_split || !g_core[MAIN].u_core.split_fill) begin
+      fail("give +case_stream=doorbell with +case_split=1 and +split_fill=1");
+      return;
+    end
+    start();
+    wait_program_end();
+    $display(
+        "%s: %0d pauses, %0d line fills, %0d inside an instruction met the held-read condition and %0d the idle condition",
+        test_name, g_core[MAIN].u_core.case_pauses, g_core[MAIN].u_core.split_fills,
+        u_model.split_held_pauses, u_model.split_idle_pauses);
+    if (u_model.split_held_pauses < minimum)
+      fail($sformatf(
+           "only %0d pauses inside an instruction met the held-read condition, %0d needed",
+           u_model.split_held_pauses,
+           minimum
+           ));
+    if (u_model.split_idle_pauses < minimum)
+      fail($sformatf(
+           "only %0d pauses inside an instruction met the idle condition, %0d needed",
+           u_model.split_idle_pauses,
+           minimum
+           ));
+    if (u_model.held_closes == 0 || u_model.idle_predicted == 0)
+      fail("no held-read or no idle close after an instruction ended");
+    if (u_model.rollbacks != 0)
+      fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
+  endtask
+
   // Retirement stall with the synthetic stream
   task automatic test_stall();
     real percent;
@@ -2210,6 +2244,7 @@ module tb_top;
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
+      "split_close": test_split_close();
       "held_merged": test_held_merged();
       "held_dropped": test_held_dropped();
       "doorbell_dropped": test_doorbell_dropped();
