@@ -28,8 +28,9 @@
 // +case_stream=held|doorbell|watermark replaces the synthetic stream by a directed one (see
 // case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
 // +case_pause and +case_len. With +case_split=1 the doorbell record before each pause is the
-// first record of a two-record CSR instruction, and with +split_fill=1 the core reads the line
-// of its last store during the pause without waiting for the data.
+// first record of a two-record CSR instruction, whose second record is followed by a pause of
+// the same length. With +split_fill=1 the core reads the line of its last store at the start
+// of a pause without waiting for the data.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -836,6 +837,7 @@ module rdd_tb_core #(
   function automatic int case_role(int number);
     int offset = case_offset(number) - case_fill - case_stores;
     if (case_stream == "doorbell" && case_offset(number) == case_period() - 1) return 4;
+    if (case_stream == "doorbell" && case_split && number > 0 && case_offset(number) == 0) return 4;
     if (case_stream != "held") return 0;
     if (offset == -case_stores) return 1;
     if (offset >= 0 && offset < case_quiet) return 2;
@@ -845,6 +847,7 @@ module rdd_tb_core #(
 
   function automatic trace_rec_t case_record(int number);
     trace_rec_t rec = empty_record();
+    bit split_head = case_split && case_offset(number) == case_period() - 1;
     rec.pc = rdd_tb_pkg::stream_pc(number + 1);
     if (number < RDD_PC_ENTRY && case_sweep[number]) begin
       {rec.cls, rec.index} = rdd_tb_pkg::entry_target(number);
@@ -859,7 +862,7 @@ module rdd_tb_core #(
     end
 
     // The next record ends the instruction, so both carry its PC
-    if (case_split && case_role(number) == 4 && number + 1 < synthetic_count) begin
+    if (split_head && number + 1 < synthetic_count) begin
       rec.cls = RDD_DST_CSR;
       rec.index = 5'd4;
       rec.value = rdd_tb_pkg::stream_hash(stream_seed, number, 3);

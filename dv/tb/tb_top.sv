@@ -1961,8 +1961,9 @@ module tb_top;
   endtask
 
   // Doorbell pauses that fall inside a two-record CSR instruction, with a line fill of the last
-  // store's line in each pause. The model must see the held-read and the idle condition met
-  // inside at least +split_min of them, and it checks every close against the design.
+  // store's line. The model must see the held-read and the idle condition met inside at least
+  // +split_min of them and a held-read close in as many of the pauses that follow the
+  // instruction. It checks every close against the design.
   task automatic test_split_close();
     int minimum;
     if (!$value$plusargs("split_min=%d", minimum)) minimum = 8;
@@ -1988,8 +1989,10 @@ module tb_top;
            u_model.split_idle_pauses,
            minimum
            ));
-    if (u_model.held_closes == 0 || u_model.idle_predicted == 0)
-      fail("no held-read or no idle close after an instruction ended");
+    if (u_model.held_closes < minimum)
+      fail($sformatf(
+           "only %0d held-read closes in the pauses after an instruction ended", u_model.held_closes
+           ));
     if (u_model.rollbacks != 0)
       fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
   endtask
