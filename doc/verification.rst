@@ -73,8 +73,8 @@ interface for a main cycle M without retirement:
 - stall: ``main_ret_ready`` is low and ``main_halt`` low in M+2 and no
   interval is pending.
 
-Each also needs a record in the open merged interval, and none is made while
-``main_halt`` is high in M+1 or when M+1 is T+3 of a mismatch that starts a
+Each also needs a record in the open merged interval whose newest record does
+not carry the continued flag, and none is made while ``main_halt`` is high in M+1 or when M+1 is T+3 of a mismatch that starts a
 rollback or is uncorrectable.
 
 For the free count the model numbers every write (a record whose destination
@@ -263,6 +263,13 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - synthetic stream: two-wide, 30% stores, random destinations, 256
        instructions an interval
      - retirement stall under 3%
+   * - ``split_close``
+     - doorbell stream of 101-record segments with two stores, whose last
+       record is the continued first record of a CSR instruction, a 40-cycle
+       pause after it and after the record that ends the instruction, a line
+       fill of the last store's line in the first pause, ``IDLE_CLOSE`` 8
+     - no unmarked close between the records of one instruction, the held
+       close in the pause after it, fill data equal to the store
 
 Measurements
 ------------
@@ -559,6 +566,21 @@ full build drops a checkpoint only behind a mismatch. ``merged`` fails when no
 checkpoint was dropped, and the rollback to an older target runs in the reduced
 build (``reduced/older_target``). The stall of design review case 6 needs the
 reduced build's 8-slot groups.
+
+In ``split_close`` the model counts the pauses inside an instruction in which
+the held-read or the idle condition held. The test fails unless each count
+reaches 8 and the model predicts at least 8 held-read closes in the run
+(``make test NAME=top/split_close`` reaches 20 of 20 pauses for both
+conditions). We use a synthetic stream because no committed program retires
+a continued record while its open interval holds a buffered store. In
+``copysum`` the 100 continued records (``fcsr`` writes of FP instructions)
+come at least 1,214 instructions after the last store, more than the longest
+interval of 1,024, and the trap and CSR writes of ``mmio`` follow device
+stores and boundary records only. A stall close between the records of one
+instruction is not tested. For pool slots it cannot happen in the full build,
+because the pool is never short while no interval is pending. For
+store-buffer space it would need the buffer nearly full of released stores
+that drain slowly while no interval is pending, and no test builds that.
 
 Retire-rate randomness comes from the core models, so a port that accepts a
 transfer while its logic is in reset is only checked for the APB, invalidation
