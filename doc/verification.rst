@@ -264,7 +264,7 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        instructions an interval
      - retirement stall under 3%
    * - ``split_close``
-     - doorbell stream of 101-record segments with two stores, whose last
+     - doorbell stream of 102-record segments with two stores, whose last
        record is the continued first record of a CSR instruction, a 40-cycle
        pause after it and after the record that ends the instruction, a line
        fill of the last store's line in the first pause, ``IDLE_CLOSE`` 8

@@ -1962,8 +1962,8 @@ module tb_top;
 
   // Doorbell pauses that fall inside a two-record CSR instruction, with a line fill of the last
   // store's line. The model must see the held-read and the idle condition met inside at least
-  // +split_min of them and a held-read close in as many of the pauses that follow the
-  // instruction. It checks every close against the design.
+  // +split_min of them, and predict at least as many held-read closes once the instructions
+  // have ended. It checks every close against the design.
   task automatic test_split_close();
     int minimum;
     if (!$value$plusargs("split_min=%d", minimum)) minimum = 8;
