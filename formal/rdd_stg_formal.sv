@@ -104,6 +104,7 @@ module rdd_stg_formal (
     vsb_drained,
     vsb_space_ok,
     rcm_slot_ok,
+    ivl_tag_room,
     rpl_ans_valid,
     rpl_ans_match,
     rpl_ans_resp,
@@ -342,6 +343,7 @@ module rdd_stg_formal (
   input wire vsb_drained;
   input wire vsb_space_ok;
   input wire rcm_slot_ok;
+  input wire ivl_tag_room;
   wire stg_rpl_req_valid;
   wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
   wire stg_rpl_issue;
@@ -564,6 +566,7 @@ module rdd_stg_formal (
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
       .rcm_slot_ok(rcm_slot_ok),
+      .ivl_tag_room(ivl_tag_room),
       .stg_rpl_req_valid(stg_rpl_req_valid),
       .stg_rpl_req(stg_rpl_req),
       .stg_rpl_issue(stg_rpl_issue),

@@ -43,7 +43,8 @@ module rdd_ivl (
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt,
-    ivl_close_evt
+    ivl_close_evt,
+    ivl_tag_room
 );
 
   `include "rdd_defs.vh"
@@ -91,6 +92,7 @@ module rdd_ivl (
   output wire ivl_special_ok;
   output wire ivl_victim_evt;
   output wire ivl_close_evt;
+  output wire ivl_tag_room;
 
   wire rdd_ivl_close_valid_r1;
   wire [RDD_TAG_W-1:0] rdd_ivl_close_tag_r1;
@@ -121,6 +123,7 @@ module rdd_ivl (
       .track_pend_empty(rdd_ivl_pend_empty),
       .track_merged_rec(rdd_ivl_merged_rec),
       .track_merged_stores(rdd_ivl_merged_stores),
+      .track_tag_room(ivl_tag_room),
       .close_valid_r1(rdd_ivl_close_valid_r1),
       .close_tag_r1(rdd_ivl_close_tag_r1),
       .close_bnd_r1(rdd_ivl_close_bnd_r1),
@@ -172,7 +175,8 @@ module rdd_ivl (
       .ivl_target_id(ivl_target_id),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
-      .ivl_victim_evt(ivl_victim_evt)
+      .ivl_victim_evt(ivl_victim_evt),
+      .ivl_tag_room(ivl_tag_room)
   );
 
 endmodule

@@ -20,6 +20,7 @@ module rdd_ivl_close (
     track_pend_empty,
     track_merged_rec,
     track_merged_stores,
+    track_tag_room,
     close_valid_r1,
     close_tag_r1,
     close_bnd_r1,
@@ -61,6 +62,7 @@ module rdd_ivl_close (
   input wire track_pend_empty;
   input wire track_merged_rec;
   input wire track_merged_stores;
+  input wire track_tag_room;
   output wire close_valid_r1;
   output wire [RDD_TAG_W-1:0] close_tag_r1;
   output wire close_bnd_r1;
@@ -152,8 +154,9 @@ module rdd_ivl_close (
   wire rdd_ivl_idle_close_r1 = (rdd_ivl_idle_run_r1 >= {1'b0, cfg_idle_close})
       & rdd_ivl_merged_stores_r1;
   // The terms of the retirement ready before its port register, so a stall for
-  // slots or store-buffer space shows at the main port one cycle after this.
-  wire rdd_ivl_stall_close_r1 = ~(rcm_slot_ok & vsb_space_ok) & ~rbk_halt_req & track_pend_empty;
+  // slots, store-buffer space or tag room shows at the main port one cycle after this.
+  wire rdd_ivl_stall_close_r1 = ~(rcm_slot_ok & vsb_space_ok & track_tag_room) & ~rbk_halt_req
+      & track_pend_empty;
   wire rdd_ivl_close_empty_r1 = ~rbk_discard & ~rdd_ivl_valid0_r1 & ~rdd_ivl_valid1_r1
       & ~track_quiet & ~stg_main_halt & rdd_ivl_merged_rec_r1
       & (rdd_ivl_held_close_r1 | rdd_ivl_idle_close_r1 | rdd_ivl_stall_close_r1);

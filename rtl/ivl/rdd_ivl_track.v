@@ -40,7 +40,8 @@ module rdd_ivl_track (
     ivl_target_id,
     ivl_pending_cnt,
     ivl_special_ok,
-    ivl_victim_evt
+    ivl_victim_evt,
+    ivl_tag_room
 );
 
   `include "rdd_defs.vh"
@@ -55,6 +56,14 @@ module rdd_ivl_track (
   // so victims, which let the target stand still, stop once the span gets close.
   localparam integer SPAN_RAW = (1 << RDD_TAG_W) - 10;
   localparam [RDD_TAG_W-1:0] VICTIM_SPAN = (SPAN_RAW < 2) ? 2 : SPAN_RAW[RDD_TAG_W-1:0];
+
+  // Drops by a full list have no such limit, so retirement stops instead once the
+  // open tag leads by more than ROOM_SPAN. Records already past the port still close
+  // up to three intervals after the decision, so the lead never passes ROOM_SPAN + 4.
+  // Without a mismatch the full build leads by 9 at most (a victim at VICTIM_SPAN and
+  // three closes before the next compare), so it never stalls here.
+  localparam integer ROOM_RAW = (1 << RDD_TAG_W) - 6;
+  localparam [RDD_TAG_W-1:0] ROOM_SPAN = ROOM_RAW[RDD_TAG_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -92,6 +101,7 @@ module rdd_ivl_track (
   output reg [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   output reg ivl_special_ok;
   output reg ivl_victim_evt;
+  output reg ivl_tag_room;
 
   // Pending list, oldest in entry 0
   reg [RDD_PENDING-1:0] rdd_ivl_pend_valid_q;
@@ -336,6 +346,7 @@ module rdd_ivl_track (
       ivl_pending_cnt <= {RDD_PEND_CNT_W{1'b0}};
       ivl_special_ok <= 1'b0;
       ivl_victim_evt <= 1'b0;
+      ivl_tag_room <= 1'b1;
     end else begin
       rdd_ivl_pend_valid_q <= rdd_ivl_pend_valid_n;
       rdd_ivl_pend_has_ckpt_q <= rdd_ivl_pend_has_ckpt_n;
@@ -363,6 +374,7 @@ module rdd_ivl_track (
       ivl_free_valid <= rdd_ivl_free_n != {RDD_CKPTS{1'b0}};
       ivl_free_mask <= rdd_ivl_free_n;
       ivl_victim_evt <= rdd_ivl_victim | rdd_ivl_forced;
+      ivl_tag_room <= rdd_ivl_span <= ROOM_SPAN;
 
       // target
       ivl_commit_valid <= rdd_ivl_target_move;

@@ -197,6 +197,7 @@ module rdd_stg (
     vsb_drained,
     vsb_space_ok,
     rcm_slot_ok,
+    ivl_tag_room,
     stg_rpl_req_valid,
     stg_rpl_req,
     stg_rpl_issue,
@@ -421,6 +422,7 @@ module rdd_stg (
   input wire vsb_drained;
   input wire vsb_space_ok;
   input wire rcm_slot_ok;
+  input wire ivl_tag_room;
   output wire stg_rpl_req_valid;
   output wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
   output wire stg_rpl_issue;
@@ -814,8 +816,8 @@ module rdd_stg (
   );
 
   // Input bundle and checker delay line
-  wire ret_ready_d = vsb_space_ok & rcm_slot_ok & !rbk_halt_req & !rbk_busy & !err_uncorr &
-                     !stc_st_active;
+  wire ret_ready_d = vsb_space_ok & rcm_slot_ok & ivl_tag_room & !rbk_halt_req & !rbk_busy &
+                     !err_uncorr & !stc_st_active;
   wire [RDD_IRQ_W-1:0] irq_d = rpl_replay_pending ? {RDD_IRQ_W{1'b0}} : irq_q;
 
   rdd_stg_bundle u_bundle (

@@ -462,6 +462,7 @@ module rdd_top (
   wire ivl_special_ok;
   wire ivl_victim_evt;
   wire ivl_close_evt;
+  wire ivl_tag_room;
 
   // Slot supply
   wire [2*RDD_SLOT_W-1:0] rcm_slot_r2;
@@ -739,6 +740,7 @@ module rdd_top (
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
       .rcm_slot_ok(rcm_slot_ok),
+      .ivl_tag_room(ivl_tag_room),
       .stg_rpl_req_valid(stg_rpl_req_valid),
       .stg_rpl_req(stg_rpl_req),
       .stg_rpl_issue(stg_rpl_issue),
@@ -829,7 +831,8 @@ module rdd_top (
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .ivl_tag_room(ivl_tag_room)
   );
 
   rdd_rcm u_rcm (
