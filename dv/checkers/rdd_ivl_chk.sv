@@ -27,7 +27,8 @@ module rdd_ivl_chk (
     ivl_victim_evt,
     ivl_close_evt,
     track_merged_q,
-    track_pend_valid_q
+    track_pend_valid_q,
+    open_tag_q
 );
 
   `include "rdd_defs.vh"
@@ -60,8 +61,11 @@ module rdd_ivl_chk (
   input wire ivl_close_evt;
   input wire [2:0] track_merged_q;
   input wire [RDD_PENDING-1:0] track_pend_valid_q;
+  input wire [RDD_TAG_W-1:0] open_tag_q;
 
   localparam TW = RDD_TAG_W;
+  // Largest lead of the open tag over the target's that the tag-room stall allows
+  localparam int TAG_LEAD_MAX = (1 << TW) - 2;
 
   // Record of the closing cycle, one stage behind the decision
   reg [2*RDD_REC_W-1:0] rec_r2;
@@ -128,6 +132,10 @@ module rdd_ivl_chk (
   a_tag_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       closing && ivl_target_valid |-> ivl_close_tag_r2 != ivl_target_tag);
+  // Before the first target the lead counts from the reset value of the target tag
+  a_tag_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      TW'(open_tag_q - ivl_target_tag) != '0 && TW'(open_tag_q - ivl_target_tag) <= TAG_LEAD_MAX);
 
   // pending list and rows
   a_pending_bound :
@@ -217,5 +225,6 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .track_merged_q({
       u_track.rdd_ivl_merged_instr_q, u_track.rdd_ivl_merged_stores_q, u_track.rdd_ivl_merged_rec_q
     }),
-    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q)
+    .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q),
+    .open_tag_q(u_close.rdd_ivl_open_tag_q)
 );

@@ -42,6 +42,7 @@ module tb_ivl_vsb;
   wire ivl_special_ok;
   wire ivl_victim_evt;
   wire ivl_close_evt;
+  wire ivl_tag_room;
 
   // Store buffer outputs
   wire vsb_lookup_hit;
@@ -96,7 +97,8 @@ module tb_ivl_vsb;
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .ivl_tag_room(ivl_tag_room)
   );
 
   rdd_vsb u_vsb (
@@ -126,6 +128,21 @@ module tb_ivl_vsb;
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr)
   );
+
+  // Retirement ready as rdd_stg registers it for the port (ready_q), and the
+  // ready of the port cycle whose records are in rec_r1 now (ready_r1)
+  logic ready_q;
+  logic ready_r1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q  <= 1'b0;
+      ready_r1 <= 1'b0;
+    end else begin
+      ready_q  <= ivl_tag_room;
+      ready_r1 <= ready_q;
+    end
+  end
 
   // Records
 
@@ -168,6 +185,7 @@ module tb_ivl_vsb;
   compare_t compares[$];
   int closes;
   int drops;
+  int stalls;
   bit store_open;
   int store_cycle;
 
@@ -206,12 +224,24 @@ module tb_ivl_vsb;
     repeat (n) @(negedge clk);
   endtask
 
+  // One retirement cycle, held back while the port's ready is low
+  task automatic retire(input logic [2*RDD_REC_W-1:0] pair);
+    @(negedge clk);
+    while (!ready_r1) begin
+      rec_r1 = '0;
+      stalls++;
+      @(negedge clk);
+    end
+    rec_r1 = pair;
+  endtask
+
   task automatic do_reset();
     rst_n = 1'b0;
     rec_r1 = '0;
     store_open = 1'b0;
     closes = 0;
     drops = 0;
+    stalls = 0;
     wait_cycles(3);
     rst_n = 1'b1;
     wait_cycles(2);
@@ -223,8 +253,7 @@ module tb_ivl_vsb;
     int target_closes;
     string outcome;
     do_reset();
-    @(negedge clk);
-    rec_r1 = {flag_rec(RDD_FLAG_BOUNDARY), alu_rec(1)};
+    retire({flag_rec(RDD_FLAG_BOUNDARY), alu_rec(1)});
     @(negedge clk);
     rec_r1 = '0;
     wait_cycles(6);
@@ -234,13 +263,9 @@ module tb_ivl_vsb;
     end
 
     target_closes = closes;
-    for (int i = 0; i < run; i++) begin
-      @(negedge clk);
-      rec_r1 = {flag_rec(RDD_FLAG_BOUNDARY), flag_rec(RDD_FLAG_FENCE)};
-    end
-    @(negedge clk);
-    rec_r1 = {alu_rec(2), store_rec()};
-    store_open = 1'b1;
+    for (int i = 0; i < run; i++) retire({flag_rec(RDD_FLAG_BOUNDARY), flag_rec(RDD_FLAG_FENCE)});
+    retire({alu_rec(2), store_rec()});
+    store_open  = 1'b1;
     store_cycle = cycle;
     @(negedge clk);
     rec_r1 = '0;
@@ -250,8 +275,9 @@ module tb_ivl_vsb;
       $display("TEST FAILED: run %0d: %0d intervals still pending", run, ivl_pending_cnt);
     end
     outcome = store_open ? "kept" : "released";
-    $display("tb_ivl_vsb: %0d back-to-back closes, %0d dropped, target tag %0d, open store %s",
-             closes - target_closes, drops, ivl_target_tag, outcome);
+    $display(
+        "tb_ivl_vsb: %0d back-to-back closes, %0d dropped, %0d stall cycles, target tag %0d, open store %s",
+        closes - target_closes, drops, stalls, ivl_target_tag, outcome);
     store_open = 1'b0;
 
     // A close every cycle keeps three intervals pending, so a list of three or
@@ -259,6 +285,19 @@ module tb_ivl_vsb;
     if (RDD_PENDING >= 3 && drops != 0) begin
       errors++;
       $display("TEST FAILED: run %0d: %0d checkpoints dropped without a mismatch", run, drops);
+    end
+
+    // The open tag then leads the target by four, far from the tag-room limit
+    if (RDD_PENDING >= 3 && stalls != 0) begin
+      errors++;
+      $display("TEST FAILED: run %0d: retirement ready fell for %0d cycles", run, stalls);
+    end
+
+    // Two pending intervals let the target stand still, so a run longer than the
+    // tags can count must have stopped retirement at least once
+    if (RDD_PENDING < 3 && run >= (1 << TW) && stalls == 0) begin
+      errors++;
+      $display("TEST FAILED: run %0d: no tag-room stall", run);
     end
   endtask
 
