@@ -357,8 +357,9 @@ close, match and drop that counts in M or earlier. The close takes the
 checkpoint as it stands after the last retired record, its T is M+2 (the
 checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
-falls without halt for pool slots or for store-buffer space, and either makes
-the stall close. The close lets the next match free the old target's slots.
+falls without halt for pool slots, for store-buffer space or for tag room, and
+each of the three makes the stall close. The close lets the next match free
+the old target's slots and move the target.
 Like every close, an unmarked close never falls between the records of one
 instruction, because a checkpoint taken there would resume the core after an
 instruction that was only partly restored. The rest of the instruction still
@@ -388,6 +389,21 @@ No unmarked close is made in M while ``main_halt`` is high in M+1, or when
 M+1 is T+3 of a mismatch that starts a rollback or is uncorrectable (halt is
 high from T+4 on), so no unmarked close falls between such a mismatch and
 the ``resume`` of its rollback.
+
+Tag room keeps the interval tags from wrapping. ``main_ret_ready`` is low in
+cycle x when, after every close and match that counts in x-3 or earlier, the
+open interval's tag is more than 2^RDD_TAG_W - 6 intervals ahead of the
+target's (10 with the 4-bit tags of both builds). Before the first target the
+lead counts from the interval before the first one, and a rollback sets it to
+one before ``resume``. The closes that count in x-2, x-1 and x are still
+made, so the lead never exceeds 2^RDD_TAG_W - 2 (14). Without a mismatch the
+full build leads by at most 9 (a drop at a lead of 6 and three closes before
+the next compare), so its tag room never runs out. The reduced build runs out
+in a run of fences. There every close finds two intervals pending and drops
+the oldest, so the target stands still while the lead grows by one a cycle.
+For example, when the close that counts in cycle c makes the lead 11,
+``main_ret_ready`` is low from c+3 to c+7. The lead reaches 14 with the close
+in c+3, and the match in c+5 of the interval closed in c+2 brings it back to 2.
 
 Pool slots and drops
 ~~~~~~~~~~~~~~~~~~~~

@@ -119,6 +119,13 @@ Inter-unit signals
      - reg
      - the terms of the retirement ready before its port register; a ready
        low without a halt request makes the stall close
+   * - ``ivl_tag_room``
+     - ivl
+     - stg
+     - reg
+     - the open tag leads the target's by 10 or less in the previous cycle;
+       the fourth term of the retirement ready, and also a stall close reason
+       inside ivl
    * - ``stg_lookup_line`` / ``vsb_lookup_hit``
      - stg / vsb
      - vsb / stg

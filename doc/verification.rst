@@ -269,7 +269,7 @@ Unit pairs
 
 A few corners sit between two checkpoint-side units and need both RTL units
 in one testbench, with the rest of the block replaced by a small model of its
-timing. Each test takes its expected outcome from ``interface.rst``. The three
+timing. Each test takes its expected outcome from ``interface.rst``. The two
 that fail on the current RTL are listed in ``dv/known_failures.txt``.
 
 .. list-table::
@@ -296,10 +296,13 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        one before
    * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
      - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
-       8 to 39 cycles that each retire a fence and the next boundary record,
-       then a store in an interval that never closes
-     - the store is never released, and the full build drops no checkpoint.
-       The reduced build fails from 16 closes on
+       8 to 39 retirement cycles that each retire a fence and the next
+       boundary record, then a store in an interval that never closes. Records
+       wait while ``ivl_tag_room``, registered as ``rdd_stg`` does, holds the
+       port's ready low
+     - the store is never released and the open tag never leads the target by
+       more than 14 (``a_tag_lead``). The full build drops no checkpoint and
+       never stalls, and the reduced build stalls in every run of 16 or more
    * - ``unit/rcm_ready``
      - ``rdd_rcm`` and ``rdd_cps``. Every entry written twice with a
        checkpoint between, then 1,500 cycles of two writes into the even group
