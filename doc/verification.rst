@@ -301,8 +301,10 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        wait while ``ivl_tag_room``, registered as ``rdd_stg`` does, holds the
        port's ready low
      - the store is never released and the open tag never leads the target by
-       more than 14 (``a_tag_lead``). The full build drops no checkpoint and
-       never stalls, and the reduced build stalls in every run of 16 or more
+       more than 14 (``a_tag_lead``). The port's ready equals the tag-room
+       rule, applied by the testbench to its own pending list, in every
+       cycle. The full build drops no checkpoint and never stalls, and the
+       reduced build stalls in every run of 16 or more
    * - ``unit/rcm_ready``
      - ``rdd_rcm`` and ``rdd_cps``. Every entry written twice with a
        checkpoint between, then 1,500 cycles of two writes into the even group

@@ -218,6 +218,60 @@ module tb_ivl_vsb;
     end
   end
 
+  // Tag-room model. The pending list, target and open interval follow the
+  // interval rules, with no drop other than by a full list, and give the port
+  // ready of three cycles later.
+
+  int model_list[$];
+  int model_open;
+  int model_target;
+  logic [2:0] ready_due;
+  int since_reset;
+
+  function automatic bit closes_on(input logic [2*RDD_REC_W-1:0] pair);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (pair[lane*RDD_REC_W+RDD_REC_VALID_BIT] &&
+          pair[lane*RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_BOUNDARY])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_list.delete();
+      model_open = 0;
+      model_target = -1;
+      ready_due = 3'b111;
+      since_reset = 0;
+    end else begin
+      bit matched;
+
+      if (since_reset > 0 && ready_q != ready_due[0]) begin
+        errors++;
+        $display("TEST FAILED: cycle %0d: retirement ready %0b, expected %0b", cycle, ready_q,
+                 ready_due[0]);
+      end
+      since_reset++;
+
+      // match before close
+      matched = 1'b0;
+      if (sig_cmp_valid && model_list.size() > 0 && TW'(model_list[0]) == sig_cmp_tag) begin
+        model_target = model_list.pop_front();
+        matched = 1'b1;
+      end
+
+      // a full list merges its oldest interval into the next
+      if (closes_on(rec_r1)) begin
+        if (model_list.size() == RDD_PENDING && !matched) void'(model_list.pop_front());
+        model_list.push_back(model_open);
+        model_open++;
+      end
+
+      ready_due = {model_open - model_target <= (1 << TW) - 6, ready_due[2:1]};
+    end
+  end
+
   // Helpers
 
   task automatic wait_cycles(input int n);
