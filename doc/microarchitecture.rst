@@ -123,9 +123,9 @@ Inter-unit signals
      - ivl
      - stg
      - reg
-     - the open tag leads the target's by 10 or less in the previous cycle;
-       the fourth term of the retirement ready, and also a stall close reason
-       inside ivl
+     - the open tag led the target's by 10 or less in the previous cycle; a
+       term of the retirement ready like ``rcm_slot_ok``, and inside ivl a
+       third reason for the stall close
    * - ``stg_lookup_line`` / ``vsb_lookup_hit``
      - stg / vsb
      - vsb / stg
