@@ -194,6 +194,13 @@ Inter-unit signals
      - reg
      - the terms of the retirement ready before its port register; a ready
        low without a halt request makes the stall close
+   * - ``ivl_tag_room``
+     - ivl
+     - stg
+     - reg
+     - the open tag led the target's by 10 or less in the previous cycle; a
+       term of the retirement ready like ``rcm_slot_ok``, and inside ivl a
+       third reason for the stall close
    * - ``stg_lookup_line`` / ``vsb_lookup_hit``
      - stg / vsb
      - vsb / stg
