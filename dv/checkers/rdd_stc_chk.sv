@@ -108,12 +108,12 @@ module rdd_stc_chk (
       config_word
   ) && $stable(
       lock
-  ) && (stc_fault_clear == 4'd0)));
+  )));
 
+  // The clear is driven in the access phase of its own write
   a_fault_clear_from_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (stc_fault_clear != 4'd0) |-> $past(
-      write_done && !pslverr && paddr == RDD_REG_FAULT
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) (stc_fault_clear != 4'd0) |->
+      (write_done && !pslverr && paddr == RDD_REG_FAULT && stc_fault_clear == pwdata[3:0]));
 
   // Self-test outputs
   a_inject_active :

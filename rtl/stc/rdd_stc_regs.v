@@ -74,7 +74,7 @@ module rdd_stc_regs (
   output reg [3:0] cfg_irq_en;
   output reg lock;
   output reg st_request;
-  output reg [3:0] fault_clear;
+  output wire [3:0] fault_clear;
 
   // Write targets
   localparam WR_CTRL = 0;
@@ -272,7 +272,6 @@ module rdd_stc_regs (
       cfg_irq_en <= IRQ_EN_RESET;
       lock <= 1'b0;
       st_request <= 1'b0;
-      fault_clear <= 4'd0;
     end else begin
       if (rdd_stc_we[WR_IVL_LEN]) begin
         cfg_ivl_len <= pwdata[10:0];
@@ -295,9 +294,12 @@ module rdd_stc_regs (
       if (rdd_stc_we[WR_CTRL] & pwdata[1]) begin
         lock <= 1'b1;
       end
-      st_request  <= rdd_stc_we[WR_CTRL] & pwdata[0];
-      fault_clear <= rdd_stc_we[WR_FAULT] ? pwdata[3:0] : 4'd0;
+      st_request <= rdd_stc_we[WR_CTRL] & pwdata[0];
     end
   end
+
+  // The FAULT clear leaves in the access phase, so the status bits change on the same edge as a
+  // configuration register and the read right behind the write already sees them cleared.
+  assign fault_clear = rdd_stc_we[WR_FAULT] ? pwdata[3:0] : 4'd0;
 
 endmodule

@@ -569,6 +569,8 @@ INV_DEPTH+1
     end
   end
 
-  assign stg_fabric_idle = fabric_idle_q;
+  // The flag above lags a new request by a cycle, so the registered fabric
+  // valids close that gap without putting the counters on the output path.
+  assign stg_fabric_idle = fabric_idle_q & !ar_valid_q & aw_empty & w_empty;
 
 endmodule

@@ -455,7 +455,9 @@ module tb_stg_fabric;
              writes_out
              ));
       if (reads_out == 0 && !rd_room) fail("rd_room low with no read outstanding");
-      if (stg_fabric_idle != idle_d2) fail($sformatf("stg_fabric_idle %0b", stg_fabric_idle));
+      if (stg_fabric_idle != (idle_d2 && fab_ar_expect.size() == 0 && aw_queued == 0 &&
+                              w_queued == 0))
+        fail($sformatf("stg_fabric_idle %0b", stg_fabric_idle));
       if (stg_rel_bvalid != rel_b_due || (rel_b_due && stg_rel_berr != rel_b_err))
         fail("store write response not reported in the next cycle");
       if (!rel_b_due && stg_rel_berr) fail("stg_rel_berr without a response");
@@ -653,7 +655,8 @@ module tb_stg_fabric;
         b_expect.delete();
       end
       if (b_expect.size() >= 2 && !b_pop_on) n_b_full++;
-      // The idle flag is registered from the counts of the cycle before
+      // The idle flag is registered from the counts of the cycle before and
+      // cleared at once by a request valid on the fabric port
       idle_d2 = idle_d1;
       idle_d1 = reads_out == 0 && writes_out == 0 && stores_out == 0 && aw_queued == 0 &&
           w_queued == 0;
