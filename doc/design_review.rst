@@ -82,7 +82,7 @@ First review
      - After uncorrectable, owed write beats are sent and responses drained
        until idle. ``fabric_idle`` is given and reset is allowed only with
        the fabric or while idle.
-     - ``no_target``, ``fault_in_rollback``, ``reset``
+     - ``no_target``, ``fault_in_rollback``, ``reset``, ``unit/stg_fabric_idle``
    * - 8
      - A fence after a retire bubble, or a device request, closed the interval
        after its last record had already retired, so rollback could not start

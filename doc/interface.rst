@@ -31,7 +31,11 @@ is high to both cores. No port accepts a transfer in reset.
 The block must be reset together with the fabric, or only while
 ``fabric_idle`` is high. A reset with fabric transactions outstanding is
 outside this specification, because a late response could be taken as the
-answer to a new request. After reset release the boot self-test runs with both
+answer to a new request. ``fabric_idle`` is low in every cycle in which
+``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` is high, a transaction is
+outstanding or a write beat is owed, so it can be sampled in any cycle. Once
+the port has nothing left, it rises in the second cycle after the last
+response handshake. After reset release the boot self-test runs with both
 cores held in halt. Halt then falls without a resume pulse and the cores start
 from their own reset state. A transfer offered on any port in the first cycle
 after reset release is either accepted under the normal rules or held off by a
@@ -112,8 +116,11 @@ width times two lanes.
 
 A request is a device access when ``AxCACHE[1]`` (modifiable) is 0. The
 atomic opcodes in ``awuser`` are 1 swap, 2 add, 3 xor, 4 and, 5 or, 6 min, 7
-max, 8 minu, 9 maxu. An atomic returns the old value on R with the AW's ID and
-then a B.
+max, 8 minu, 9 maxu. An atomic returns the old value on R and a B, both with
+the AW's ID. The two channels are independent. From the fabric they reach the
+core in the order the fabric returns them, and an answer from the replay log
+makes ``rvalid`` and ``bvalid`` rise in the same cycle, so the core must take
+them in either order.
 
 .. list-table:: Other core-side ports (per core, outputs unless stated)
    :header-rows: 1
@@ -229,7 +236,19 @@ The cores must follow these rules. The testbench core models obey them.
    also retire with their store fields (for the signature) but are not
    buffered, because they went out on AXI.
 6. A fence does not complete, and no younger load executes, until
-   ``st_drained`` is high.
+   ``st_drained`` is high. ``st_drained`` falls exactly three cycles after a
+   buffered store's record is on the core's own retirement port (a main
+   record in cycle P drops ``main_st_drained`` in P+3 and
+   ``chk_st_drained`` in P+5), so the core must not take a high
+   ``st_drained`` as covering a store until that third cycle. Reads on the
+   fabric do not depend on this. The store buffer counts the entries older
+   than the youngest fence record until their write responses return, and
+   ``rdd_stg`` holds the head read back from the fabric while that count is
+   not zero (the fence rule of the fabric port). The hold starts three cycles
+   after the fence record, and a read that the main core issues in the fence
+   record's cycle or later reaches the head six cycles after it at the
+   earliest. A load answered from the core's own cache
+   sees no such hold, so for it the core must keep the three-cycle rule.
 7. On halt the core stops retiring and issuing requests, abandons its
    outstanding transactions (it takes no response from then until resume),
    and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
@@ -685,9 +704,19 @@ allowed after lock. ``pprot`` is ignored.
 A new ``IVL_LEN`` applies to the records retired from the cycle of the
 write's access phase on. Earlier records count against the old length.
 
-A self-test request made during a self-test runs after it, and one made while
-the pair is uncorrectable is dropped. ``STATUS`` bit 2 covers the wait for the
-halt as well as the test itself. The boot self-test takes about 36 cycles
+A read sees every earlier write, including one whose access phase is in the
+cycle right before the read's setup phase. A self-test request made during a
+self-test runs after it, and one made while the pair is uncorrectable is
+dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
+phase and covers the wait for the halt as well as the test itself. A dropped
+request never shows in it. Bit 0 falls two cycles after bit 2 rises, when the
+halt is raised.
+
+A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
+access phase, like a write to any other register, so the bit and its fault
+output read 0 from the next cycle on. An event that sets the bit on that same
+edge wins, and the bit stays set. For example, a write error whose status bit
+would be set in the cycle after the clear's access phase is kept. The boot self-test takes about 36 cycles
 from reset release.
 
 .. list-table::

@@ -75,7 +75,12 @@ through ``core_ar_valid`` / ``core_ar_ready`` and ``core_aw_valid`` /
 for special writes and released stores, and per-ID counts of outstanding core
 reads and writes. The counts decide which responses are dropped after a halt,
 and their totals give ``core_idle`` (nothing outstanding) and ``rd_room``
-(fewer than 8 reads outstanding) back to the issue stage.
+(fewer than 8 reads outstanding) back to the issue stage. ``fabric_idle`` is
+a flop set from these totals, the released-store count and the empty AW and W
+queues. That flop lags a new request by one cycle, so its output is also
+gated with the AR register's valid and the two queues' empty flags, which are
+all registered. The flag therefore falls in the first cycle a request is valid
+on the fabric port, and no counter sits on the output path.
 
 The master takes three rules on these inputs for granted. The issue stage
 keeps all of them by construction. The third also needs a fabric that

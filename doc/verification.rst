@@ -122,6 +122,12 @@ responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
 are answered from the log.
 
+The model only checks that ``st_drained`` never claims an old store has
+drained. Its exact latency (three cycles at the main port, five at the
+checker's) is asserted in every top-level run of ``make test`` by
+``a_drained_falls_after_store`` and ``a_drained_falls_only_after_store`` in
+``dv/checkers/rdd_top_chk.sv``.
+
 Where the interface leaves a case open that changes a prediction, the model
 prints it and fails the run instead of picking a reading. Two such cases are
 known. The first is a close whose pending list is full by one count and not
@@ -515,15 +521,13 @@ specification.
      - one read, one released store and one exclusive store on an idle
        port, with the fabric ready and then stalling. ``fabric_idle`` must be
        low in every cycle where a request is valid on the fabric port, a
-       write beat is owed or a response is missing. It fails (see
-       ``dv/known_failures.txt``).
+       write beat is owed or a response is missing.
    * - ``unit/stc_apb``
      - back-to-back APB transfers to ``rdd_stc`` with ``rdd_err`` behind
        it, the next setup phase in the cycle after each access: reads right
        behind configuration writes, writes right behind the lock, reserved
        bits of ``CTRL`` under the lock, and reads of ``STATUS`` and ``FAULT``
-       right behind a self-test request and a fault clear. The last two fail
-       (see ``dv/known_failures.txt``).
+       right behind a self-test request and a fault clear.
    * - ``unit/rpl_wait``
      - a replayed request reaches ``rdd_rpl`` from three cycles before to two
        cycles after the response of the entry it matches, which is still

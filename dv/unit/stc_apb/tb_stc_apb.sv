@@ -305,13 +305,14 @@ module tb_stc_apb;
     expect_read(results[7], 32'hFFFF_FFFF, RDD_IDLE_CLOSE_RESET,
                 "IDLE_CLOSE after a refused write");
 
-    // A self-test request is visible in STATUS bit 2 from the next transfer on
+    // A self-test request is visible in STATUS bit 2 from the next transfer on, and bit 0 falls
+    // with the halt two cycles later
     $display("[%0t] self-test request, then STATUS", $time);
     xfers = '{wr(RDD_REG_CTRL, 32'h1), rd(RDD_REG_STATUS), rd(RDD_REG_STATUS)};
     burst(xfers, results);
     expect_ok(results[0], "self-test request");
     expect_read(results[1], 32'h4, 32'h4, "STATUS right after the self-test request");
-    expect_read(results[2], 32'h4, 32'h4, "STATUS two transfers after the self-test request");
+    expect_read(results[2], 32'h5, 32'h4, "STATUS two transfers after the self-test request");
     wait_idle(300);
 
     // Lock, then writes in the very next transfers
