@@ -527,7 +527,11 @@ specification.
        it, the next setup phase in the cycle after each access: reads right
        behind configuration writes, writes right behind the lock, reserved
        bits of ``CTRL`` under the lock, and reads of ``STATUS`` and ``FAULT``
-       right behind a self-test request and a fault clear.
+       right behind a self-test request and a fault clear. A write error is
+       then swept from six cycles before to three cycles after the clear's
+       access phase. The errors must split into cleared and kept at one
+       offset, and the first kept one must already show in the read right
+       behind the clear.
    * - ``unit/rpl_wait``
      - a replayed request reaches ``rdd_rpl`` from three cycles before to two
        cycles after the response of the entry it matches, which is still

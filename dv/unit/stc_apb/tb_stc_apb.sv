@@ -277,6 +277,19 @@ module tb_stc_apb;
   xfer_t   xfers  [$];
   result_t results[$];
 
+  // Write-error offsets from the clear's access phase
+  localparam int SWEEP_FIRST = -6;
+  localparam int SWEEP = 10;
+  localparam int SWEEP_LEAD = 4;
+
+  task automatic pulse_write_error(input int delay);
+    repeat (delay) @(negedge clk);
+    wr_err_valid = 1'b1;
+    wr_err_addr  = 40'h00_8000_1240;
+    @(negedge clk);
+    wr_err_valid = 1'b0;
+  endtask
+
   initial begin
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -369,6 +382,52 @@ module tb_stc_apb;
     expect_read(results[3], 32'hF, 32'h0, "FAULT two transfers after its clear");
     if (err_uncorr || err_fault_status[2:0] != 3'b000)
       fail("a self-test or the write error raised another fault");
+
+    // A write error swept across the clear. Early ones are cleared, later ones stay set, and the
+    // first one kept must already show in the read right behind the clear (a set on the clear's
+    // own edge wins).
+    $display("[%0t] write error swept across a FAULT clear", $time);
+    begin
+      bit right_after[SWEEP];
+      bit kept[SWEEP];
+      int first_kept = -1;
+      for (int k = 0; k < SWEEP; k++) begin
+        pulse_write_error(0);
+        repeat (6) @(negedge clk);
+        xfers = '{wr(RDD_REG_FAULT, 32'h8), rd(RDD_REG_FAULT), rd(RDD_REG_FAULT)};
+        // The burst's access phase starts SWEEP_LEAD + 2 negedges after the fork
+        fork
+          begin
+            repeat (SWEEP_LEAD) @(negedge clk);
+            burst(xfers, results);
+          end
+          pulse_write_error(SWEEP_LEAD + 2 + k + SWEEP_FIRST);
+        join
+        repeat (6) @(negedge clk);
+        right_after[k] = results[1].rdata[3];
+        xfers = '{rd(RDD_REG_FAULT)};
+        burst(xfers, results);
+        kept[k] = results[0].rdata[3];
+        if (kept[k] && first_kept < 0) first_kept = k;
+        $display(
+            "  error pulse %0d cycles after the access phase: read behind the clear %0b, later %0b",
+            k + SWEEP_FIRST, right_after[k], kept[k]);
+      end
+      if (first_kept <= 0) fail("no write error in the sweep was cleared");
+      for (int k = 0; k < SWEEP; k++) begin
+        if (first_kept >= 0 && kept[k] != (k >= first_kept))
+          fail($sformatf("write error %0d cycles from the clear kept %0b", k + SWEEP_FIRST, kept[k]
+               ));
+        if (first_kept >= 0 && k < first_kept && right_after[k])
+          fail($sformatf(
+               "cleared write error %0d cycles from the clear still read behind it", k + SWEEP_FIRST
+               ));
+      end
+      if (first_kept >= 0 && !right_after[first_kept])
+        fail("the write error set on the edge of the clear did not show in the read behind it");
+      xfers = '{wr(RDD_REG_FAULT, 32'h8)};
+      burst(xfers, results);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
