@@ -247,8 +247,8 @@ The cores must follow these rules. The testbench core models obey them.
    not zero (the fence rule of the fabric port). The hold starts three cycles
    after the fence record, and a read that the main core issues in the fence
    record's cycle or later reaches the head six cycles after it at the
-   earliest. A load answered from the core's own cache
-   sees no such hold, so for it the core must keep the three-cycle rule.
+   earliest. A load answered from the core's own cache sees no such hold, so
+   for it the core must keep the three-cycle rule.
 7. On halt the core stops retiring and issuing requests, abandons its
    outstanding transactions (it takes no response from then until resume),
    and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
@@ -710,14 +710,13 @@ self-test runs after it, and one made while the pair is uncorrectable is
 dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
 phase and covers the wait for the halt as well as the test itself. A dropped
 request never shows in it. Bit 0 falls two cycles after bit 2 rises, when the
-halt is raised.
+halt is raised. The boot self-test takes about 36 cycles from reset release.
 
 A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
 access phase, like a write to any other register, so the bit and its fault
 output read 0 from the next cycle on. An event that sets the bit on that same
 edge wins, and the bit stays set. For example, a write error whose status bit
-would be set in the cycle after the clear's access phase is kept. The boot self-test takes about 36 cycles
-from reset release.
+would be set in the cycle after the clear's access phase is kept.
 
 .. list-table::
    :header-rows: 1
