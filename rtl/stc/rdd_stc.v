@@ -129,6 +129,8 @@ module rdd_stc (
     rdd_stc_status = {RDD_APB_DATA_W{1'b0}};
     rdd_stc_status[0] = stc_boot_done & ~stc_st_halt & ~rbk_busy & ~err_uncorr;
     rdd_stc_status[1] = rbk_busy;
+    // The request reaches the sequencer a cycle after its write, so it shows here meanwhile. An
+    // uncorrectable pair drops requests, and then only a test already injecting shows.
     rdd_stc_status[2] = (rdd_stc_st_busy | rdd_stc_st_request) & (stc_st_active | ~err_uncorr);
     rdd_stc_status[3] = err_uncorr;
     rdd_stc_status[4] = ivl_target_recoverable;
