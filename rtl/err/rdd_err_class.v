@@ -232,9 +232,13 @@ module rdd_err_class (
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
       rdd_err_freeze_q <= rdd_err_rec_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
           (rdd_err_freeze_q & ~rbk_done);
+      // The target id wraps, so we forget the last target as soon as the id
+      // leaves it. A later wrap back to the same value is then a new target.
       if (rdd_err_rec_evt) begin
         rdd_err_last_valid_q <= 1'b1;
         rdd_err_last_id_q <= ivl_target_id;
+      end else if (ivl_target_id != rdd_err_last_id_q) begin
+        rdd_err_last_valid_q <= 1'b0;
       end
     end
   end
