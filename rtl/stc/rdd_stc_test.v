@@ -45,7 +45,7 @@ module rdd_stc_test (
   input wire err_uncorr;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output reg stc_sig_test;
-  output reg stc_st_active;
+  output wire stc_st_active;
   output reg stc_st_halt;
   output reg stc_boot_done;
   output reg stc_st_miss;
@@ -84,11 +84,20 @@ module rdd_stc_test (
   reg rdd_stc_ok_q;
   reg [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_seen_q;
   reg rdd_stc_sig_seen_q;
+  reg rdd_stc_active_q;
 
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
   wire rdd_stc_pending_zero = (ivl_pending_cnt == {RDD_PEND_CNT_W{1'b0}});
   wire rdd_stc_ready = rbk_halted & ~rbk_busy & rdd_stc_pending_zero;
+
+  // Rollback beside a test start
+  // A recovered mismatch classified in the cycle we take rdd_stc_ready starts
+  // its rollback in the lead cycle, where rbk_halted then drops. We give the
+  // start back and wait for the rollback to resume, and the mask is dropped in
+  // that same cycle so the rollback never sees the test.
+  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q & ~rbk_halted;
+  assign stc_st_active = rdd_stc_active_q & ~rdd_stc_lead_abort;
 
   // Cycle checks
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_expect = (rdd_stc_slot_q == SLOT_FLAG) ?
@@ -114,7 +123,7 @@ module rdd_stc_test (
       rdd_stc_sig_seen_q <= 1'b0;
       stc_cmp_inject <= {RDD_CMP_GROUPS{1'b0}};
       stc_sig_test <= 1'b0;
-      stc_st_active <= 1'b0;
+      rdd_stc_active_q <= 1'b0;
       stc_st_halt <= 1'b0;
       stc_boot_done <= 1'b0;
       stc_st_miss <= 1'b0;
@@ -135,8 +144,8 @@ module rdd_stc_test (
       case (rdd_stc_state_q)
         ST_IDLE: begin
           if (rdd_stc_boot_q) begin
-            rdd_stc_state_q <= ST_LEAD;
-            stc_st_active   <= 1'b1;
+            rdd_stc_state_q  <= ST_LEAD;
+            rdd_stc_active_q <= 1'b1;
           end else if (rdd_stc_request_q) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
@@ -152,19 +161,24 @@ module rdd_stc_test (
             rdd_stc_state_q <= ST_IDLE;
             stc_st_halt <= 1'b0;
           end else if (rdd_stc_ready) begin
-            rdd_stc_state_q <= ST_LEAD;
-            stc_st_active   <= 1'b1;
+            rdd_stc_state_q  <= ST_LEAD;
+            rdd_stc_active_q <= 1'b1;
           end
         end
 
         // One quiet cycle with the mask up before the first injection
         ST_LEAD: begin
-          rdd_stc_state_q <= ST_CMP;
-          rdd_stc_group_q <= {GROUP_W{1'b0}};
-          rdd_stc_slot_q <= {SLOT_W{1'b0}};
-          rdd_stc_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
-          rdd_stc_sig_seen_q <= 1'b0;
-          stc_cmp_inject <= {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1};
+          if (rdd_stc_lead_abort) begin
+            rdd_stc_state_q  <= ST_WAIT;
+            rdd_stc_active_q <= 1'b0;
+          end else begin
+            rdd_stc_state_q <= ST_CMP;
+            rdd_stc_group_q <= {GROUP_W{1'b0}};
+            rdd_stc_slot_q <= {SLOT_W{1'b0}};
+            rdd_stc_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+            rdd_stc_sig_seen_q <= 1'b0;
+            stc_cmp_inject <= {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1};
+          end
         end
 
         ST_CMP: begin
@@ -191,7 +205,7 @@ module rdd_stc_test (
           if (rdd_stc_sig_cnt_q == SIG_LAST) begin
             rdd_stc_state_q <= ST_FINISH;
             rdd_stc_sig_seen_q <= rdd_stc_ok_q & rdd_stc_sig_hit;
-            stc_st_active <= 1'b0;
+            rdd_stc_active_q <= 1'b0;
             stc_st_end <= 1'b1;
             stc_st_miss <= ~((&rdd_stc_cmp_seen_q) & rdd_stc_ok_q & rdd_stc_sig_hit);
             if (rdd_stc_boot_q) begin

@@ -304,19 +304,32 @@ module tb_rbk_stc;
     fault_flags = '0;
   endtask
 
-  // A self-test request, and `offset` cycles later an output mismatch. A
-  // second mismatch after the discard, while both cores are still halted for
-  // the restore, must be uncorrectable whenever the first one was recovered.
-  task automatic run_offset(input int offset, output bit raced);
+  // The test and a rollback never run together
+  int overlaps;
+  int last_resume;
+  always @(negedge clk) begin
+    if (rst_n && stc_st_active && (rbk_busy || err_rollback_start)) overlaps++;
+    if (rst_n && rbk_resume) last_resume = cycle;
+  end
+
+  // A self-test request, and `offset` cycles later an output mismatch. When
+  // the mismatch is recovered, either a second mismatch follows after the
+  // discard, while both cores are still halted for the restore, and must be
+  // uncorrectable, or the rollback runs to its end and the waiting test must
+  // run after its resume.
+  task automatic run_offset(input int offset, input bit second_fault, output bit raced);
     int guard;
     bit recovered;
+    bit waiting;
     int test_start;
     int busy_start;
+    int resume_cycle;
     string outcome;
     bit done_seen;
     bit test_done_seen;
 
     do_reset();
+    overlaps   = 0;
     st_request = 1'b1;
     @(negedge clk);
     st_request = 1'b0;
@@ -327,49 +340,77 @@ module tb_rbk_stc;
     test_start = -1;
     busy_start = -1;
     recovered = 1'b0;
+    waiting = 1'b0;
     guard = 0;
     while (!rbk_discard && !err_uncorr && guard < 200) begin
       if (stc_st_active && test_start < 0) test_start = cycle;
       if (rbk_busy && busy_start < 0) busy_start = cycle;
-      if (err_rollback_start) recovered = 1'b1;
+      if (err_rollback_start && !recovered) begin
+        recovered = 1'b1;
+        // pair already halted for the test, which would start at once
+        waiting   = st_busy && main_halt_ack_q && chk_halt_ack_q;
+      end
       @(negedge clk);
       guard++;
     end
-    raced = recovered && test_start >= 0;
+    raced = recovered && waiting;
     if (!recovered) begin
       // the mismatch fell inside the test and was masked, or came before the halt
       wait_cycles(150);
+      if (overlaps != 0) fail($sformatf("offset %0d: self-test active during a rollback", offset));
       return;
     end
     if (guard >= 200) fail($sformatf("offset %0d: no discard after a recovered mismatch", offset));
 
-    wait_cycles(4);
-    if (!rbk_busy || !rbk_halted)
-      fail($sformatf("offset %0d: pair not halted after discard", offset));
-    pulse_fault();
-    wait_cycles(4);
-    outcome = err_uncorr ? "uncorrectable" : "missed";
-    $display("tb_rbk_stc: offset %0d, self-test active from %0d, rollback busy from %0d, %s",
-             offset, test_start, busy_start, outcome);
-    if (!err_uncorr) begin
-      fail($sformatf(
-           "offset %0d: mismatch during the restore was not uncorrectable (self-test active %0d)",
-           offset,
-           stc_st_active
-           ));
+    if (second_fault) begin
+      wait_cycles(4);
+      if (!rbk_busy || !rbk_halted)
+        fail($sformatf("offset %0d: pair not halted after discard", offset));
+      pulse_fault();
+      wait_cycles(4);
+      outcome = err_uncorr ? "uncorrectable" : "missed";
+      $display("tb_rbk_stc: offset %0d, self-test active from %0d, rollback busy from %0d, %s",
+               offset, test_start, busy_start, outcome);
+      if (!err_uncorr) begin
+        fail($sformatf(
+             "offset %0d: mismatch during the restore was not uncorrectable (self-test active %0d)",
+             offset,
+             stc_st_active
+             ));
+      end
     end
 
     // both sequences must still finish
     done_seen = 0;
     test_done_seen = 0;
+    resume_cycle = -1;
     for (int i = 0; i < 150; i++) begin
       done_seen |= rbk_done;
       test_done_seen |= stc_st_end;
+      if (rbk_done && resume_cycle < 0) resume_cycle = last_resume;
+      if (stc_st_active && test_start < 0) test_start = cycle;
       @(negedge clk);
     end
     if (!err_uncorr && !done_seen) fail($sformatf("offset %0d: rollback never ended", offset));
     if (test_start >= 0 && !test_done_seen)
       fail($sformatf("offset %0d: self-test never ended", offset));
+    if (!second_fault) begin
+      $display("tb_rbk_stc: offset %0d, rollback resume in %0d, self-test active from %0d%s",
+               offset, resume_cycle, test_start, waiting ? ", test was waiting" : "");
+      if (test_start < 0)
+        fail($sformatf("offset %0d: self-test never ran after the rollback", offset));
+      else if (test_start <= resume_cycle)
+        fail($sformatf(
+             "offset %0d: self-test started in %0d, before the resume in %0d",
+             offset,
+             test_start,
+             resume_cycle
+             ));
+      if (!test_done_seen || !st_pass)
+        fail($sformatf("offset %0d: self-test did not pass", offset));
+    end
+    if (overlaps != 0)
+      fail($sformatf("offset %0d: self-test active in %0d cycles of a rollback", offset, overlaps));
   endtask
 
   initial begin
@@ -377,17 +418,18 @@ module tb_rbk_stc;
     int races;
     races = 0;
     for (int offset = 0; offset < 16; offset++) begin
-      run_offset(offset, raced);
+      run_offset(offset, 1'b1, raced);
       races += raced;
+      run_offset(offset, 1'b0, raced);
     end
-    if (races == 0) fail("no offset started the self-test and a rollback together");
+    if (races == 0) fail("no offset started a rollback while the halted pair waited for the test");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 
   initial begin
-    #100000;
+    #200000;
     $display("TEST FAILED: timeout");
     $finish;
   end
