@@ -7,9 +7,10 @@ module rdd_err (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
-    ivl_target_recoverable,
-    ivl_target_tag,
+    ivl_target_recoverable_n,
+    ivl_target_tag_n,
     ivl_target_id,
+    ivl_target_advance,
     ivl_victim_evt,
     ivl_close_evt,
     rbk_busy,
@@ -61,9 +62,10 @@ module rdd_err (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
-  input wire ivl_target_recoverable;
-  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire ivl_target_recoverable_n;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag_n;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  input wire ivl_target_advance;
   input wire ivl_victim_evt;
   input wire ivl_close_evt;
   input wire rbk_busy;
@@ -128,9 +130,10 @@ module rdd_err (
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable(ivl_target_recoverable),
-      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_recoverable_n(ivl_target_recoverable_n),
+      .ivl_target_tag_n(ivl_target_tag_n),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_advance(ivl_target_advance),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halt_timeout(rbk_halt_timeout),

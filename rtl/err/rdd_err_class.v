@@ -1,8 +1,10 @@
 // Error classification.
 // Every detection arrives in T+2 and is classified in that cycle from a few
-// registered facts (rollback running, after-effect window, target, the previous
-// rollback's target id and the escalation state), so the rollback start, the
-// sticky uncorrectable flag and the status set vector all take effect in T+3.
+// registered facts (rollback running, after-effect window, the previous
+// rollback's target and the escalation state) and from the target as it stands
+// after any match of the same cycle, which rdd_ivl gives from its next-state
+// terms. The rollback start, the sticky uncorrectable flag and the status set
+// vector all take effect in T+3.
 // The winning event of the cycle and the counter increments are registered here
 // and written into records and counters one cycle later.
 module rdd_err_class (
@@ -13,9 +15,10 @@ module rdd_err_class (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
-    ivl_target_recoverable,
-    ivl_target_tag,
+    ivl_target_recoverable_n,
+    ivl_target_tag_n,
     ivl_target_id,
+    ivl_target_advance,
     rbk_busy,
     rbk_window,
     rbk_halt_timeout,
@@ -55,9 +58,10 @@ module rdd_err_class (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
-  input wire ivl_target_recoverable;
-  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire ivl_target_recoverable_n;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag_n;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  input wire ivl_target_advance;
   input wire rbk_busy;
   input wire rbk_window;
   input wire rbk_halt_timeout;
@@ -112,7 +116,7 @@ module rdd_err_class (
     for (group = RDD_CMP_GROUPS - 1; group >= 0; group = group - 1) begin
       if (cmp_mismatch_q[group]) begin
         rdd_err_det_src = group[4:0];
-        rdd_err_det_tag = ivl_target_tag;
+        rdd_err_det_tag = ivl_target_tag_n;
       end
     end
   end
@@ -122,19 +126,22 @@ module rdd_err_class (
   // before rdd_rbk has registered them.
   wire rdd_err_in_window = rbk_window | rdd_err_start_q;
   wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q;
-  wire rdd_err_repeat = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
+  // A match in this cycle is applied before the mismatch, so a target that
+  // advances now is a new one for the repeat rule.
+  wire rdd_err_same_target = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
+  wire rdd_err_repeat = rdd_err_same_target & ~ivl_target_advance;
   wire rdd_err_esc_fresh = cfg_esc_count == 8'd1;
   wire rdd_err_escalate = rdd_err_esc_open_q ? rdd_err_esc_hit_q : rdd_err_esc_fresh;
 
   wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window;
   wire rdd_err_mm_rec = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
-      ivl_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
+      ivl_target_recoverable_n & ~rdd_err_repeat & ~rdd_err_escalate;
   wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec;
 
   reg [4:0] rdd_err_unc_src;
   always @(*) begin
     if (rdd_err_uncorr_q | rdd_err_in_rollback) rdd_err_unc_src = rdd_err_det_src;
-    else if (~ivl_target_recoverable) rdd_err_unc_src = RDD_SRC_NO_TARGET;
+    else if (~ivl_target_recoverable_n) rdd_err_unc_src = RDD_SRC_NO_TARGET;
     else if (rdd_err_repeat) rdd_err_unc_src = RDD_SRC_REPEAT;
     else rdd_err_unc_src = RDD_SRC_ESCALATE;
   end
@@ -171,7 +178,7 @@ module rdd_err_class (
     rdd_err_evt_first = 1'b1;
     rdd_err_evt_class = RDD_CLS_UNCORR;
     rdd_err_evt_src   = rdd_err_det_src;
-    rdd_err_evt_tag   = ivl_target_tag;
+    rdd_err_evt_tag   = ivl_target_tag_n;
     rdd_err_evt_addr  = {RDD_PADDR_W{1'b0}};
     if (rdd_err_mm_unc) begin
       rdd_err_evt_src = rdd_err_unc_src;
@@ -232,12 +239,12 @@ module rdd_err_class (
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
       rdd_err_freeze_q <= rdd_err_rec_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
           (rdd_err_freeze_q & ~rbk_done);
-      // The target id wraps, so we forget the last target as soon as the id
-      // leaves it. A later wrap back to the same value is then a new target.
+      // The target id wraps, so we forget the last target as soon as it
+      // advances. A later wrap back to the same id is then a new target.
       if (rdd_err_rec_evt) begin
         rdd_err_last_valid_q <= 1'b1;
-        rdd_err_last_id_q <= ivl_target_id;
-      end else if (ivl_target_id != rdd_err_last_id_q) begin
+        rdd_err_last_id_q <= ivl_target_id + {{(RDD_TARGET_ID_W - 1) {1'b0}}, ivl_target_advance};
+      end else if (~rdd_err_same_target | ivl_target_advance) begin
         rdd_err_last_valid_q <= 1'b0;
       end
     end

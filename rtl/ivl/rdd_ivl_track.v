@@ -38,6 +38,9 @@ module rdd_ivl_track (
     ivl_target_ckpt,
     ivl_target_tag,
     ivl_target_id,
+    ivl_target_recoverable_n,
+    ivl_target_tag_n,
+    ivl_target_advance,
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt
@@ -89,6 +92,9 @@ module rdd_ivl_track (
   output reg [RDD_CKPT_W-1:0] ivl_target_ckpt;
   output reg [RDD_TAG_W-1:0] ivl_target_tag;
   output reg [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  output wire ivl_target_recoverable_n;
+  output wire [RDD_TAG_W-1:0] ivl_target_tag_n;
+  output wire ivl_target_advance;
   output reg [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   output reg ivl_special_ok;
   output reg ivl_victim_evt;
@@ -306,6 +312,11 @@ module rdd_ivl_track (
   wire [RDD_CKPT_W-1:0] rdd_ivl_target_ckpt_n = rdd_ivl_target_move ? rdd_ivl_head_ckpt
       : ivl_target_ckpt;
   wire rdd_ivl_target_bnd_n = rdd_ivl_target_move ? rdd_ivl_pend_bnd_q[0] : rdd_ivl_target_bnd_q;
+
+  // Target after this cycle's match, for the error unit's classification
+  assign ivl_target_recoverable_n = rdd_ivl_target_valid_n & cps_ckpt_complete[rdd_ivl_target_ckpt_n];
+  assign ivl_target_tag_n = rdd_ivl_target_move ? rdd_ivl_head_tag : ivl_target_tag;
+  assign ivl_target_advance = rdd_ivl_target_move & rdd_ivl_pend_instr_q[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -458,6 +458,9 @@ module rdd_top (
   wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   wire [RDD_TAG_W-1:0] ivl_target_tag;
   wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  wire ivl_target_recoverable_n;
+  wire [RDD_TAG_W-1:0] ivl_target_tag_n;
+  wire ivl_target_advance;
   wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   wire ivl_special_ok;
   wire ivl_victim_evt;
@@ -826,6 +829,9 @@ module rdd_top (
       .ivl_target_ckpt(ivl_target_ckpt),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_recoverable_n(ivl_target_recoverable_n),
+      .ivl_target_tag_n(ivl_target_tag_n),
+      .ivl_target_advance(ivl_target_advance),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
@@ -978,9 +984,10 @@ module rdd_top (
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable(ivl_target_recoverable),
-      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_recoverable_n(ivl_target_recoverable_n),
+      .ivl_target_tag_n(ivl_target_tag_n),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_advance(ivl_target_advance),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .rbk_busy(rbk_busy),

@@ -72,9 +72,10 @@ module tb_err;
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable(ivl_target_recoverable),
-      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_recoverable_n(ivl_target_recoverable),
+      .ivl_target_tag_n(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_advance(1'b0),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .rbk_busy(rbk_busy),
@@ -235,9 +236,11 @@ module tb_err;
         det_src = g;
         det_tag = ivl_target_tag;
       end
-    in_window = rbk_window || m_start;
+    in_window   = rbk_window || m_start;
     in_rollback = rbk_busy || m_start;
-    repeat_hit = m_last_id_valid && ivl_target_id == m_last_id;
+    // a target that has moved on is never the same again, even if its id wraps back
+    if (ivl_target_id != m_last_id) m_last_id_valid = 0;
+    repeat_hit = m_last_id_valid;
     esc_open = m_esc_valid && (longint'(cyc) - m_esc_from) < longint'(cfg_esc_window);
     new_count = esc_open ? m_esc_count + 1 : 1;
     escalate = cfg_esc_count != 0 && new_count >= cfg_esc_count;

@@ -44,6 +44,9 @@ module tb_ivl_err;
   wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   wire [TW-1:0] ivl_target_tag;
   wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  wire ivl_target_recoverable_n;
+  wire [TW-1:0] ivl_target_tag_n;
+  wire ivl_target_advance;
   wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   wire ivl_special_ok;
   wire ivl_victim_evt;
@@ -107,6 +110,9 @@ module tb_ivl_err;
       .ivl_target_ckpt(ivl_target_ckpt),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_recoverable_n(ivl_target_recoverable_n),
+      .ivl_target_tag_n(ivl_target_tag_n),
+      .ivl_target_advance(ivl_target_advance),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
@@ -121,9 +127,10 @@ module tb_ivl_err;
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(1'b0),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable(ivl_target_recoverable),
-      .ivl_target_tag(ivl_target_tag),
+      .ivl_target_recoverable_n(ivl_target_recoverable_n),
+      .ivl_target_tag_n(ivl_target_tag_n),
       .ivl_target_id(ivl_target_id),
+      .ivl_target_advance(ivl_target_advance),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .rbk_busy(rbk_busy),
@@ -201,6 +208,7 @@ module tb_ivl_err;
   int commits_seen;
   int fault_cycle;
   int commit_cycle;
+  logic [TW-1:0] fault_match_tag;
 
   // A recoverable rollback as rdd_rbk runs it for a pair that acknowledges at once.
   // Halt rises with the start, the window closes in S+6 and the discard follows.
@@ -235,6 +243,7 @@ module tb_ivl_err;
         if (!rbk_busy) begin
           sig_cmp_valid = 1'b1;
           sig_cmp_tag   = next.tag;
+          if (cycle == fault_cycle) fault_match_tag = next.tag;
         end
       end
 
@@ -389,6 +398,10 @@ module tb_ivl_err;
     if (ivl_target_id == first_id) fail("the match in the fault cycle did not move the target");
     if (commit_cycle != rollback_start)
       fail($sformatf("target moved in %0d, rollback started in %0d", commit_cycle, rollback_start));
+    // the record carries the tag of the interval that matched beside the fault
+    if (err_last_info[16+:TW] != fault_match_tag)
+      fail($sformatf("record tag %0d, matched interval %0d", err_last_info[16+:TW], fault_match_tag
+           ));
     wait_rollback_end();
     $display("tb_ivl_err: match in the fault cycle, target id %0d before it, %0d restored",
              first_id, ivl_target_id);
@@ -401,6 +414,27 @@ module tb_ivl_err;
       fail("second fault on the target of the previous rollback was not uncorrectable");
   endtask
 
+  // An output mismatch classified in the cycle in which the first match after
+  // reset gives the pair its first target. The match counts first, so the
+  // fault is recovered to that target instead of uncorrectable for want of one.
+  task automatic run_first_match_at_fault();
+    do_reset();
+    if (ivl_target_recoverable) fail("a recoverable target before any match");
+    @(negedge clk);
+    rec_r1 = {boundary_rec(), alu_rec(3)};
+    fault_cycle = cycle + 3;
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(4);
+    $display("tb_ivl_err: first match in the fault cycle, %s, last record %h",
+             err_uncorr ? "uncorrectable" : starts_seen > 0 ? "recovered" : "not classified",
+             err_last_info);
+    if (starts_seen == 0 || err_uncorr) fail("the fault beside the first match was not recovered");
+    if (commit_cycle != rollback_start)
+      fail($sformatf("target moved in %0d, rollback started in %0d", commit_cycle, rollback_start));
+    wait_rollback_end();
+  endtask
+
   initial begin
     if (RDD_TARGET_ID_W != 8) $display("tb_ivl_err: target id is %0d bits", RDD_TARGET_ID_W);
     run_case(0);
@@ -409,6 +443,7 @@ module tb_ivl_err;
     // The target id is RDD_TARGET_ID_W bits wide and wraps after this many moves.
     run_case(1 << RDD_TARGET_ID_W);
     run_match_at_fault();
+    run_first_match_at_fault();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
