@@ -235,6 +235,14 @@ Inter-unit signals
      - target state. ``recoverable`` means the target checkpoint holds every
        entry; ``id`` changes only when the target moves past at least one
        instruction
+   * - ``ivl_target_recoverable_n``, ``ivl_target_tag_n``,
+       ``ivl_target_advance``
+     - ivl
+     - err
+     - comb
+     - target after this cycle's match, and whether that match moves it past
+       an instruction. ``rdd_err`` classifies against these, so a match beside
+       a mismatch is applied first
    * - ``ivl_special_ok``
      - ivl
      - stg
@@ -285,6 +293,8 @@ Inter-unit signals
      - err, stg, stc
      - reg
      - rollback running; after-effect window; both halt acknowledges seen
+       (``rbk_halted`` is also low in the cycle of ``err_rollback_start``, so
+       a self-test never starts beside a rollback)
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
      - rbk, stg, vsb, ivl

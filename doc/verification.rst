@@ -269,7 +269,7 @@ Unit pairs
 
 A few corners sit between two checkpoint-side units and need both RTL units
 in one testbench, with the rest of the block replaced by a small model of its
-timing. Each test takes its expected outcome from ``interface.rst``. The three
+timing. Each test takes its expected outcome from ``interface.rst``. Those
 that fail on the current RTL are listed in ``dv/known_failures.txt``.
 
 .. list-table::
@@ -285,15 +285,17 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        one. Also an output mismatch classified in the cycle in which a match
        moves the target, then a second one with nothing retired in between
      - the second fault is uncorrectable (repeated target) exactly when no
-       instruction retired since the first rollback's target. Fails in the
-       256-move case and in the same-cycle case
+       instruction retired since the first rollback's target. In the
+       same-cycle case the first record carries the matched interval's tag,
+       and a mismatch beside the first match after reset is recovered
    * - ``unit/rbk_stc``
      - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models. A
-       self-test request and an output mismatch 0 to 15 cycles later, then a
-       second mismatch after the discard
-     - every recovered rollback makes the second mismatch uncorrectable. Fails
-       when the mismatch is classified in the cycle the self-test starts or the
-       one before
+       self-test request and an output mismatch 0 to 15 cycles later, then
+       either a second mismatch after the discard or nothing more
+     - every recovered rollback makes the second mismatch uncorrectable. The
+       self-test is never active while a rollback runs, and without the second
+       mismatch it runs and passes after the rollback's resume. At least one
+       offset must start the rollback while the halted pair waits for the test
    * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
      - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
        8 to 39 cycles that each retire a fence and the next boundary record,

@@ -144,8 +144,11 @@ nor the simulator.
 
 ## Known issues
 
-- `make pnr` is not complete after two sessions of layout runs. ivl and the
-  earlier cmp, rbk, err and stc are routed clean. rpl, with its head pick
+- `make pnr` is not complete after two sessions of layout runs. cmp is routed
+  clean. ivl, rbk, err and stc were routed clean before their latest RTL
+  change (the classification against the target after a same-cycle match,
+  and the self-test start held off by a rollback start) and have not been
+  rerun since. rpl, with its head pick
   rebuilt, reached global routing at +168.5 ps setup at the slow corner (the
   earlier layout missed by 38 ps) and was stopped for time in its first
   detailed-routing pass. sig was stopped in detailed routing by the
