@@ -640,16 +640,16 @@ When several events meet in one cycle, an uncorrectable one wins and no
 rollback starts. A match that counts in the cycle a mismatch is classified is
 applied first, as with a close and a match in one cycle, so the no-target and
 repeated-target rules and the record's tag use the target that the rollback
-restores. The records take the highest-priority event of the cycle, in
-this order: uncorrectable mismatch, halt acknowledge timeout, restore
-acknowledge timeout, double-bit error, replay mismatch, recovered,
-after-effect, single-bit error, write error, self-test miss. A record's tag is
-the interval tag of a signature mismatch, 0 for a write error and the target's
-tag otherwise. The address of a SECDED error is the entry number. Single-bit
-errors in both lanes of one restore read are one latent event, which adds 1
-to ``CNT_LATENT`` and records the even entry. Records and
-counters change two cycles after the detection. After uncorrectable, further
-mismatches are still counted and recorded.
+restores. The records take the highest-priority event of the cycle, in this
+order: uncorrectable mismatch, halt acknowledge timeout, restore acknowledge
+timeout, double-bit error, replay mismatch, recovered, after-effect,
+single-bit error, write error, self-test miss. A record's tag is the interval
+tag of a signature mismatch, 0 for a write error and the target's tag
+otherwise. The address of a SECDED error is the entry number. Single-bit
+errors in both lanes of one restore read are one latent event, which adds 1 to
+``CNT_LATENT`` and records the even entry. Records and counters change two
+cycles after the detection. After uncorrectable, further mismatches are still
+counted and recorded.
 
 The escalation window opens at a rollback and lasts ``ESC_WINDOW`` cycles.
 Rollbacks are counted from the one that opened it. When it expires, the next
@@ -669,11 +669,11 @@ Self-test runs after reset release, with both cores held in halt, and on
 request through ``CTRL``. A requested self-test halts the pair, waits for both
 halt acknowledges and for every pending interval to resolve, and then runs the
 same sequence as at boot. A rollback that starts while a requested self-test
-waits runs to its resume first, and the self-test starts after it. It forces a difference into each compare group and
-into the signature path, checks that each appears in exactly the expected
-cycle, and keeps the results out of the fault outputs. A miss is a latent
-fault. A requested self-test ends with a resume pulse carrying the live PC and
-no restore writes.
+waits runs to its resume first, and the self-test starts after it. It forces a
+difference into each compare group and into the signature path, checks that
+each appears in exactly the expected cycle, and keeps the results out of the
+fault outputs. A miss is a latent fault. A requested self-test ends with a
+resume pulse carrying the live PC and no restore writes.
 
 Registers
 ---------
