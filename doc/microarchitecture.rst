@@ -293,11 +293,9 @@ Inter-unit signals
      - err, stg, stc
      - reg
      - rollback running; after-effect window; both halt acknowledges seen
-       (``rbk_halted`` is also low in the cycle of ``err_rollback_start``, so
-       a self-test never starts beside a rollback)
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
-     - rbk, stg, vsb, ivl
+     - rbk, stg, vsb, ivl, stc
      - reg
      - start pulse (T+3); uncorrectable, held until reset; a recoverable
        fault is classified or a rollback runs, so ivl ignores compares
@@ -305,4 +303,6 @@ Inter-unit signals
      - stc
      - rbk, err, sig, rpl
      - reg
-     - self-test halt request, masking, end and miss; boot self-test done
+     - self-test halt request, masking, end and miss; boot self-test done.
+       ``stc_st_active`` is also gated by ``err_rollback_start`` in the
+       test's first cycle, so it never masks a rollback that starts there

@@ -382,9 +382,7 @@ module rdd_rbk (
   assign rbk_rewind = rdd_rbk_live_q;
   assign rbk_busy = rdd_rbk_busy_q;
   assign rbk_window = rdd_rbk_window_q;
-  // A rollback start hides the halted state in its own cycle, before busy is
-  // registered, so a waiting self-test cannot start beside it.
-  assign rbk_halted = rdd_rbk_halted_q & ~err_rollback_start;
+  assign rbk_halted = rdd_rbk_halted_q;
   assign rbk_halt_timeout = rdd_rbk_halt_to_q;
   assign rbk_restore_timeout = rdd_rbk_restore_to_q;
   assign rbk_done = rdd_rbk_done_q;

@@ -20,6 +20,7 @@ module rdd_stc (
     ivl_pending_cnt,
     rbk_busy,
     rbk_halted,
+    err_rollback_start,
     err_uncorr,
     stg_fabric_idle,
     err_fault_status,
@@ -78,6 +79,7 @@ module rdd_stc (
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire rbk_busy;
   input wire rbk_halted;
+  input wire err_rollback_start;
   input wire err_uncorr;
   input wire stg_fabric_idle;
   input wire [3:0] err_fault_status;
@@ -191,6 +193,7 @@ module rdd_stc (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_sig_test(stc_sig_test),

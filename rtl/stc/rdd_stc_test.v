@@ -15,6 +15,7 @@ module rdd_stc_test (
     ivl_pending_cnt,
     rbk_busy,
     rbk_halted,
+    err_rollback_start,
     err_uncorr,
     stc_cmp_inject,
     stc_sig_test,
@@ -42,6 +43,7 @@ module rdd_stc_test (
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire rbk_busy;
   input wire rbk_halted;
+  input wire err_rollback_start;
   input wire err_uncorr;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output reg stc_sig_test;
@@ -89,14 +91,15 @@ module rdd_stc_test (
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
   wire rdd_stc_pending_zero = (ivl_pending_cnt == {RDD_PEND_CNT_W{1'b0}});
-  wire rdd_stc_ready = rbk_halted & ~rbk_busy & rdd_stc_pending_zero;
+  wire rdd_stc_ready = rbk_halted & ~rbk_busy & ~err_rollback_start & rdd_stc_pending_zero;
 
   // Rollback beside a test start
-  // A recovered mismatch classified in the cycle we take rdd_stc_ready starts
-  // its rollback in the lead cycle, where rbk_halted then drops. We give the
-  // start back and wait for the rollback to resume, and the mask is dropped in
-  // that same cycle so the rollback never sees the test.
-  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q & ~rbk_halted;
+  // rbk_busy is registered after the start pulse, so we look at the pulse
+  // itself. A recovered mismatch classified in the cycle we take rdd_stc_ready
+  // starts its rollback in the lead cycle. We give the start back and wait for
+  // the rollback to resume, and the mask drops in that same cycle so the
+  // rollback never sees the test.
+  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q & err_rollback_start;
   assign stc_st_active = rdd_stc_active_q & ~rdd_stc_lead_abort;
 
   // Cycle checks

@@ -1051,6 +1051,7 @@ module rdd_top (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stg_fabric_idle(stg_fabric_idle),
       .err_fault_status(err_fault_status),

@@ -209,6 +209,7 @@ module tb_rbk_stc;
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_sig_test(stc_sig_test),

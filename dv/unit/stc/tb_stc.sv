@@ -38,6 +38,7 @@ module tb_stc;
   logic [RDD_PEND_CNT_W-1:0] ivl_pending_cnt = '0;
   logic rbk_busy = 1'b0;
   logic rbk_halted = 1'b0;
+  logic err_rollback_start = 1'b0;
   logic err_uncorr = 1'b0;
   logic stg_fabric_idle = 1'b1;
   logic [3:0] err_fault_status = '0;
@@ -89,6 +90,7 @@ module tb_stc;
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stg_fabric_idle(stg_fabric_idle),
       .err_fault_status(err_fault_status),

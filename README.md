@@ -144,9 +144,9 @@ nor the simulator.
 
 ## Known issues
 
-- `make pnr` is not complete after two sessions of layout runs. cmp is routed
-  clean. ivl, rbk, err and stc were routed clean before their latest RTL
-  change (the classification against the target after a same-cycle match,
+- `make pnr` is not complete after two sessions of layout runs. cmp and rbk
+  are routed clean. ivl, err and stc were routed clean before their latest
+  RTL change (the classification against the target after a same-cycle match,
   and the self-test start held off by a rollback start) and have not been
   rerun since. rpl, with its head pick
   rebuilt, reached global routing at +168.5 ps setup at the slow corner (the
