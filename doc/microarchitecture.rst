@@ -322,6 +322,14 @@ Inter-unit signals
      - target state. ``recoverable`` means the target checkpoint holds every
        entry; ``id`` changes only when the target moves past at least one
        instruction
+   * - ``ivl_target_recoverable_n``, ``ivl_target_tag_n``,
+       ``ivl_target_advance``
+     - ivl
+     - err
+     - comb
+     - target after this cycle's match, and whether that match moves it past
+       an instruction. ``rdd_err`` classifies against these, so a match beside
+       a mismatch is applied first
    * - ``ivl_special_ok``
      - ivl
      - stg
@@ -374,7 +382,7 @@ Inter-unit signals
      - rollback running; after-effect window; both halt acknowledges seen
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
-     - rbk, stg, vsb, ivl
+     - rbk, stg, vsb, ivl, stc
      - reg
      - start pulse (T+3); uncorrectable, held until reset; a recoverable
        fault is classified or a rollback runs, so ivl ignores compares
@@ -382,4 +390,6 @@ Inter-unit signals
      - stc
      - rbk, err, sig, rpl
      - reg
-     - self-test halt request, masking, end and miss; boot self-test done
+     - self-test halt request, masking, end and miss; boot self-test done.
+       ``stc_st_active`` is also gated by ``err_rollback_start`` in the
+       test's first cycle, so it never masks a rollback that starts there
