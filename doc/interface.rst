@@ -711,7 +711,11 @@ Each fault output is a dual-rail pair, 10 while its status bit in ``FAULT`` is
 set and 01 otherwise. A status bit is set by its event and stays set until
 software writes 1 to it. ``fault_irq`` is high while any status bit enabled in
 ``IRQ_EN`` is set. The block keeps the first and the latest error record
-(class, source, interval tag, address) and saturating event counters.
+(class, source, interval tag, address) and saturating event counters. A
+self-test miss goes into the latest record only. Its outcome already has its
+own status bits (``STATUS`` bits 9 and 10), and the first record is kept for
+the first fault of the running pair, which a miss at the boot self-test would
+otherwise take for good.
 
 Self-test
 ---------
