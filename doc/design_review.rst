@@ -204,3 +204,101 @@ Second review
        fail on their own checks and on the model's. The read never completes
        and the doorbell store stays buffered while the core waits.
        ``reduced/held_merged`` shows the slot-stall close of the same case
+
+Release review
+--------------
+
+Before release 1.0 the RTL was read unit by unit against the interface,
+looking for data corruption and hangs, and each suspected case was run as a
+directed unit test. The specification was also completed where it had left a
+drop outcome open. The rows below are the cases that failed, the fix and the
+test that now shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 3.1
+     - A held-read, idle or stall close fell between the records of a CSR
+       instruction or trap. A rollback to that checkpoint restores the
+       instruction's first writes without its last and resumes past it.
+     - high
+     - An unmarked close waits until the newest record on the main port has
+       no continued flag. The model makes the same rule.
+     - ``unit/ivl_split``, ``top/split_close`` (fails on the old RTL), the
+       assertion ``a_close_whole_instr``
+   * - 3.2
+     - The 8-bit target id wrapped, so a fault 256 target moves after a
+       rollback was taken as a repeated target and the pair halted until
+       reset.
+     - high
+     - The error unit forgets the last rollback's target as soon as the
+       target moves on.
+     - ``unit/ivl_err``
+   * - 3.3
+     - A match that moved the target in the cycle a mismatch was classified
+       was applied after the classification, while the rollback restored the
+       moved target.
+     - medium
+     - The match is applied first for the no-target and repeated-target rules
+       and the record's tag.
+     - ``unit/ivl_err``
+   * - 3.4
+     - A requested self-test could start in the cycle a rollback started. It
+       then masked a mismatch during the restore.
+     - high
+     - A requested self-test never runs during a rollback. It starts after
+       the rollback's resume.
+     - ``unit/rbk_stc``
+   * - 3.5
+     - In the reduced build, back-to-back fences made every close drop the
+       oldest checkpoint. The target stood still, the 4-bit tags wrapped, and
+       a store of the open interval was released.
+     - high
+     - Retirement ready falls while the open tag leads the target by more
+       than 10, and that stall makes the stall close.
+     - ``unit/ivl_vsb_reduced``, ``unit/ivl_vsb`` (full build never
+       stalls), the assertion ``a_tag_lead``
+   * - 3.6
+     - ``fabric_idle`` was high in the first cycle of a request on an idle
+       fabric port, so a reset taken then could leave a transaction
+       outstanding.
+     - medium
+     - ``fabric_idle`` is also low while AR, AW or W is valid.
+     - ``unit/stg_fabric_idle``
+   * - 3.7
+     - An APB read right behind a self-test request or a fault clear
+       returned the value from before the write.
+     - medium
+     - The clear acts in the write's access phase and ``STATUS`` bit 2 shows
+       a request from the next cycle.
+     - ``unit/stc_apb``
+   * - 3.8
+     - The replay log never answers a replayed request that arrives in the
+       same cycle as the response of its entry.
+     - low
+     - Not fixed. ``rdd_stg`` starts a special request only with nothing
+       outstanding, so the two never meet in the block.
+     - ``unit/rpl_wait``, listed in ``dv/known_failures.txt``
+   * - 3.9
+     - The interface left open which count fills the pending list, and from
+       where the tag lead is counted before the first target.
+     - medium
+     - The list counts kept checkpoints, and the lead before the first
+       target counts from the interval before interval 0, as the design
+       does.
+     - ``reduced/pending_full_dropped``, ``reduced/rows_full_at_match``,
+       ``reduced/lead_no_target``
+   * - 3.10
+     - The interface gave no latency for ``st_drained`` and said a log
+       answer gives R before B.
+     - low
+     - The interface gives the 3-cycle latency with the core's wait before a
+       fence, and allows R and B in one cycle.
+     - ``a_drained_falls_after_store`` and
+       ``a_drained_falls_only_after_store`` in every top-level test
