@@ -1,0 +1,33 @@
+# Merging, release order and released bytes of rdd_vsb
+[tasks]
+prove
+cover
+bmc
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 24
+bmc: mode bmc
+bmc: depth 16
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
+prep -top rdd_vsb_merge_formal
+flatten
+memory_map
+
+[files]
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/lib/rdd_ram_1r1w.v
+../rtl/vsb/rdd_vsb_entries.v
+../rtl/vsb/rdd_vsb_tail.v
+../rtl/vsb/rdd_vsb_rel.v
+../rtl/vsb/rdd_vsb.v
+rdd_vsb_merge_formal.sv
