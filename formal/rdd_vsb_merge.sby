@@ -1,23 +1,24 @@
 # Merging, release order and released bytes of rdd_vsb
 [tasks]
 prove
+data
 cover
-bmc
 
 [options]
 prove: mode prove
 prove: depth 1
+data: mode prove
+data: depth 1
 cover: mode cover
 cover: depth 24
-bmc: mode bmc
-bmc: depth 16
 vcd_sim on
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
+~data: read_slang -I . --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
+data: read_slang -I . -D RDD_FORMAL_DATA --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
 prep -top rdd_vsb_merge_formal
 flatten
 memory_map
