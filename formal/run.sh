@@ -8,8 +8,9 @@ out=$(cd "$out" && pwd)
 cd formal
 
 # FILE or FILE:TASK, longest first
-tasks=(rdd_rcm:prove rdd_stg_clean:prove rdd_vsb:prove rdd_rcm:cover rdd_stg_clean:cover
-  rdd_vsb:cover rdd_stg_stagger rdd_rbk rdd_rpl)
+tasks=(rdd_vsb_merge:data rdd_vsb_merge:prove rdd_rcm:prove rdd_stg_clean:prove rdd_vsb:prove
+  rdd_rcm:cover rdd_stg_clean:cover rdd_vsb:cover rdd_vsb_merge:cover rdd_stg_stagger rdd_rbk
+  rdd_rpl)
 
 # Option KEY of TASK in FILE; a "task: key value" line wins over "key value"
 option() {

@@ -12,8 +12,13 @@ module rdd_vsb_props (
     err_uncorr,
     vsb_rel_valid,
     vsb_rel_addr,
+    vsb_rel_data,
     vsb_rel_strb,
+    vsb_rel_device,
     stg_rel_ready,
+    vsb_space_ok,
+    store_r1,
+    keep_r2,
     head_q,
     tail_q,
     rel_q,
@@ -24,14 +29,35 @@ module rdd_vsb_props (
     entry_gran,
     entry_tag,
     entry_mask,
+    entry_dev,
     read_valid,
     read_gran,
+    read_mask,
+    read_dev,
+    read_bypass,
+    read_bypass_data,
+    ram_rd_data,
     out_count,
     out_rd,
     out_wr,
     out_gran,
+    out_mask,
+    out_data,
+    out_dev,
     open_q,
-    open_gran
+    open_gran,
+    open_full,
+    open_idx,
+    open_dev,
+    open_data,
+    stage_rd,
+    stage_wr,
+    stage_count,
+    stage_idx,
+    stage_data,
+    ram_wr_en,
+    ram_wr_addr,
+    ram_wr_data
 );
 
   `include "rdd_defs.vh"
@@ -40,6 +66,10 @@ module rdd_vsb_props (
   localparam N = RDD_VSB_ENTRIES;
   localparam IDX_W = RDD_VSB_IDX_W;
   localparam PTR_W = RDD_VSB_IDX_W + 1;
+  localparam STRB_W = RDD_AXI_STRB_W;
+  localparam DATA_W = RDD_AXI_DATA_W;
+  localparam STAGE_DEPTH = 8;
+  localparam STAGE_W = 3;
 
   input logic clk;
   input logic rst_n;
@@ -53,8 +83,13 @@ module rdd_vsb_props (
   input logic err_uncorr;
   input logic vsb_rel_valid;
   input logic [RDD_GRAN_W-1:0] vsb_rel_addr;
+  input logic [DATA_W-1:0] vsb_rel_data;
   input logic [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
+  input logic vsb_rel_device;
   input logic stg_rel_ready;
+  input logic vsb_space_ok;
+  input logic [1:0] store_r1;
+  input logic [1:0] keep_r2;
   input logic [PTR_W-1:0] head_q;
   input logic [PTR_W-1:0] tail_q;
   input logic [PTR_W-1:0] rel_q;
@@ -65,18 +100,40 @@ module rdd_vsb_props (
   input logic [RDD_GRAN_W-1:0] entry_gran[N];
   input logic [RDD_TAG_W-1:0] entry_tag[N];
   input logic [RDD_AXI_STRB_W-1:0] entry_mask[N];
+  input logic [N-1:0] entry_dev;
   input logic read_valid;
   input logic [RDD_GRAN_W-1:0] read_gran;
+  input logic [STRB_W-1:0] read_mask;
+  input logic read_dev;
+  input logic read_bypass;
+  input logic [DATA_W-1:0] read_bypass_data;
+  input logic [DATA_W-1:0] ram_rd_data;
   input logic [1:0] out_count;
   input logic out_rd;
   input logic out_wr;
   input logic [RDD_GRAN_W-1:0] out_gran[2];
+  input logic [STRB_W-1:0] out_mask[2];
+  input logic [DATA_W-1:0] out_data[2];
+  input logic [1:0] out_dev;
   input logic open_q;
   input logic [RDD_GRAN_W-1:0] open_gran;
+  input logic open_full;
+  input logic [IDX_W-1:0] open_idx;
+  input logic open_dev;
+  input logic [DATA_W-1:0] open_data;
+  input logic [STAGE_W-1:0] stage_rd;
+  input logic [STAGE_W-1:0] stage_wr;
+  input logic [STAGE_W:0] stage_count;
+  input logic [IDX_W-1:0] stage_idx[STAGE_DEPTH];
+  input logic [DATA_W-1:0] stage_data[STAGE_DEPTH];
+  input logic ram_wr_en;
+  input logic [IDX_W-1:0] ram_wr_addr;
+  input logic [DATA_W-1:0] ram_wr_data;
 
   typedef struct packed {
     logic [RDD_GRAN_W-1:0] gran;
     logic [RDD_AXI_STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
     logic [RDD_TAG_W-1:0] tag;
     logic device;
     logic verified;
@@ -91,6 +148,20 @@ module rdd_vsb_props (
   logic head_ok;
   logic head_verified;
 
+  // Bytes of NEW where STRB is set, OLD elsewhere
+  function automatic logic [DATA_W-1:0] merge_bytes(input logic [DATA_W-1:0] old_data,
+                                                    input logic [DATA_W-1:0] new_data,
+                                                    input logic [STRB_W-1:0] strb);
+    for (int b = 0; b < STRB_W; b++) if (strb[b]) old_data[8*b+:8] = new_data[8*b+:8];
+    return old_data;
+  endfunction
+
+  // True when A and B agree on every byte STRB enables
+  function automatic logic same_bytes(input logic [DATA_W-1:0] a, input logic [DATA_W-1:0] b,
+                                      input logic [STRB_W-1:0] strb);
+    return merge_bytes(a, b, strb) == a;
+  endfunction
+
   function automatic logic is_buffered(input logic [RDD_REC_W-1:0] rec);
     return rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
         !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
@@ -101,17 +172,22 @@ module rdd_vsb_props (
     entry_t entry;
     logic [RDD_GRAN_W-1:0] gran;
     logic [RDD_AXI_STRB_W-1:0] strb;
+    logic [DATA_W-1:0] data;
     logic device;
     gran = rec[RDD_REC_SADDR_LSB+RDD_GRAN_LSB+:RDD_GRAN_W];
     strb = rec[RDD_REC_SADDR_LSB+3] ? {rec[RDD_REC_MASK_LSB+:8], 8'h00} :
         {8'h00, rec[RDD_REC_MASK_LSB+:8]};
+    data = rec[RDD_REC_SADDR_LSB+3] ? {rec[RDD_REC_SDATA_LSB+:RDD_XLEN], {RDD_XLEN{1'b0}}} :
+        {{RDD_XLEN{1'b0}}, rec[RDD_REC_SDATA_LSB+:RDD_XLEN]};
     device = rec[RDD_REC_FLAGS_LSB+RDD_FLAG_DEVICE];
     if (tail_open && entries.size() > 0 && entries[$].gran == gran && entries[$].tag == tag &&
         !entries[$].device && !device && !entries[$].verified) begin
       entries[$].strb = entries[$].strb | strb;
+      entries[$].data = merge_bytes(entries[$].data, data, strb);
     end else begin
       entry.gran = gran;
       entry.strb = strb;
+      entry.data = merge_bytes('0, data, strb);
       entry.tag = tag;
       entry.device = device;
       entry.verified = 1'b0;
@@ -149,7 +225,7 @@ module rdd_vsb_props (
       if (entry_valid[idx] != (pos < int'(count))) entries_ok = 1'b0;
       if (pos < int'(count) && unsent >= 0 && unsent < entries.size()) begin
         if (entry_gran[idx] != entries[unsent].gran || entry_tag[idx] != entries[unsent].tag ||
-            entry_mask[idx] != entries[unsent].strb ||
+            entry_mask[idx] != entries[unsent].strb || entry_dev[idx] != entries[unsent].device ||
             entry_verified[idx] != entries[unsent].verified) begin
           entries_ok = 1'b0;
         end
@@ -194,13 +270,94 @@ module rdd_vsb_props (
     end
   end
 
+  // Data RAM contents as written through its port
+  logic [DATA_W-1:0] ram_image[N];
+
+  always_ff @(posedge clk) begin
+    if (ram_wr_en) ram_image[ram_wr_addr] <= ram_wr_data;
+  end
+
+  // Merged bytes of every entry: in the tail register until it is staged,
+  // then in the youngest staged copy, then in the RAM
+  logic [4:0] stage_used;
+  logic stage_ok;
+  logic data_ok;
+  logic tail_ok;
+  logic pipe_data_ok;
+
+  always_comb begin
+    int unsent;
+    int idx;
+    int queued_out;
+    logic [DATA_W-1:0] staged;
+    logic [STAGE_W-1:0] slot;
+
+    stage_used = 5'(stage_count) + 5'(open_full) + 5'(keep_r2[0]) + 5'(keep_r2[1]);
+    stage_ok = stage_count <= STAGE_DEPTH && stage_wr == stage_rd + stage_count[STAGE_W-1:0] &&
+        stage_used <= 5'd8 && stage_used + {3'd0, vsb_space_ok, 1'b0} <= 5'd8 &&
+        stage_used + 5'(store_r1[0]) + 5'(store_r1[1]) + {3'd0, vsb_space_ok, 1'b0} <= 5'd9;
+
+    data_ok = 1'b1;
+    for (int pos = 0; pos < N; pos++) begin
+      idx = (int'(head_q[IDX_W-1:0]) + pos) % N;
+      unsent = pos - int'(sent_q);
+      if (pos < int'(count) && unsent >= 0 && unsent < entries.size() &&
+          !(open_full && open_idx == IDX_W'(idx))) begin
+        staged = ram_image[idx];
+        for (int k = 0; k < STAGE_DEPTH; k++) begin
+          slot = stage_rd + STAGE_W'(k);
+          if (k < int'(stage_count) && stage_idx[slot] == IDX_W'(idx)) staged = stage_data[slot];
+        end
+        if (!same_bytes(staged, entries[unsent].data, entries[unsent].strb)) data_ok = 1'b0;
+      end
+    end
+
+    tail_ok = !open_q || open_full;
+    if (open_full) begin
+      if (count == '0 || entries.size() == 0 || open_idx != IDX_W'(tail_q - 1'b1) ||
+          entries[$].verified || open_dev != entries[$].device ||
+          !same_bytes(
+              open_data, entries[$].data, entries[$].strb
+          )) begin
+        tail_ok = 1'b0;
+      end
+    end
+
+    pipe_data_ok = 1'b1;
+    if (out_count != 2'd0 && entries.size() >= 1 &&
+        (out_mask[out_rd] != entries[0].strb || out_dev[out_rd] != entries[0].device ||
+         !same_bytes(
+            out_data[out_rd], entries[0].data, entries[0].strb
+        ))) begin
+      pipe_data_ok = 1'b0;
+    end
+    if (out_count == 2'd2 && entries.size() >= 2 &&
+        (out_mask[!out_rd] != entries[1].strb || out_dev[!out_rd] != entries[1].device ||
+         !same_bytes(
+            out_data[!out_rd], entries[1].data, entries[1].strb
+        ))) begin
+      pipe_data_ok = 1'b0;
+    end
+    queued_out = int'(out_count);
+    if (read_valid && entries.size() > queued_out &&
+        (read_mask != entries[queued_out].strb || read_dev != entries[queued_out].device ||
+         !same_bytes(
+            read_bypass ? read_bypass_data : ram_rd_data,
+            entries[queued_out].data,
+            entries[queued_out].strb
+        ))) begin
+      pipe_data_ok = 1'b0;
+    end
+  end
+
   always_comb begin
     head_ok = 1'b0;
     head_verified = 1'b0;
     if (entries.size() > 0) begin
       head_verified = entries[0].verified;
       head_ok = entries[0].verified && entries[0].gran == vsb_rel_addr &&
-          entries[0].strb == vsb_rel_strb;
+          entries[0].strb == vsb_rel_strb && entries[0].device == vsb_rel_device &&
+          same_bytes(vsb_rel_data, entries[0].data, entries[0].strb);
     end
   end
 
@@ -259,8 +416,13 @@ module rdd_vsb_props (
 
   a_entries_match_model :
   assert property (@(posedge clk) disable iff (!rst_n) entries_ok)
-  else $error("rdd_vsb_props: buffer entries (count %0d, sent %0d) differ from the model (%0d)",
-              count, sent_q, entries.size());
+  else
+    $error(
+        "rdd_vsb_props: buffer entries (count %0d, sent %0d) differ from the model (%0d)",
+        count,
+        sent_q,
+        entries.size()
+    );
 
   a_verified_first :
   assert property (@(posedge clk) disable iff (!rst_n) order_ok)
@@ -268,12 +430,38 @@ module rdd_vsb_props (
 
   a_release_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_ok)
-  else $error("rdd_vsb_props: release pipeline (issued %0d, out %0d, read %0b) is out of step",
-              issued, out_count, read_valid);
+  else
+    $error(
+        "rdd_vsb_props: release pipeline (issued %0d, out %0d, read %0b) is out of step",
+        issued,
+        out_count,
+        read_valid
+    );
 
   a_open_tail :
   assert property (@(posedge clk) disable iff (!rst_n) open_ok)
   else $error("rdd_vsb_props: open tail granule is not the newest unverified entry");
+
+  a_staging_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_ok)
+  else
+    $error(
+        "rdd_vsb_props: staging count %0d (used %0d) exceeds what the ready allows",
+        stage_count,
+        stage_used
+    );
+
+  a_staged_data :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok)
+  else $error("rdd_vsb_props: staged or RAM bytes of an entry differ from its merged stores");
+
+  a_tail_register :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_ok)
+  else $error("rdd_vsb_props: tail register is not the newest unverified entry with its bytes");
+
+  a_release_pipe_data :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_data_ok)
+  else $error("rdd_vsb_props: read stage or output queue bytes differ from the entry");
 
   a_waiting_head_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,8 +484,13 @@ bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
     .err_uncorr(err_uncorr),
     .vsb_rel_valid(vsb_rel_valid),
     .vsb_rel_addr(vsb_rel_addr),
+    .vsb_rel_data(vsb_rel_data),
     .vsb_rel_strb(vsb_rel_strb),
+    .vsb_rel_device(vsb_rel_device),
     .stg_rel_ready(stg_rel_ready),
+    .vsb_space_ok(vsb_space_ok),
+    .store_r1(rdd_vsb_store_r1),
+    .keep_r2(rdd_vsb_keep_r2),
     .head_q(rdd_vsb_head_q),
     .tail_q(rdd_vsb_tail_q),
     .rel_q(rdd_vsb_rel_q),
@@ -308,12 +501,33 @@ bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
     .entry_gran(u_entries.rdd_vsb_gran_q),
     .entry_tag(u_entries.rdd_vsb_tag_q),
     .entry_mask(u_entries.rdd_vsb_mask_q),
+    .entry_dev(u_entries.rdd_vsb_dev_q),
     .read_valid(u_rel.rdd_vsb_read_valid_q),
     .read_gran(u_rel.rdd_vsb_read_gran_q),
+    .read_mask(u_rel.rdd_vsb_read_mask_q),
+    .read_dev(u_rel.rdd_vsb_read_dev_q),
+    .read_bypass(u_rel.rdd_vsb_read_bypass_q),
+    .read_bypass_data(u_rel.rdd_vsb_read_bypass_data_q),
+    .ram_rd_data(rdd_vsb_ram_rd_data),
     .out_count(u_rel.rdd_vsb_out_count_q),
     .out_rd(u_rel.rdd_vsb_out_rd_q),
     .out_wr(u_rel.rdd_vsb_out_wr_q),
     .out_gran(u_rel.rdd_vsb_out_gran_q),
+    .out_mask(u_rel.rdd_vsb_out_mask_q),
+    .out_data(u_rel.rdd_vsb_out_data_q),
+    .out_dev(u_rel.rdd_vsb_out_dev_q),
     .open_q(u_tail.rdd_vsb_open_q),
-    .open_gran(u_tail.rdd_vsb_open_gran_q)
+    .open_gran(u_tail.rdd_vsb_open_gran_q),
+    .open_full(u_tail.rdd_vsb_open_full_q),
+    .open_idx(u_tail.rdd_vsb_open_idx_q),
+    .open_dev(u_tail.rdd_vsb_open_dev_q),
+    .open_data(u_tail.rdd_vsb_open_data_q),
+    .stage_rd(u_tail.rdd_vsb_stage_rd_q),
+    .stage_wr(u_tail.rdd_vsb_stage_wr_q),
+    .stage_count(u_tail.rdd_vsb_stage_count_q),
+    .stage_idx(u_tail.rdd_vsb_stage_idx_q),
+    .stage_data(u_tail.rdd_vsb_stage_data_q),
+    .ram_wr_en(rdd_vsb_ram_wr_en),
+    .ram_wr_addr(rdd_vsb_ram_wr_addr),
+    .ram_wr_data(rdd_vsb_ram_wr_data)
 );
