@@ -304,6 +304,7 @@ module rdd_vsb_merge_formal (
   reg [7:0] ent_byte_q[0:SEQS-1];
   reg ent_dev_q[0:SEQS-1];
   reg ent_merged_q[0:SEQS-1];
+  reg ent_overlap_q[0:SEQS-1];
   reg [SEQ_W-1:0] ent_next_q;
   reg tail_open_q;
   reg [SEQ_W-1:0] rel_next_q;
@@ -480,8 +481,12 @@ module rdd_vsb_merge_formal (
           ent_gran_q[seq_a] <= r2_gran_q[0+:GRAN_PICK_W];
           ent_dev_q[seq_a] <= r2_device_q[0];
           ent_merged_q[seq_a] <= 1'b0;
+          ent_overlap_q[seq_a] <= 1'b0;
         end else begin
           ent_merged_q[seq_a] <= 1'b1;
+          if ((ent_strb_q[seq_a] & lane_strb[0]) != 16'h0000) begin
+            ent_overlap_q[seq_a] <= 1'b1;
+          end
         end
       end
       if (r2_store_q[1] && !discard) begin
@@ -493,8 +498,12 @@ module rdd_vsb_merge_formal (
           ent_gran_q[seq_b] <= r2_gran_q[GRAN_PICK_W+:GRAN_PICK_W];
           ent_dev_q[seq_b] <= r2_device_q[1];
           ent_merged_q[seq_b] <= 1'b0;
+          ent_overlap_q[seq_b] <= 1'b0;
         end else begin
           ent_merged_q[seq_b] <= 1'b1;
+          if ((strb_a & lane_strb[1]) != 16'h0000) begin
+            ent_overlap_q[seq_b] <= 1'b1;
+          end
         end
       end
 
@@ -604,88 +613,87 @@ module rdd_vsb_merge_formal (
 
     if (reset_done) begin
       // Neighbour models
-      `RDD_CONTROL (phase_q == PHASE_RUN || phase_q == PHASE_HALT);
-      `RDD_CONTROL (pend_cnt_q <= RDD_PENDING);
-      `RDD_CONTROL (open_tag_q - target_tag == {2'b00, pend_cnt_q} + 1'b1);
-      `RDD_CONTROL (u_vsb.rdd_vsb_target_tag_q == old_target_q);
+      `RDD_CONTROL(phase_q == PHASE_RUN || phase_q == PHASE_HALT);
+      `RDD_CONTROL(pend_cnt_q <= RDD_PENDING);
+      `RDD_CONTROL(open_tag_q - target_tag == {2'b00, pend_cnt_q} + 1'b1);
+      `RDD_CONTROL(u_vsb.rdd_vsb_target_tag_q == old_target_q);
       if (commit_valid) begin
-        `RDD_CONTROL (commit_tag == target_tag);
-        `RDD_CONTROL (commit_span != {RDD_TAG_W{1'b0}});
-        `RDD_CONTROL (commit_span <= 2);
+        `RDD_CONTROL(commit_tag == target_tag);
+        `RDD_CONTROL(commit_span != {RDD_TAG_W{1'b0}});
+        `RDD_CONTROL(commit_span <= 2);
       end else begin
-        `RDD_CONTROL (old_target_q == target_tag);
+        `RDD_CONTROL(old_target_q == target_tag);
       end
-      `RDD_CONTROL (sent_open_q == sent);
-      `RDD_CONTROL (!valid_r1[1] || valid_r1[0]);
-      `RDD_CONTROL (store_r2 == r2_store_q);
-      `RDD_CONTROL (!store_r2[1] || store_r2[0]);
+      `RDD_CONTROL(sent_open_q == sent);
+      `RDD_CONTROL(!valid_r1[1] || valid_r1[0]);
+      `RDD_CONTROL(store_r2 == r2_store_q);
+      `RDD_CONTROL(!store_r2[1] || store_r2[0]);
       if (phase_q == PHASE_HALT) begin
-        `RDD_CONTROL (!ready_q);
+        `RDD_CONTROL(!ready_q);
         if (halt_cycles_q >= 3'd1) begin
-          `RDD_CONTROL (valid_r1 == 2'b00);
-          `RDD_CONTROL (!commit_valid);
+          `RDD_CONTROL(valid_r1 == 2'b00);
+          `RDD_CONTROL(!commit_valid);
         end
         if (halt_cycles_q >= 3'd2) begin
-          `RDD_CONTROL (store_r2 == 2'b00);
-          `RDD_CONTROL (close_r2 == RDD_CLOSE_NONE);
+          `RDD_CONTROL(store_r2 == 2'b00);
+          `RDD_CONTROL(close_r2 == RDD_CLOSE_NONE);
         end
       end
       if (discard) begin
-        `RDD_CONTROL (!ready_q);
-        `RDD_CONTROL (valid_r1 == 2'b00);
-        `RDD_CONTROL (store_r2 == 2'b00);
-        `RDD_CONTROL (close_r2 == RDD_CLOSE_NONE);
-        `RDD_CONTROL (!commit_valid);
+        `RDD_CONTROL(!ready_q);
+        `RDD_CONTROL(valid_r1 == 2'b00);
+        `RDD_CONTROL(store_r2 == 2'b00);
+        `RDD_CONTROL(close_r2 == RDD_CLOSE_NONE);
+        `RDD_CONTROL(!commit_valid);
       end
       if (close_r2 != RDD_CLOSE_NONE) begin
-        `RDD_CONTROL (pend_cnt_q != 2'd0);
-        `RDD_CONTROL (close_age_q == 3'd0);
+        `RDD_CONTROL(pend_cnt_q != 2'd0);
+        `RDD_CONTROL(close_age_q == 3'd0);
       end
       if (close_r2 == RDD_CLOSE_L0) begin
-        `RDD_CONTROL (store_r2[0]);
+        `RDD_CONTROL(store_r2[0]);
       end
       if (close_r2 == RDD_CLOSE_L1) begin
-        `RDD_CONTROL (store_r2[1]);
+        `RDD_CONTROL(store_r2[1]);
       end
       if (close_r2 == RDD_CLOSE_EMPTY) begin
-        `RDD_CONTROL (store_r2 == 2'b00);
+        `RDD_CONTROL(store_r2 == 2'b00);
       end
 
       // Record fields in r2 are the harness copies
-      `RDD_CONTROL (addr_r2[RDD_GRAN_LSB+:RDD_GRAN_W] == pick_gran(r2_gran_q[0+:GRAN_PICK_W]));
-      `RDD_CONTROL (addr_r2[RDD_PADDR_W+RDD_GRAN_LSB+:RDD_GRAN_W] == pick_gran(
-          r2_gran_q[GRAN_PICK_W+:GRAN_PICK_W]
-      ));
-      `RDD_CONTROL (addr_r2[3] == r2_addr_bit3_q[0]);
-      `RDD_CONTROL (addr_r2[RDD_PADDR_W+3] == r2_addr_bit3_q[1]);
+      `RDD_CONTROL(addr_r2[RDD_GRAN_LSB+:RDD_GRAN_W] == pick_gran(r2_gran_q[0+:GRAN_PICK_W]));
+      `RDD_CONTROL(addr_r2[RDD_PADDR_W+RDD_GRAN_LSB+:RDD_GRAN_W] == pick_gran(
+                   r2_gran_q[GRAN_PICK_W+:GRAN_PICK_W]));
+      `RDD_CONTROL(addr_r2[3] == r2_addr_bit3_q[0]);
+      `RDD_CONTROL(addr_r2[RDD_PADDR_W+3] == r2_addr_bit3_q[1]);
 `ifdef RDD_FORMAL_DATA
       assert (u_vsb.rdd_vsb_sdata_r2 == r2_data_q);
 `endif
-      `RDD_CONTROL (u_vsb.rdd_vsb_smask_r2 == r2_mask_q);
-      `RDD_CONTROL (u_vsb.rdd_vsb_dev_r2 == r2_device_q);
+      `RDD_CONTROL(u_vsb.rdd_vsb_smask_r2 == r2_mask_q);
+      `RDD_CONTROL(u_vsb.rdd_vsb_dev_r2 == r2_device_q);
 
       // Buffer occupancy and the space the ready stands for
-      `RDD_CONTROL (count <= RDD_VSB_ENTRIES);
-      `RDD_CONTROL (space_used <= RDD_VSB_ENTRIES);
-      `RDD_CONTROL (issued <= count);
-      `RDD_CONTROL ({1'b0, issued} == {1'b0, sent} + {3'b000, out_count} + {4'b0000, read_valid});
-      `RDD_CONTROL ({1'b0, out_count} + {2'b00, read_valid} <= 3'd2);
-      `RDD_CONTROL (out_wr == (out_rd ^ out_count[0]));
-      `RDD_CONTROL (ent_next_q == base_seq + count[SEQ_W-1:0]);
+      `RDD_CONTROL(count <= RDD_VSB_ENTRIES);
+      `RDD_CONTROL(space_used <= RDD_VSB_ENTRIES);
+      `RDD_CONTROL(issued <= count);
+      `RDD_CONTROL({1'b0, issued} == {1'b0, sent} + {3'b000, out_count} + {4'b0000, read_valid});
+      `RDD_CONTROL({1'b0, out_count} + {2'b00, read_valid} <= 3'd2);
+      `RDD_CONTROL(out_wr == (out_rd ^ out_count[0]));
+      `RDD_CONTROL(ent_next_q == base_seq + count[SEQ_W-1:0]);
 
       // Staging never overflows
-      `RDD_CONTROL (stage_count <= STAGE_DEPTH);
-      `RDD_CONTROL (stage_wr == stage_rd + stage_count[STAGE_W-1:0]);
-      `RDD_CONTROL (stage_used <= 5'd8);
-      `RDD_CONTROL (stage_used + {1'b0, stores_r1} + {3'd0, vsb_space_ok, 1'b0} <= 5'd9);
-      `RDD_CONTROL (stage_used + {3'd0, vsb_space_ok, 1'b0} <= 5'd8);
-      `RDD_CONTROL (stage_used + {3'd0, ready_q, 1'b0} <= 5'd8);
+      `RDD_CONTROL(stage_count <= STAGE_DEPTH);
+      `RDD_CONTROL(stage_wr == stage_rd + stage_count[STAGE_W-1:0]);
+      `RDD_CONTROL(stage_used <= 5'd8);
+      `RDD_CONTROL(stage_used + {1'b0, stores_r1} + {3'd0, vsb_space_ok, 1'b0} <= 5'd9);
+      `RDD_CONTROL(stage_used + {3'd0, vsb_space_ok, 1'b0} <= 5'd8);
+      `RDD_CONTROL(stage_used + {3'd0, ready_q, 1'b0} <= 5'd8);
 
       // Release pipeline carries the next entries
       if (out_count != 2'd0) begin
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_gran_q[out_rd] == pick_gran(ent_gran_q[rel_next_q]));
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_mask_q[out_rd] == ent_strb_q[rel_next_q]);
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_dev_q[out_rd] == ent_dev_q[rel_next_q]);
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_gran_q[out_rd] == pick_gran(ent_gran_q[rel_next_q]));
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_mask_q[out_rd] == ent_strb_q[rel_next_q]);
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_dev_q[out_rd] == ent_dev_q[rel_next_q]);
 `ifdef RDD_FORMAL_DATA
         if (ent_strb_q[rel_next_q][watch_q]) begin
           assert (u_vsb.u_rel.rdd_vsb_out_data_q[out_rd][watch_lsb+:8] == ent_byte_q[rel_next_q]);
@@ -694,9 +702,9 @@ module rdd_vsb_merge_formal (
       end
       if (out_count == 2'd2) begin
         read_seq = rel_next_q + 1'b1;
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_gran_q[!out_rd] == pick_gran(ent_gran_q[read_seq]));
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_mask_q[!out_rd] == ent_strb_q[read_seq]);
-        `RDD_CONTROL (u_vsb.u_rel.rdd_vsb_out_dev_q[!out_rd] == ent_dev_q[read_seq]);
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_gran_q[!out_rd] == pick_gran(ent_gran_q[read_seq]));
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_mask_q[!out_rd] == ent_strb_q[read_seq]);
+        `RDD_CONTROL(u_vsb.u_rel.rdd_vsb_out_dev_q[!out_rd] == ent_dev_q[read_seq]);
 `ifdef RDD_FORMAL_DATA
         if (ent_strb_q[read_seq][watch_q]) begin
           assert (u_vsb.u_rel.rdd_vsb_out_data_q[!out_rd][watch_lsb+:8] == ent_byte_q[read_seq]);
@@ -705,9 +713,9 @@ module rdd_vsb_merge_formal (
       end
       if (read_valid) begin
         read_seq = rel_next_q + {2'b00, out_count};
-        `RDD_CONTROL (read_gran == pick_gran(ent_gran_q[read_seq]));
-        `RDD_CONTROL (read_mask == ent_strb_q[read_seq]);
-        `RDD_CONTROL (read_dev == ent_dev_q[read_seq]);
+        `RDD_CONTROL(read_gran == pick_gran(ent_gran_q[read_seq]));
+        `RDD_CONTROL(read_mask == ent_strb_q[read_seq]);
+        `RDD_CONTROL(read_dev == ent_dev_q[read_seq]);
 `ifdef RDD_FORMAL_DATA
         if (ent_strb_q[read_seq][watch_q]) begin
           assert (read_data[watch_lsb+:8] == ent_byte_q[read_seq]);
@@ -717,30 +725,32 @@ module rdd_vsb_merge_formal (
 
       // Stores on their way in
       if (store_r2[0] && count != {PTR_W{1'b0}} && !entry_verified[last_idx]) begin
-        `RDD_CONTROL (u_vsb.u_entries.rdd_vsb_tag_q[last_idx] - old_target_q <=
+        `RDD_CONTROL(
+            u_vsb.u_entries.rdd_vsb_tag_q[last_idx] - old_target_q <=
                 lane_tag_r2[0+:RDD_TAG_W] - old_target_q);
       end
       if (store_r2[0]) begin
-        `RDD_CONTROL (lane_tag_r2[0+:RDD_TAG_W] == open_tag_q - {3'b000, close_r2 != RDD_CLOSE_NONE});
+        `RDD_CONTROL(
+            lane_tag_r2[0+:RDD_TAG_W] == open_tag_q - {3'b000, close_r2 != RDD_CLOSE_NONE});
       end
       if (store_r2[1]) begin
-        `RDD_CONTROL (lane_step == {3'b000, close_r2 == RDD_CLOSE_L0});
+        `RDD_CONTROL(lane_step == {3'b000, close_r2 == RDD_CLOSE_L0});
       end
 
       // Open tail granule is the newest entry, and its data waits in the
       // tail register until it is staged
-      `RDD_CONTROL (open_q == tail_open_q);
+      `RDD_CONTROL(open_q == tail_open_q);
       if (open_q) begin
-        `RDD_CONTROL (open_full);
+        `RDD_CONTROL(open_full);
       end
       if (open_full) begin
-        `RDD_CONTROL (count != {PTR_W{1'b0}});
-        `RDD_CONTROL (open_idx == last_idx);
-        `RDD_CONTROL (open_gran == u_vsb.u_entries.rdd_vsb_gran_q[last_idx]);
-        `RDD_CONTROL (open_entry_tag == u_vsb.u_entries.rdd_vsb_tag_q[last_idx]);
-        `RDD_CONTROL (open_dev == entry_dev[last_idx]);
-        `RDD_CONTROL (!entry_verified[last_idx]);
-        `RDD_CONTROL (issued != count);
+        `RDD_CONTROL(count != {PTR_W{1'b0}});
+        `RDD_CONTROL(open_idx == last_idx);
+        `RDD_CONTROL(open_gran == u_vsb.u_entries.rdd_vsb_gran_q[last_idx]);
+        `RDD_CONTROL(open_entry_tag == u_vsb.u_entries.rdd_vsb_tag_q[last_idx]);
+        `RDD_CONTROL(open_dev == entry_dev[last_idx]);
+        `RDD_CONTROL(!entry_verified[last_idx]);
+        `RDD_CONTROL(issued != count);
 `ifdef RDD_FORMAL_DATA
         if (ent_strb_q[tail_seq][watch_q]) begin
           assert (open_data[watch_lsb+:8] == ent_byte_q[tail_seq]);
@@ -748,12 +758,12 @@ module rdd_vsb_merge_formal (
 `endif
       end
       if (open_full && !open_q) begin
-        `RDD_CONTROL (close_age_q <= 3'd1);
-        `RDD_CONTROL (!commit_valid);
+        `RDD_CONTROL(close_age_q <= 3'd1);
+        `RDD_CONTROL(!commit_valid);
       end
       if (open_q && !discard) begin
-        `RDD_CONTROL (open_entry_tag ==
-                open_tag_q - {{(RDD_TAG_W - 1) {1'b0}}, close_r2 != RDD_CLOSE_NONE});
+        `RDD_CONTROL(
+            open_entry_tag == open_tag_q - {{(RDD_TAG_W - 1) {1'b0}}, close_r2 != RDD_CLOSE_NONE});
       end
 
       // Every entry against its shadow
@@ -763,19 +773,19 @@ module rdd_vsb_merge_formal (
         entry_seq = base_seq + {1'b0, pos};
         offset = u_vsb.u_entries.rdd_vsb_tag_q[idx] - old_target_q;
         next_offset = u_vsb.u_entries.rdd_vsb_tag_q[next] - old_target_q;
-        `RDD_CONTROL (entry_valid[idx] == ({1'b0, pos} < count));
+        `RDD_CONTROL(entry_valid[idx] == ({1'b0, pos} < count));
         if (entry_valid[idx]) begin
-          `RDD_CONTROL (u_vsb.u_entries.rdd_vsb_gran_q[idx] == pick_gran(ent_gran_q[entry_seq]));
-          `RDD_CONTROL (ent_tag_q[entry_seq] == u_vsb.u_entries.rdd_vsb_tag_q[idx]);
-          `RDD_CONTROL (u_vsb.u_entries.rdd_vsb_mask_q[idx] == ent_strb_q[entry_seq]);
-          `RDD_CONTROL (entry_dev[idx] == ent_dev_q[entry_seq]);
+          `RDD_CONTROL(u_vsb.u_entries.rdd_vsb_gran_q[idx] == pick_gran(ent_gran_q[entry_seq]));
+          `RDD_CONTROL(ent_tag_q[entry_seq] == u_vsb.u_entries.rdd_vsb_tag_q[idx]);
+          `RDD_CONTROL(u_vsb.u_entries.rdd_vsb_mask_q[idx] == ent_strb_q[entry_seq]);
+          `RDD_CONTROL(entry_dev[idx] == ent_dev_q[entry_seq]);
           if ({1'b0, pos} < sent) begin
-            `RDD_CONTROL (ent_state_q[entry_seq] == ENT_SENT);
+            `RDD_CONTROL(ent_state_q[entry_seq] == ENT_SENT);
           end else begin
-            `RDD_CONTROL (ent_state_q[entry_seq] == (entry_verified[idx] ? ENT_VERIFIED : ENT_HELD));
+            `RDD_CONTROL(ent_state_q[entry_seq] == (entry_verified[idx] ? ENT_VERIFIED : ENT_HELD));
           end
           if ({1'b0, pos} < issued) begin
-            `RDD_CONTROL (entry_verified[idx]);
+            `RDD_CONTROL(entry_verified[idx]);
           end
 `ifdef RDD_FORMAL_DATA
           if (!(open_full && open_idx == idx[IDX_W-1:0]) && ent_strb_q[entry_seq][watch_q]) begin
@@ -783,16 +793,16 @@ module rdd_vsb_merge_formal (
           end
 `endif
           if (!entry_verified[idx] && !discard) begin
-            `RDD_CONTROL (offset != {RDD_TAG_W{1'b0}});
-            `RDD_CONTROL (offset <= open_span);
+            `RDD_CONTROL(offset != {RDD_TAG_W{1'b0}});
+            `RDD_CONTROL(offset <= open_span);
           end
           // Verified entries come first, and tags grow towards the tail
           if ({1'b0, pos} + 1'b1 < count) begin
             if (entry_verified[next]) begin
-              `RDD_CONTROL (entry_verified[idx]);
+              `RDD_CONTROL(entry_verified[idx]);
             end
             if (!entry_verified[idx] && !entry_verified[next]) begin
-              `RDD_CONTROL (offset <= next_offset);
+              `RDD_CONTROL(offset <= next_offset);
             end
           end
         end
@@ -802,26 +812,28 @@ module rdd_vsb_merge_formal (
       for (seq = 0; seq < SEQS; seq = seq + 1) begin
         ahead = seq[SEQ_W-1:0] - base_seq;
         if ({1'b0, ahead} >= {1'b0, count}) begin
-          `RDD_CONTROL (ent_state_q[seq] == ENT_FREE || ent_state_q[seq] == ENT_SENT);
+          `RDD_CONTROL(ent_state_q[seq] == ENT_FREE || ent_state_q[seq] == ENT_SENT);
         end
       end
 
       // A waiting verified entry is already on its way out
-      `RDD_CONTROL (stall_q <= 4'd2);
+      `RDD_CONTROL(stall_q <= 4'd2);
       if (stall_q != 4'd0) begin
-        `RDD_CONTROL (out_count != 2'd0 || read_valid);
+        `RDD_CONTROL(out_count != 2'd0 || read_valid);
       end
       if (stall_q == 4'd2) begin
-        `RDD_CONTROL (out_count != 2'd0);
+        `RDD_CONTROL(out_count != 2'd0);
       end
     end
   end
 
-  // Cover: an entry that took a merge goes out
+  // Covers: an entry that took a merge goes out, and one in which a later
+  // store overwrote a byte of an earlier one
 
   always @(*) begin
     if (reset_done) begin
       cover (rel_fire && ent_merged_q[rel_next_q]);
+      cover (rel_fire && ent_overlap_q[rel_next_q]);
     end
   end
 
@@ -831,10 +843,10 @@ module rdd_vsb_merge_formal (
     if (reset_done) begin
       if (vsb_rel_valid) begin
         // Verified, next in program order, with the merged bytes
-        `RDD_CONTROL (ent_state_q[rel_seq] == ENT_VERIFIED);
-        `RDD_CONTROL (vsb_rel_addr == pick_gran(ent_gran_q[rel_seq]));
-        `RDD_CONTROL (vsb_rel_strb == ent_strb_q[rel_seq]);
-        `RDD_CONTROL (vsb_rel_device == ent_dev_q[rel_seq]);
+        `RDD_CONTROL(ent_state_q[rel_seq] == ENT_VERIFIED);
+        `RDD_CONTROL(vsb_rel_addr == pick_gran(ent_gran_q[rel_seq]));
+        `RDD_CONTROL(vsb_rel_strb == ent_strb_q[rel_seq]);
+        `RDD_CONTROL(vsb_rel_device == ent_dev_q[rel_seq]);
 `ifdef RDD_FORMAL_DATA
         if (vsb_rel_strb[watch_q]) begin
           assert (vsb_rel_data[watch_lsb+:8] == ent_byte_q[rel_seq]);
@@ -842,7 +854,7 @@ module rdd_vsb_merge_formal (
 `endif
       end
       // A verified entry at the head goes out
-      `RDD_CONTROL (stall_q <= STALL_MAX);
+      `RDD_CONTROL(stall_q <= STALL_MAX);
     end
   end
 
