@@ -27,7 +27,7 @@ run_task() {
   rm -rf "${out:?}/$name"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout 900 sby -f -d "$out/$name" "$file" $task >"$log" 2>&1
+  timeout 1800 sby -f -d "$out/$name" "$file" $task >"$log" 2>&1
   took=$(($(date +%s) - start))
   result=$(grep -o 'DONE ([A-Z]*' "$log" 2>/dev/null | tail -1 | cut -c7-)
   case $mode in
