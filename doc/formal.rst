@@ -4,7 +4,8 @@ Formal proofs
 The proofs run SymbiYosys on the reduced build (``rtl/include/reduced``): 16
 slots in four banks of four, seven integer entries and the PC, two pending
 intervals, an 8-entry store buffer and a 4-entry replay log. Each proof has a
-harness ``formal/rdd_<unit>_formal.sv`` that instantiates the unit, drives its
+harness ``formal/rdd_<unit>_formal.sv`` (the store merging proof has its own,
+``formal/rdd_vsb_merge_formal.sv``) that instantiates the unit, drives its
 inputs from free values under the rules of its neighbours, keeps shadow state
 and checks the property with immediate assertions over that registered
 history. ``make formal`` runs ``formal/run.sh``, which runs every task
@@ -12,7 +13,7 @@ three at a time (``FORMAL_JOBS`` sets the number) under
 ``$(BUILD_DIR)/formal`` and prints each task's result, mode, depth and run
 time. It exits non-zero unless every task reports PASS. A failed proof, an
 undecided induction, a cover that is not reached, a missing log or status
-line and a time-out (15 minutes a task) all fail the run.
+line and a time-out (30 minutes a task) all fail the run.
 
 The same properties are written as concurrent SVA in the bound checkers
 ``dv/checkers/rdd_<unit>_props.sv``, so they also run in the Verilator
@@ -25,18 +26,21 @@ Every proof is a k-induction: the base case checks every trace from reset up
 to k cycles, and the induction step shows that k cycles in which every
 assertion holds are always followed by one more. The harness of each proof
 carries the invariants that make its property inductive, written as ordinary
-assertions, so they are proved along with it. Each of the three harnesses
-that used to be bounded also has a cover task (``mode cover``), which must
-reach the event that the old bound missed. The cover shows that the harness
-can get there at all, which the induction alone does not.
+assertions, so they are proved along with it. The data task of the store
+merging proof is the one exception, since it assumes what the control task
+of the same harness proves. Each of the three harnesses that used to be
+bounded also has a cover task (``mode cover``), which must reach the event
+that the old bound missed, and so does the store merging harness. The cover
+shows that the harness can get there at all, which the induction alone does
+not.
 
-The times below are wall-clock from one ``make formal`` on an 8-core machine
-shared with other builds (load average near 16). That run took 97 s with
-three tasks at a time. The same machine took 225 s for the six tasks one
-after another before the covers and induction invariants were added, at a
-load average near 20. A later run of the new set at a load average near 30
-took 394 s, with the slot proof the longest task at 312 s, so the figures
-scale with the load of the machine.
+The times below are wall-clock from one ``FORMAL_JOBS=1 make formal`` on an
+8-core machine shared with a layout and a synthesis run (load average near
+24). That run took 880 s with one task at a time, 505 s of it in the data
+task of the store merging proof. The same task took 755 s in an earlier run
+at a load average near 15, which is why ``formal/run.sh`` allows 30 minutes
+a task. Earlier runs of the other tasks varied by up to four times with the
+load of the machine (the slot proof took 312 s at a load average near 30).
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +58,7 @@ scale with the load of the machine.
      - smtbmc bitwuzla
      - unbounded (k = 7)
      - slot reuse, step 13
-     - 74 s, 15 s
+     - 84 s, 14 s
    * - ``rdd_stg_stagger``
      - every ``chk_`` output equals the ``main_`` output of two cycles
        earlier
@@ -68,14 +72,29 @@ scale with the load of the machine.
      - smtbmc bitwuzla
      - unbounded (k = 5)
      - held read sent, step 10
-     - 25 s, 7 s
+     - 13 s, 8 s
    * - ``rdd_vsb``
      - releases are verified, in order and exactly once, and a verified
        store at the head goes out
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - index wrap, step 28
-     - 55 s, 50 s
+     - 39 s, 76 s
+   * - ``rdd_vsb_merge``
+     - stores merge as the specification allows, and releases are verified,
+       in order and exactly once, with the entry's granule, merged mask and
+       device flag
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - merge released and overwritten byte released, both step 11
+     - 121 s, 12 s
+   * - ``rdd_vsb_merge`` ``data``
+     - every enabled byte of a release holds the last value that a store
+       merged into the entry wrote to it
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     -
+     - 505 s
    * - ``rdd_rbk``
      - a rollback reaches resume, and its length without the acknowledge
        waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72
@@ -89,7 +108,7 @@ scale with the load of the machine.
      - smtbmc yices
      - unbounded (k = 8)
      -
-     - 4 s
+     - 5 s
 
 Where two times are given, the first is the proof and the second its cover
 task. The covers are these:
@@ -101,6 +120,11 @@ task. The covers are these:
   entry again, while a younger store is still buffered behind it. The buffer
   keeps room for six stores in flight, so its occupancy stays low and the
   ninth release comes only at cycle 28.
+- ``rdd_vsb_merge`` releases an entry that took a merge, and one in which a
+  later store overwrote a byte of an earlier one. One trace reaches both at
+  step 11: both lanes store to one granule in one cycle, lane 1 merges into
+  the entry that lane 0 opens and rewrites one of its bytes, the interval
+  closes after lane 1, and the commit and release follow.
 - ``rdd_stg_clean`` holds a read because ``vsb_lookup_hit`` reports a
   buffered store to its line (``stg_read_held``), and later sends that same
   request word to the fabric.
@@ -173,7 +197,8 @@ Compare before issue (``rdd_stg``)
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
-    so no two stores merge and each release names its store. A discard hands
+    so no two stores merge and each release names its store. Merging is
+    proved by ``rdd_vsb_merge`` below. A discard hands
     the dropped numbers out again, so the stores left in the buffer and the
     new ones stay consecutive. The shadow keeps each store's state (held,
     verified, sent) and its interval tag. A commit marks the held stores with
@@ -202,6 +227,72 @@ Store release (``rdd_vsb``)
     at most 2 cycles and is already in the read stage or the output queue.
     The ivl model keeps its open tag at the target plus the pending count
     plus one.
+
+Store merging (``rdd_vsb_merge``)
+    The neighbours are those of the release proof, but a store's granule is
+    one of four (address bits 4 and 5 free, the bits above them zero), so
+    consecutive stores often share a granule and one granule can own several
+    entries. The shadow keeps one record per buffer entry, numbered like the
+    stores of the release proof: state, interval tag, granule, device flag,
+    byte mask and data. The data is kept for one byte lane only, which is
+    chosen freely in the reset cycle and then held, so the proof covers every
+    lane. A store in r2 merges into the newest entry when the
+    shadow's tail is open, the granule and tag are equal and neither store is
+    a device store. Otherwise it opens the next entry, which becomes the open
+    tail. Lane 0 goes first. A close after lane 0 shuts the tail before lane 1
+    looks at it, and any other close or a discard shuts it after both lanes. A
+    merge ORs the store's mask into the entry and takes the store's bytes
+    wherever its mask is set, so the latest store to a byte wins. For
+    example, stores of 0x11 to byte 0 and then 0x22 to bytes 0 and 1 of one
+    granule in one interval leave one entry with mask 0x0003 and bytes 0x22,
+    0x22. The same two stores with a close between them leave two entries.
+
+    The assertions are that ``vsb_rel_valid`` only shows the oldest entry not
+    yet sent, that it is verified, that ``vsb_rel_addr``, ``vsb_rel_strb``
+    and ``vsb_rel_device`` are the entry's, that ``vsb_rel_data`` equals the
+    entry's data in every byte the strobe enables, and that a verified entry
+    at the head of that order raises ``vsb_rel_valid`` within 8 cycles. Bytes
+    with a clear strobe are not checked.
+
+    The proof has two tasks. ``prove`` proves the control invariants below
+    and every assertion except the one on data. ``data`` takes the control
+    invariants and assertions as assumptions and proves the data invariants
+    and the data assertion. That is sound because ``prove`` shows the
+    assumptions for every reachable state. We split it because one task with
+    everything was stopped after 11 minutes without an answer. Both tasks are
+    unbounded, with k = 1. Keeping the data of all 16 lanes in the shadow
+    instead of one lane did not make the data task faster (stopped after 11
+    minutes).
+
+    The control invariants are those of the release proof, stated per entry
+    instead of per store, together with these:
+
+    - every entry's mask and device flag equal the shadow's, and so do those
+      of the read stage and the output queue;
+    - ``rdd_vsb_open_q`` is the shadow's open tail, and an open tail is
+      always full (not yet staged). A full tail register holds the newest
+      entry, which is not verified and not read, with its granule, tag and
+      device flag. A full tail that is closed was closed in the previous
+      cycle, so no commit can be in flight for it;
+    - the staging FIFO holds at most 8 granules and its write pointer is its
+      read pointer plus its count. With S the staging count plus the full
+      tail plus the stores in r2, S is at most 8, S plus twice
+      ``vsb_space_ok`` is at most 8, S plus the stores in r1 plus twice
+      ``vsb_space_ok`` is at most 9, and S plus twice the ready is at most 8.
+      These bounds are what the ready rule of ``rdd_vsb`` (6 arriving stores,
+      3 staging writes) gives, and they keep the FIFO from overwriting a
+      granule that the RAM has not taken yet.
+
+    The data invariants are:
+
+    - the record data in r2 is the harness copy of the store data;
+    - a full tail register holds the data of the newest entry;
+    - every other entry has its data in the youngest staged copy of its
+      index, or in the RAM word when no copy of the index is staged. Staging
+      can still hold the copy of a discarded entry whose index was reused,
+      which is why the youngest copy counts;
+    - the read stage (its bypass copy or the RAM output) and the output queue
+      hold the data of the entries they carry.
 
 Rollback bound (``rdd_rbk``)
     S is the cycle of ``err_rollback_start``. W counts the cycles from S until
@@ -294,6 +385,9 @@ Neighbour assumptions
        no earlier than 4 cycles later and restarts the open interval after the
        target. Write responses come only for sent stores. ``err_uncorr`` is
        low.
+   * - ``rdd_vsb_merge``
+     - As for ``rdd_vsb``, except that address bits 4 and 5 are free as
+       well and the bits above them are zero, so stores share granules.
    * - ``rdd_rbk``
      - ``err_rollback_start`` pulses only after boot and while ``rbk_busy``
        is low, and ``err_uncorr`` stays low. Self-test requests and boot are
@@ -329,17 +423,51 @@ steps of ``rdd_rcm`` slow.
 ``abc pdr`` did not converge on ``rdd_rbk`` or ``rdd_vsb`` within ten minutes,
 nor on ``rdd_rpl`` within eight, so every proof uses k-induction with written
 invariants. The store buffer induction took over ten minutes with yices at
-depth 4 and 90 s with bitwuzla at depth 1, so the three proofs with large
+depth 4 and 90 s with bitwuzla at depth 1, so the proofs with large
 harnesses use bitwuzla. Traces are written with ``vcd_sim on``, which
 replays the witness in Yosys instead of asking the solver for every signal.
 Asking the solver took several minutes for the 28-step cover trace of
 ``rdd_vsb``.
 
-The store buffer proof does not cover merging, since every store has its own
-granule, and the stagger proof does not include self-test injection. The
+The store merging proof checks data only where the strobe is set, and only
+byte addresses below 0x40 (granules 0 to 3). It does not check the line lookup, the fence
+hold, the drained flag or the write-error report, and it holds
+``err_uncorr`` low, as the release proof does. The stagger proof does not
+include self-test injection. The
 ``rdd_rcm`` proof does not drive restore reads, and the ``rdd_rpl`` proof
 logs device reads only (atomics and exclusive stores use the same entries
 with two response halves).
+
+Checking that the merging proof can fail
+----------------------------------------
+
+We broke the merge in two scratch copies of ``rtl/vsb`` and ``formal/``
+outside the repository and ran the merging proof on each, as the task that
+should catch the change and as a bounded run of 16 steps from reset
+(``mode bmc``, the data run with ``RDD_FORMAL_DATA``). Neither copy is
+committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - change
+     - task
+     - result
+   * - lost byte: a lane 1 store that merges takes its bytes under lane 0's
+       mask (``rdd_vsb_tail.v``, ``rdd_vsb_data_b_r2``)
+     - ``data``
+     - The induction fails after 23 s. A bounded run of the same harness
+       from reset (depth 16) fails at step 6: lane 0 opens an entry and
+       lane 1 merges into it in the same cycle, and the tail register's byte
+       differs from the shadow's.
+   * - wrong byte enable: a merge drops the mask bits the entry already had
+       (``rdd_vsb_entries.v``, the ``rdd_vsb_mask_q`` update)
+     - ``prove``
+     - The induction fails after 12 s. A bounded run from reset fails at
+       step 7: a store with mask 0x01 opens an entry, a store with mask 0x7E
+       merges into it, and the entry's mask is 0x7E where the shadow has
+       0x7F.
 
 The bound checkers ``rdd_<unit>_props`` are compiled into the unit
 testbenches of ``rdd_rcm``, ``rdd_stg``, ``rdd_rbk``, ``rdd_vsb`` and
@@ -371,3 +499,19 @@ the ready that ``rdd_stg`` derives. The unit tests of ``rdd_rcm``,
 ``rdd_vsb`` and ``rdd_stg`` pass with them, and so do the top-level tests
 ``program_copysum`` and ``traffic`` and the reduced-build test
 ``held_merged`` with the three checkers added to their builds.
+
+``rdd_vsb_props`` also carries the invariants of the merging proof. Its model
+keeps each entry's merged data, and it checks that a release carries the
+entry's device flag and its data in every enabled byte, that every entry's
+device flag and data are right (data in the tail register, the youngest
+staged copy, or an image of the data RAM that it builds from the RAM's write
+port), that the read stage and output queue carry the right masks, flags and
+data, and the staging bounds that do not involve the ready. The bound on S
+plus twice the ready depends on ``rdd_stg`` and stays in the harness. The
+``rdd_vsb`` unit test and the top-level test ``program_copysum``, with
+``rdd_vsb_props.sv`` added to its build, pass with these checks
+(``make test NAME='unit/vsb'`` and ``make test NAME='top/program_copysum'
+VFLAGS_EXTRA=dv/checkers/rdd_vsb_props.sv``, both with ``RDD_JOBS=2``).
+The two broken copies above also fail the unit test in simulation, the lost
+byte on ``a_tail_register`` and the wrong byte enable on
+``a_entries_match_model``.

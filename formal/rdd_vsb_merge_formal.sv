@@ -1,4 +1,5 @@
 // Merging proof harness for rdd_vsb on the reduced build
+
 // The data task assumes what the control task proves
 `ifdef RDD_FORMAL_DATA
 `define RDD_CONTROL assume

@@ -34,7 +34,8 @@ run_task() {
     prove) kind="unbounded, k-induction depth $depth" ;;
     bmc) kind="bounded, depth $depth" ;;
     cover)
-      covers=$(grep -c 'summary: *reached cover statement' "$log" 2>/dev/null)
+      # A cover reached by two traces is listed twice
+      covers=$(grep -o 'summary: *reached cover statement [^ ]*' "$log" 2>/dev/null | sort -u | wc -l)
       steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$log" 2>/dev/null |
         awk '{ print $NF }' | sort -n | tail -1)
       kind="cover, ${covers:-0} reached by step ${steps:-none} of $depth"

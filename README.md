@@ -89,8 +89,8 @@ tests. `make coverage` measures 100% of the RTL's lines and branches and 99.1%
 of its expression terms (2,308 of 2,330) after 3 line, 5 branch and 22 term
 exclusions (99.3%, 99.3% and 93.4% before them), and every cover point of the
 test plan but one waived as unreachable is hit (see `doc/verification.rst`).
-`make formal` proves six properties on the reduced build, all of them
-unbounded by k-induction, and reaches three covers (see `doc/formal.rst`).
+`make formal` proves seven properties on the reduced build, all of them
+unbounded by k-induction, and reaches five covers (see `doc/formal.rst`).
 `make model` checks the two rumur protocol models
 (`doc/protocol_models.rst`).
 
@@ -195,9 +195,11 @@ nor the simulator.
 - Formal: every proof is unbounded, but each runs against models of the
   neighbouring units, and the invariants about those models have no
   counterpart in the bound checkers. The replay-log proof checks the log
-  against a model of `rdd_stg`'s request sequence, not the `rdd_stg` RTL, and
-  the store buffer proof gives every store its own granule, so merging is
-  not covered (`doc/formal.rst`).
+  against a model of `rdd_stg`'s request sequence, not the `rdd_stg` RTL. The
+  store merging proof draws granules from four addresses and checks data
+  only where the strobe is set. Its data task took 505 s and 755 s in two
+  runs on a loaded machine, so `formal/run.sh` allows 30 minutes a task
+  (`doc/formal.rst`).
 - The replay-log proof shows that, under the specified protocol, the reduced
   build's log never holds more than one entry, so `rpl_full` never rises and
   the log's answer for an entry still waiting for its response is never used.
