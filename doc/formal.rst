@@ -507,7 +507,9 @@ device flag and data are right (data in the tail register, the youngest
 staged copy, or an image of the data RAM that it builds from the RAM's write
 port), that the read stage and output queue carry the right masks, flags and
 data, and the staging bounds that do not involve the ready. The bound on S
-plus twice the ready depends on ``rdd_stg`` and stays in the harness. The
+plus twice the ready depends on ``rdd_stg``, and the rule that no commit
+comes while a closed tail waits to be staged depends on ``rdd_ivl``, so both
+stay in the harness. The
 ``rdd_vsb`` unit test and the top-level test ``program_copysum``, with
 ``rdd_vsb_props.sv`` added to its build, pass with these checks
 (``make test NAME='unit/vsb'`` and ``make test NAME='top/program_copysum'
