@@ -8,8 +8,9 @@ out=$(cd "$out" && pwd)
 cd formal
 
 # FILE or FILE:TASK, longest first
-tasks=(rdd_rcm:prove rdd_stg_clean:prove rdd_vsb:prove rdd_rcm:cover rdd_stg_clean:cover
-  rdd_vsb:cover rdd_stg_stagger rdd_rbk rdd_rpl)
+tasks=(rdd_vsb_merge:data rdd_vsb_merge:prove rdd_rcm:prove rdd_stg_clean:prove rdd_vsb:prove
+  rdd_rcm:cover rdd_stg_clean:cover rdd_vsb:cover rdd_vsb_merge:cover rdd_stg_stagger rdd_rbk
+  rdd_rpl)
 
 # Option KEY of TASK in FILE; a "task: key value" line wins over "key value"
 option() {
@@ -26,14 +27,15 @@ run_task() {
   rm -rf "${out:?}/$name"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  timeout 900 sby -f -d "$out/$name" "$file" $task >"$log" 2>&1
+  timeout 1800 sby -f -d "$out/$name" "$file" $task >"$log" 2>&1
   took=$(($(date +%s) - start))
   result=$(grep -o 'DONE ([A-Z]*' "$log" 2>/dev/null | tail -1 | cut -c7-)
   case $mode in
     prove) kind="unbounded, k-induction depth $depth" ;;
     bmc) kind="bounded, depth $depth" ;;
     cover)
-      covers=$(grep -c 'summary: *reached cover statement' "$log" 2>/dev/null)
+      # A cover reached by two traces is listed twice
+      covers=$(grep -o 'summary: *reached cover statement [^ ]*' "$log" 2>/dev/null | sort -u | wc -l)
       steps=$(grep -o 'summary: *reached cover statement.* step [0-9]*' "$log" 2>/dev/null |
         awk '{ print $NF }' | sort -n | tail -1)
       kind="cover, ${covers:-0} reached by step ${steps:-none} of $depth"
