@@ -16,6 +16,10 @@ const
   VSB: 2;
   HALT_DELAY: 1;
   VICTIM_SPAN: 2;
+  -- Ready has no register stage here, so fewer closes follow its fall and
+  -- the tag room is two tags wider than the RTL's 2^RDD_TAG_W - 6.
+  ROOM_SPAN: TAGS - 4;
+  LEAD_MAX: TAGS - 2;
 
   -- record kinds on one lane
   K_NONE: 0;
@@ -68,6 +72,7 @@ var
   last_gran: 0..1;
   open_rec: boolean;
   open_tag: tag_t;
+  mid_instr_q: boolean;
 
   -- merged part after the newest checkpoint
   merged_rec: boolean;
@@ -109,6 +114,9 @@ var
   special_tag: tag_t;
   halt_cnt: 0..HALT_DELAY;
   halted: boolean;
+
+  -- set by a checkpoint taken inside an instruction
+  split_close: boolean;
 
 -- helpers
 
@@ -159,6 +167,11 @@ end;
 function tag_dist(a: tag_t; b: tag_t): 0..TAGS-1;
 begin
   return (b + TAGS - a) % TAGS;
+end;
+
+function tag_room(): boolean;
+begin
+  return tag_dist(tgt_tag, open_tag) <= ROOM_SPAN;
 end;
 
 -- slot write from a retired record
@@ -312,9 +325,12 @@ end;
 ruleset k0: kind_t; k1: kind_t; match: boolean; rd: 0..2 do
 rule "cycle"
   legal(k0, k1)
-  & (k0 = K_NONE | (!halted & !read_wait & !wfi & !wait_special
-                    & free_slots() >= READY_MIN & vsb_free() >= stores_in(k0, k1)))
-  & (rd = 0 | (k0 = K_NONE & !read_wait & !mid_instr & !halted & !wfi & !wait_special))
+  & (k0 = K_NONE | (!halted & !wfi & !wait_special
+                    -- the last record of an open instruction passes a waiting read
+                    & (!read_wait | (mid_instr & k1 = K_NONE))
+                    & free_slots() >= READY_MIN & tag_room()
+                    & vsb_free() >= stores_in(k0, k1)))
+  & (rd = 0 | (k0 = K_NONE & !read_wait & !halted & !wfi & !wait_special))
   & (match | (sig2.valid & tgt_valid & !freeze & !halted))
 ==>
 var
@@ -400,10 +416,10 @@ begin
   tail_drop := pend[0].used & !pend[0].has_ckpt;
   mo_rec := open_rec | merged_rec | (tail_drop & true);
   mo_st := st > 0 | merged_stores | (tail_drop & pend[0].stores);
-  if !rec & !freeze & !halted & mo_rec then
+  if !rec & !freeze & !halted & mo_rec & !mid_instr_q then
     if (read_wait & vsb_hit(read_gran) & mo_st)
        | (idle = IDLE & mo_st)
-       | (free_slots() < READY_MIN & pend_count() = 0) then
+       | ((free_slots() < READY_MIN | !tag_room()) & pend_count() = 0) then
       close := 3;
     endif;
   endif;
@@ -508,6 +524,10 @@ begin
     snapshot(snap_k);
   endif;
 
+  if (close = 3 & mid_instr) | (close = 1 & k0 = K_CONT) | (close = 2 & k1 = K_CONT) then
+    split_close := true;
+  endif;
+
   -- new pending entry
   if close != 0 then
     e.used := true;
@@ -585,11 +605,17 @@ begin
   endif;
   special_ok := tgt_valid & tgt_bnd & pend_count() = 0 & !open_rec & !merged_rec;
 
-  -- core side
-  if k0 = K_CONT then mid_instr := true;
-  elsif k1 = K_CONT then mid_instr := true;
-  elsif rec then mid_instr := false;
+  -- newest record continued, in the controller and in the core
+  if k1 != K_NONE then
+    mid_instr_q := k1 = K_CONT;
+  elsif rec then
+    mid_instr_q := k0 = K_CONT;
   endif;
+  if rec then
+    mid_instr := k1 = K_CONT | (k0 = K_CONT & k1 = K_NONE);
+  endif;
+
+  -- core side
   if k0 = K_BND then
     wait_special := true;
     special_tag := close_tag;
@@ -640,6 +666,7 @@ begin
     halted := false;
     settle := SETTLE;
     mid_instr := false;
+    mid_instr_q := false;
     read_wait := false;
     undefine read_gran;
     wait_special := false;
@@ -662,7 +689,7 @@ end;
 startstate
 begin
   cnt := 0; st := 0; last_st := false; undefine last_gran;
-  open_rec := false; open_tag := 0;
+  open_rec := false; open_tag := 0; mid_instr_q := false;
   merged_rec := false; merged_stores := false; merged_instr := false;
   for i: 0..PENDING-1 do
     undefine pend[i];
@@ -685,6 +712,7 @@ begin
   mid_instr := false; read_wait := false; undefine read_gran;
   wfi := false; wait_special := false; undefine special_tag;
   halt_cnt := 0; halted := false;
+  split_close := false;
 end;
 
 -- checkpoint rows: each in use exactly once, free rows hold nothing
@@ -713,6 +741,12 @@ invariant "pending list has holes"
 
 invariant "tags wrapped onto the target"
   open_tag != tgt_tag;
+
+invariant "open tag too far ahead of the target"
+  tag_dist(tgt_tag, open_tag) <= LEAD_MAX;
+
+invariant "close between the records of one instruction"
+  !split_close;
 
 invariant "special_ok with pending"
   special_ok -> pend_count() = 0;
