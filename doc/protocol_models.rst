@@ -62,10 +62,14 @@ after any record", the pool is short whenever the model likes, and the settle
 wait is replaced by the ``FREED`` reply. The store buffer holds one store and
 the replay log one entry, and replay after a rollback is not modelled.
 Mismatches come only while a target exists, so the uncorrectable path is left
-out, as is self-test. Two bounds stand in for the fixed timing of the RTL: at
-most three closes wait for their compare, and at most one close follows a
-mismatch before the halt. The release side is also assumed to keep up with
-commits (in the RTL it acts in the cycle of the commit).
+out, as is self-test. Three bounds stand in for the fixed timing of the RTL: at
+most three closes wait for their compare, at most one close follows a mismatch
+before the halt, and no close is made while the open tag is ``TAGS`` - 2 or
+more ahead of the last commit (the tag room of the RTL keeps the lead in the
+same range). The release side is also assumed to keep up with commits (in the
+RTL it acts in the cycle of the commit). The model has no instructions, so the
+rule that keeps closes out of an instruction is checked only in the cycle
+model.
 
 Cycle model
 -----------
@@ -74,7 +78,8 @@ One rule is one clock. In each cycle the model picks a record for each lane
 (none, a register write, the first record of a two-record instruction, a store
 to one of two granules, or a boundary record), a compare result for the
 interval whose compare is due, and whether the core starts a read. It then does
-what the RTL does in that cycle, in the same order:
+what the RTL does in that cycle, in the same order, with the timing and sizes
+listed under `Cycle model and RTL`_:
 
 1. take the compare of the oldest pending interval (pop on a match of its tag,
    freeze on a mismatch),
@@ -87,27 +92,91 @@ what the RTL does in that cycle, in the same order:
 The pool has five slots for one entry. The reference rows are kept as slot
 maps and a slot is free when no row and no live map uses it, so ``rcm_short``
 (fewer than three free) and the ready (at least two free) follow from the
-slots. A read waits while a buffered store of its granule is unreleased, and
-the core retires nothing meanwhile. A boundary record makes the core wait for
-``ivl_special_ok``. A mismatch halts the core one cycle later and then discards
-back to the target.
+slots. A read waits while a buffered store of its granule is unreleased. The
+core retires nothing meanwhile, except that the last record of an instruction
+that was open when the read started may still retire. A boundary record makes
+the core wait for ``ivl_special_ok``. A mismatch halts the core one cycle later
+and then discards back to the target.
+
+Like ``rdd_ivl_close``, the model keeps the continued flag of the newest record
+(lane 1 when it is valid, else lane 0) in ``mid_instr_q`` and makes no unmarked
+close while it is set. A register write followed by the first record of an
+instruction (W0, CONT) sets it, and both records of one instruction in one
+cycle (CONT, W0) leave it clear. Retirement ready falls when fewer than two
+slots are free or when the open tag leads the target tag by more than
+``ROOM_SPAN``, and with no interval pending either reason makes the stall
+close.
 
 It checks that checkpoint rows are never shared and never freed while in use,
 that a dropped checkpoint is only ever left alone at the head of the list, that
 ``ivl_special_ok`` implies no pending interval, that the open tag never wraps
-onto the target tag, that stores leave only after their interval matched and
-that no verified store is discarded. A liveness property asks that from every
-state the store buffer can drain with no special request waiting, which covers
-the held read, the doorbell store before a wait for interrupt and the slot
-stall.
+onto the target tag and never leads it by more than ``LEAD_MAX`` (six, the
+specification's 2^``RDD_TAG_W`` - 2 for three-bit tags), that no close falls
+between the records of one instruction, that stores leave only after their
+interval matched and that no verified store is discarded. For the
+instruction check, a close taken while the core has retired only the first
+record of an instruction sets ``split_close``, and an invariant requires it to
+stay clear. The core tracks its open instruction itself, so the check does not
+rely on ``mid_instr_q``. A liveness property asks that from every state the
+store buffer can drain with no special request waiting, which covers the held
+read (also while an instruction is open), the doorbell store before a wait for
+interrupt and the slot stall.
 
-The cycle model leaves out the values, the second map entry and device,
-atomic and exclusive records. Interval length and the store watermark are two,
-the idle close count and the settle wait are one cycle, the halt comes one cycle
-after a mismatch instead of three, and the ready and ``rcm_short`` follow the
-free count without the registered pipeline of ``rdd_rcm``. There is no replay
-log and no self-test. Tags are rotated so that the target tag is always seven,
-which merges states that differ only by a tag rotation.
+Cycle model and RTL
+~~~~~~~~~~~~~~~~~~~
+
+The cycle model leaves out the values, the second parity group, device,
+atomic and exclusive records, the replay log and self-test. Where it keeps a
+mechanism, it differs from the RTL in these places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - item
+     - RTL
+     - cycle model
+   * - compare of a close
+     - decision in cycle d, compare in d+3
+     - in d+1
+   * - halt after a mismatch
+     - three cycles
+     - one cycle
+   * - retirement ready and ``rcm_short``
+     - registered in ``rdd_rcm``, ``rdd_vsb``, ``rdd_ivl`` and ``rdd_stg``
+     - taken from the slots and tags of the same cycle
+   * - tag room
+     - lead of more than 2^``RDD_TAG_W`` - 6
+     - lead of more than ``ROOM_SPAN`` (``TAGS`` - 4, four)
+   * - store-buffer space
+     - ``vsb_space_ok`` in the ready and in the stall close
+     - a cycle's stores must fit in the free entries, and the stall close
+       does not look at the buffer
+   * - map and pool
+     - 96 entries in two parity groups
+     - one entry and five slots
+   * - interval length and store watermark
+     - ``cfg_ivl_len`` and 32
+     - two and two
+   * - idle close count and settle wait
+     - ``cfg_idle_close`` and ``RDD_RCM_SETTLE``
+     - one cycle each
+   * - tags
+     - ``RDD_TAG_W`` bits
+     - three bits, rotated so that the target tag is always seven (states that
+       differ only by a rotation merge)
+
+The ready has no register stage in the model, so fewer closes follow its
+fall and the tag room is two tags wider than in the RTL. Because a compare
+comes in the cycle after its close, an interval stays pending longer only
+behind a mismatch, and only there can the list fill, as in the full build.
+Scratch copies with extra invariants showed that the lead is at most two
+without a mismatch and at most four behind one, so the tag room never acts
+in this model. A scratch copy with the tag room taken out reached the same
+577,703 states with no error. A scratch copy with the compare two cycles
+after the close had explored 3.7 million states after 8.5 minutes without
+finishing, well past the five-minute limit, so the model keeps the one-cycle
+compare.
 
 Decisions
 ---------
@@ -146,12 +215,22 @@ These hold in the RTL and are checked by the unit testbench.
   two) ahead of the target tag. A mismatch with the intervals behind it and the
   closes before the halt takes up to seven tags, and a victim lets the target
   stand still while tags move on.
+* Retirement ready falls while the open tag leads the target tag by more than
+  2^``RDD_TAG_W`` - 6 (10 with four-bit tags), and that fall makes the stall
+  close like a slot or store-buffer stall. Drops by a full list have no span
+  limit, so without it a run of fences in the reduced build would wrap the
+  tags. The closes of records already past the port keep the lead at
+  2^``RDD_TAG_W`` - 2 or less.
 * Unmarked closes are not made during a freeze, ``err_freeze``,
-  ``stc_st_active``, a discard or while the main core is halted, and need at least one record after the newest
-  existing checkpoint. A close empties that part, so a condition that stays
-  true does not close again. The idle close is made in the cycle in which the
-  run of cycles without a record reaches ``cfg_idle_close``, that cycle
-  included.
+  ``stc_st_active``, a discard or while the main core is halted, and need at
+  least one record after the newest existing checkpoint. A close empties that
+  part, so a condition that stays true does not close again. The idle close is
+  made in the cycle in which the run of cycles without a record reaches
+  ``cfg_idle_close``, that cycle included.
+* No unmarked close is made while the newest record on the main port carries
+  the continued flag (``rdd_ivl_mid_instr_q``), because a checkpoint between
+  the records of one instruction would resume the core after an instruction
+  that was only partly restored. The close waits for the last record.
 * Records retired before the halt still close intervals during the freeze, and
   ``rdd_vsb`` and ``rdd_rpl`` take their stores and requests. The discard comes
   after they have landed. Nothing closes in the discard cycle.
@@ -188,6 +267,12 @@ Counterexamples
        was dropped while its special request waited, and nothing could move
      - never drop the newest checkpoint while the open interval is empty
      - boundary checkpoint kept while short, stall checkpoint kept while short
+   * - cycle model with the old unmarked-close rule: a register write, a
+       register write and a store, the first record of a two-record
+       instruction, one cycle without records, and the idle close in the next
+       cycle fell between the two records
+     - no unmarked close while the newest record carries the continued flag
+     - ``unit/ivl_split``, idle stretch after a buffered store
 
 The first four traces came up while the models were written. The fifth came
 from the message model with the rule taken out. The cycle model passes without
@@ -196,6 +281,12 @@ live map, and it also passes without the victim span rule, because its halt
 comes one cycle after a mismatch. The same-cycle match and victim of the cycle
 model is a decision rather than a trace, and its unit test case is "match wins
 over a victim of the same checkpoint".
+
+The sixth trace shows that the instruction check can fail. We put the old
+close rule back (the unmarked close without ``!mid_instr_q``) in a scratch copy
+of ``ivl_cycle.m`` outside the repository and ran it like ``make model`` does.
+rumur reported ``invariant "close between the records of one instruction"
+failed`` after 2,601 states, with the trace in the table.
 
 Results
 -------
