@@ -125,8 +125,8 @@ interrupt and the slot stall.
 Cycle model and RTL
 ~~~~~~~~~~~~~~~~~~~
 
-The cycle model leaves out the values, the second parity group, device,
-atomic and exclusive records, the replay log and self-test. Where it keeps a
+The cycle model leaves out the values, device, atomic and exclusive records,
+the replay log and self-test. Where it keeps a
 mechanism, it differs from the RTL in these places:
 
 .. list-table::
@@ -153,7 +153,7 @@ mechanism, it differs from the RTL in these places:
      - a cycle's stores must fit in the free entries, and the stall close
        does not look at the buffer
    * - map and pool
-     - 96 entries in two parity groups
+     - 96 entries, 192 slots in each of two parity groups
      - one entry and five slots
    * - interval length and store watermark
      - ``cfg_ivl_len`` and 32
@@ -170,6 +170,8 @@ The ready has no register stage in the model, so fewer closes follow its
 fall and the tag room is two tags wider than in the RTL. Because a compare
 comes in the cycle after its close, an interval stays pending longer only
 behind a mismatch, and only there can the list fill, as in the full build.
+The model therefore does not reach the merges of the reduced build in normal
+operation, which is where the tag room acts in the RTL.
 Scratch copies with extra invariants showed that the lead is at most two
 without a mismatch and at most four behind one, so the tag room never acts
 in this model. A scratch copy with the tag room taken out reached the same
