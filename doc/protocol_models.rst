@@ -175,7 +175,13 @@ operation, which is where the tag room acts in the RTL.
 Scratch copies with extra invariants showed that the lead is at most two
 without a mismatch and at most four behind one, so the tag room never acts
 in this model. A scratch copy with the tag room taken out reached the same
-577,703 states with no error. A scratch copy with the compare two cycles
+577,703 states with no error. The stall close is never made for its own
+reason either. With no interval pending, only the live map and the target row
+hold slots, so at least three of the five are free. A scratch copy that
+flagged a close made only for the stall reason reached the same 577,703 states
+without one. Like the full build, the model therefore has no stall close to
+hold back inside an instruction, and the old close rule fails only through the
+held-read and idle closes. A scratch copy with the compare two cycles
 after the close had explored 3.7 million states after 8.5 minutes without
 finishing, well past the five-minute limit, so the model keeps the one-cycle
 compare.
@@ -269,10 +275,9 @@ Counterexamples
        was dropped while its special request waited, and nothing could move
      - never drop the newest checkpoint while the open interval is empty
      - boundary checkpoint kept while short, stall checkpoint kept while short
-   * - cycle model with the old unmarked-close rule: a register write, a
-       register write and a store, the first record of a two-record
-       instruction, one cycle without records, and the idle close in the next
-       cycle fell between the two records
+   * - cycle model with the old unmarked-close rule: a store and the first
+       record of a two-record instruction retired together, and after one
+       cycle without records the idle close fell between the two records
      - no unmarked close while the newest record carries the continued flag
      - ``unit/ivl_split``, idle stretch after a buffered store
 
@@ -286,9 +291,15 @@ over a victim of the same checkpoint".
 
 The sixth trace shows that the instruction check can fail. We put the old
 close rule back (the unmarked close without ``!mid_instr_q``) in a scratch copy
-of ``ivl_cycle.m`` outside the repository and ran it like ``make model`` does.
-rumur reported ``invariant "close between the records of one instruction"
-failed`` after 2,601 states, with the trace in the table.
+of ``ivl_cycle.m`` outside the repository and generated it with
+``rumur --threads 1`` so that the search finds the shortest trace. rumur
+reported ``invariant "close between the records of one instruction" failed``
+after 975 states, with the three-cycle trace in the table. With the idle and
+stall conditions also taken out of that copy, the held-read close fails the
+same way after 969 states: the store and the first record retire together,
+the core starts a read of the store's granule, and the held-read close falls
+in the next cycle. That trace needs a read to start while an instruction is
+open, which the model allows since the continued-flag rule came in.
 
 Results
 -------
