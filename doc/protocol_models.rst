@@ -171,20 +171,23 @@ fall and the tag room is two tags wider than in the RTL. Because a compare
 comes in the cycle after its close, an interval stays pending longer only
 behind a mismatch, and only there can the list fill, as in the full build.
 The model therefore does not reach the merges of the reduced build in normal
-operation, which is where the tag room acts in the RTL.
-Scratch copies with extra invariants showed that the lead is at most two
-without a mismatch and at most four behind one, so the tag room never acts
-in this model. A scratch copy with the tag room taken out reached the same
-577,703 states with no error. The stall close is never made for its own
-reason either. With no interval pending, only the live map and the target row
-hold slots, so at least three of the five are free. A scratch copy that
-flagged a close made only for the stall reason reached the same 577,703 states
-without one. Like the full build, the model therefore has no stall close to
-hold back inside an instruction, and the old close rule fails only through the
-held-read and idle closes. A scratch copy with the compare two cycles
-after the close had explored 3.7 million states after 8.5 minutes without
-finishing, well past the five-minute limit, so the model keeps the one-cycle
-compare.
+operation, which is where the tag room acts in the RTL. Scratch copies with
+extra invariants showed that the lead is at most two without a mismatch and
+at most four behind one, so the tag room never acts in this model either. A
+scratch copy with the tag room taken out reached the same 577,703 states with
+no error.
+
+The stall close is never made for its own reason in the cycle model. With no
+interval pending, only the live map and the target row hold slots, so at
+least three of the five are free. A scratch copy that flagged a close made
+only for the stall reason reached the same 577,703 states without one. Like
+the full build, the model has no stall close to hold back inside an
+instruction, and the old close rule fails only through the held-read and idle
+closes.
+
+A scratch copy with the compare two cycles after the close had explored 3.7
+million states after 8.5 minutes without finishing, well past the five-minute
+limit, so the model keeps the one-cycle compare.
 
 Decisions
 ---------
