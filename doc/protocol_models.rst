@@ -230,8 +230,8 @@ These hold in the RTL and are checked by the unit testbench.
   2^``RDD_TAG_W`` - 6 (10 with four-bit tags), and that fall makes the stall
   close like a slot or store-buffer stall. Drops by a full list have no span
   limit, so without it a run of fences in the reduced build would wrap the
-  tags. The closes of records already past the port keep the lead at
-  2^``RDD_TAG_W`` - 2 or less.
+  tags. Records already past the port can still close intervals after the
+  fall, which takes the lead up to 2^``RDD_TAG_W`` - 2 and no further.
 * Unmarked closes are not made during a freeze, ``err_freeze``,
   ``stc_st_active``, a discard or while the main core is halted, and need at
   least one record after the newest existing checkpoint. A close empties that
