@@ -307,20 +307,33 @@ open, which the model allows since the continued-flag rule came in.
 Results
 -------
 
+Figures from one ``make model`` run on the current models, on a machine
+whose other jobs kept the load average near 15 on eight cores.
+
 .. list-table::
    :header-rows: 1
 
    * - model
      - states
+     - rules fired
      - run time (8 threads)
      - result
    * - ``ivl_msg.m``
-     - 12.4 million
-     - 20 s to 85 s, depending on machine load
+     - 12,362,344
+     - 38,224,787
+     - 60 s
      - no error, no stuck state
    * - ``ivl_cycle.m``
-     - 0.53 million
-     - 100 s to 251 s, most of it the liveness proof
+     - 577,703
+     - 1,614,185
+     - 113 s, most of it the liveness proof
      - no error, liveness holds
+
+Each model must finish within the 300 s that ``model/Makefile`` allows. Earlier
+runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for the previous
+``ivl_cycle.m`` (0.53 million states), depending on machine load, so the cycle
+model has little margin on a loaded machine. In a scratch run, the
+continued-flag rules and the tag room alone gave 543,859 states, and letting a
+read start while an instruction is open added the rest.
 
 The unit test ``unit/ivl`` runs the full build.
