@@ -126,8 +126,8 @@ Cycle model and RTL
 ~~~~~~~~~~~~~~~~~~~
 
 The cycle model leaves out the values, device, atomic and exclusive records,
-the replay log and self-test. Where it keeps a
-mechanism, it differs from the RTL in these places:
+the replay log and self-test. Where it keeps a mechanism, it differs from the
+RTL in these places:
 
 .. list-table::
    :header-rows: 1
