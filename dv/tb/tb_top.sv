@@ -562,12 +562,20 @@ module tb_top;
   int unsigned seed = 1;
   longint unsigned timeout_cycles = 2_000_000;
   int unsigned failures = 0;
+  int unsigned misses = 0;
   bit expect_drain = 1;
   bit check_final_state = 1;
 
   function automatic void fail(string why);
     failures++;
     $display("ERROR %s, cycle %0d: %s", test_name, cycle, why);
+  endfunction
+
+  // A tuned stream that did not produce its case. The run still ends in $fatal, but
+  // dv/run_tests.sh reports it apart from a failed check.
+  function automatic void missed(string why);
+    misses++;
+    $display("MISSED %s, cycle %0d: %s", test_name, cycle, why);
   endfunction
 
   task automatic wait_cycles(int unsigned count);
@@ -835,7 +843,7 @@ module tb_top;
       fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
     if (u_model.closes == 0) fail("no interval ever closed");
     if ($test$plusargs("idle_close=") && u_model.empty_closes == 0)
-      fail("no unmarked close happened with a short idle count");
+      missed("no unmarked close happened with a short idle count");
   endtask
 
   task automatic test_compare_group();
@@ -975,8 +983,8 @@ module tb_top;
     wait_program_end();
     check_final();
     apb_read(RDD_REG_CNT_AFTER, count);
-    if (count == 0) fail("no after-effect mismatch was counted");
-    if (u_model.after_events == 0) fail("the stimulus produced no after-effect mismatch");
+    if (u_model.after_events == 0) missed("the stimulus produced no after-effect mismatch");
+    else if (count == 0) fail("no after-effect mismatch was counted");
   endtask
 
   // Mismatch in an interval that merged after its predecessor's checkpoint was dropped. With
@@ -1008,13 +1016,13 @@ module tb_top;
     if (victims == 0) fail("no checkpoint was dropped before the mismatch");
     if (($test$plusargs("after_victim") || $test$plusargs("older_target")) &&
         u_model.older_targets == 0)
-      fail("the rollback returned to the newest matched interval, not past a merged one");
+      missed("the rollback returned to the newest matched interval, not past a merged one");
     $display("merged: %0d checkpoints dropped, %0d rollbacks to an older target", victims,
              u_model.older_targets);
     check_restore_against_log();
     wait_program_end();
     if ($test$plusargs("expect_stall_close") && u_model.stall_closes == 0)
-      fail("no slot-stall close was made in the whole run");
+      missed("no slot-stall close was made in the whole run");
     check_final();
   endtask
 
@@ -1084,9 +1092,9 @@ module tb_top;
     $display("merge_burst: %0d checkpoints dropped, the model expects %0d", victims,
              u_model.dropped);
     if (u_model.full_closes == 0)
-      fail($sformatf("no close found %0d pending intervals", RDD_PENDING));
+      missed($sformatf("no close found %0d pending intervals", RDD_PENDING));
     if (u_model.short_possible)
-      fail($sformatf(
+      missed($sformatf(
            "the pool could run short from cycle %0d, so drops cannot be predicted",
            u_model.short_possible_cycle
            ));
@@ -1097,7 +1105,7 @@ module tb_top;
     $display("merge_burst: %0d rollbacks to an older target than the newest match",
              u_model.older_targets);
     if ($test$plusargs("older_target") && u_model.older_targets == 0)
-      fail("no rollback went to a target older than the newest matched interval");
+      missed("no rollback went to a target older than the newest matched interval");
   endtask
 
   // Mismatch in the interval after a device read: the log answers, the device sees it once
@@ -1189,7 +1197,8 @@ module tb_top;
     check_final();
     $display("MEASURE retire_to_rollback %0d", u_model.last_retire_to_halt);
     if (u_model.rollbacks == 0) fail("no rollback happened");
-    if (u_model.close_coincidences == 0) fail("no close fell in the cycle of a signature mismatch");
+    if (u_model.close_coincidences == 0)
+      missed("no close fell in the cycle of a signature mismatch");
   endtask
 
   // Write error response to one released store
@@ -1587,7 +1596,7 @@ module tb_top;
     $display(
         "held_merged: %0d cases reached, %0d probes outside the case, %0d short-pool drops, %0d probe loads",
         reached, skipped, u_model.short_drops, g_core[MAIN].u_core.probe_loads);
-    if (reached == 0) fail("no held read behind a dropped checkpoint's store was reached");
+    if (reached == 0) missed("no held read behind a dropped checkpoint's store was reached");
   endtask
 
   // Held read or doorbell store behind the store of an interval whose checkpoint was dropped,
@@ -1644,7 +1653,8 @@ module tb_top;
     $display(
         "%s: %0d cases reached, %0d outside the case, %0d drops (%0d predicted), %0d cycles with retirement ready low",
         test_name, reached, outside, victims, u_model.short_drops, ready_low_cycles);
-    if (reached == 0) fail($sformatf("no %s behind a dropped checkpoint's store was reached", what));
+    if (reached == 0)
+      missed($sformatf("no %s behind a dropped checkpoint's store was reached", what));
     if (ready_low_cycles != 0)
       fail($sformatf("retirement ready was low in %0d cycles outside a halt", ready_low_cycles));
     if (u_model.stall_closes != 0)
@@ -1896,22 +1906,36 @@ module tb_top;
     // the cycle the checker's fourth store is on its port
     $display("watermark: design close %0d after pc %h counted in the classification cycle",
              watermark_close, watermark_close_pc);
-    if (watermark_close != RDD_CLOSE_L1 || watermark_close_pc != watermark_pc)
-      fail($sformatf("no close after the segment's fourth store counted in cycle %0d", effective));
-    if (watermark_retire == 0 || rise != longint'(watermark_retire) + 2)
-      fail($sformatf("fault output in cycle %0d, the watermark store retired in %0d", rise,
-                     watermark_retire));
 
-    // The model stops following the main stream at an uncorrectable classification, so only a
-    // recoverable one leaves its prediction of the close
-    if (recovered && !y_seen)
-      fail($sformatf("the model closed no interval after %0d by cycle %0d", x, effective));
-    if (recovered && y_seen) begin
-      if (y_close != effective)
-        fail($sformatf("interval %0d closed in cycle %0d, the mismatch was classified in %0d",
-                       x + 1, y_close, effective));
-      if (!y_marked || y_stores != stores || y_insns != stores || y_pc != watermark_pc)
-        fail($sformatf("interval %0d was not closed by the segment's store watermark", x + 1));
+    // Whether the stream met the mismatch is decided from the stimulus and the model alone: the
+    // fourth store must retire on the main port in the cycle before the classification. When it
+    // does not (another seed changes the retire rates), the close checks below cannot apply and
+    // the run is reported as a missed case, while the model and outcome checks still run.
+    if (watermark_retire == 0 || longint'(watermark_retire) + 1 != longint'(effective))
+      missed($sformatf(
+             "fourth store retired in cycle %0d, the mismatch was classified in %0d",
+             watermark_retire,
+             effective
+             ));
+    else begin
+      if (watermark_close != RDD_CLOSE_L1 || watermark_close_pc != watermark_pc)
+        fail($sformatf("no close after the segment's fourth store counted in cycle %0d",
+                       effective));
+      if (rise != longint'(watermark_retire) + 2)
+        fail($sformatf("fault output in cycle %0d, the watermark store retired in %0d", rise,
+                       watermark_retire));
+
+      // The model stops following the main stream at an uncorrectable classification, so only a
+      // recoverable one leaves its prediction of the close
+      if (recovered && !y_seen)
+        fail($sformatf("the model closed no interval after %0d by cycle %0d", x, effective));
+      if (recovered && y_seen) begin
+        if (y_close != effective)
+          fail($sformatf("interval %0d closed in cycle %0d, the mismatch was classified in %0d",
+                         x + 1, y_close, effective));
+        if (!y_marked || y_stores != stores || y_insns != stores || y_pc != watermark_pc)
+          fail($sformatf("interval %0d was not closed by the segment's store watermark", x + 1));
+      end
     end
 
     // Outcome
@@ -2064,9 +2088,11 @@ module tb_top;
     $display("hidden state: %0d and %0d wrong-path fills, %0d and %0d misses",
              g_core[MAIN].u_core.wrong_path_fills, g_core[CHK].u_core.wrong_path_fills,
              g_core[MAIN].u_core.icache_misses, g_core[CHK].u_core.icache_misses);
-    if (g_core[CHK].u_core.wrong_path_fills == 0 || g_core[MAIN].u_core.wrong_path_fills != 0)
+    if (g_core[MAIN].u_core.wrong_path_fills != 0)
       fail("only the corrupted checker should follow a wrong path");
-    if (differ_halt == 0) fail("the wrong path left both instruction caches equal");
+    if (g_core[CHK].u_core.wrong_path_fills == 0)
+      missed("the corrupted checker followed no wrong path");
+    else if (differ_halt == 0) missed("the wrong path left both instruction caches equal");
     $display("hidden state: main ret_ready rose %0d cycles after the resume",
              ready_cycle - resume_cycle);
     if (resume_cycle == 0) begin
@@ -2262,9 +2288,12 @@ module tb_top;
     $display("%s: %0d cycles, %0d closes, %0d matches, %0d rollbacks, %0d releases", test_name,
              cycle, u_model.closes, u_model.match_count, u_model.rollbacks, u_model.releases);
     if (u_apb.errors != 0) fail($sformatf("%0d APB errors", u_apb.errors));
-    if (failures == 0) begin
+    if (failures == 0 && misses == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else if (failures == 0) begin
+      $display("TEST MISSED: %0d cases not reached", misses);
+      $fatal(1, "%s missed its case", test_name);
     end else begin
       $display("TEST FAILED: %0d checks failed", failures);
       $fatal(1, "%s failed", test_name);
