@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test measure elab formal mutants coverage model synth pnr gls clean
+.PHONY: all lint lint-full lint-reduced test sweep measure elab formal mutants coverage model synth pnr gls clean
 
 all: lint elab test
 
@@ -26,6 +26,12 @@ elab:
 # Unit and top-level simulations; NAME selects one test, for example NAME=unit/rcm
 test:
 	dv/run_tests.sh $(BUILD_DIR)/sim '$(NAME)'
+
+# Top-level and reduced lines again with SEEDS more seeds each (outside CI), for example
+# make sweep SEEDS=10 NAME='reduced/.*'
+SEEDS ?= 10
+sweep:
+	RDD_SEEDS=$(SEEDS) dv/run_tests.sh $(BUILD_DIR)/sweep '$(NAME)'
 
 # Target figures from the top-level tests that measure them
 MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)
