@@ -52,8 +52,10 @@ check_log() {
   grep -q "TEST PASSED" "$1" && ! grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$1"
 }
 
+# Only the $fatal of a missed case and its $stop may stand beside TEST MISSED
 missed_log() {
-  grep -q "TEST MISSED" "$1" && ! grep -qE "TEST PASSED|TEST FAILED|%Error|Assertion failed" "$1"
+  grep -q "TEST MISSED" "$1" && ! grep -vE 'finish_test: .* missed its case$|Verilog \$stop$' "$1" |
+    grep -qE "TEST PASSED|TEST FAILED|%Error|%Fatal|Assertion failed"
 }
 
 # Instructions in the line's stream, less a margin so that a fault point leaves time to recover

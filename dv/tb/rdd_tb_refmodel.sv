@@ -1881,6 +1881,11 @@ module rdd_tb_refmodel
       if (core_in[MAIN].halt && !main_halt_q) begin
         halt_rise_cycle = cycle;
         last_halt_rise  = cycle;
+
+        // Beats still waiting for the main core answer requests accepted before the halt, and
+        // the block flushes them while halt is high
+        deliver_r.delete();
+        deliver_b.delete();
         if (expect_halt) begin
           if (cycle != expect_halt_cycle)
             fail($sformatf("main halt rose in cycle %0d, expected %0d", cycle, expect_halt_cycle));
