@@ -1012,8 +1012,18 @@ module tb_top;
     end
     corrupt_at[CHK].push_back(at);
     wait_rollback_done(1, 400000);
+
+    // An early fault point can fall before the first complete checkpoint. The model has then
+    // checked the uncorrectable outcome, and nothing is released after it.
+    if (u_model.uncorr_state) begin
+      missed("the mismatch had no recovery target");
+      check_final_state = 0;
+      return;
+    end
+
     apb_read(RDD_REG_CNT_VICTIM, victims);
-    if (victims == 0) fail("no checkpoint was dropped before the mismatch");
+    if (u_model.dropped == 0) missed("the model dropped no checkpoint before the mismatch");
+    else if (victims == 0) fail("no checkpoint was dropped before the mismatch");
     if (($test$plusargs("after_victim") || $test$plusargs("older_target")) &&
         u_model.older_targets == 0)
       missed("the rollback returned to the newest matched interval, not past a merged one");
