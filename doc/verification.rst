@@ -518,6 +518,195 @@ The report prints each point with its hit count and the runs that hit it. A
 fence hold at the fabric port cannot be reached with cores that obey the fence
 rule and is waived. It is exercised by ``unit/vsb`` and ``unit/stg``.
 
+Seed sweep
+----------
+
+CI runs every top-level line with the one ``+seed`` it lists. ``make sweep``
+(outside CI) runs the same lines again with other seeds, to look for hangs and
+data corruption that the fixed seeds do not reach. It builds the full and the
+reduced configuration once each and runs every selected line of
+``dv/top/tests.txt`` and ``dv/top/tests_reduced.txt`` ``SEEDS`` more times (10
+by default). Run k of a line with ``+seed=S`` gets seed S*1000+k and is named
+``NAME@SEED``, so the third run of ``sig_chk`` is ``top/sig_chk@21003``.
+``NAME`` selects lines as in ``make test``, and the unit tests are not run::
+
+    RDD_JOBS=2 make sweep SEEDS=50 NAME='reduced/.*' BUILD_DIR=build
+
+The seed changes the core models' retire rates, the synthetic streams and the
+fabric's random readies and latencies. A fault point given as ``+at``,
+``+store``, ``+after`` or ``+corrupt_at`` is drawn from the seed as well,
+between half and one and a half times its listed value and at least 500
+instructions before the end of the stream. For example ``sig_chk``
+(``+at=700``) corrupts an instruction between 350 and 1050, and ``no_target``
+(``+at=20``) one between 10 and 30, which is still ahead of the first complete
+checkpoint. Every other plusarg keeps its listed value. The first line of each
+log (``build/sweep/top/NAME@SEED.log``) holds the plusargs of that run. To
+repeat it, give them to ``build/sweep/top/obj/sim`` with ``+test=NAME`` and
+``+verilator+rand+reset+2``.
+
+Missed cases
+~~~~~~~~~~~~
+
+Several tests drive a stream tuned so that the design meets one particular
+case, for example a store-watermark close in the cycle of a mismatch. Another
+seed moves the timing, and the case may then not happen at all. These tests
+decide from the stimulus and the reference model, never from the design,
+whether the case was reached. When it was not, the test prints ``MISSED`` with
+the reason and ends with ``TEST MISSED`` (and ``$fatal``) instead of ``TEST
+PASSED``. All other checks of the run still apply, so a run that misses its
+case and fails a check is a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - test
+     - case not reached
+   * - ``reduced/held_dropped``, ``reduced/doorbell_dropped``,
+       ``reduced/held_merged``
+     - no held read or doorbell store behind the store of a dropped
+       checkpoint
+   * - ``reduced/watermark_at_mismatch``, ``reduced/watermark_no_target``
+     - the segment's fourth store did not retire on the main port in the cycle
+       before the mismatch was classified. The close checks of the test then
+       do not apply.
+   * - ``merged``, ``reduced/merged``, ``reduced/older_target``,
+       ``reduced/older_target_late``
+     - the mismatch had no recovery target, the model dropped no checkpoint
+       before it, the rollback did not return past a merged interval, or no
+       slot-stall close was made (``+expect_stall_close``)
+   * - ``merge_burst``, ``merge_burst_main``, ``reduced/merge_burst``
+     - no close found the pending list full, or the pool could run short so
+       that drops cannot be predicted exactly
+   * - ``close_at_mismatch``
+     - no close in the cycle of a signature mismatch
+   * - ``after_effect``
+     - the model saw no after-effect mismatch
+   * - ``hidden_state``, ``hidden_state_broken``
+     - the corrupted checker followed no wrong path, or the wrong path left
+       both instruction caches equal
+   * - ``program_idle_close``
+     - no unmarked close was made
+
+``dv/run_tests.sh`` reports each run with one of four outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - outcome
+     - meaning
+   * - ``PASS``
+     - ``TEST PASSED`` and no error, ``$fatal`` or assertion failure
+   * - ``FAIL``
+     - anything else: a failed check, a model or checker error, an assertion,
+       a time-out, a crash or a build error
+   * - ``MISS``
+     - ``TEST MISSED`` and nothing else wrong
+   * - ``KNOWN``
+     - a failing run of a line listed in ``dv/known_failures.txt``
+
+In ``make test`` a miss counts as a failure, because there the seed is chosen
+to reach the case and a miss means the test no longer covers it. In ``make
+sweep`` misses are counted on their own and do not change the exit status,
+which is non-zero on any ``FAIL``.
+
+Sweep results
+~~~~~~~~~~~~~
+
+The run below was made with ``RDD_JOBS=2 make sweep SEEDS=50`` on the
+testbench as committed with this section, 50 seeds for each of the 41
+full-build and 9 reduced-build lines. It took 2,738 s of wall time, both
+builds included.
+
+.. list-table:: Figures of ``make sweep SEEDS=50``
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - build
+     - lines
+     - runs
+     - passed
+     - failed
+     - missed
+     - known
+   * - full
+     - 41
+     - 2,050
+     - 1,996
+     - 0
+     - 4
+     - 50
+   * - reduced
+     - 9
+     - 450
+     - 345
+     - 0
+     - 105
+     - 0
+   * - both
+     - 50
+     - 2,500
+     - 2,341
+     - 0
+     - 109
+     - 50
+
+No run failed, so no hang and no data corruption was seen. The 50 known
+runs are ``top/merged``, every one of them with its listed reason (no
+checkpoint dropped in the whole run). The misses fall on five lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - line
+     - misses
+     - reason
+   * - ``reduced/older_target``
+     - 44
+     - no recovery target, because the fault point fell before the first
+       complete checkpoint (21), or a rollback to the newest matched interval
+       (23, two of them with no drop before the mismatch)
+   * - ``reduced/older_target_late``
+     - 43
+     - no rollback past a merged interval
+   * - ``reduced/merge_burst``
+     - 18
+     - no close found the two-entry pending list full
+   * - ``close_at_mismatch``
+     - 3
+     - no close in the cycle of a mismatch (two of them with ``+after=168``)
+   * - ``after_effect``
+     - 1
+     - no after-effect mismatch (``+at=458``)
+
+The two ``older_target`` lines are tuned to their listed seed. Both the
+synthetic stream and the fault point change with the seed, so the sweep
+reaches their case only a few times (6 and 7 of 50) and adds little there.
+``reduced/doorbell_dropped`` ended after the same number of cycles with
+every seed, so the seed does not move its timing and the sweep adds nothing
+for that line. The other tuned lines reached their case in
+every run: ``reduced/held_dropped`` 42 cases each, ``reduced/held_merged``
+between 2 and 15, and both watermark lines their one coincidence.
+
+Earlier sweeps found two faults in the testbench, which are fixed. The
+reference model kept response beats that had reached the block's FIFO
+before a halt, which the block flushes as the interface requires, so every
+later R to that ID compared one beat off (``cmp_resp`` seeds 14003 and 14005,
+``selftest`` seed 42005). And ``test_merged`` waited for the stores to drain
+after an early fault point had made the mismatch uncorrectable
+(``reduced/older_target`` seeds 29004 and 29010), which ended in its drain
+time-out. No design failure was found.
+
+The sweep does not cover the unit tests, the gate-level run, and the
+parameters that keep their listed value. These are the compare group and
+injection cycle of ``cmp_*`` (the first cycle a difference can show), the
+self-test request of ``selftest`` (3,000 cycles), the reset point of
+``reset``, the fence chosen in ``merge_burst``, the fabric's ready and
+latency limits, ``IVL_LEN``, ``RESERVE`` and the shape of every synthetic and
+case stream.
+
 Limits
 ------
 

@@ -57,6 +57,7 @@ with the rtl-flow machine image.
 | command | what it does |
 |---|---|
 | `make test` | builds and runs every unit and top-level test, prints `N passed, N failed` |
+| `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
 | `make measure` | runs the measurement tests and prints the target figures |
