@@ -58,7 +58,8 @@ missed_log() {
     grep -qE "TEST PASSED|TEST FAILED|%Error|%Fatal|Assertion failed"
 }
 
-# Instructions in the line's stream, less a margin so that a fault point leaves time to recover
+# Instructions in the line's stream, less a margin so that a fault point leaves time to
+# recover. A line without a stream length gets no limit.
 stream_limit() {
   local arg count=0
   for arg in "$@"; do
@@ -67,7 +68,8 @@ stream_limit() {
       +synthetic_count=*) count=${arg#*=} ;;
     esac
   done
-  echo $((${count:-0} - 500))
+  [ "${count:-0}" -gt 0 ] || count=1000000000
+  echo $((count - 500))
 }
 
 # Plusargs of one sweep run. The seed replaces the line's own, and each fault point (+at,
@@ -96,6 +98,7 @@ sweep_args() {
     esac
     printf '%s ' "$arg"
   done
+  [[ " $* " == *" +seed="* ]] || printf '+seed=%s ' "$seed"
 }
 
 # Plusarg that names a run's coverage file, empty without RDD_COVERAGE

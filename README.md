@@ -177,8 +177,7 @@ nor the simulator.
   recovery target (`reduced/watermark_no_target`). Both streams are tuned to
   when the reduced build's retirement ready falls (while four stores wait for
   release, and one cycle in three once a parity group holds two slots), so if
-  that changes the tests report that the close missed the classification
-  cycle.
+  that changes the tests end with `TEST MISSED` (a failure in `make test`).
 - Second review case 2.6 runs in `reduced/held_dropped` (held-read close) and
   `reduced/doorbell_dropped` (idle close). Both need a checkpoint drop, which
   they get because the reduced build's prefetch queues count all 8 slots of a
