@@ -983,8 +983,10 @@ module tb_top;
     wait_program_end();
     check_final();
     apb_read(RDD_REG_CNT_AFTER, count);
-    if (u_model.after_events == 0) missed("the stimulus produced no after-effect mismatch");
-    else if (count == 0) fail("no after-effect mismatch was counted");
+    if (u_model.after_events == 0) begin
+      missed("the stimulus produced no after-effect mismatch");
+      if (count != 0) fail($sformatf("CNT_AFTER reads %0d, the model saw no after-effect", count));
+    end else if (count == 0) fail("no after-effect mismatch was counted");
   endtask
 
   // Mismatch in an interval that merged after its predecessor's checkpoint was dropped. With
