@@ -614,9 +614,8 @@ which is non-zero on any ``FAIL``.
 Sweep results
 ~~~~~~~~~~~~~
 
-The run below was made with ``RDD_JOBS=2 make sweep SEEDS=50`` on the
-testbench as committed with this section, 50 seeds for each of the 41
-full-build and 9 reduced-build lines. It took 2,738 s of wall time, both
+The run below was made with ``RDD_JOBS=2 make sweep SEEDS=50``, 50 seeds for
+each of the 41 full-build and 9 reduced-build lines. It took 2,738 s of wall time, both
 builds included.
 
 .. list-table:: Figures of ``make sweep SEEDS=50``
