@@ -57,6 +57,7 @@ with the rtl-flow machine image.
 | command | what it does |
 |---|---|
 | `make test` | builds and runs every unit and top-level test, prints `N passed, N failed` |
+| `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
 | `make measure` | runs the measurement tests and prints the target figures |
@@ -179,8 +180,7 @@ nor the simulator.
   recovery target (`reduced/watermark_no_target`). Both streams are tuned to
   when the reduced build's retirement ready falls (while four stores wait for
   release, and one cycle in three once a parity group holds two slots), so if
-  that changes the tests report that the close missed the classification
-  cycle.
+  that changes the tests end with `TEST MISSED` (a failure in `make test`).
 - Second review case 2.6 runs in `reduced/held_dropped` (held-read close) and
   `reduced/doorbell_dropped` (idle close). Both need a checkpoint drop, which
   they get because the reduced build's prefetch queues count all 8 slots of a
