@@ -19,6 +19,64 @@ The same properties are written as concurrent SVA in the bound checkers
 ``dv/checkers/rdd_<unit>_props.sv``, so they also run in the Verilator
 simulations that compile them.
 
+Release 1.0
+-----------
+
+For release 1.0 ``make formal`` ran once, inside ``.ci/run`` on a clean
+checkout of the release commit, with three tasks at a time on a machine that
+was also running layout jobs. All twelve tasks passed: eight unbounded proofs
+and four cover tasks, every cover reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - task
+     - result
+     - time
+   * - ``rdd_vsb_merge`` data
+     - unbounded, k = 1
+     - 562 s
+   * - ``rdd_vsb_merge`` prove
+     - unbounded, k = 1
+     - 149 s
+   * - ``rdd_rcm`` prove
+     - unbounded, k = 7
+     - 104 s
+   * - ``rdd_vsb`` prove
+     - unbounded, k = 1
+     - 55 s
+   * - ``rdd_stg_clean`` prove
+     - unbounded, k = 5
+     - 17 s
+   * - ``rdd_stg_stagger``
+     - unbounded, k = 4
+     - 6 s
+   * - ``rdd_rpl``
+     - unbounded, k = 8
+     - 5 s
+   * - ``rdd_rbk``
+     - unbounded, k = 6
+     - 2 s
+   * - ``rdd_vsb`` cover
+     - reached at step 28
+     - 88 s
+   * - ``rdd_rcm`` cover
+     - reached at step 13
+     - 20 s
+   * - ``rdd_vsb_merge`` cover
+     - both covers reached at step 11
+     - 15 s
+   * - ``rdd_stg_clean`` cover
+     - reached at step 10
+     - 10 s
+
+Not run for the release: the broken copies described under each proof (they
+were run once when the proofs were written), the bounded miter of mutant m34
+outside ``make mutants``, and any proof on the full build. The release
+changes to ``rdd_ivl``, ``rdd_err`` and ``rdd_stc`` have no proof of their
+own; they are covered by unit tests and the bound checkers.
+
 Results
 -------
 
