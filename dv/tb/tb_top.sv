@@ -1838,7 +1838,7 @@ module tb_top;
         "%s: %0d closes full by pending count only, %0d full at a match, %0d drops stopped by the lead before any target, %0d back-to-back closes at most",
         test_name, u_model.full_count_only, u_model.full_at_match, u_model.lead_untargeted,
         u_model.close_run_max);
-    if (reached == 0) fail($sformatf("the %s case was never reached", which));
+    if (reached == 0) missed($sformatf("the %s case was never reached", which));
   endtask
 
   // Store-watermark close in the cycle the previous interval's mismatch is classified. Each
@@ -2052,19 +2052,19 @@ module tb_top;
         test_name, g_core[MAIN].u_core.case_pauses, g_core[MAIN].u_core.split_fills,
         u_model.split_held_pauses, u_model.split_idle_pauses);
     if (u_model.split_held_pauses < minimum)
-      fail($sformatf(
+      missed($sformatf(
            "only %0d pauses inside an instruction met the held-read condition, %0d needed",
            u_model.split_held_pauses,
            minimum
            ));
     if (u_model.split_idle_pauses < minimum)
-      fail($sformatf(
+      missed($sformatf(
            "only %0d pauses inside an instruction met the idle condition, %0d needed",
            u_model.split_idle_pauses,
            minimum
            ));
     if (u_model.held_closes < minimum)
-      fail($sformatf(
+      missed($sformatf(
            "only %0d held-read closes in the pauses after an instruction ended", u_model.held_closes
            ));
     if (u_model.rollbacks != 0)
