@@ -891,3 +891,46 @@ Retire-rate randomness comes from the core models, so a port that accepts a
 transfer while its logic is in reset is only checked for the APB, invalidation
 and interrupt ports. The core ports are held in halt by the contract during the
 boot self-test.
+
+Release 1.0
+-----------
+
+For release 1.0 the checks below ran on clean checkouts of the release
+commits, on one 8-core machine that was running layout jobs at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - run
+     - result
+   * - ``.ci/run``
+     - lint, elaboration, all twelve formal tasks, the mutants (29 killed,
+       3 equivalent) and ``make test`` (72 passed, 0 failed, 2 known:
+       ``top/merged`` and ``unit/rpl_wait``) passed in 64 minutes. The last
+       step of ``make coverage`` failed on four exclusion lines whose line
+       numbers a merge had moved. With the numbers corrected the report,
+       run again over the same coverage data, passes with 100% of lines,
+       branches and expression terms after exclusions
+   * - ``make measure``
+     - every target met (README)
+   * - ``make model``
+     - both models, no error
+   * - ``make sweep SEEDS=3``
+     - 162 runs of the release RTL: 151 passed, 3 known (``top/merged``) and 8
+       missed their tuned case (``older_target`` 2, ``older_target_late`` 2,
+       ``merge_burst`` 1, ``pending_full_dropped`` 3). The three runs of
+       ``pending_full_dropped`` first failed on their own case-reach check,
+       which the next commit reports as a miss like the other tuned tests, and
+       their rerun reports three misses
+   * - ``make synth``, ``make gls``
+     - on a commit with the same RTL: nothing fails before placement, and
+       the netlist passes ``program_copysum`` and the X check
+   * - ``make pnr``
+     - only the units whose RTL changed since their last layout, as far as
+       the time allowed (README)
+
+The 50-seed sweep above ran on the RTL and testbench from before the release
+fixes. Not run for the release: the 50-seed sweep on the release RTL, a sweep
+of the unit tests, gate-level simulation of more than one test or with
+delays, and a layout of ``rdd_stg``, whose RTL changed in the release.
