@@ -123,7 +123,8 @@ First review
      - The linear data terms are shared and each accumulator is its own
        module.
      - ``make pnr`` lays ``rdd_sig`` out as its own run (24,033 cells after
-       synthesis), globally routed, detailed routing not finished
+       synthesis), globally routed, detailed routing not finished (686
+       violations left after three passes)
    * - 13
      - Back-to-back MMIO writes (fence, device store, fence, device store)
        needed two closes in one cycle.

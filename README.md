@@ -166,7 +166,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | stc | release | routed | +131.8 / +304.1 | +78.5 / +35.3 |
 | cmp | unchanged, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
 | rbk | unchanged, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
-| sig | unchanged | detailed routing, third pass (818 violations after the second) when the release was cut | +0.05 slow after global routing | not measured |
+| sig | unchanged | detailed routing, fourth pass when the release was cut (3,776, 818 and 686 violations after the first three) | +0.05 slow after global routing | not measured |
 | rpl | unchanged | global routing, then stopped in detailed routing to free memory | +168.5 slow after global routing | not measured |
 | rcm | unchanged | global routing, then stopped in detailed routing to free memory | -1.8 slow after global routing (`u_free.unref_q` to `u_free.bank_unref_q`) | not measured |
 | vsb (reduced) | unchanged | detailed routing, second pass (4,615 violations after the first) when the release was cut | not measured | not measured |
