@@ -93,7 +93,8 @@ The release runs were made on clean checkouts. `.ci/run` (with `make lint`,
 `.ci/run` passed there except the last check of `make coverage`, which
 found four exclusion lines whose line numbers a merge had moved. Commit
 a167381 corrects the numbers, and the coverage report run again over the same
-coverage data passes. Later commits change documents and turn the case-reach checks of two tests into misses, which `make test` still counts as failures (both tests rerun alone and pass). `make synth` and
+coverage data passes. `.ci/run` on commit 9c7f8f5 then passed whole in 32
+minutes, with 72 tests passed, 0 failed and the coverage check passed. Later commits change documents and turn the case-reach checks of two tests into misses, which `make test` still counts as failures (both tests rerun alone and pass). `make synth` and
 `make gls` ran on commit c3a4692, whose `rtl/` is the same as the release's.
 `make pnr` ran unit by unit on the units whose RTL changed since their last
 layout, as far as the time allowed (below).
