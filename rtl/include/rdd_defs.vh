@@ -1,6 +1,14 @@
 // Redondo-DCLS shared definitions, included inside every module body.
 `include "rdd_cfg.vh"
 
+// Core count: the triple build defines RDD_TRIPLE in its file list, because
+// the third core's ports sit in the port lists ahead of this include
+`ifdef RDD_TRIPLE
+localparam RDD_CORES = 3;
+`else
+localparam RDD_CORES = 2;
+`endif
+
 // Derived sizes
 localparam RDD_BANKS = 4;
 localparam RDD_GROUP_SLOTS = RDD_SLOTS / 2;
@@ -122,6 +130,18 @@ localparam RDD_CMP_INV_LSB = 288;
 localparam RDD_CMP_INV_W = 1;
 localparam RDD_CMP_W = 289;
 
+// Core numbers in votes, masks, records and self-test
+localparam RDD_CORE_W = 2;
+localparam [1:0] RDD_CORE_MAIN = 2'd0;
+localparam [1:0] RDD_CORE_CHK = 2'd1;
+localparam [1:0] RDD_CORE_THIRD = 2'd2;
+
+// Vote outcome of one group, one signature compare or one cycle
+localparam [1:0] RDD_VOTE_EQUAL = 2'd0;
+localparam [1:0] RDD_VOTE_TRAIL = 2'd1;
+localparam [1:0] RDD_VOTE_MAIN = 2'd2;
+localparam [1:0] RDD_VOTE_SPLIT = 2'd3;
+
 // Fault classes and sources in error records
 localparam [3:0] RDD_CLS_NONE = 4'd0;
 localparam [3:0] RDD_CLS_RECOVERED = 4'd1;
@@ -192,6 +212,9 @@ localparam [11:0] RDD_REG_CNT_LATENT = 12'h05C;
 localparam [11:0] RDD_REG_CNT_WRERR = 12'h060;
 localparam [11:0] RDD_REG_CNT_VICTIM = 12'h064;
 localparam [11:0] RDD_REG_CNT_CLOSE = 12'h068;
+// Triple build only
+localparam [11:0] RDD_REG_CNT_RESYNC = 12'h06C;
+localparam [11:0] RDD_REG_CORES = 12'h070;
 localparam [31:0] RDD_ID_VALUE = 32'h5244_4C01;
 
 // Register reset values and limits

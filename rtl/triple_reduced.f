@@ -1,0 +1,4 @@
++define+RDD_TRIPLE
++incdir+rtl/include
++incdir+rtl/include/reduced
+-f rtl/rdd.f
