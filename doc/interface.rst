@@ -45,6 +45,7 @@ Ports
 -----
 
 Core ports come in two identical groups, prefixed ``main_`` and ``chk_``.
+The triple build adds a third group, prefixed ``third_`` (see Triple build).
 Lane vectors hold lane 0 in the low part. ``W`` in a width means the field
 width times two lanes.
 
@@ -870,6 +871,77 @@ of the full build. Records with destinations outside its entries must not be
 driven. A parity group has 8 slots and its prefetch queues count 8, so the
 pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as
 specified above. Its rollback takes 12 cycles.
+
+Triple build
+------------
+
+The triple build adds a third core to the pair and turns every compare into a
+two-out-of-three vote. When one of the two trailing cores disagrees with the
+other two, the block does not roll back. The majority keeps its work, its
+stores are released on the majority's signatures, and the outvoted core is
+brought back into lockstep by a resynchronization, which halts all three
+cores at the main core's last retired instruction and gives them the same
+restore. When the main core is outvoted, or no two cores agree, all three
+cores roll back as in the dual build.
+
+Everything in the sections above holds for the triple build unless this
+section says otherwise. The dual build is unchanged by it: same ports, same
+registers and the same cycle-exact behaviour.
+
+Build selection
+~~~~~~~~~~~~~~~
+
+The build is chosen by the file list. ``rtl/full.f`` and ``rtl/reduced.f``
+give the dual builds, and ``rtl/triple.f`` and ``rtl/triple_reduced.f`` give
+the full-size and reduced triple builds. The triple lists define
+``RDD_TRIPLE``, and ``rdd_defs.vh`` then sets ``RDD_CORES`` to 3 (2
+otherwise). One top-level module, ``rdd_top``, and one source per unit serve
+every build. The reduced triple build has the sizes of the reduced build.
+
+Core numbers are used in votes, masks, records and registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - number
+     - localparam
+     - core
+   * - 0
+     - ``RDD_CORE_MAIN``
+     - main core, ports ``main_``
+   * - 1
+     - ``RDD_CORE_CHK``
+     - checker, ports ``chk_``, two cycles behind the main core
+   * - 2
+     - ``RDD_CORE_THIRD``
+     - third core, ports ``third_``, three cycles behind the main core
+
+Ports of the third core
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The triple build has one more core port group, prefixed ``third_``. It is
+exactly the checker's group with ``chk_`` replaced by ``third_``:
+``third_ret_valid`` to ``third_ret_ready``, the core AXI4 slave channels
+``third_aw*``, ``third_w*``, ``third_b*``, ``third_ar*`` and ``third_r*``,
+``third_inv_valid``, ``third_inv_addr``, ``third_inv_ready``, ``third_irq``,
+``third_st_drained`` and the restore port ``third_halt`` to
+``third_restore_ack``. Widths, directions and meanings are those of the
+checker's ports in the tables above. The group exists only in the triple
+build. The dual build's port list is the release's, and every other port has
+the same width and meaning in both builds.
+
+Every ``third_`` output equals the ``main_`` output of exactly three cycles
+earlier, in every cycle, through stalls, rollbacks, resynchronizations,
+self-test and uncorrectable halts. It is taken from one more register after
+the checker's two-stage delay line, so ``third_`` outputs also equal the
+``chk_`` outputs of one cycle earlier. A cycle where this does not hold is
+stagger slip, and must never occur, like the checker's.
+
+The core contract holds for the third core as for the checker. Rule 1 reads:
+given the main core's inputs three cycles later, the third core produces the
+main core's outputs three cycles later. Deadlines counted from the cycle halt
+or resume reaches a core's port apply to the third core at its own port.
 
 Testbench access
 ----------------
