@@ -943,6 +943,120 @@ given the main core's inputs three cycles later, the third core produces the
 main core's outputs three cycles later. Deadlines counted from the cycle halt
 or resume reaches a core's port apply to the third core at its own port.
 
+Stagger and vote timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The main core is at least two cycles from each trailing core, as in the dual
+build. A disturbance of up to two cycles can therefore corrupt only the two
+trailing cores alike, and two such cores outvote the main core, which causes
+a rollback and never a wrong release. A third core one cycle behind the main
+core would let such a disturbance give the main core a wrong partner, which
+is why the third core runs after the checker and not between.
+
+Votes are made in the third core's cycle. For the output vote, cycle T is the
+cycle in which the third core drives the output. The main core drove its copy
+in T-3 and the checker in T-1. Every cycle count that the dual build takes
+from the checker's cycle is taken from the third core's cycle in the triple
+build, with the same offsets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - output vote path
+   * - T
+     - the third core drives an output. Its copy is compared with the main
+       core's copy of T-3 and the checker's copy of T-1
+   * - T+1
+     - the three copies in compare registers
+   * - T+2
+     - group and cycle vote registered, classified
+   * - T+3
+     - fault outputs driven, rollback or resynchronization start registered
+   * - T+4
+     - ``main_halt`` high and ``main_ret_ready`` low (``chk_halt`` in T+6,
+       ``third_halt`` in T+7)
+
+For example, the checker drives a wrong ``chk_araddr`` in cycle 101, while
+the main core drove the right address in 99 and the third core drives it in
+102. The vote of cycle 102 outvotes the checker in the AR group,
+``fault_recovered`` changes in 105, which is the resynchronization start, and
+``main_halt`` rises in 106.
+
+The same shift applies elsewhere. The compare starts three cycles after reset
+release, when the held main copy has filled. A read whose third core AR
+handshake is in cycle A becomes the head read in A+4, so core requests reach
+the fabric one cycle later than in the dual build. An unmarked close made in
+main cycle M has its T in M+3. ``st_drained`` reaches the third core in P+6
+for a main record in P, by the stagger.
+
+Output vote
+~~~~~~~~~~~
+
+The seven compare groups of the dual build are kept. In each group the three
+copies are compared pairwise, with the group's payload compared only while
+its valid is high as before. A group has one of four outcomes, coded as the
+``RDD_VOTE_*`` localparams:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - code
+     - outcome
+     - the group's three copies
+   * - 0
+     - equal
+     - all equal
+   * - 1
+     - trailing core outvoted
+     - main core and one trailing core equal, the other trailing core
+       differs. The outcome names that core (1 or 2)
+   * - 2
+     - main core outvoted
+     - both trailing cores equal, the main core differs
+   * - 3
+     - no majority
+     - no two copies equal
+
+The outcome of a cycle over all groups is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - groups in the cycle
+     - cycle outcome
+   * - every group equal
+     - equal, no event
+   * - every differing group names the same trailing core
+     - that trailing core outvoted
+   * - at least one group has the main core outvoted, and every other
+       differing group also has the main core outvoted
+     - main core outvoted
+   * - differing groups name different cores, or a group has no majority
+     - no majority
+
+For example, the checker outvoted in AR and the third core outvoted in W in
+one cycle give no majority, and the checker outvoted in AR with the main
+core outvoted in W give no majority too. The signature vote of the same cycle
+joins this outcome as one more group (see Classification below).
+
+The main core is in the majority of a group when the group's outcome is equal
+or a trailing core outvoted. The fabric port always takes the main core's
+held copy of a request, as in the dual build, and takes it only from a cycle
+in which the main core is in the majority of the request's group. Every vote
+event that is classified (every outcome but equal, outside self-test) blocks
+new core requests at the fabric port from its T+2, as a mismatch does in the
+dual build, because it starts a resynchronization or a rollback, is an
+after-effect of one, or is uncorrectable. Requests not yet sent are dropped
+at the halt.
+
+While a core is masked (see Resynchronization) its copy takes no part in the
+vote. The two other cores are compared as a pair, and each group is either
+equal or, when the two differ, has no majority.
+
 Testbench access
 ----------------
 
