@@ -1057,6 +1057,37 @@ While a core is masked (see Resynchronization) its copy takes no part in the
 vote. The two other cores are compared as a pair, and each group is either
 equal or, when the two differ, has no majority.
 
+Signature vote
+~~~~~~~~~~~~~~
+
+Each core has its own accumulator, with the CRC of the dual build. All three
+accumulators close at the same places, decided from the main stream alone.
+For a signature compare, cycle T is the cycle in which the third core's last
+record of the interval is on its port. The main core's record was on its
+port in T-3 and the checker's in T-1. The three final signatures are voted in
+T+2 with the outcomes of the output vote (equal, one trailing core outvoted
+and named, main core outvoted, no majority), and the start of a rollback or
+resynchronization is registered in T+3. So the last third core retire of an
+interval starts the rollback or resynchronization exactly 4 cycles later,
+measured as ``main_halt`` rising in T+4.
+
+An interval matches when the main core is in the majority (equal, or a
+trailing core outvoted). A match with a trailing core outvoted retires the
+interval, moves the target and releases its stores like any match, and also
+reports the outvoted core, which starts a resynchronization. An interval on
+which the main core is outvoted, or which has no majority, is a mismatch, and
+the pair rolls back. A core masked by a resynchronization takes no part in
+the signature vote either. Self-test compares are not classified.
+
+Interval timing changes only in where the compare falls. A close still counts
+in the cycle after the main core's closing record is on its port, which is
+T-2, and the compare counts in T+2, one cycle later than in the dual build.
+For an unmarked close made in main cycle M, T is M+3 and the compare counts in
+M+5. An interval is pending one cycle longer, so without a mismatch up to
+four are pending, and a close still finds the list full only behind a
+mismatch. Every other rule of intervals, checkpoints, drops and tag room is
+counted in main cycles and is unchanged.
+
 Testbench access
 ----------------
 
