@@ -1088,6 +1088,95 @@ four are pending, and a close still finds the list full only behind a
 mismatch. Every other rule of intervals, checkpoints, drops and tag room is
 counted in main cycles and is unchanged.
 
+Classification
+~~~~~~~~~~~~~~
+
+``rdd_err`` takes the output vote and the signature vote of one cycle as one
+outcome, with the signature counted as one more group in the cycle table
+above, and classifies it in T+2 as in the dual build. The fault outputs change
+in T+3 and a rollback or resynchronization starts in T+3. A rollback or
+resynchronization is called a recovery below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - cycle outcome and state
+     - class and action
+   * - a trailing core outvoted, recoverable target, no recovery running
+     - recovered, resynchronization of that core
+   * - main core outvoted or no majority, recoverable target, no recovery
+       running
+     - recovered, rollback of all three cores
+   * - either of the two with no recoverable target
+     - uncorrectable (source 18)
+   * - main core outvoted or no majority, where the rollback would return to
+       the target of the previous rollback
+     - uncorrectable (source 17)
+   * - the recovery that brings the count of rollbacks and
+       resynchronizations in the window to ``ESC_COUNT``
+     - uncorrectable (source 16)
+   * - any outcome from a rollback's start until its after-effect window
+       closes
+     - after-effect: counted and recorded, not escalated
+   * - any outcome after the window of a rollback closes, until its end
+     - uncorrectable
+   * - an outcome during a resynchronization
+     - see Resynchronization
+
+The repeated-target rule applies to rollbacks only. A resynchronization is
+never checked against it and does not change the remembered target, because
+it restores the majority's own state and re-executes nothing. Repeated
+outvotes of one core are bounded by escalation, which counts rollbacks and
+resynchronizations together and opens its window at either.
+
+The after-effect window of a rollback closes in the first cycle E, no earlier
+than S+1, in which the third core's halt acknowledge has been seen, the
+checker's was seen at least one cycle earlier and the main core's at least
+three cycles earlier. These are the offsets at which the three cores' copies
+meet in one vote. A halt acknowledge is seen in the cycle after it is high at
+the core's port, and counts only once that core has pulsed ``restore_ack``
+for any earlier resume, as in the dual build.
+
+Where events meet in one cycle or overlap:
+
+- A trailing core outvoted in the same cycle as a signature mismatch of the
+  main core is one cycle outcome. Both name different cores, so it is no
+  majority, and the pair rolls back. A trailing outvote together with an
+  output group in which the main core is outvoted rolls back the same way.
+- An outvote of any kind reported in the start cycle S of a rollback, or
+  later before E, is an after-effect of that rollback. No resynchronization
+  starts during a rollback.
+- An outvote reported while a requested self-test waits for its halt or for
+  pending intervals starts its recovery, which runs to its resume, and the
+  self-test starts after it, as with a rollback in the dual build. While the
+  self-test injects differences, votes are not classified.
+- After the pair is uncorrectable, further vote events are still counted and
+  recorded, and start nothing.
+
+Records and counters
+~~~~~~~~~~~~~~~~~~~~
+
+The error records and the existing counters keep their meaning, and every
+class and source code keeps its value. The record of a vote event (recovered,
+after-effect or uncorrectable from a compare) also names the core in
+``INFO`` bits [25:24], from the cycle outcome: 0 main core outvoted, 1
+checker outvoted, 2 third core outvoted, 3 no majority. The field is 0 for
+every other record and always 0 in the dual build. The source is the lowest
+differing group of the cycle, or 8 when only the signature differs, and the
+tag follows the dual build's rule.
+
+For example, when the checker is outvoted in the W group and the main core is
+outvoted on a signature in the same cycle, the record has class 1 (recovered,
+a rollback starts), source 2 and core 3.
+
+``CNT_MISMATCH`` counts every classified vote event, as it counts mismatches
+in the dual build. ``CNT_ROLLBACK`` counts rollbacks, including a
+resynchronization that becomes a rollback. ``CNT_RESYNC`` counts
+resynchronization starts. Records and counters change two cycles after the
+classification, so a resynchronization start S = T+3 shows in
+``CNT_RESYNC`` from S+1. The two exceptions are given in Resynchronization.
+
 Testbench access
 ----------------
 
