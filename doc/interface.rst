@@ -1177,6 +1177,161 @@ resynchronization starts. Records and counters change two cycles after the
 classification, so a resynchronization start S = T+3 shows in
 ``CNT_RESYNC`` from S+1. The two exceptions are given in Resynchronization.
 
+Resynchronization
+~~~~~~~~~~~~~~~~~
+
+Lockstep needs the three cores to hold identical microarchitectural state, so
+the outvoted core cannot be patched alone. All three cores are halted at the
+main core's last retired instruction, invalidate their L1 data caches and get
+the same restore. The restored state is the majority's own, so in the normal
+case no retired instruction is executed again and the majority loses no
+work.
+
+A resynchronization starts in S = T+3 of the vote that outvoted a trailing
+core. From S on, the fabric port behaves as after a recoverable mismatch: no
+new core request goes out (the vote already blocked them from T+2), unsent
+core requests are dropped at the halt, and responses to requests accepted
+before the halt are dropped, except that device, atomic and exclusive results
+are still logged. A device read, atomic or exclusive store that was compared
+but not sent is issued again after the resume and goes out once.
+
+Retirement ready falls in S+1, so the main core's last retired record is on
+its port in S at the latest. In main cycle S+1 an unmarked close, the
+resynchronization close, is made after that record when both of these hold:
+
+- at least one record has retired on the main port since the newest close;
+- the newest record on the main port does not carry the continued flag.
+
+It counts in S+2, its T is S+4 and its compare counts in S+6 (S+D with
+D = 6). The close takes a checkpoint like every close. The held-read, idle
+and stall closes are not made from main cycle S-1 on, as for a rollback, so
+the resynchronization close is the only unmarked close of the sequence.
+Every interval closed before it is compared by S+5, because the last marked
+close counts in S+1 at the latest.
+
+When no record has retired since the newest close, no close is made. The
+newest close already lies after the last retired record, and its compare
+falls by S+5.
+
+The votes continue while the halt spreads, with the outvoted core masked (see
+below). A match moves the target and releases stores as usual. If every
+interval matches, the target ends at the main core's last retired record and
+nothing lies after it. The fixed schedule then restores the target to all
+three cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cycle
+     - event
+   * - T+2
+     - a trailing core outvoted, classified. New core requests blocked
+   * - S = T+3
+     - resynchronization start, fault outputs changed, the core masked
+   * - S+1
+     - ``main_halt`` high, ``main_ret_ready`` low. The resynchronization close
+       is made in this main cycle. ``CNT_RESYNC`` and the record change
+   * - S+3, S+4
+     - ``chk_halt`` and ``third_halt`` high
+   * - S+5
+     - last compare of an interval closed before the resynchronization close
+   * - S+6
+     - compare of the resynchronization close
+   * - E
+     - the halt wait ends, with the rule of the after-effect window under
+       Classification. Every core's halt acknowledge is awaited, the masked
+       core's too, each within ``RDD_HALT_ACK_MAX`` cycles of halt at its
+       port
+   * - F
+     - the later of S+6 and E
+   * - F+3
+     - ``main_dc_inv`` (``chk_dc_inv`` in F+5, ``third_dc_inv`` in F+6)
+   * - F+7 to F+54
+     - restore writes at the main port, pair p in F+7+p, as in a rollback
+   * - F+56
+     - ``main_resume`` with the restored PC, halt falls. Every core's
+       ``restore_ack`` is awaited within ``RDD_RESTORE_ACK_MAX`` cycles
+
+The resynchronization length is the number of cycles from S to the main
+core's ``resume`` at its port, less the cycles by which E comes after S+6. It
+is 62 cycles for every resynchronization in the full build (18 in the
+reduced triple build), against a limit of 80. When the cores were already
+halted, for example by a requested self-test, E is S+1 and ``main_resume`` is
+exactly in S+62.
+
+The replay log rewinds at the resume as after a rollback. A logged result
+whose instruction has not retired is replayed when the cores issue its
+request again, and the interrupt lines are held low until the pointer
+reaches the tail. ``resume_excl`` follows the rollback rule.
+
+The masked core
+~~~~~~~~~~~~~~~
+
+From S up to and including the cycle in which ``main_resume`` is high, the
+outvoted core is masked. Its outputs and its signatures take no part in any
+vote, none of its differences is counted or recorded, and its records reach
+no unit except its own accumulator. Its port group keeps its stagger: it
+sees the bundle three (or two) cycles after the main core, including halt,
+``dc_inv``, the restore writes and resume, and its handshakes are made
+against its delayed readies as before. A masked core that misses a halt or
+restore acknowledge deadline makes the pair uncorrectable, like any core.
+From the cycle after ``main_resume`` all three cores vote again.
+
+While a core is masked, the two other cores are compared as a pair. Every
+difference between them has no majority. ``CORES`` shows the masked core.
+
+Outcomes during a resynchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequence keeps the resynchronization's schedule in every case below, so
+its length is always 62 cycles by the rule above. Only the restored target
+and the counting change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - case
+     - outcome
+   * - the newest record on the main port carries the continued flag in S+1
+       (the main core stopped between the records of one instruction)
+     - no close is made, and the sequence becomes a rollback to the target as
+       it stands after the compares up to S+5. ``CNT_ROLLBACK`` changes in
+       S+4. No other record is written, the escalation count is not raised
+       again, and the repeated-target rule does not apply
+   * - the first difference between the two voting cores, in an output
+       vote reported from S to E or in a signature compare from S to S+6
+     - classified as a recoverable mismatch, and the sequence becomes a
+       rollback. A signature compare counts here whatever the halt
+       acknowledges, because its interval retired before the halt
+   * - a later difference between the voting cores up to E
+     - after-effect
+   * - an output difference reported after E, until the last restore
+       acknowledge after the resume
+     - uncorrectable
+   * - a second outvote during the sequence
+     - cannot happen as an outvote, because only two cores vote. It is one
+       of the three cases above
+
+The first difference between the voting cores is classified as a new
+recoverable mismatch in its T+2: a record with class 1 and core 3, ``FAULT``
+bit 0, and ``CNT_MISMATCH`` and ``CNT_ROLLBACK`` two cycles later. This holds
+also when the continued flag has already made the sequence a rollback, which
+then counts twice in ``CNT_ROLLBACK``. The escalation and repeated-target rules
+apply to it as to any rollback, and either can make it uncorrectable. From
+that cycle no further compare is applied, so the target stays where the
+matches before it put it, and every pending interval and the open interval
+after the target are discarded. Later differences up to E are
+after-effects, and after E they are uncorrectable.
+
+For example, the checker is outvoted on an output in T, so S is T+3. The
+third core's signature of the pending interval k, compared in S+2, differs
+from the main core's. The masked checker takes no part, so interval k has no
+majority, the target stays at the interval before k, and the restore in F+7
+onward writes that target to all three cores. ``CNT_RESYNC`` and
+``CNT_ROLLBACK`` both count one.
+
 Testbench access
 ----------------
 
