@@ -393,3 +393,209 @@ Inter-unit signals
      - self-test halt request, masking, end and miss; boot self-test done.
        ``stc_st_active`` is also gated by ``err_rollback_start`` in the
        test's first cycle, so it never masks a rollback that starts there
+
+Triple build
+------------
+
+The triple build is selected by ``RDD_TRIPLE`` in its file list, which sets
+``RDD_CORES`` to 3. The third core's port group is declared under
+```ifdef RDD_TRIPLE`` ahead of the include, and everything else that differs
+is a generate on ``RDD_CORES == 3``, so the dual build elaborates exactly the
+release logic. The inter-unit ports below exist in every build. In the dual
+build they carry the dual meaning or are tied off. What is seen at the ports
+is specified in the interface specification, section Triple build.
+
+Stagger and compare alignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rdd_stg_bundle`` gives the third core the bundle from one more register
+after the checker's two-stage delay line. The compare inputs are aligned in
+the third core's cycle: the main copy held three cycles, the checker copy held
+one cycle and the third core's copy live from its ports. ``rdd_cmp`` registers
+all three in T+1 and registers the vote in T+2, so the figures of the dual
+build (fault outputs in T+3, halt at the main port in T+4) hold with T in the
+third core's cycle. The hold pipeline releases a compared request one stage
+later than in the dual build, at stage 5.
+
+The third core's records are registered at the port into
+``stg_third_rec_r1`` and go only to ``rdd_sig``. Its accumulator folds them in
+T+1 with the close decision delayed by two more registers than the main
+accumulator's. The main signature is held two cycles and the checker's one,
+so all three final signatures are registers in T+2 and are voted there. A
+marked close of a main record in cycle t therefore counts in t+1 and is voted
+in t+5 (T+2 with T = t+3), one cycle later than in the dual build.
+
+Votes
+~~~~~
+
+For each group, ``rdd_cmp`` compares the three copies pairwise and forms the
+group outcome. ``cmp_mismatch_q[g]`` is high when group g is not all-equal
+among the voting cores, and ``cmp_main_out_q[g]`` when the main core is not in
+its majority (main outvoted or no majority). ``cmp_vote_q`` gives the cycle
+outcome over the groups and ``cmp_vote_core_q`` the core it names when it is
+``RDD_VOTE_TRAIL``. ``rdd_sig`` gives the same two fields for its compare.
+``rdd_err`` joins the two outcomes with the cycle table of the interface,
+counting the signature as one more group.
+
+The mask reaches ``rdd_cmp`` and ``rdd_sig`` as ``err_mask_valid`` and
+``err_mask_core``, registered in ``rdd_err``, high from S to the cycle of
+``rbk_resume``. ``rdd_cmp`` applies it between its compare registers and its
+vote register, so a vote registered in cycle x is masked when the mask was
+high in x-1, that is from S+1 to the cycle of ``main_resume``. ``rdd_sig``
+applies it in its compare in T+2. The vote that ``rdd_err`` classifies in S
+itself was made without the mask, so ``rdd_err`` reads it with the masked core
+left out: an outcome that is equal, or that names only the masked core, is no
+event, and every other outcome is a difference between the voting cores (no
+majority). The three-way outcome is enough for this. When the masked core
+alone differs, the other two agree in every group. In every other outcome,
+some group has the main core or the unmasked trailing core outvoted, or no
+majority, and in that group the voting pair differs.
+
+Resynchronization timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``err_resync_start`` is a registered single-cycle pulse in S = T+3, like
+``err_rollback_start``, with ``err_resync_core``. ``rbk_halt_req`` rises in S,
+so ``main_ret_ready`` is low and ``main_halt`` high from S+1, and the main
+core's last retired record is on its port in S at the latest.
+
+The resynchronization close is made in main cycle M = S+1 and is counted the
+way the dual build counts an unmarked close, with T in the third core's
+cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - cycle
+     - resynchronization close
+   * - S+1
+     - main cycle M, no record on the main port. ``stg_main_rec_r1`` holds
+       the record of S, if any
+   * - S+2
+     - the close decision counts in ``rdd_ivl`` (M+1), from the empty port
+       register of M and the continued flag of the newest record
+   * - S+3
+     - ``ivl_close_r2`` is ``RDD_CLOSE_EMPTY``, the main accumulator closes
+   * - S+4
+     - the checker accumulator closes. T = M+3, the third core's side of M
+   * - S+5
+     - the third core's accumulator closes
+   * - S+6
+     - all three final signatures registered and voted (T+2), so D = 6
+
+An interval closed by a marked close of the record in S counts in S+1 and is
+voted in S+5, so every pending interval is voted by S+5 and the target after
+S+6 is final.
+
+``rdd_rbk`` ends the halt wait in the first cycle E, no earlier than S+1, in
+which the third core's halt acknowledge has been seen, the checker's at least
+one cycle earlier and the main core's at least three cycles earlier. For a
+rollback the schedule runs from E as in the dual build. For a
+resynchronization it runs from F, the later of S+D and E, with the discard in
+F+1, which sees the target moved by the match of S+6. The rest is the
+rollback schedule: ``rbk_resume`` in F+55 and ``main_resume`` in F+56.
+
+The length is counted from S to ``main_resume``, less the cycles by which E
+comes after S+D:
+
+- with E at or before S+6, F = S+6 and ``main_resume`` is in S+62, so the
+  length is 62;
+- with E after S+6, ``main_resume`` is in E+56, and E-(S+6) cycles are taken
+  off, so the length is again 62.
+
+In general it is D + ``RDD_PAIRS`` + ``RDD_CPS_RD_LAT`` + 6, which is 62 in
+the full build and 18 in the reduced triple build, against the limit of 80.
+In a pair of cores that stay in step, with the main core acknowledging at its
+port in S+4, the acknowledges are seen in S+5, S+7 and S+8, so E is S+8 and
+``main_resume`` comes in S+64. A triple-build rollback with the same
+acknowledges resumes in S+64 too, and its length stays 56.
+
+The halt acknowledge deadlines of the third core are counted like the
+checker's, one cycle later: it must be seen by S + ``RDD_HALT_ACK_MAX`` + 5,
+otherwise a timeout pulses in S + ``RDD_HALT_ACK_MAX`` + 6, and likewise for
+the restore acknowledge from R.
+
+The continued flag case is decided by ``rdd_ivl`` in S+2, where the close
+would count. ``rdd_ivl`` reports it to ``rdd_err`` as a registered pulse in
+S+3, and ``rdd_err`` adds one to ``CNT_ROLLBACK`` in S+4. ``rdd_rbk`` needs
+no notice, because without the close the target simply stays where the
+compares put it, and the schedule is the same.
+
+Triple build signals
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 12 10 44
+
+   * - signal
+     - from
+     - to
+     - timing
+     - meaning
+   * - ``stg_cmp_*``
+     - stg
+     - cmp
+     - reg / comb
+     - the compare vectors aligned in the third core's cycle: main held
+       three, checker held one, third core live. In the dual build the main
+       copy held two and the checker live
+   * - ``stg_third_rec_r1``
+     - stg
+     - sig
+     - r1
+     - the third core's retirement records, registered at the port
+   * - ``stg_third_halt_ack_q``, ``stg_third_restore_ack_q``
+     - stg
+     - rbk, err
+     - reg
+     - the third core's acknowledgements, registered once at the port
+   * - ``stc_cmp_inject``, ``stc_cmp_inject_core``
+     - stc
+     - cmp
+     - reg
+     - forced difference per group, and the core whose copy takes it (the
+       checker in the dual build)
+   * - ``stc_sig_test``, ``stc_sig_test_core``
+     - stc
+     - sig
+     - reg
+     - self-test record, and the accumulator that takes the flipped copy
+       (the checker in the dual build)
+   * - ``err_mask_valid``, ``err_mask_core``
+     - err
+     - cmp, sig, stc
+     - reg
+     - the outvoted core is left out of every vote, from S to the
+       ``rbk_resume`` cycle
+   * - ``cmp_mismatch_q``, ``cmp_main_out_q``
+     - cmp
+     - err, stg, stc
+     - T+2
+     - per group: not all-equal among the voting cores; main core not in
+       the majority (equal to ``cmp_mismatch_q`` in the dual build)
+   * - ``cmp_vote_q``, ``cmp_vote_core_q``
+     - cmp
+     - err, stc
+     - T+2
+     - cycle outcome over the groups, and the core named by
+       ``RDD_VOTE_TRAIL``
+   * - ``sig_cmp_vote``, ``sig_cmp_vote_core``
+     - sig
+     - err, ivl, stc
+     - T+2
+     - outcome and named core of the compare. ``sig_cmp_mismatch`` is high
+       when the main core is not in the majority
+   * - ``err_resync_start``, ``err_resync_core``
+     - err
+     - stg, rbk, ivl
+     - reg, S
+     - resynchronization start pulse and the outvoted core
+   * - ``ivl_resync_cont``
+     - ivl
+     - err
+     - reg, S+3
+     - the resynchronization close was not made because the newest main
+       record carries the continued flag
+
