@@ -504,7 +504,7 @@ comes after S+D:
 - with E after S+6, ``main_resume`` is in E+56, and E-(S+6) cycles are taken
   off, so the length is again 62.
 
-In general it is D + ``RDD_PAIRS`` + ``RDD_CPS_RD_LAT`` + 6, which is 62 in
+In general it is D + ``RDD_PAIRS`` + ``RDD_CPS_RD_LAT`` + 5, which is 62 in
 the full build and 18 in the reduced triple build, against the limit of 80.
 In a pair of cores that stay in step, with the main core acknowledging at its
 port in S+4, the acknowledges are seen in S+5, S+7 and S+8, so E is S+8 and
