@@ -834,7 +834,8 @@ would be set in the cycle after the clear's access phase is kept.
      - FIRST_INFO, LAST_INFO
      - RO
      - 0
-     - [3:0] class, [12:8] source, [19:16] interval tag
+     - [3:0] class, [12:8] source, [19:16] interval tag, [25:24] core
+       (triple build, 0 in the dual build)
    * - 0x034, 0x044
      - FIRST_ADDR_LO, LAST_ADDR_LO
      - RO
@@ -853,6 +854,24 @@ would be set in the cycle after the clear's access phase is kept.
      - saturating counters of rollbacks, classified mismatches, after-effect
        mismatches, latent faults, write errors, dropped checkpoints (by a
        close that finds the pending list full or by a short pool) and closes
+   * - 0x06C
+     - CNT_RESYNC
+     - RO
+     - 0
+     - triple build only: saturating counter of resynchronization starts
+   * - 0x070
+     - CORES
+     - RO
+     - 0x3
+     - triple build only: [1:0] core count (3), [8] a core is masked, [10:9]
+       masked core (0 while [8] is 0)
+   * - 0x074
+     - ST_VOTE
+     - RO
+     - 0
+     - triple build only: [6:0] main core's copy of each compare group
+       detected and named, [7] main accumulator detected and named, [14:8]
+       third core's copy of each group, [15] third core's accumulator
 
 Record classes are 1 recovered, 2 uncorrectable, 3 latent, 4 write error and
 5 after-effect. Record sources are 0 to 6 for the compare groups in the order
@@ -1331,6 +1350,27 @@ from the main core's. The masked checker takes no part, so interval k has no
 majority, the target stays at the interval before k, and the restore in F+7
 onward writes that target to all three cores. ``CNT_RESYNC`` and
 ``CNT_ROLLBACK`` both count one.
+
+Registers of the triple build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The triple build maps three more registers, ``CNT_RESYNC`` (0x06C),
+``CORES`` (0x070) and ``ST_VOTE`` (0x074), given in the register table. In
+the dual build these offsets are undefined addresses, so any access returns
+``PSLVERR``, as in the release. All three are read-only, so a write returns
+``PSLVERR`` in the triple build.
+
+``CORES`` bits [10:8] show the mask as it stands in the read's setup cycle.
+The mask stands from S up to and including the cycle before
+``main_resume`` is high. For example, a read whose setup phase is in S+10 of
+a resynchronization of the third core returns 0x503.
+
+The other registers keep their fields. ``ST_RESULT`` reports the checker's
+copy of each group in bits [6:0] and the checker's accumulator in bit 8, as
+in the dual build. ``STATUS`` bit 1 is high during a resynchronization as
+during a rollback, and bit 10 is set only when every defined bit of
+``ST_RESULT`` and ``ST_VOTE`` is set. ``INFO`` bits [25:24] name the core of
+a vote event, as given under Records and counters.
 
 Testbench access
 ----------------
