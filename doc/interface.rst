@@ -1351,6 +1351,28 @@ majority, the target stays at the interval before k, and the restore in F+7
 onward writes that target to all three cores. ``CNT_RESYNC`` and
 ``CNT_ROLLBACK`` both count one.
 
+Self-test of the triple build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Self-test starts and halts as in the dual build, with all three cores held
+in halt and every halt acknowledge and pending interval awaited. It forces a
+difference into each core's copy of each compare group and into each core's
+accumulator, one at a time, and checks that the vote names the right core in
+exactly the expected cycle. A difference in core c's copy of group g must
+give, in its cycle, a vote in which group g alone differs, with the main core
+outvoted for c = 0 and core c outvoted for c = 1 or 2, and no other vote event
+while that step runs. A flipped test record in core c's accumulator must give
+a signature compare with the same outcome for c. The order of the steps and
+the length of the test are left to the design, so a testbench waits for
+``STATUS`` bit 9.
+
+A step that is detected and named sets its bit: the checker's steps in
+``ST_RESULT`` as in the dual build, the main core's and the third core's in
+``ST_VOTE``. Any missing bit is a self-test miss, a latent fault with source
+11, and ``STATUS`` bit 10 stays low. Self-test votes are never classified
+and never reach the fault outputs. A requested self-test never runs during a
+rollback or resynchronization, so no core is masked while it runs.
+
 Registers of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

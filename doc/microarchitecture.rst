@@ -522,6 +522,19 @@ S+3, and ``rdd_err`` adds one to ``CNT_ROLLBACK`` in S+4. ``rdd_rbk`` needs
 no notice, because without the close the target simply stays where the
 compares put it, and the schedule is the same.
 
+Self-test
+~~~~~~~~~
+
+``rdd_stc`` steps through the three cores for each group, with
+``stc_cmp_inject_core`` naming the copy that takes the flip. An injection set
+in cycle c shows in ``cmp_mismatch_q`` and the vote in c+2 for every core,
+because the flip is applied at the compare registers after the alignment.
+The signature step saves all three accumulators, gives all three the test
+record and flips the copy of the accumulator named by
+``stc_sig_test_core``. The third core's accumulator folds one stage later
+than the checker's, so the test compare arrives one cycle later than in the
+dual build, ``RDD_SIG_TEST_LAT`` + 1 cycles after ``stc_sig_test``.
+
 Triple build signals
 ~~~~~~~~~~~~~~~~~~~~
 
