@@ -303,3 +303,77 @@ test that now shows it.
        fence, and allows R and B in one cycle.
      - ``a_drained_falls_after_store`` and
        ``a_drained_falls_only_after_store`` in every top-level test
+
+Review of the triple-core build plan
+------------------------------------
+
+The plan of the triple build was reviewed the same way before its RTL was
+written, from the requirements, the released architecture and the plan. The
+tests named here are planned top-level tests of the triple build, none of
+which is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - The checker is outvoted while the main core is between the records of
+       a trap, with three of its four records retired. Ready falls, the last
+       record never retires, and the resynchronization close after the third
+       record checkpoints half an instruction, which all three cores then
+       share undetected. Leaving the close out instead re-executes
+       instructions.
+     - high
+     - The resynchronization close is made only after an instruction's last
+       record. When the newest main record carries the continued flag, the
+       sequence is a rollback to the target as it stands, counted as a
+       rollback.
+     - ``top3/resync_split_instr`` (planned), on the trap and on a CSR
+       instruction, checking ``CNT_ROLLBACK`` and the restored state
+   * - T2
+     - A compared device read waits at the fabric port for older store
+       responses when the checker is outvoted. Unsent core requests were not
+       dropped, so after the resume the reissued read goes out beside the old
+       one and the device is read twice (an atomic would update memory
+       twice).
+     - high
+     - From the resynchronization start the fabric port behaves as after a
+       recoverable mismatch: no new core request goes out and unsent core
+       requests are dropped at the halt.
+     - ``top3/resync_device_read`` and ``top3/resync_atomic`` (planned),
+       with the model checking that each special request reaches the fabric
+       once
+   * - T3
+     - With the third core one cycle behind the main core, a two-cycle
+       supply droop gives the main core and that core the same wrong sum.
+       They outvote the correct checker, and the wrong store is released and
+       the wrong value becomes the target. The dual build's two-cycle
+       stagger catches the same droop.
+     - high
+     - The third core runs three cycles behind the main core, after the
+       checker, so a disturbance of up to two cycles can corrupt only the two
+       trailing cores alike, which outvotes the main core and rolls back. The
+       vote counts from the third core's cycle, and core requests reach the
+       fabric one cycle later.
+     - ``top3/two_trailing_alike`` (planned, checker and third core
+       corrupted alike must roll back), the stagger checker on the third
+       core's tap in every ``top3`` test (planned), and the planned proof
+       that no fabric request leaves from a cycle whose group does not have
+       the main core in its majority
+   * - T4
+     - A core is outvoted while a requested self-test has already halted
+       the cores, so every halt acknowledge is in. The restore then waits for
+       the compare of the resynchronization close instead, the sequence is
+       four cycles longer than with late acknowledges, and its length is not
+       fixed.
+     - medium
+     - The schedule starts at the later of the close's compare (S+6) and the
+       end of the halt wait, and the length is counted from the start less
+       the acknowledgement wait beyond S+6. It is 62 cycles every time.
+     - ``top3/resync_selftest_halt`` and ``top3/resync_late_ack`` (planned),
+       both measuring a length of exactly 62
