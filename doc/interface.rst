@@ -205,7 +205,8 @@ core gets the bundle directly and the checker gets it through two more
 registers. So every ``chk_`` output equals the ``main_`` output of exactly two
 cycles earlier, in every cycle, through stalls, rollbacks, self-test and
 uncorrectable halts. Stagger slip is any cycle where this does not hold, and
-must be zero.
+must be zero. The triple build adds the third core three cycles behind the
+main core (see Triple build).
 
 The checker's handshakes are made against its delayed readies and valids and
 are only compared. Responses toward the cores sit in FIFOs that the main
@@ -540,6 +541,8 @@ recoverable, raises ``main_halt`` in T+4). The fault outputs of a signature
 mismatch change in T+3 too, with the rollback start. For an unmarked close there is no
 closing record. Its T is the checker-side cycle of the empty retirement cycle
 in which the close was made, two cycles after that cycle on the main side.
+In the triple build T is taken in the third core's cycle instead, three
+cycles after the main side (see Triple build).
 
 Output compare
 --------------
@@ -625,7 +628,8 @@ A recoverable mismatch starts one fixed sequence, pausing only for the cores'
 acknowledgements:
 
 1. ``halt`` rises to the main core in T+4 (the checker two cycles later) and
-   retirement stops. Unsent core requests are dropped. Each core's own
+   retirement stops. The triple build halts all three cores, and a trailing
+   core outvoted alone is resynchronized instead (see Triple build). Unsent core requests are dropped. Each core's own
    ``halt_ack`` is awaited, each within 64 cycles of the rollback start.
 2. Everything after the target is discarded in one cycle: store buffer
    entries, pending intervals, both accumulators and any compare in flight.
@@ -688,6 +692,10 @@ Errors and fault outputs
    * - write error on a released store
      - record and interrupt only
 
+The triple build classifies vote outcomes with the rules of its own section
+(see Triple build), and the table above holds for it where that section
+says nothing else.
+
 When several events meet in one cycle, an uncorrectable one wins and no
 rollback starts. A match that counts in the cycle a mismatch is classified is
 applied first, as with a close and a match in one cycle, so the no-target and
@@ -728,7 +736,8 @@ same sequence as at boot. A rollback that starts while a requested self-test
 waits runs to its resume first, and the self-test starts after it. It forces a
 difference into each compare group and into the signature path, checks that
 each appears in exactly the expected cycle, and keeps the results out of the
-fault outputs. A miss is a latent fault. A requested self-test ends with a
+fault outputs. The triple build does this for each core's copy (see Triple
+build). A miss is a latent fault. A requested self-test ends with a
 resume pulse carrying the live PC and no restore writes.
 
 Registers
@@ -1196,6 +1205,17 @@ resynchronization starts. Records and counters change two cycles after the
 classification, so a resynchronization start S = T+3 shows in
 ``CNT_RESYNC`` from S+1. The two exceptions are given in Resynchronization.
 
+Rollback of the triple build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rollback runs the dual build's sequence on all three cores. Halt, ``dc_inv``,
+the restore writes and resume reach each core with its own stagger, and every
+core's halt and restore acknowledge is awaited within its deadline. The fixed
+schedule runs from E, the end of the after-effect window under
+Classification, so the rollback length stays 56 cycles (12 in the reduced
+triple build), counted as in the dual build. Compares stop from the
+classification, as in the dual build.
+
 Resynchronization
 ~~~~~~~~~~~~~~~~~
 
@@ -1223,8 +1243,9 @@ resynchronization close, is made after that record when both of these hold:
 
 It counts in S+2, its T is S+4 and its compare counts in S+6 (S+D with
 D = 6). The close takes a checkpoint like every close. The held-read, idle
-and stall closes are not made from main cycle S-1 on, as for a rollback, so
-the resynchronization close is the only unmarked close of the sequence.
+and stall closes are not made from main cycle S-1 until the resume, as for a
+rollback, so the resynchronization close is the only unmarked close of the
+sequence.
 Every interval closed before it is compared by S+5, because the last marked
 close counts in S+1 at the latest.
 
@@ -1233,7 +1254,9 @@ newest close already lies after the last retired record, and its compare
 falls by S+5.
 
 The votes continue while the halt spreads, with the outvoted core masked (see
-below). A match moves the target and releases stores as usual. If every
+below). A match moves the target and releases stores as usual. A pending
+interval on which only the masked core differs is a match, because the two
+voting cores agree. If every
 interval matches, the target ends at the main core's last retired record and
 nothing lies after it. The fixed schedule then restores the target to all
 three cores:
