@@ -1203,7 +1203,8 @@ in the dual build. ``CNT_ROLLBACK`` counts rollbacks, including a
 resynchronization that becomes a rollback. ``CNT_RESYNC`` counts
 resynchronization starts. Records and counters change two cycles after the
 classification, so a resynchronization start S = T+3 shows in
-``CNT_RESYNC`` from S+1. The two exceptions are given in Resynchronization.
+``CNT_RESYNC`` from S+1. The one exception, a resynchronization that becomes
+a rollback because of the continued flag, is given under Resynchronization.
 
 Rollback of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
