@@ -129,6 +129,12 @@ module rdd_rpl_chk (
       wait_q |-> ptr_q != tail_q && ptr_q[IDX_W-1:0] == newest && !complete_q[newest])
   else $error("rpl: waiting on an entry other than the newest incomplete one");
 
+  a_answer_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stg_rpl_resp_valid && !rbk_rewind && !stc_st_end &&
+      (wait_q || (stg_rpl_req_valid && ptr_q != tail_q)) |=> rpl_ans_valid)
+  else $error("rpl: request waiting on an entry not answered after its response");
+
   a_answer_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpl_ans_valid |-> !(rpl_ans_match && rpl_mismatch))

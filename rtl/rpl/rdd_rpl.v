@@ -117,13 +117,18 @@ module rdd_rpl (
   wire rdd_rpl_ans_log = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
       rdd_rpl_complete_q[rdd_rpl_ptr_idx];
   wire rdd_rpl_ans_diff = rdd_rpl_req_ok & rdd_rpl_avail & ~rdd_rpl_same;
-  wire rdd_rpl_wait_start = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
+  wire rdd_rpl_ask_open = rdd_rpl_req_ok & rdd_rpl_avail & rdd_rpl_same &
       ~rdd_rpl_complete_q[rdd_rpl_ptr_idx];
 
   // A request that matched an entry still waiting for its response is
-  // answered in the cycle after that response fills the entry
+  // answered in the cycle after that response fills the entry. The response
+  // can arrive in the same cycle as the request, so we take it from the port
+  // then instead of starting to wait for one that has already passed.
   wire rdd_rpl_resp_ok = stg_rpl_resp_valid & ~rdd_rpl_empty;
-  wire rdd_rpl_ans_fill = rdd_rpl_wait_q & rdd_rpl_resp_ok & ~rdd_rpl_restart;
+  wire rdd_rpl_fill_ptr = rdd_rpl_resp_ok & (rdd_rpl_ptr_idx == rdd_rpl_newest_idx);
+  wire rdd_rpl_wait_start = rdd_rpl_ask_open & ~rdd_rpl_fill_ptr;
+  wire rdd_rpl_ans_fill = ((rdd_rpl_wait_q & rdd_rpl_resp_ok) |
+      (rdd_rpl_ask_open & rdd_rpl_fill_ptr)) & ~rdd_rpl_restart;
   wire rdd_rpl_advance = rdd_rpl_ans_log | rdd_rpl_ans_fill;
   wire rdd_rpl_issue_ok = stg_rpl_issue & ~rdd_rpl_is_full;
 

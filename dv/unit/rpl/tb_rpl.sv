@@ -1,4 +1,4 @@
-// Replay log tests: logging, replay, retire and free rules, self-test rewind, full
+// Replay log tests: logging, replay, retire and free rules, self-test rewind, full log replay
 
 module tb_rpl;
 
@@ -87,6 +87,8 @@ module tb_rpl;
   int n_full;
   int n_kept_unretired;
   int n_excl_head;
+  int n_met;
+  int n_full_replay;
 
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
@@ -151,6 +153,13 @@ module tb_rpl;
           exp_ans_resp  = log_q[ptr].resp;
           ptr++;
           n_answered++;
+        end else if (stg_rpl_resp_valid && ptr == log_q.size() - 1) begin
+          // The response fills the entry in the request's own cycle
+          exp_ans_match = 1;
+          exp_ans_resp  = stg_rpl_resp;
+          ptr++;
+          n_answered++;
+          n_met++;
         end else begin
           exp_ans_valid = 0;
           waiting = 1;
@@ -489,6 +498,22 @@ module tb_rpl;
     join
     if (outcome != 1) fail("waiting request not answered when its response arrived");
     retire_record(RDD_RPL_EXCL, 1);
+    // And with the request in the cycle its response arrives
+    reqs.push_back(make_req(RDD_RPL_DEV_READ));
+    present(reqs[2], outcome);
+    issue();
+    st_end();
+    tick();
+    stg_rpl_req_valid = 1'b1;
+    stg_rpl_req = reqs[2];
+    stg_rpl_resp_valid = 1'b1;
+    stg_rpl_resp = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    tick();
+    stg_rpl_req_valid  = 1'b0;
+    stg_rpl_resp_valid = 1'b0;
+    if (!rpl_ans_valid || !rpl_ans_match)
+      fail("request in the cycle of its response not answered in the next cycle");
+    retire_record(RDD_RPL_DEV_READ, 0);
     close_interval();
     commit_closed();
     repeat (2) tick();
@@ -503,6 +528,19 @@ module tb_rpl;
     rewind();
     tick();
     if (!rpl_head_excl) fail("exclusive store at the pointer not flagged");
+    // Every replayed request is answered while the log stays full
+    for (int k = 0; k < N; k++) begin
+      if (!rpl_full) fail("log not full while it is replayed");
+      present(log_q[k].req, outcome);
+      if (outcome != 1) fail("replayed request not answered from the full log");
+      else n_full_replay++;
+      retire_record(log_q[k].req[REQ_W-1-:2], 1'(k % 2));
+    end
+    if (rpl_replay_pending) fail("replay pointer short of the tail after the whole log");
+    close_interval();
+    commit_closed();
+    tick();
+    if (rpl_full || log_q.size() != 0) fail("replayed full log not freed by its commit");
     do_reset();
     tick();
     tick();
@@ -555,8 +593,11 @@ module tb_rpl;
              n_not_answered, n_waited, n_mismatch, n_freed);
     $display("full cycles %0d, kept unretired at a commit %0d, exclusive at pointer %0d", n_full,
              n_kept_unretired, n_excl_head);
+    $display("answered in the response cycle %0d, answered from a full log %0d", n_met,
+             n_full_replay);
     if (n_answered == 0 || n_not_answered == 0 || n_waited == 0 || n_mismatch == 0 ||
-        n_freed == 0 || n_full == 0 || n_kept_unretired == 0 || n_excl_head == 0)
+        n_freed == 0 || n_full == 0 || n_kept_unretired == 0 || n_excl_head == 0 || n_met == 0 ||
+        n_full_replay != N)
       fail("a scenario was not reached");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
