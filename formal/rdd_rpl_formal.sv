@@ -125,10 +125,12 @@ module rdd_rpl_formal (
   wire special_ok = open_empty_q && (pending == {RDD_TAG_W{1'b0}}) && (committed_q == pc_q);
 
   wire do_start = running && start_pick && (sp_state_q == SP_IDLE) && !have_q && special_ok &&
-      !rpl_full && settled;
+      settled;
   wire got_answer = (sp_state_q == SP_ANS) && !sp_cancel_q && !flush && rpl_ans_valid &&
       rpl_ans_match;
-  wire do_send = (sp_state_q == SP_SEND) && !flush && send_pick;
+  // The log is asked whatever its fill, and only a request it did not answer
+  // waits for room
+  wire do_send = (sp_state_q == SP_SEND) && !flush && !rpl_full && send_pick;
   wire do_resp = (sp_state_q == SP_WAIT) && resp_pick;
   wire got_resp = do_resp && !sp_cancel_q && !flush;
   wire do_retire = running && have_q && retire_pick;

@@ -262,11 +262,15 @@ module rdd_stg_issue (
       {head_kind, slot_id, slot_addr, slot_size, {RDD_AXI_USER_W{1'b0}},
        {RDD_AXI_DATA_W{1'b0}}, {RDD_AXI_STRB_W{1'b0}}};
 
+  // A full log does not hold back the ask, because a replayed request takes
+  // its answer from an entry it already has. Only a request that the log did
+  // not answer needs a new entry, so it waits in the send state for room.
   wire sp_start = (sp_state_q == SP_IDLE) & head_special & !blocked & !flush & ivl_special_ok &
-                  vsb_drained & !rpl_full & core_idle & r_space & b_space;
+                  vsb_drained & core_idle & r_space & b_space;
   wire sp_cancel = sp_cancel_q | flush | err_uncorr;
   wire sp_answered = (sp_state_q == SP_ANS) & !sp_cancel & rpl_ans_valid;
-  wire sp_send_ok = (sp_state_q == SP_SEND) & !blocked & !flush;
+  wire sp_send_room = (sp_state_q == SP_SEND) & !rpl_full;
+  wire sp_send_ok = sp_send_room & !blocked & !flush;
   wire sp_fire = sp_wp_q ? (core_aw_valid & core_aw_ready) : (core_ar_valid & core_ar_ready);
   wire sp_sent = (sp_state_q == SP_SEND) & sp_fire;
 
@@ -378,7 +382,7 @@ module rdd_stg_issue (
   assign core_aw_valid = sp_send_ok & sp_wp_q;
   assign core_aw_req = wp_aw_q;
   assign core_w_req = wp_w_q;
-  assign core_aw_want = (sp_state_q == SP_SEND) & sp_wp_q;
+  assign core_aw_want = sp_send_room & sp_wp_q;
 
   wire sp_done_head = sp_answered | sp_sent;
   wire slot_consume = (normal_ok & core_ar_ready) | (sp_done_head & !sp_wp_q);

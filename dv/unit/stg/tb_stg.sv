@@ -1071,8 +1071,9 @@ module tb_stg;
       rpl_full = 1'b1;
       vsb_drained = 1'b1;
       cycles(20);
-      if (rpl_reqs.size() != 0) fail("device read offered to the log while it was full");
-      if (fab_core_ar != base) fail("device read went out before its conditions");
+      if (rpl_reqs.size() != 1) fail("device read not offered to the log while it was full");
+      if (fab_core_ar != base || rpl_issues != 0)
+        fail("device read went out while the log was full");
       rpl_full = 1'b0;
       rpl_mode = RplNone;
       drain("device read", 1000);
@@ -1170,6 +1171,48 @@ module tb_stg;
       rpl_mode = RplNone;
       rpl_reqs.delete();
       if (rpl_issues != issues_base) fail("stg_rpl_issue pulsed for an answered request");
+    end
+
+    // A full log answers a replayed request. A request that it does not
+    // answer waits for room, and released stores keep leaving meanwhile.
+    $display("[%0d] special requests while the log is full", now);
+    begin
+      automatic int base_ar = fab_core_ar;
+      automatic int base_aw = fab_core_aw;
+      automatic int base_store = fab_store_aw;
+      automatic int issues_base = rpl_issues;
+      rpl_full = 1'b1;
+      rpl_mode = RplMatch;
+      rpl_answer = {128'h0123_4567_89AB_CDEF_FEDC_BA98_7654_3210, 2'b00, 2'b00};
+      sp_fixed[15] = 1'b1;
+      sp_data[15] = rpl_answer[131:4];
+      sp_rresp[15] = 2'b00;
+      ar_todo.push_back('{4'd15, 40'h00_f000_0010, 8'd0, 4'b0000, 1'b0});
+      drain("device read replayed from a full log", 500);
+      if (fab_core_ar != base_ar || rpl_issues != issues_base)
+        fail("a request replayed from a full log reached the fabric");
+      rpl_mode = RplNone;
+      rpl_reqs.delete();
+      sp_rresp[11] = 2'b00;
+      sp_bresp[11] = 2'b00;
+      aw_todo.push_back('{4'd11, 40'h00_f000_0500, RDD_AMO_XOR, 1'b0, {4{32'h9}}, 16'hffff});
+      for (int i = 0; i < 4; i++)
+      rel_todo.push_back('{{16'h0004, 20'(i)}, {4{$urandom}}, 16'hffff, 1'b0});
+      cycles(80);
+      if (rpl_reqs.size() != 1) fail("atomic not offered to the full log");
+      if (fab_core_aw != base_aw || rpl_issues != issues_base)
+        fail("atomic went out while the log was full");
+      if (fab_store_aw != base_store + 4)
+        fail("released stores held behind an atomic waiting for room");
+      rpl_full = 1'b0;
+      drain("atomic after the log had room", 1000);
+      cycles(5);
+      if (fab_core_aw != base_aw + 1 || rpl_issues != issues_base + 1)
+        fail("atomic did not go out once after the log had room");
+      if (rpl_resps.size() != 1 || rpl_resps[0] != {mem_data(40'h00_f000_0500), 2'b00, 2'b00})
+        fail("atomic response to the log wrong");
+      rpl_reqs.delete();
+      rpl_resps.delete();
     end
 
     // Released stores and a special write share the AW channel fairly
