@@ -281,11 +281,19 @@ test that now shows it.
      - ``unit/stc_apb``
    * - 3.8
      - The replay log never answers a replayed request that arrives in the
-       same cycle as the response of its entry.
+       same cycle as the response of its entry. ``rdd_stg`` held every
+       special request while ``rpl_full`` was set, so a replayed request
+       would wait forever once the log had filled, because its entry is
+       freed only after it has been replayed. The block produces neither
+       case, since ``rdd_stg`` starts a special request only with nothing
+       outstanding and the log never fills.
      - low
-     - Not fixed. ``rdd_stg`` starts a special request only with nothing
-       outstanding, so the two never meet in the block.
-     - ``unit/rpl_wait``, listed in ``dv/known_failures.txt``
+     - The log takes the response from the port when the request meets it.
+       ``rdd_stg`` asks the log whatever its fill, and only a request that
+       the log did not answer waits in the send state for a free entry.
+     - ``unit/rpl_wait``, ``unit/rpl`` (request in its response's cycle,
+       replay of a full log), ``unit/stg`` (special requests while the log
+       is full), ``a_answer_filled``
    * - 3.9
      - The interface left open which count fills the pending list, and from
        where the tag lead is counted before the first target.

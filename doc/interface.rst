@@ -615,7 +615,16 @@ differs from the entry, the pair is uncorrectable. An entry is freed only when
 its instruction has retired again since the last rollback and the target has
 passed the interval in which it retired. After a requested self-test the
 pointer moves back to the oldest entry whose instruction has not retired, so a
-request that the cores abandoned at the halt is answered from the log.
+request that the cores abandoned at the halt is answered from the log. When
+that entry is still waiting for the fabric's response to the abandoned
+request, the answer waits for the response and carries it.
+
+A replayed request is answered whether or not all 16 entries are in use. Only
+a request that finds the pointer at the tail needs a new entry, and while all
+16 are in use it waits, without reaching the fabric, until an entry is freed.
+Because such a request goes out only once the target is the boundary just
+before it, the entries of older requests have been freed by then, so in
+normal operation the log holds at most one entry and is never full.
 
 Rollback
 --------

@@ -76,6 +76,14 @@ device read, atomic or exclusive store is handled by the special engine
 (idle, ask, answer, send, wait), which asks the replay log first and sends
 the request only when the log did not answer it.
 
+The engine asks the log whatever its fill, because a replayed request is
+answered from the entry it already has. ``rpl_full`` holds back only the
+send state, where a request that the log did not answer waits for a free
+entry. While it waits, ``core_aw_want`` stays low, so released stores keep
+leaving. Note that a wait for room before the ask would never end for a
+replayed request, because an entry is freed only after its request has been
+replayed and retired.
+
 ``rdd_stg_issue`` hands requests to the fabric master ``rdd_stg_fabric``
 through ``core_ar_valid`` / ``core_ar_ready`` and ``core_aw_valid`` /
 ``core_aw_ready``. The master keeps one AR register, a shared AW and W queue
@@ -105,7 +113,8 @@ answers only the requests it was sent, as AXI requires.
        accepted in one cycle, the AW queue would take the special write, and
        the store would be acknowledged to ``rdd_vsb`` and lost. The issue
        stage raises ``core_aw_want`` throughout the send state of a write pair
-       and ``core_aw_valid`` in the same state when nothing blocks it (a
+       while ``rpl_full`` is low, and ``core_aw_valid`` in the same cycles
+       when nothing else blocks it (a
        mismatch, a rollback or self-test halt, or the uncorrectable state).
    * - ``core_ar_valid`` and an atomic on ``core_aw_valid`` are never high
        together
@@ -258,7 +267,8 @@ Inter-unit signals
        ``match`` with the logged response, or no match (the request differs
        and ``rpl_mismatch`` pulses). No answer means the request goes to the
        fabric. An entry still waiting for its response answers the cycle
-       after the response arrives
+       after the response arrives, also for a request that reaches the log
+       in the response's own cycle
    * - ``stg_rpl_issue``
      - stg
      - rpl

@@ -571,9 +571,18 @@ specification.
      - a replayed request reaches ``rdd_rpl`` from three cycles before to two
        cycles after the response of the entry it matches, which is still
        waiting after a requested self-test. The answer must come in the cycle
-       after the later of the two. The request in the response's own cycle
-       is never answered (see ``dv/known_failures.txt``). ``rdd_stg`` cannot
-       produce this case.
+       after the later of the two and carry that response. ``rdd_stg``
+       cannot produce this case.
+   * - ``unit/rpl`` (full phase)
+     - 16 entries are logged and retired, a rollback rewinds the pointer,
+       and each entry is replayed while ``rpl_full`` is still set. Every
+       replay must be answered with its logged response, and the commit
+       after their retirement must free the whole log.
+   * - ``unit/stg`` (full log)
+     - with ``rpl_full`` held high, a replayed device read must be asked and
+       answered from the log without reaching the fabric. An atomic that the
+       log does not answer must wait without reaching the fabric while four
+       released stores leave, and go out once when ``rpl_full`` falls.
 
 .. list-table:: Figures of ``make coverage``
    :header-rows: 1

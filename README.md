@@ -85,7 +85,8 @@ target after the 8-bit target id wrapped, a self-test that could start during
 a rollback, and interval tags that could wrap in the reduced build under
 back-to-back fences. No data corruption or hang that the block can reach is
 known in this release. Two latent cases in the replay log that its neighbour
-never produces are listed below.
+never produces were listed at the release and have since been fixed (release
+review row 3.8).
 
 The release runs were made on clean checkouts. `.ci/run` (with `make lint`,
 `make elab`, `make formal`, `make mutants`, `make test` and `make coverage`),
@@ -116,8 +117,8 @@ The runs column counts every top-level test log of the release's `make test`
 that prints the figure, which `make measure` collects with its own 19 runs.
 
 `make test` runs 20 unit tests, 42 full-build and 12 reduced-build top-level
-tests: 72 pass and 2 are listed known failures (`top/merged`, `unit/rpl_wait`,
-below). `make coverage` measures 100% of the RTL's lines (1,950), branches
+tests: 72 pass and 2 are listed known failures (`top/merged`, below, and
+`unit/rpl_wait`, which passes since the fix of release review row 3.8). `make coverage` measures 100% of the RTL's lines (1,950), branches
 (741) and expression terms (2,353) after 3 line, 5 branch and 35 term
 exclusions, each with its reason in `dv/coverage/exclusions.txt` (99.3%, 99.3%
 and 93.9% before them), and every cover point of the test plan but one waived
@@ -223,12 +224,19 @@ nor the simulator.
   intervals only behind a mismatch (`merge_burst`), and second review case 2.6
   runs only in the reduced build (`reduced/held_dropped`,
   `reduced/doorbell_dropped`).
-- `unit/rpl_wait` fails and is listed. `rdd_rpl` never answers a replayed
-  request that reaches it in the same cycle as the response of its entry.
-  `rdd_stg` starts a special request only with nothing outstanding, so the two
-  never meet in the block. In the same way `rdd_stg` would hold a replayed
-  request forever while `rpl_full` is set, which the log never reaches
-  (below).
+- A replayed request that reaches `rdd_rpl` in the cycle its entry's
+  response arrives, and a replayed request while `rpl_full` is set, are
+  tested only in the unit tests (`unit/rpl_wait`, `unit/rpl`, `unit/stg`).
+  `rdd_stg` starts a special request only with nothing outstanding, and the
+  log never fills (below), so no top-level test reaches either case.
+- The interface does not say whether a trap taken after a logged request's
+  response (an access fault on an error response, say) carries the device,
+  atomic or exclusive flag. If no record does, `rdd_rpl` never marks that
+  entry retired. The next logged instruction's retirement marks it instead,
+  and from then on the log keeps one stale entry behind the newest. The next
+  rollback then compares the first replayed request with the stale entry and
+  declares the pair uncorrectable. No test drives an error response to a
+  special request, and the testbench cores take no traps.
 - Several reduced-build streams are tuned to when the reduced build's
   retirement ready falls. `rdd_rcm_grant` reserves two slots for each of four
   retirement cycles in a parity group, and a reduced bank holds only four, so
@@ -267,6 +275,9 @@ nor the simulator.
 - The replay-log proof shows that, under the specified protocol, the reduced
   build's log never holds more than one entry, so `rpl_full` never rises and
   the log's answer for an entry still waiting for its response is never used.
+  Its model of `rdd_stg` asks the log whatever its fill and sends only while
+  `rpl_full` is low, as `rdd_stg_issue` does, but it is kept in step with the
+  RTL by hand.
   The top level asserts in every test that `rdd_stg` never asks about an entry
   still waiting (`dv/checkers/rdd_top_chk.sv`).
 - The reference model predicts every close and every drop from the ports and
