@@ -48,12 +48,3 @@ if {[llength [get_ports -quiet sig_cmp_tag*]]} {
 if {[llength [get_cells -quiet u_rst_sync*]]} {
   set_false_path -from [get_ports rst_n]
 }
-
-# Checker-only output
-# hold_overflow of rdd_cps_pool feeds only the bound checker of rdd_cps and
-# has no load inside the block, so it is removed when rdd_cps is synthesized.
-# When rdd_cps_pool is laid out alone it would be timed as a real output with
-# the input and output budgets on one combinational path, so we exclude it.
-if {[llength [get_ports -quiet hold_overflow*]]} {
-  set_false_path -to [get_ports hold_overflow*]
-}

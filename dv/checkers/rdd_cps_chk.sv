@@ -103,5 +103,10 @@ bind rdd_cps rdd_cps_chk u_rdd_cps_chk (
     .cps_rd_valid(cps_rd_valid),
     .cps_rd_pair(cps_rd_pair),
     .hold_valid(rdd_cps_hold_valid),
-    .hold_overflow(rdd_cps_hold_overflow)
+    .hold_overflow({
+      u_pool.g_bank[3].u_bank.overflow,
+      u_pool.g_bank[2].u_bank.overflow,
+      u_pool.g_bank[1].u_bank.overflow,
+      u_pool.g_bank[0].u_bank.overflow
+    })
 );

@@ -70,7 +70,6 @@ module rdd_cps (
   // Pool holding state, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RDD_BANKS-1:0] rdd_cps_hold_valid;
-  wire [RDD_BANKS-1:0] rdd_cps_hold_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [RDD_REC_W-1:0] rec0_r1;
@@ -151,8 +150,7 @@ module rdd_cps (
       .cps_rd_value(cps_rd_value),
       .cps_rd_sbe(cps_rd_sbe),
       .cps_rd_dbe(cps_rd_dbe),
-      .hold_valid(rdd_cps_hold_valid),
-      .hold_overflow(rdd_cps_hold_overflow)
+      .hold_valid(rdd_cps_hold_valid)
   );
 
 endmodule

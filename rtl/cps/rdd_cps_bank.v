@@ -13,8 +13,7 @@ module rdd_cps_bank (
     rd_data_s2,
     rd_check_s2,
     hold_valid,
-    hold_valid_next,
-    hold_overflow
+    hold_valid_next
 );
 
   `include "rdd_defs.vh"
@@ -31,7 +30,6 @@ module rdd_cps_bank (
   output wire [7:0] rd_check_s2;
   output wire hold_valid;
   output reg hold_valid_next;
-  output wire hold_overflow;
 
   // Holding register
   reg rdd_cps_hold_valid_q;
@@ -56,14 +54,16 @@ module rdd_cps_bank (
   reg [RDD_ROW_W-1:0] hold_row_d;
   reg [RDD_XLEN-1:0] hold_data_d;
   reg [7:0] hold_check_d;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   reg overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RDD_XLEN-1:0] ram_rdata;
   wire ram_ce;
   wire [RDD_ROW_W-1:0] ram_addr;
   reg [7:0] check_rd;
 
   assign hold_valid = rdd_cps_hold_valid_q;
-  assign hold_overflow = overflow;
 
   always @(*) begin
     ram_we = 1'b0;

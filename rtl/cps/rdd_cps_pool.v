@@ -20,8 +20,7 @@ module rdd_cps_pool (
     cps_rd_value,
     cps_rd_sbe,
     cps_rd_dbe,
-    hold_valid,
-    hold_overflow
+    hold_valid
 );
 
   `include "rdd_defs.vh"
@@ -45,7 +44,6 @@ module rdd_cps_pool (
   output reg [1:0] cps_rd_sbe;
   output reg [1:0] cps_rd_dbe;
   output wire [RDD_BANKS-1:0] hold_valid;
-  output wire [RDD_BANKS-1:0] hold_overflow;
 
   // r3 write stage
   reg [1:0] rdd_cps_wr_valid_r3;
@@ -128,8 +126,7 @@ module rdd_cps_pool (
           .rd_data_s2(bank_rd_data_s2[bank_idx*RDD_XLEN+:RDD_XLEN]),
           .rd_check_s2(bank_rd_check_s2[bank_idx*8+:8]),
           .hold_valid(hold_valid[bank_idx]),
-          .hold_valid_next(bank_hold_next[bank_idx]),
-          .hold_overflow(hold_overflow[bank_idx])
+          .hold_valid_next(bank_hold_next[bank_idx])
       );
     end
   endgenerate
