@@ -1,4 +1,8 @@
-// Free vector, per-bank free counts and the pool-short flag
+// Free vector, per-bank free counts and the pool-short flag. The column OR
+// of the rows is registered as the free vector, and in the same cycle every
+// run of PART_SLOTS columns is counted, so the bank counts a cycle later only
+// add a few partial counts. The short flag compares the group sums one cycle
+// after that.
 module rdd_rcm_free (
     clk,
     rst_n,
@@ -20,6 +24,13 @@ module rdd_rcm_free (
   localparam CMP_W = ((GROUP_CNT_W > 8) ? GROUP_CNT_W : 8) + 1;
   localparam [CMP_W-1:0] QUEUE_SLOTS = 2 * QUEUE_DEPTH;
 
+  // Partial counts
+  localparam PART_SLOTS = ((RDD_BANK_SLOTS % 16) == 0) ? 16 : RDD_BANK_SLOTS;
+  localparam PARTS = RDD_BANK_SLOTS / PART_SLOTS;
+  localparam PART_W = $clog2(PART_SLOTS + 1);
+  localparam BANK_PARTS_W = PARTS * PART_W;
+  localparam [PART_W-1:0] PART_FULL = PART_SLOTS[PART_W-1:0];
+
   input wire clk;
   input wire rst_n;
   input wire [RDD_CKPTS*RDD_SLOTS-1:0] ckpt_rows;
@@ -30,19 +41,37 @@ module rdd_rcm_free (
   output reg [RDD_BANKS*CNT_W-1:0] bank_free_q;
   output reg short_q;
 
-  function [CNT_W-1:0] count_ones;
-    input [RDD_BANK_SLOTS-1:0] bits;
+  function [PART_W-1:0] count_ones;
+    input [PART_SLOTS-1:0] bits;
     integer idx;
     begin
-      count_ones = {CNT_W{1'b0}};
-      for (idx = 0; idx < RDD_BANK_SLOTS; idx = idx + 1) begin
-        count_ones = count_ones + {{(CNT_W - 1) {1'b0}}, bits[idx]};
+      count_ones = {PART_W{1'b0}};
+      for (idx = 0; idx < PART_SLOTS; idx = idx + 1) begin
+        count_ones = count_ones + {{(PART_W - 1) {1'b0}}, bits[idx]};
+      end
+    end
+  endfunction
+
+  function [CNT_W-1:0] add_parts;
+    input [BANK_PARTS_W-1:0] parts;
+    reg [CNT_W-1:0] value;
+    integer part;
+    begin
+      add_parts = {CNT_W{1'b0}};
+      for (part = 0; part < PARTS; part = part + 1) begin
+        value = {CNT_W{1'b0}};
+        value[PART_W-1:0] = parts[part*PART_W+:PART_W];
+        add_parts = add_parts + value;
       end
     end
   endfunction
 
   reg [RDD_SLOTS-1:0] used;
-  reg [RDD_SLOTS-1:0] unref_q;
+  reg [RDD_SLOTS-1:0] free_d;
+  reg [RDD_BANKS*BANK_PARTS_W-1:0] free_part_d;
+  reg [RDD_BANKS*BANK_PARTS_W-1:0] unref_part_d;
+  reg [RDD_BANKS*BANK_PARTS_W-1:0] rdd_rcm_free_part_q;
+  reg [RDD_BANKS*BANK_PARTS_W-1:0] rdd_rcm_unref_part_q;
   reg [RDD_BANKS*CNT_W-1:0] bank_free_d;
   reg [RDD_BANKS*CNT_W-1:0] bank_unref_d;
   reg [RDD_BANKS*CNT_W-1:0] bank_unref_q;
@@ -58,6 +87,17 @@ module rdd_rcm_free (
     for (ckpt = 0; ckpt < RDD_CKPTS; ckpt = ckpt + 1) begin
       used = used | ckpt_rows[ckpt*RDD_SLOTS+:RDD_SLOTS];
     end
+    free_d = ~(used | alloc_row);
+  end
+
+  // Partial counts
+  always @(*) begin : part_counts
+    integer part;
+
+    for (part = 0; part < RDD_BANKS * PARTS; part = part + 1) begin
+      free_part_d[part*PART_W+:PART_W]  = count_ones(free_d[part*PART_SLOTS+:PART_SLOTS]);
+      unref_part_d[part*PART_W+:PART_W] = count_ones(~used[part*PART_SLOTS+:PART_SLOTS]);
+    end
   end
 
   // Bank counts
@@ -65,8 +105,10 @@ module rdd_rcm_free (
     integer bank;
 
     for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
-      bank_free_d[bank*CNT_W+:CNT_W]  = count_ones(free_q[bank*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]);
-      bank_unref_d[bank*CNT_W+:CNT_W] = count_ones(unref_q[bank*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]);
+      bank_free_d[bank*CNT_W+:CNT_W] =
+          add_parts(rdd_rcm_free_part_q[bank*BANK_PARTS_W+:BANK_PARTS_W]);
+      bank_unref_d[bank*CNT_W+:CNT_W] =
+          add_parts(rdd_rcm_unref_part_q[bank*BANK_PARTS_W+:BANK_PARTS_W]);
     end
   end
 
@@ -85,16 +127,18 @@ module rdd_rcm_free (
     integer bank;
 
     if (!rst_n) begin
-      free_q  <= {RDD_SLOTS{1'b1}};
-      unref_q <= {RDD_SLOTS{1'b1}};
+      free_q <= {RDD_SLOTS{1'b1}};
+      rdd_rcm_free_part_q <= {(RDD_BANKS * PARTS) {PART_FULL}};
+      rdd_rcm_unref_part_q <= {(RDD_BANKS * PARTS) {PART_FULL}};
       for (bank = 0; bank < RDD_BANKS; bank = bank + 1) begin
         bank_free_q[bank*CNT_W+:CNT_W]  <= RDD_BANK_SLOTS[CNT_W-1:0];
         bank_unref_q[bank*CNT_W+:CNT_W] <= RDD_BANK_SLOTS[CNT_W-1:0];
       end
       short_q <= 1'b0;
     end else begin
-      free_q <= ~(used | alloc_row);
-      unref_q <= ~used;
+      free_q <= free_d;
+      rdd_rcm_free_part_q <= free_part_d;
+      rdd_rcm_unref_part_q <= unref_part_d;
       bank_free_q <= bank_free_d;
       bank_unref_q <= bank_unref_d;
       short_q <= (cfg_reserve != 8'd0) && ((group0_unref < reserve) || (group1_unref < reserve));
