@@ -35,7 +35,11 @@ module rdd_rcm (
   input wire rst_n;
   input wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   input wire [1:0] ivl_alloc_r2;
+  // The group comes from the record parity registered here, and the entry
+  // is read only by the bound checker, which compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [2*RDD_ENTRY_W-1:0] ivl_entry_r2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] ivl_close_r2;
   input wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
   input wire [1:0] cps_old_valid_r3;
@@ -116,6 +120,9 @@ module rdd_rcm (
   wire rdd_rcm_ok_g0;
   wire rdd_rcm_ok_g1;
 
+  // Lane parity, the group of each lane's entry
+  reg [1:0] rdd_rcm_parity_r2;
+
   // r3 stage
   reg [1:0] rdd_rcm_new_valid_r3;
   reg [2*RDD_SLOT_W-1:0] rdd_rcm_new_slot_r3;
@@ -193,12 +200,8 @@ module rdd_rcm (
   endgenerate
 
   // Slot choice in r2
-  assign rdd_rcm_want_g0_r2 = {
-    ivl_alloc_r2[1] && !ivl_entry_r2[RDD_ENTRY_W], ivl_alloc_r2[0] && !ivl_entry_r2[0]
-  };
-  assign rdd_rcm_want_g1_r2 = {
-    ivl_alloc_r2[1] && ivl_entry_r2[RDD_ENTRY_W], ivl_alloc_r2[0] && ivl_entry_r2[0]
-  };
+  assign rdd_rcm_want_g0_r2 = ivl_alloc_r2 & ~rdd_rcm_parity_r2;
+  assign rdd_rcm_want_g1_r2 = ivl_alloc_r2 & rdd_rcm_parity_r2;
 
   rdd_rcm_pick #(
       .CNT_W(QCNT_W)
@@ -234,10 +237,10 @@ module rdd_rcm (
       .pop_hi(rdd_rcm_pop_cnt[3*2+:2])
   );
 
-  assign rcm_slot_r2[0+:RDD_SLOT_W] = ivl_entry_r2[0] ?
+  assign rcm_slot_r2[0+:RDD_SLOT_W] = rdd_rcm_parity_r2[0] ?
       {1'b1, rdd_rcm_hi_g1_r2[0], rdd_rcm_row_g1_r2[0+:RDD_ROW_W]} :
       {1'b0, rdd_rcm_hi_g0_r2[0], rdd_rcm_row_g0_r2[0+:RDD_ROW_W]};
-  assign rcm_slot_r2[RDD_SLOT_W+:RDD_SLOT_W] = ivl_entry_r2[RDD_ENTRY_W] ?
+  assign rcm_slot_r2[RDD_SLOT_W+:RDD_SLOT_W] = rdd_rcm_parity_r2[1] ?
       {1'b1, rdd_rcm_hi_g1_r2[1], rdd_rcm_row_g1_r2[RDD_ROW_W+:RDD_ROW_W]} :
       {1'b0, rdd_rcm_hi_g0_r2[1], rdd_rcm_row_g0_r2[RDD_ROW_W+:RDD_ROW_W]};
 
@@ -316,6 +319,7 @@ module rdd_rcm (
       rdd_rcm_granted_prev2_q <= 1'b0;
       rdd_rcm_backlog_q <= {(RDD_BANKS * 2) {1'b0}};
       rdd_rcm_prefer_hi_q <= 2'b00;
+      rdd_rcm_parity_r2 <= 2'b00;
       rdd_rcm_new_valid_r3 <= 2'b00;
       rdd_rcm_new_slot_r3 <= {(2 * RDD_SLOT_W) {1'b0}};
       rdd_rcm_close_r3 <= RDD_CLOSE_NONE;
@@ -326,6 +330,7 @@ module rdd_rcm (
       rdd_rcm_backlog_q <= backlog_next;
       rdd_rcm_prefer_hi_q[0] <= room_hi_g0 > room_lo_g0;
       rdd_rcm_prefer_hi_q[1] <= room_hi_g1 > room_lo_g1;
+      rdd_rcm_parity_r2 <= parity_r1;
       rdd_rcm_new_valid_r3 <= ivl_alloc_r2;
       rdd_rcm_new_slot_r3 <= rcm_slot_r2;
       rdd_rcm_close_r3 <= ivl_close_r2;
