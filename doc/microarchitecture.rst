@@ -65,6 +65,51 @@ back while it is set. For example, when a slot stall begins between the
 records of a trap, the stall close is made in the first cycle without a record
 after the trap's last record, provided the stall still holds then.
 
+Free-slot supply
+----------------
+
+``rdd_rcm_matrix`` changes its rows in ``r3`` (new and replaced slots and
+snapshots), on ``ivl_free_valid`` and on ``rbk_restore_live``. The free
+vector, the counts and the prefetch queues follow a row change registered in
+cycle c like this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 38 54
+
+   * - cycle
+     - registers
+     - contents
+   * - c+1
+     - ``free_q``, ``rdd_rcm_free_part_q``, ``rdd_rcm_unref_part_q``
+     - free vector (column OR of every row, the allocation row included), and
+       the free and the unreferenced slots of every run of 16 columns (of the
+       whole bank in the reduced build)
+   * - c+2
+     - ``bank_free_q``, ``bank_unref_q``, ``rdd_rcm_cand_row_q``
+     - bank counts, each the sum of six partial counts, and each bank's lowest
+       free row that is neither in the allocation row nor being pushed
+   * - c+3
+     - ``short_q`` (``rcm_short``), ``rdd_rcm_prefer_hi_q``, queue entries
+     - unreferenced count of each group compared with ``cfg_reserve`` plus 16,
+       the emptier bank of each group for a lone record, and the pushed row at
+       the queue tail
+
+A free pulse in cycle f therefore changes the rows in f+1 and ``rcm_short`` in
+f+4, which is ``RDD_RCM_SETTLE``. The slots are counted in runs of 16 beside
+the column OR because one 96-input count per bank between two registers was
+the slowest path of ``rdd_rcm`` after global routing. Splitting the count this
+way adds no cycle.
+
+The slot choice in ``r2`` takes each lane's parity group from the record
+parity that ``rdd_rcm`` registers from ``stg_main_rec_r1``, not from
+``ivl_entry_r2``. ``rdd_rcm_pick`` makes the choice for a pair and for a lone
+record from the queue state alone, and the other lane's ``ivl_alloc_r2`` only
+selects between them at the end. We do this to keep the path from
+``rdd_ivl``'s register to ``rcm_slot_r2`` within the port budgets when
+``rdd_rcm`` is laid out alone. The bound checker still compares each slot's
+group with ``ivl_entry_r2``.
+
 Core requests and the fabric master
 -----------------------------------
 

@@ -169,10 +169,10 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk | unchanged, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
 | sig | unchanged | detailed routing, fourth pass when the release was cut (3,776, 818 and 686 violations after the first three) | +0.05 slow after global routing | not measured |
 | rpl | unchanged | global routing, then stopped in detailed routing to free memory | +168.5 slow after global routing | not measured |
-| rcm | unchanged | global routing, then stopped in detailed routing to free memory | -1.8 slow after global routing (`u_free.unref_q` to `u_free.bank_unref_q`) | not measured |
+| rcm | release, changed since (below) | global routing, then stopped in detailed routing to free memory | -1.8 slow after global routing (`u_free.unref_q` to `u_free.bank_unref_q`) | not measured |
 | vsb (reduced) | unchanged | detailed routing, second pass (4,615 violations after the first) when the release was cut | not measured | not measured |
 | cps (reduced) | unchanged | not run | | |
-| cps_pool (4 macros) | unchanged, earlier run | detailed routing, stopped for time in the second pass | +0.11 slow after global routing, on the checker-only `hold_overflow` output that the SDC now excludes | not measured |
+| cps_pool (4 macros) | earlier run, since changed only by the removal of the checker-only `hold_overflow` output | detailed routing, stopped for time in the second pass | +0.11 slow after global routing, on that `hold_overflow` output | not measured |
 | stg | changed in the release (ready term, `fabric_idle`) | not run on the release RTL | +66.3 slow after global routing of the earlier RTL | not measured |
 
 err and stc were laid out at commit c3a4692, before the SDC gave the three
@@ -192,10 +192,17 @@ nor the simulator.
   earlier routed results. sig, rpl and rcm reached global routing on
   unchanged RTL: sig at only +0.05 ps at the slow corner, so its CRC update
   may need a pipeline change once routed, and rcm at -1.8 ps on an internal
-  path of its free-slot logic. Detailed routing of a 24,000 to 31,000-cell
-  unit needs up to 9 GB and more than an hour here, so at most two could
-  route at once beside the release runs. rpl and rcm were stopped to keep
-  memory for sig. stg, whose RTL changed in the release, was not laid out on
+  path of its free-slot logic. That path, a 96-input count per bank, is now
+  split over the column-OR cycle, and the slot choice selects on
+  `ivl_alloc_r2` last (microarchitecture document, Free-slot supply).
+  Synthesis of `rdd_rcm` alone before placement gives at least +1,378.6 ps
+  on both stages of the counts (+1,065.8 ps and +1,114.3 ps on the release
+  RTL's free and unreferenced counts) and +140.7 ps worst slack
+  (-51.5 ps on the release RTL, on the port-budget path from `ivl_entry_r2`
+  to `rcm_slot_r2`). The changed rcm has not been laid out. Detailed
+  routing of a 24,000 to 31,000-cell unit needs up to 9 GB and more than an
+  hour here, so at most two could route at once beside the release runs.
+  rpl and rcm were stopped to keep memory for sig. stg, whose RTL changed in the release, was not laid out on
   it, and cps at reduced size was not run. The paths between units are timed
   only through the SDC's port budgets (40% of the period on each side), and
   the block as a whole only by `make synth` before placement.
