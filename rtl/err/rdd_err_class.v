@@ -268,7 +268,7 @@ module rdd_err_class (
       rdd_err_esc_hit_q   <= 1'b0;
     end else begin
       rdd_err_esc_count_q <= rdd_err_esc_count_next;
-      if (rdd_err_rec_evt) begin
+      if (rdd_err_rec_evt & ~rdd_err_esc_open_q) begin
         rdd_err_esc_timer_q <= (cfg_esc_window == 32'd0) ? 32'd0 : cfg_esc_window - 32'd1;
         rdd_err_esc_open_q  <= cfg_esc_window > 32'd1;
       end else begin

@@ -593,6 +593,32 @@ module tb_err;
     expect_eq("second in window uncorr", err_uncorr, 1);
   endtask
 
+  // The window runs from the rollback that opened it. A later rollback inside it
+  // does not move its end, so with count 3 the third rollback, past the first
+  // window but within one window of the second, opens a new window.
+  task automatic test_escalation_fixed_window();
+    int c0;
+    cfg_esc_count  = 3;
+    cfg_esc_window = 200;
+    tick(2);
+    ivl_target_id = 8'h58;
+    c0 = cyc;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("window opens", err_rollback_start, 1);
+    wait_rollback_end();
+    tick(c0 + 100 - cyc);
+    ivl_target_id = 8'h59;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("second in window", err_rollback_start, 1);
+    wait_rollback_end();
+    tick(c0 + 200 - cyc);
+    ivl_target_id = 8'h5A;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("third opens a new window", err_rollback_start, 1);
+    expect_eq("third opens a new window, uncorr", err_uncorr, 0);
+    wait_rollback_end();
+  endtask
+
   // Escalation off: the window count goes on past 255 rollbacks, and a count of 255 set
   // afterwards escalates the next one
   task automatic test_escalation_saturate();
@@ -828,6 +854,8 @@ module tb_err;
     test_escalation_one();
     do_reset();
     test_escalation_window();
+    do_reset();
+    test_escalation_fixed_window();
     do_reset();
     test_escalation_saturate();
     do_reset();
