@@ -248,7 +248,7 @@ test that now shows it.
      - medium
      - The match is applied first for the no-target and repeated-target rules
        and the record's tag.
-     - ``unit/ivl_err``
+     - ``unit/ivl_err``, ``unit/err``
    * - 3.4
      - A requested self-test could start in the cycle a rollback started. It
        then masked a mismatch during the restore.
@@ -303,3 +303,29 @@ test that now shows it.
        fence, and allows R and B in one cycle.
      - ``a_drained_falls_after_store`` and
        ``a_drained_falls_only_after_store`` in every top-level test
+
+After release 1.0
+-----------------
+
+Cases found in the RTL after the release, each with its fix and the test that
+failed before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test
+   * - 4.1
+     - The escalation window restarted at every rollback inside it. With
+       ``ESC_COUNT`` 3, three rollbacks each less than ``ESC_WINDOW`` cycles
+       apart but spread over more than one window were declared
+       uncorrectable, although the interface counts only the rollbacks in
+       the window that the first one opened.
+     - medium
+     - The window runs from the rollback that opened it, and a later
+       rollback inside it only counts.
+     - ``unit/err``

@@ -48,6 +48,30 @@ decision delayed by one more register. Both final signatures are registers in
 result, so ``err_rollback_start`` is high in ``T+3`` and the main core's halt
 rises in ``T+4``.
 
+Match first
+-----------
+
+A match and a mismatch can be classified in the same cycle, and the rollback
+then restores the target that the match made. ``rdd_err`` must classify
+against that target (the no-target and repeated-target rules and the record's
+tag), but the match is only known in T+2 from ``sig_cmp_*``. So that no path
+enters ``rdd_ivl`` and leaves it in the same cycle, ``rdd_ivl`` gives
+``rdd_err`` two registered targets: the target as it stands
+(``ivl_target_recoverable``, ``ivl_target_tag``, ``ivl_target_id``) and the
+one a match of its oldest pending interval would make (``ivl_head_*``).
+``rdd_err`` decides the match itself, under the same terms as ``rdd_ivl``: a
+valid compare that is neither a mismatch nor a self-test compare, carries the
+head's tag, and comes while ``ivl_head_valid`` is high, ``rbk_discard`` is
+low, no self-test runs, and ``err_freeze`` is low or ``ivl_discarded`` is
+set. It then picks the head's target or the standing one. The assertion
+``a_match_agrees`` in ``rdd_top_chk`` checks in every top-level test that
+the two units take the same matches.
+
+The head's completeness bit is a register copy of ``cps_ckpt_complete``. A
+checkpoint's bit settles two cycles after its close counts, and the compare of
+that interval comes three cycles after, so the copy is current whenever a match
+can use it (``a_head_complete_at_match``).
+
 Close encoding
 --------------
 
@@ -322,14 +346,21 @@ Inter-unit signals
      - target state. ``recoverable`` means the target checkpoint holds every
        entry; ``id`` changes only when the target moves past at least one
        instruction
-   * - ``ivl_target_recoverable_n``, ``ivl_target_tag_n``,
-       ``ivl_target_advance``
+   * - ``ivl_head_valid``, ``ivl_head_tag``, ``ivl_head_recoverable``,
+       ``ivl_head_id``, ``ivl_head_advance``
      - ivl
      - err
-     - comb
-     - target after this cycle's match, and whether that match moves it past
-       an instruction. ``rdd_err`` classifies against these, so a match beside
-       a mismatch is applied first
+     - reg
+     - the target that a match of the oldest pending interval would make:
+       valid while that interval still has its checkpoint and ivl takes
+       compares; ``advance`` when the match would move the target past an
+       instruction
+   * - ``ivl_discarded``
+     - ivl
+     - err
+     - reg
+     - the rollback has discarded, so compares count again although
+       ``err_freeze`` is still high
    * - ``ivl_special_ok``
      - ivl
      - stg

@@ -27,20 +27,6 @@ set_output_delay -clock clk -reference_pin $clock_ref -min $io_min_out [all_outp
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
-# Signature compare from registers
-# sig_cmp_valid and sig_cmp_tag leave rdd_sig straight from its last pipeline
-# registers, and sig_cmp_mismatch after one 64-bit compare of two registers.
-# rdd_ivl passes them on to rdd_err in the cycle of a match (the target as the
-# match leaves it), so a unit laid out alone would see the input and output
-# budgets on one path. We give these inputs their real arrival instead: 10%
-# of the period for the register outputs and 20% for the compare.
-if {[llength [get_ports -quiet sig_cmp_tag*]]} {
-  set_input_delay -clock clk -reference_pin $clock_ref -max [expr {0.10 * $clk_period}] \
-    [get_ports {sig_cmp_valid sig_cmp_tag*}]
-  set_input_delay -clock clk -reference_pin $clock_ref -max [expr {0.20 * $clk_period}] \
-    [get_ports sig_cmp_mismatch]
-}
-
 # Reset input
 # At the top rst_n only reaches the asynchronous inputs of the reset
 # synchronizer, so it has no synchronous path to time. A unit laid out on its

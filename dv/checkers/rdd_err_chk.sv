@@ -3,6 +3,10 @@ module rdd_err_chk (
     input wire clk,
     input wire rst_n,
     input wire rbk_busy,
+    input wire [7:0] ivl_target_id,
+    input wire ivl_head_valid,
+    input wire [7:0] ivl_head_id,
+    input wire ivl_head_advance,
     input wire err_rollback_start,
     input wire err_uncorr,
     input wire err_freeze,
@@ -64,6 +68,12 @@ module rdd_err_chk (
       err_uncorr
   ) |-> err_fault_status[RDD_FAULT_UNCORR]);
 
+  // The repeat rule takes the head's id as the target a match makes, which
+  // counts one up exactly when the head's interval retired an instruction
+  ast_head_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_head_valid |-> ivl_head_id == ivl_target_id + 8'(ivl_head_advance));
+
   // Records and counters
   ast_first_kept :
   assert property (@(posedge clk) disable iff (!rst_n) err_first_info != 32'd0 |=> $stable(
@@ -94,6 +104,10 @@ bind rdd_err rdd_err_chk u_err_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rbk_busy(rbk_busy),
+    .ivl_target_id(ivl_target_id),
+    .ivl_head_valid(ivl_head_valid),
+    .ivl_head_id(ivl_head_id),
+    .ivl_head_advance(ivl_head_advance),
     .err_rollback_start(err_rollback_start),
     .err_uncorr(err_uncorr),
     .err_freeze(err_freeze),

@@ -22,6 +22,11 @@ module rdd_ivl_chk (
     ivl_target_valid,
     ivl_target_ckpt,
     ivl_target_tag,
+    ivl_target_id,
+    ivl_head_valid,
+    ivl_head_tag,
+    ivl_head_id,
+    ivl_head_advance,
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt,
@@ -56,6 +61,11 @@ module rdd_ivl_chk (
   input wire ivl_target_valid;
   input wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  input wire ivl_head_valid;
+  input wire [RDD_TAG_W-1:0] ivl_head_tag;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  input wire ivl_head_advance;
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire ivl_special_ok;
   input wire ivl_victim_evt;
@@ -213,6 +223,22 @@ module rdd_ivl_chk (
       ivl_target_tag
   ));
 
+  // The error unit classifies against the head's registered target when a match
+  // comes, so the target that a match makes must be exactly that one.
+  a_head_becomes_target :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_commit_valid |-> $past(
+      ivl_head_valid
+  ) && $past(
+      ivl_head_tag
+  ) == ivl_target_tag && $past(
+      ivl_head_id
+  ) == ivl_target_id);
+  a_head_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_head_id == ivl_target_id + RDD_TARGET_ID_W'(ivl_head_advance));
+  a_head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_head_valid |-> ivl_pending_cnt != 0);
+
   // special requests
   a_special_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -243,6 +269,11 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .ivl_target_valid(ivl_target_valid),
     .ivl_target_ckpt(ivl_target_ckpt),
     .ivl_target_tag(ivl_target_tag),
+    .ivl_target_id(ivl_target_id),
+    .ivl_head_valid(ivl_head_valid),
+    .ivl_head_tag(ivl_head_tag),
+    .ivl_head_id(ivl_head_id),
+    .ivl_head_advance(ivl_head_advance),
     .ivl_pending_cnt(ivl_pending_cnt),
     .ivl_special_ok(ivl_special_ok),
     .ivl_victim_evt(ivl_victim_evt),

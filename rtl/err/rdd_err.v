@@ -7,12 +7,18 @@ module rdd_err (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
-    ivl_target_recoverable_n,
-    ivl_target_tag_n,
+    ivl_target_recoverable,
+    ivl_target_tag,
     ivl_target_id,
-    ivl_target_advance,
+    ivl_head_valid,
+    ivl_head_tag,
+    ivl_head_recoverable,
+    ivl_head_id,
+    ivl_head_advance,
+    ivl_discarded,
     ivl_victim_evt,
     ivl_close_evt,
+    rbk_discard,
     rbk_busy,
     rbk_window,
     rbk_halted,
@@ -62,12 +68,18 @@ module rdd_err (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
-  input wire ivl_target_recoverable_n;
-  input wire [RDD_TAG_W-1:0] ivl_target_tag_n;
+  input wire ivl_target_recoverable;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  input wire ivl_target_advance;
+  input wire ivl_head_valid;
+  input wire [RDD_TAG_W-1:0] ivl_head_tag;
+  input wire ivl_head_recoverable;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  input wire ivl_head_advance;
+  input wire ivl_discarded;
   input wire ivl_victim_evt;
   input wire ivl_close_evt;
+  input wire rbk_discard;
   input wire rbk_busy;
   input wire rbk_window;
   // A mismatch between cores halted for a self-test can be a pending interval
@@ -130,10 +142,16 @@ module rdd_err (
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
+      .rbk_discard(rbk_discard),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halt_timeout(rbk_halt_timeout),

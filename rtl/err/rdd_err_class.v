@@ -2,9 +2,11 @@
 // Every detection arrives in T+2 and is classified in that cycle from a few
 // registered facts (rollback running, after-effect window, the previous
 // rollback's target and the escalation state) and from the target as it stands
-// after any match of the same cycle, which rdd_ivl gives from its next-state
-// terms. The rollback start, the sticky uncorrectable flag and the status set
-// vector all take effect in T+3.
+// after any match of the same cycle. rdd_ivl gives the target and the target
+// that a match of its oldest pending interval would make, both from registers,
+// and we pick between them here from the signature compare. The rollback start,
+// the sticky uncorrectable flag and the status set vector all take effect in
+// T+3.
 // The winning event of the cycle and the counter increments are registered here
 // and written into records and counters one cycle later.
 module rdd_err_class (
@@ -15,10 +17,16 @@ module rdd_err_class (
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
-    ivl_target_recoverable_n,
-    ivl_target_tag_n,
+    ivl_target_recoverable,
+    ivl_target_tag,
     ivl_target_id,
-    ivl_target_advance,
+    ivl_head_valid,
+    ivl_head_tag,
+    ivl_head_recoverable,
+    ivl_head_id,
+    ivl_head_advance,
+    ivl_discarded,
+    rbk_discard,
     rbk_busy,
     rbk_window,
     rbk_halt_timeout,
@@ -58,10 +66,16 @@ module rdd_err_class (
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
-  input wire ivl_target_recoverable_n;
-  input wire [RDD_TAG_W-1:0] ivl_target_tag_n;
+  input wire ivl_target_recoverable;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  input wire ivl_target_advance;
+  input wire ivl_head_valid;
+  input wire [RDD_TAG_W-1:0] ivl_head_tag;
+  input wire ivl_head_recoverable;
+  input wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  input wire ivl_head_advance;
+  input wire ivl_discarded;
+  input wire rbk_discard;
   input wire rbk_busy;
   input wire rbk_window;
   input wire rbk_halt_timeout;
@@ -106,6 +120,18 @@ module rdd_err_class (
   wire rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
   wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~stc_st_active;
 
+  // Match of the oldest pending interval, taken under the same terms as in
+  // rdd_ivl. Our freeze stops its compares only until the rollback's discard.
+  wire rdd_err_match = sig_cmp_valid & ~sig_cmp_test & ivl_head_valid
+      & (sig_cmp_tag == ivl_head_tag) & ~(rdd_err_freeze_q & ~ivl_discarded) & ~stc_st_active
+      & ~rbk_discard & ~sig_cmp_mismatch;
+
+  // Target after this cycle's match
+  wire rdd_err_target_recoverable = rdd_err_match ? ivl_head_recoverable : ivl_target_recoverable;
+  wire [RDD_TAG_W-1:0] rdd_err_target_tag = rdd_err_match ? ivl_head_tag : ivl_target_tag;
+  wire [RDD_TARGET_ID_W-1:0] rdd_err_target_id = rdd_err_match ? ivl_head_id : ivl_target_id;
+  wire rdd_err_advance = rdd_err_match & ivl_head_advance;
+
   // Detector of the mismatch, lowest compare group first
   reg [4:0] rdd_err_det_src;
   reg [RDD_TAG_W-1:0] rdd_err_det_tag;
@@ -116,7 +142,7 @@ module rdd_err_class (
     for (group = RDD_CMP_GROUPS - 1; group >= 0; group = group - 1) begin
       if (cmp_mismatch_q[group]) begin
         rdd_err_det_src = group[4:0];
-        rdd_err_det_tag = ivl_target_tag_n;
+        rdd_err_det_tag = rdd_err_target_tag;
       end
     end
   end
@@ -129,19 +155,19 @@ module rdd_err_class (
   // A match in this cycle is applied before the mismatch, so a target that
   // advances now is a new one for the repeat rule.
   wire rdd_err_same_target = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
-  wire rdd_err_repeat = rdd_err_same_target & ~ivl_target_advance;
+  wire rdd_err_repeat = rdd_err_same_target & ~rdd_err_advance;
   wire rdd_err_esc_fresh = cfg_esc_count == 8'd1;
   wire rdd_err_escalate = rdd_err_esc_open_q ? rdd_err_esc_hit_q : rdd_err_esc_fresh;
 
   wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window;
   wire rdd_err_mm_rec = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
-      ivl_target_recoverable_n & ~rdd_err_repeat & ~rdd_err_escalate;
+      rdd_err_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
   wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec;
 
   reg [4:0] rdd_err_unc_src;
   always @(*) begin
     if (rdd_err_uncorr_q | rdd_err_in_rollback) rdd_err_unc_src = rdd_err_det_src;
-    else if (~ivl_target_recoverable_n) rdd_err_unc_src = RDD_SRC_NO_TARGET;
+    else if (~rdd_err_target_recoverable) rdd_err_unc_src = RDD_SRC_NO_TARGET;
     else if (rdd_err_repeat) rdd_err_unc_src = RDD_SRC_REPEAT;
     else rdd_err_unc_src = RDD_SRC_ESCALATE;
   end
@@ -178,7 +204,7 @@ module rdd_err_class (
     rdd_err_evt_first = 1'b1;
     rdd_err_evt_class = RDD_CLS_UNCORR;
     rdd_err_evt_src   = rdd_err_det_src;
-    rdd_err_evt_tag   = ivl_target_tag_n;
+    rdd_err_evt_tag   = rdd_err_target_tag;
     rdd_err_evt_addr  = {RDD_PADDR_W{1'b0}};
     if (rdd_err_mm_unc) begin
       rdd_err_evt_src = rdd_err_unc_src;
@@ -243,8 +269,8 @@ module rdd_err_class (
       // advances. A later wrap back to the same id is then a new target.
       if (rdd_err_rec_evt) begin
         rdd_err_last_valid_q <= 1'b1;
-        rdd_err_last_id_q <= ivl_target_id + {{(RDD_TARGET_ID_W - 1) {1'b0}}, ivl_target_advance};
-      end else if (~rdd_err_same_target | ivl_target_advance) begin
+        rdd_err_last_id_q <= rdd_err_target_id;
+      end else if (~rdd_err_same_target | rdd_err_advance) begin
         rdd_err_last_valid_q <= 1'b0;
       end
     end

@@ -40,9 +40,12 @@ module rdd_ivl (
     ivl_target_ckpt,
     ivl_target_tag,
     ivl_target_id,
-    ivl_target_recoverable_n,
-    ivl_target_tag_n,
-    ivl_target_advance,
+    ivl_head_valid,
+    ivl_head_tag,
+    ivl_head_recoverable,
+    ivl_head_id,
+    ivl_head_advance,
+    ivl_discarded,
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt,
@@ -91,9 +94,12 @@ module rdd_ivl (
   output wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   output wire [RDD_TAG_W-1:0] ivl_target_tag;
   output wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  output wire ivl_target_recoverable_n;
-  output wire [RDD_TAG_W-1:0] ivl_target_tag_n;
-  output wire ivl_target_advance;
+  output wire ivl_head_valid;
+  output wire [RDD_TAG_W-1:0] ivl_head_tag;
+  output wire ivl_head_recoverable;
+  output wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  output wire ivl_head_advance;
+  output wire ivl_discarded;
   output wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   output wire ivl_special_ok;
   output wire ivl_victim_evt;
@@ -179,9 +185,12 @@ module rdd_ivl (
       .ivl_target_ckpt(ivl_target_ckpt),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),

@@ -38,9 +38,12 @@ module rdd_ivl_track (
     ivl_target_ckpt,
     ivl_target_tag,
     ivl_target_id,
-    ivl_target_recoverable_n,
-    ivl_target_tag_n,
-    ivl_target_advance,
+    ivl_head_valid,
+    ivl_head_tag,
+    ivl_head_recoverable,
+    ivl_head_id,
+    ivl_head_advance,
+    ivl_discarded,
     ivl_pending_cnt,
     ivl_special_ok,
     ivl_victim_evt,
@@ -101,9 +104,12 @@ module rdd_ivl_track (
   output reg [RDD_CKPT_W-1:0] ivl_target_ckpt;
   output reg [RDD_TAG_W-1:0] ivl_target_tag;
   output reg [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  output wire ivl_target_recoverable_n;
-  output wire [RDD_TAG_W-1:0] ivl_target_tag_n;
-  output wire ivl_target_advance;
+  output reg ivl_head_valid;
+  output wire [RDD_TAG_W-1:0] ivl_head_tag;
+  output reg ivl_head_recoverable;
+  output reg [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  output wire ivl_head_advance;
+  output wire ivl_discarded;
   output reg [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   output reg ivl_special_ok;
   output reg ivl_victim_evt;
@@ -322,11 +328,18 @@ module rdd_ivl_track (
   wire [RDD_CKPT_W-1:0] rdd_ivl_target_ckpt_n = rdd_ivl_target_move ? rdd_ivl_head_ckpt
       : ivl_target_ckpt;
   wire rdd_ivl_target_bnd_n = rdd_ivl_target_move ? rdd_ivl_pend_bnd_q[0] : rdd_ivl_target_bnd_q;
+  wire [RDD_TARGET_ID_W-1:0] rdd_ivl_target_id_n = ivl_target_id
+      + {{(RDD_TARGET_ID_W - 1) {1'b0}}, rdd_ivl_target_move & rdd_ivl_pend_instr_q[0]};
+  wire rdd_ivl_freeze_n = ~rbk_discard & (rdd_ivl_freeze_q | rdd_ivl_cmp_bad);
 
-  // Target after this cycle's match, for the error unit's classification
-  assign ivl_target_recoverable_n = rdd_ivl_target_valid_n & cps_ckpt_complete[rdd_ivl_target_ckpt_n];
-  assign ivl_target_tag_n = rdd_ivl_target_move ? rdd_ivl_head_tag : ivl_target_tag;
-  assign ivl_target_advance = rdd_ivl_target_move & rdd_ivl_pend_instr_q[0];
+  // Target that a match of the oldest pending interval would make. The error
+  // unit applies this cycle's match itself, so a match beside a mismatch is
+  // classified first without a path through this unit. A head checkpoint is
+  // complete from the second cycle after its close, one cycle before its
+  // compare can arrive, so the registered completeness is the current one.
+  assign ivl_head_tag = rdd_ivl_head_tag;
+  assign ivl_head_advance = rdd_ivl_pend_instr_q[0];
+  assign ivl_discarded = rdd_ivl_discarded_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,6 +367,9 @@ module rdd_ivl_track (
       ivl_target_ckpt <= {RDD_CKPT_W{1'b0}};
       ivl_target_tag <= {RDD_TAG_W{1'b1}};
       ivl_target_id <= {RDD_TARGET_ID_W{1'b0}};
+      ivl_head_valid <= 1'b0;
+      ivl_head_recoverable <= 1'b0;
+      ivl_head_id <= {RDD_TARGET_ID_W{1'b0}};
       ivl_pending_cnt <= {RDD_PEND_CNT_W{1'b0}};
       ivl_special_ok <= 1'b0;
       ivl_victim_evt <= 1'b0;
@@ -372,8 +388,7 @@ module rdd_ivl_track (
       ivl_pending_cnt <= rdd_ivl_count_n;
 
       // freeze from a mismatch until the discard
-      if (rbk_discard) rdd_ivl_freeze_q <= 1'b0;
-      else if (rdd_ivl_cmp_bad) rdd_ivl_freeze_q <= 1'b1;
+      rdd_ivl_freeze_q <= rdd_ivl_freeze_n;
       if (rbk_discard) rdd_ivl_discarded_q <= 1'b1;
       else if (~err_freeze) rdd_ivl_discarded_q <= 1'b0;
 
@@ -395,9 +410,13 @@ module rdd_ivl_track (
         ivl_target_ckpt <= rdd_ivl_head_ckpt;
         ivl_target_tag <= rdd_ivl_head_tag;
         rdd_ivl_target_bnd_q <= rdd_ivl_pend_bnd_q[0];
-        if (rdd_ivl_pend_instr_q[0]) ivl_target_id <= ivl_target_id + 1'b1;
       end
+      ivl_target_id <= rdd_ivl_target_id_n;
       ivl_target_recoverable <= rdd_ivl_target_valid_n & cps_ckpt_complete[rdd_ivl_target_ckpt_n];
+      ivl_head_valid <= rdd_ivl_pend_valid_n[0] & rdd_ivl_pend_has_ckpt_n[0] & ~rdd_ivl_freeze_n;
+      ivl_head_recoverable <= cps_ckpt_complete[rdd_ivl_pend_ckpt_n[RDD_CKPT_W-1:0]];
+      ivl_head_id <= rdd_ivl_target_id_n
+          + {{(RDD_TARGET_ID_W - 1) {1'b0}}, rdd_ivl_pend_instr_n[0]};
       ivl_special_ok <= rdd_ivl_target_valid_n & rdd_ivl_target_bnd_n & (rdd_ivl_count_n
           == {RDD_PEND_CNT_W{1'b0}})
           & ~open_rec_next & ~rdd_ivl_merged_rec_n;

@@ -458,9 +458,12 @@ module rdd_top (
   wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   wire [RDD_TAG_W-1:0] ivl_target_tag;
   wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  wire ivl_target_recoverable_n;
-  wire [RDD_TAG_W-1:0] ivl_target_tag_n;
-  wire ivl_target_advance;
+  wire ivl_head_valid;
+  wire [RDD_TAG_W-1:0] ivl_head_tag;
+  wire ivl_head_recoverable;
+  wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  wire ivl_head_advance;
+  wire ivl_discarded;
   wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   wire ivl_special_ok;
   wire ivl_victim_evt;
@@ -831,9 +834,12 @@ module rdd_top (
       .ivl_target_ckpt(ivl_target_ckpt),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
@@ -987,12 +993,18 @@ module rdd_top (
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
+      .rbk_discard(rbk_discard),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halted(rbk_halted),

@@ -19,8 +19,15 @@ module tb_err;
   logic ivl_target_recoverable;
   logic [RDD_TAG_W-1:0] ivl_target_tag;
   logic [RDD_TARGET_ID_W-1:0] ivl_target_id;
+  logic ivl_head_valid;
+  logic [RDD_TAG_W-1:0] ivl_head_tag;
+  logic ivl_head_recoverable;
+  logic [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  logic ivl_head_advance;
+  logic ivl_discarded;
   logic ivl_victim_evt;
   logic ivl_close_evt;
+  logic rbk_discard;
   logic rbk_busy;
   logic rbk_window;
   logic rbk_halted;
@@ -72,12 +79,18 @@ module tb_err;
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable_n(ivl_target_recoverable),
-      .ivl_target_tag_n(ivl_target_tag),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_advance(1'b0),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
+      .rbk_discard(rbk_discard),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halted(rbk_halted),
@@ -122,7 +135,8 @@ module tb_err;
   always #5 clk = ~clk;
 
   // Sequencer stand-in: busy from the cycle after the start for busy_len
-  // cycles, the window for window_len of them, done in the last one
+  // cycles, the window for window_len of them, the discard in the cycle after
+  // the window and done in the last one
   int busy_len;
   int window_len;
   int rollback_age;
@@ -131,6 +145,7 @@ module tb_err;
       rollback_age <= 0;
       rbk_busy <= 1'b0;
       rbk_window <= 1'b0;
+      rbk_discard <= 1'b0;
       rbk_done <= 1'b0;
     end else begin
       int age;
@@ -139,8 +154,16 @@ module tb_err;
       rollback_age <= age;
       rbk_busy <= age > 0;
       rbk_window <= age > 0 && age <= window_len;
+      rbk_discard <= age == window_len + 1;
       rbk_done <= age > 0 && age == busy_len;
     end
+  end
+
+  // Interval controller stand-in: compares count again from the discard on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ivl_discarded <= 1'b0;
+    else if (rbk_discard) ivl_discarded <= 1'b1;
+    else if (!err_freeze) ivl_discarded <= 1'b0;
   end
 
   // Reference model
@@ -201,10 +224,14 @@ module tb_err;
     end
   endtask
 
+  int seen_match_first;
+
   task automatic model_step();
     bit mm, in_window, in_rollback, repeat_hit, esc_open, escalate;
     bit other_unc, rec, unc, after, dbe, sbe, latent;
-    int new_count, det_src, det_tag, lane;
+    bit match, moved, target_recoverable;
+    int new_count, det_src, det_tag, lane, target_tag;
+    bit [RDD_TARGET_ID_W-1:0] target_id;
     bit [3:0] cls;
     bit [4:0] unc_src;
     event_t ev;
@@ -226,20 +253,32 @@ module tb_err;
       m_cnt[i] = (sum > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : sum[31:0];
     end
 
+    // A match of the oldest pending interval in this cycle counts before the
+    // classification. Compares count while nothing is frozen, and again once the
+    // rollback has discarded.
+    match = sig_cmp_valid && !sig_cmp_test && !sig_cmp_mismatch && ivl_head_valid &&
+        sig_cmp_tag == ivl_head_tag && !(m_freeze && !ivl_discarded) && !stc_st_active &&
+        !rbk_discard;
+    target_recoverable = match ? ivl_head_recoverable : ivl_target_recoverable;
+    target_tag = match ? ivl_head_tag : ivl_target_tag;
+    target_id = match ? ivl_head_id : ivl_target_id;
+
     // classification of this cycle
     mm = ((|cmp_mismatch_q) || (sig_cmp_valid && sig_cmp_mismatch && !sig_cmp_test)) &&
         !stc_st_active;
+    if (mm && match) seen_match_first++;
     det_src = RDD_SRC_SIG;
     det_tag = sig_cmp_tag;
     for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--)
       if (cmp_mismatch_q[g]) begin
         det_src = g;
-        det_tag = ivl_target_tag;
+        det_tag = target_tag;
       end
-    in_window   = rbk_window || m_start;
+    in_window = rbk_window || m_start;
     in_rollback = rbk_busy || m_start;
     // a target that has moved on is never the same again, even if its id wraps back
-    if (ivl_target_id != m_last_id) m_last_id_valid = 0;
+    moved = ivl_target_id != m_last_id || (match && ivl_head_advance);
+    if (moved) m_last_id_valid = 0;
     repeat_hit = m_last_id_valid;
     esc_open = m_esc_valid && (longint'(cyc) - m_esc_from) < longint'(cfg_esc_window);
     new_count = esc_open ? m_esc_count + 1 : 1;
@@ -250,7 +289,7 @@ module tb_err;
       if (m_uncorr) cls = RDD_CLS_UNCORR;
       else if (in_window) cls = RDD_CLS_AFTER;
       else if (in_rollback) cls = RDD_CLS_UNCORR;
-      else if (!ivl_target_recoverable) begin
+      else if (!target_recoverable) begin
         cls = RDD_CLS_UNCORR;
         unc_src = RDD_SRC_NO_TARGET;
       end else if (repeat_hit) begin
@@ -274,23 +313,22 @@ module tb_err;
     ev.valid = 1;
     ev.first = 1;
     if (cls == RDD_CLS_UNCORR) ev.info = info(RDD_CLS_UNCORR, unc_src, det_tag);
-    else if (rbk_halt_timeout) ev.info = info(RDD_CLS_UNCORR, RDD_SRC_HALT_TO, ivl_target_tag);
-    else if (rbk_restore_timeout)
-      ev.info = info(RDD_CLS_UNCORR, RDD_SRC_RESTORE_TO, ivl_target_tag);
+    else if (rbk_halt_timeout) ev.info = info(RDD_CLS_UNCORR, RDD_SRC_HALT_TO, target_tag);
+    else if (rbk_restore_timeout) ev.info = info(RDD_CLS_UNCORR, RDD_SRC_RESTORE_TO, target_tag);
     else if (dbe) begin
-      ev.info = info(RDD_CLS_UNCORR, RDD_SRC_SECDED_DB, ivl_target_tag);
+      ev.info = info(RDD_CLS_UNCORR, RDD_SRC_SECDED_DB, target_tag);
       ev.addr = 2 * cps_rd_pair + lane;
-    end else if (rpl_mismatch) ev.info = info(RDD_CLS_UNCORR, RDD_SRC_REPLAY, ivl_target_tag);
+    end else if (rpl_mismatch) ev.info = info(RDD_CLS_UNCORR, RDD_SRC_REPLAY, target_tag);
     else if (rec) ev.info = info(RDD_CLS_RECOVERED, 5'(det_src), det_tag);
     else if (after) ev.info = info(RDD_CLS_AFTER, 5'(det_src), det_tag);
     else if (sbe) begin
-      ev.info = info(RDD_CLS_LATENT, RDD_SRC_SECDED_SB, ivl_target_tag);
+      ev.info = info(RDD_CLS_LATENT, RDD_SRC_SECDED_SB, target_tag);
       ev.addr = 2 * cps_rd_pair + lane;
     end else if (vsb_wr_err_valid) begin
       ev.info = info(RDD_CLS_WRERR, RDD_SRC_WRERR, 0);
       ev.addr = vsb_wr_err_addr;
     end else if (stc_st_miss) begin
-      ev.info  = info(RDD_CLS_LATENT, RDD_SRC_SELFTEST, ivl_target_tag);
+      ev.info  = info(RDD_CLS_LATENT, RDD_SRC_SELFTEST, target_tag);
       ev.first = 0;
     end else ev = '0;
     m_pending = ev;
@@ -305,7 +343,7 @@ module tb_err;
 
     if (rec) begin
       m_last_id_valid = 1;
-      m_last_id = ivl_target_id;
+      m_last_id = target_id;
       if (esc_open) m_esc_count = (m_esc_count < 255) ? m_esc_count + 1 : 255;
       else begin
         m_esc_count = 1;
@@ -389,6 +427,7 @@ module tb_err;
     stc_st_active = 0;
     rbk_halted = 0;
     ivl_target_tag = 5;
+    ivl_head_valid = 0;
     tick(2);
     rst_n = 1;
     tick(1);
@@ -417,6 +456,33 @@ module tb_err;
       errors++;
       $error("cycle %0d: %s is %h, expected %h", cyc, name, got, want);
     end
+  endtask
+
+  // A match of the oldest pending interval in the cycle of a compare mismatch
+  task automatic cmp_with_match(input int group, input int tag);
+    cmp_mismatch_q = 1 << group;
+    sig_cmp_valid = 1;
+    sig_cmp_mismatch = 0;
+    sig_cmp_tag = tag;
+    tick(1);
+    cmp_mismatch_q = '0;
+    sig_cmp_valid  = 0;
+  endtask
+
+  task automatic set_head(input bit valid, input int tag, input bit recoverable, input bit advance);
+    ivl_head_valid = valid;
+    ivl_head_tag = tag;
+    ivl_head_recoverable = recoverable;
+    ivl_head_advance = advance;
+    ivl_head_id = ivl_target_id + 8'(advance);
+  endtask
+
+  // The target moves to the head, as rdd_ivl does after a match
+  task automatic follow_head();
+    ivl_target_recoverable = ivl_head_recoverable;
+    ivl_target_tag = ivl_head_tag;
+    ivl_target_id = ivl_head_id;
+    ivl_head_valid = 0;
   endtask
 
   task automatic wait_rollback_end();
@@ -768,6 +834,105 @@ module tb_err;
     wait_rollback_end();
   endtask
 
+  // Match first: a match beside a mismatch moves the target before the mismatch is classified
+  task automatic test_match_first();
+    ivl_target_recoverable = 0;
+    ivl_target_tag = 5;
+    ivl_target_id = 8'h70;
+    set_head(1, 6, 1, 1);
+    cmp_with_match(RDD_GRP_AR, 6);
+    follow_head();
+    expect_eq("match brings a target", err_rollback_start, 1);
+    expect_eq("match brings a target, uncorr", err_uncorr, 0);
+    tick(1);
+    expect_eq("record takes the new target's tag", err_last_info, info(
+              RDD_CLS_RECOVERED, RDD_SRC_CMP_AR, 6));
+    wait_rollback_end();
+
+    // a match that retires no instruction leaves the same target
+    set_head(1, 7, 1, 0);
+    cmp_with_match(RDD_GRP_W, 7);
+    follow_head();
+    expect_eq("same target after a bare match", err_rollback_start, 0);
+    expect_eq("same target after a bare match, uncorr", err_uncorr, 1);
+    tick(1);
+    expect_eq("repeat record", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_REPEAT, 7));
+
+    // a match that retires an instruction is a new target
+    do_reset();
+    ivl_target_recoverable = 1;
+    ivl_target_id = 8'h70;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("first rollback", err_rollback_start, 1);
+    wait_rollback_end();
+    set_head(1, 8, 1, 1);
+    cmp_with_match(RDD_GRP_RET, 8);
+    follow_head();
+    expect_eq("advancing match is a new target", err_rollback_start, 1);
+    tick(1);
+    expect_eq("new target record", err_last_info, info(RDD_CLS_RECOVERED, RDD_SRC_CMP_RET, 8));
+    wait_rollback_end();
+
+    // a compare of another interval, or of a head without its checkpoint, is no match
+    do_reset();
+    ivl_target_recoverable = 0;
+    ivl_target_tag = 5;
+    set_head(1, 6, 1, 1);
+    cmp_with_match(RDD_GRP_AR, 4);
+    expect_eq("other tag is no match", err_uncorr, 1);
+    tick(1);
+    expect_eq("no target record", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_NO_TARGET, 5));
+    do_reset();
+    ivl_target_recoverable = 0;
+    set_head(0, 6, 1, 1);
+    cmp_with_match(RDD_GRP_AR, 6);
+    expect_eq("no head is no match", err_uncorr, 1);
+
+    // a head whose checkpoint is not complete gives no target either
+    do_reset();
+    ivl_target_recoverable = 0;
+    set_head(1, 6, 0, 1);
+    cmp_with_match(RDD_GRP_AR, 6);
+    expect_eq("incomplete head", err_uncorr, 1);
+    tick(1);
+    expect_eq("incomplete head record", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_NO_TARGET, 6));
+
+    // compares are frozen from the start until the discard, then count again
+    do_reset();
+    ivl_target_recoverable = 1;
+    ivl_target_tag = 5;
+    ivl_target_id = 8'h74;
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("rollback", err_rollback_start, 1);
+    set_head(1, 9, 1, 1);
+    tick(1);
+    cmp_with_match(RDD_GRP_ACK, 9);
+    tick(1);
+    expect_eq("frozen match ignored", err_last_info, info(RDD_CLS_AFTER, RDD_SRC_CMP_ACK, 5));
+    while (!ivl_discarded) tick(1);
+    cmp_with_match(RDD_GRP_INV, 9);
+    follow_head();
+    expect_eq("mismatch after the discard", err_uncorr, 1);
+    tick(1);
+    expect_eq("match after the discard counts", err_last_info, info(
+              RDD_CLS_UNCORR, RDD_SRC_CMP_INV, 9));
+
+    // self-test masks the match as well as the mismatch
+    do_reset();
+    ivl_target_tag = 5;
+    set_head(1, 3, 1, 1);
+    stc_st_active = 1;
+    sig_cmp_valid = 1;
+    sig_cmp_tag   = 3;
+    rpl_mismatch  = 1;
+    tick(1);
+    quiet();
+    stc_st_active = 0;
+    tick(1);
+    expect_eq("self-test match ignored", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_REPLAY, 5));
+    ivl_head_valid = 0;
+  endtask
+
   // Random traffic against the model, with an occasional reset
   int seen_starts;
   int seen_uncorr;
@@ -781,15 +946,30 @@ module tb_err;
   task automatic test_random(input int cycles);
     seen_starts = 0;
     seen_uncorr = 0;
-    seen_after  = 0;
+    seen_after = 0;
+    seen_match_first = 0;
     for (int i = 0; i < cycles; i++) begin
       quiet();
       if ($urandom_range(99) < 3) cmp_mismatch_q = 1 << $urandom_range(RDD_CMP_GROUPS - 1);
-      if ($urandom_range(99) < 2) begin
+      if ($urandom_range(99) < 4) begin
         sig_cmp_valid = 1;
         sig_cmp_mismatch = $urandom_range(1);
         sig_cmp_test = $urandom_range(3) == 0;
-        sig_cmp_tag = $urandom();
+        sig_cmp_tag = $urandom_range(3);
+      end
+      if ($urandom_range(9) == 0) begin
+        ivl_head_valid = $urandom_range(3) != 0;
+        ivl_head_tag = $urandom_range(3);
+        ivl_head_recoverable = $urandom_range(7) != 0;
+        ivl_head_advance = $urandom_range(1);
+      end
+      // now and then a match of the head beside an output mismatch
+      if ($urandom_range(99) < 3) begin
+        cmp_mismatch_q = 1 << $urandom_range(RDD_CMP_GROUPS - 1);
+        sig_cmp_valid = 1;
+        sig_cmp_mismatch = 0;
+        sig_cmp_test = 0;
+        sig_cmp_tag = ivl_head_tag;
       end
       ivl_victim_evt = $urandom_range(9) == 0;
       ivl_close_evt  = $urandom_range(5) == 0;
@@ -810,7 +990,8 @@ module tb_err;
       if ($urandom_range(29) == 0) ivl_target_recoverable = $urandom_range(19) != 0;
       if ($urandom_range(19) == 0) ivl_target_id = $urandom_range(3);
       if ($urandom_range(49) == 0) ivl_target_tag = $urandom();
-      cfg_irq_en = (i % 64 == 0) ? 4'($urandom()) : cfg_irq_en;
+      ivl_head_id = ivl_target_id + 8'(ivl_head_advance);
+      cfg_irq_en  = (i % 64 == 0) ? 4'($urandom()) : cfg_irq_en;
       if ($urandom_range(299) == 0) begin
         rst_n = 0;
         tick(1);
@@ -818,9 +999,10 @@ module tb_err;
       end else tick(1);
     end
     quiet();
-    $display("random: %0d rollback starts, %0d uncorrectable, %0d after-effects", seen_starts,
-             seen_uncorr, seen_after);
-    if (seen_starts < 10 || seen_uncorr < 10 || seen_after < 10)
+    $display(
+        "random: %0d rollback starts, %0d uncorrectable, %0d after-effects, %0d matches beside a mismatch",
+        seen_starts, seen_uncorr, seen_after, seen_match_first);
+    if (seen_starts < 10 || seen_uncorr < 10 || seen_after < 10 || seen_match_first < 20)
       fail("random traffic missed a class");
   endtask
 
@@ -833,6 +1015,11 @@ module tb_err;
     ivl_target_recoverable = 1;
     ivl_target_tag = 5;
     ivl_target_id = 0;
+    ivl_head_valid = 0;
+    ivl_head_tag = 0;
+    ivl_head_recoverable = 0;
+    ivl_head_id = 0;
+    ivl_head_advance = 0;
     sig_cmp_tag = 0;
     cps_rd_pair = 0;
     vsb_wr_err_addr = 0;
@@ -873,6 +1060,9 @@ module tb_err;
     test_self_test_masking();
     do_reset();
     test_reset_mid_rollback();
+    do_reset();
+    cfg_esc_count = 0;
+    test_match_first();
     do_reset();
     cfg_esc_count = 3;
     cfg_esc_window = 400;

@@ -44,9 +44,12 @@ module tb_ivl_err;
   wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
   wire [TW-1:0] ivl_target_tag;
   wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
-  wire ivl_target_recoverable_n;
-  wire [TW-1:0] ivl_target_tag_n;
-  wire ivl_target_advance;
+  wire ivl_head_valid;
+  wire [TW-1:0] ivl_head_tag;
+  wire ivl_head_recoverable;
+  wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
+  wire ivl_head_advance;
+  wire ivl_discarded;
   wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   wire ivl_special_ok;
   wire ivl_victim_evt;
@@ -110,9 +113,12 @@ module tb_ivl_err;
       .ivl_target_ckpt(ivl_target_ckpt),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
@@ -127,12 +133,18 @@ module tb_ivl_err;
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(1'b0),
       .sig_cmp_tag(sig_cmp_tag),
-      .ivl_target_recoverable_n(ivl_target_recoverable_n),
-      .ivl_target_tag_n(ivl_target_tag_n),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
-      .ivl_target_advance(ivl_target_advance),
+      .ivl_head_valid(ivl_head_valid),
+      .ivl_head_tag(ivl_head_tag),
+      .ivl_head_recoverable(ivl_head_recoverable),
+      .ivl_head_id(ivl_head_id),
+      .ivl_head_advance(ivl_head_advance),
+      .ivl_discarded(ivl_discarded),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
+      .rbk_discard(rbk_discard),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halted(rbk_halted),
@@ -172,6 +184,11 @@ module tb_ivl_err;
       .fault_latent(fault_latent),
       .fault_irq(fault_irq)
   );
+
+  // The error unit takes exactly the matches that move the target
+  a_match_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.u_class.rdd_err_match == u_ivl.u_track.rdd_ivl_target_move);
 
   // Records
 
