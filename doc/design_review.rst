@@ -240,7 +240,7 @@ test that now shows it.
      - high
      - The error unit forgets the last rollback's target as soon as the
        target moves on.
-     - ``unit/ivl_err``, ``unit/err``
+     - ``unit/ivl_err``
    * - 3.3
      - A match that moved the target in the cycle a mismatch was classified
        was applied after the classification, while the rollback restored the
@@ -248,7 +248,7 @@ test that now shows it.
      - medium
      - The match is applied first for the no-target and repeated-target rules
        and the record's tag.
-     - ``unit/ivl_err``
+     - ``unit/ivl_err``, ``unit/err``
    * - 3.4
      - A requested self-test could start in the cycle a rollback started. It
        then masked a mismatch during the restore.
