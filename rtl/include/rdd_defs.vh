@@ -215,6 +215,7 @@ localparam [11:0] RDD_REG_CNT_CLOSE = 12'h068;
 // Triple build only
 localparam [11:0] RDD_REG_CNT_RESYNC = 12'h06C;
 localparam [11:0] RDD_REG_CORES = 12'h070;
+localparam [11:0] RDD_REG_ST_VOTE = 12'h074;
 localparam [31:0] RDD_ID_VALUE = 32'h5244_4C01;
 
 // Register reset values and limits

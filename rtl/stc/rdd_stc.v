@@ -13,9 +13,14 @@ module rdd_stc (
     pready,
     pslverr,
     cmp_mismatch_q,
+    cmp_main_out_q,
+    cmp_vote_q,
+    cmp_vote_core_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
     ivl_target_recoverable,
     ivl_pending_cnt,
     rbk_busy,
@@ -35,6 +40,9 @@ module rdd_stc (
     err_cnt_wrerr,
     err_cnt_victim,
     err_cnt_close,
+    err_cnt_resync,
+    err_mask_valid,
+    err_mask_core,
     cfg_ivl_len,
     cfg_reserve,
     cfg_idle_close,
@@ -42,7 +50,9 @@ module rdd_stc (
     cfg_esc_window,
     cfg_irq_en,
     stc_cmp_inject,
+    stc_cmp_inject_core,
     stc_sig_test,
+    stc_sig_test_core,
     stc_st_active,
     stc_st_halt,
     stc_boot_done,
@@ -74,6 +84,11 @@ module rdd_stc (
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  input wire [1:0] cmp_vote_q;
+  input wire [RDD_CORE_W-1:0] cmp_vote_core_q;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
   // Status sources
   input wire ivl_target_recoverable;
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
@@ -94,6 +109,9 @@ module rdd_stc (
   input wire [31:0] err_cnt_wrerr;
   input wire [31:0] err_cnt_victim;
   input wire [31:0] err_cnt_close;
+  input wire [31:0] err_cnt_resync;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
   // Configuration
   output wire [10:0] cfg_ivl_len;
   output wire [7:0] cfg_reserve;
@@ -103,7 +121,9 @@ module rdd_stc (
   output wire [3:0] cfg_irq_en;
   // Self-test
   output wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   output wire stc_sig_test;
+  output wire [RDD_CORE_W-1:0] stc_sig_test_core;
   output wire stc_st_active;
   output wire stc_st_halt;
   output wire stc_boot_done;
@@ -118,10 +138,15 @@ module rdd_stc (
   wire rdd_stc_st_pass;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_detect;
   wire rdd_stc_sig_detect;
+  wire [RDD_CMP_GROUPS-1:0] rdd_stc_third_cmp_detect;
+  wire rdd_stc_third_sig_detect;
+  wire [RDD_CMP_GROUPS-1:0] rdd_stc_main_cmp_detect;
+  wire rdd_stc_main_sig_detect;
 
   reg [2:0] rdd_stc_pending;
   reg [RDD_APB_DATA_W-1:0] rdd_stc_status;
   reg [RDD_APB_DATA_W-1:0] rdd_stc_st_result;
+  reg [RDD_APB_DATA_W-1:0] rdd_stc_st_vote;
 
   // Status words
   always @* begin
@@ -145,6 +170,12 @@ module rdd_stc (
     rdd_stc_st_result = {RDD_APB_DATA_W{1'b0}};
     rdd_stc_st_result[RDD_CMP_GROUPS-1:0] = rdd_stc_cmp_detect;
     rdd_stc_st_result[8] = rdd_stc_sig_detect;
+
+    rdd_stc_st_vote = {RDD_APB_DATA_W{1'b0}};
+    rdd_stc_st_vote[RDD_CMP_GROUPS-1:0] = rdd_stc_main_cmp_detect;
+    rdd_stc_st_vote[7] = rdd_stc_main_sig_detect;
+    rdd_stc_st_vote[8+:RDD_CMP_GROUPS] = rdd_stc_third_cmp_detect;
+    rdd_stc_st_vote[15] = rdd_stc_third_sig_detect;
   end
 
   rdd_stc_regs u_regs (
@@ -161,6 +192,7 @@ module rdd_stc (
       .pslverr(pslverr),
       .status(rdd_stc_status),
       .st_result(rdd_stc_st_result),
+      .st_vote(rdd_stc_st_vote),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
       .err_first_addr(err_first_addr),
@@ -173,6 +205,9 @@ module rdd_stc (
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(err_cnt_resync),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -189,16 +224,24 @@ module rdd_stc (
       .rst_n(rst_n),
       .st_request(rdd_stc_st_request),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
+      .err_mask_valid(err_mask_valid),
       .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(stc_sig_test_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
@@ -208,7 +251,11 @@ module rdd_stc (
       .st_done(rdd_stc_st_done),
       .st_pass(rdd_stc_st_pass),
       .st_cmp_detect(rdd_stc_cmp_detect),
-      .st_sig_detect(rdd_stc_sig_detect)
+      .st_sig_detect(rdd_stc_sig_detect),
+      .st_third_cmp_detect(rdd_stc_third_cmp_detect),
+      .st_third_sig_detect(rdd_stc_third_sig_detect),
+      .st_main_cmp_detect(rdd_stc_main_cmp_detect),
+      .st_main_sig_detect(rdd_stc_main_sig_detect)
   );
 
 endmodule

@@ -16,6 +16,7 @@ module rdd_stc_regs (
     pslverr,
     status,
     st_result,
+    st_vote,
     err_fault_status,
     err_first_info,
     err_first_addr,
@@ -28,6 +29,9 @@ module rdd_stc_regs (
     err_cnt_wrerr,
     err_cnt_victim,
     err_cnt_close,
+    err_cnt_resync,
+    err_mask_valid,
+    err_mask_core,
     cfg_ivl_len,
     cfg_reserve,
     cfg_idle_close,
@@ -66,6 +70,13 @@ module rdd_stc_regs (
   input wire [31:0] err_cnt_wrerr;
   input wire [31:0] err_cnt_victim;
   input wire [31:0] err_cnt_close;
+  // Registers of the triple build, unmapped in the dual build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RDD_APB_DATA_W-1:0] st_vote;
+  input wire [31:0] err_cnt_resync;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg [10:0] cfg_ivl_len;
   output reg [7:0] cfg_reserve;
   output reg [15:0] cfg_idle_close;
@@ -98,6 +109,40 @@ module rdd_stc_regs (
   reg [RDD_APB_DATA_W-1:0] rdd_stc_rdata_d;
   reg rdd_stc_err_d;
   reg [WR_TARGETS-1:0] rdd_stc_wsel_d;
+
+  // Triple-build read decode, merged at the default of the main decode
+  wire rdd_stc_triple_hit;
+  wire [RDD_APB_DATA_W-1:0] rdd_stc_triple_rdata;
+
+  generate
+    if (RDD_CORES == 3) begin : g_triple
+      localparam [1:0] CORE_COUNT = RDD_CORES;
+
+      reg hit;
+      reg [RDD_APB_DATA_W-1:0] rdata;
+
+      always @* begin
+        hit   = 1'b1;
+        rdata = {RDD_APB_DATA_W{1'b0}};
+        case (paddr)
+          RDD_REG_CNT_RESYNC: rdata = err_cnt_resync;
+          RDD_REG_CORES: begin
+            rdata[1:0] = CORE_COUNT;
+            rdata[8] = err_mask_valid;
+            rdata[10:9] = err_mask_valid ? err_mask_core : RDD_CORE_MAIN;
+          end
+          RDD_REG_ST_VOTE: rdata = st_vote;
+          default: hit = 1'b0;
+        endcase
+      end
+
+      assign rdd_stc_triple_hit   = hit;
+      assign rdd_stc_triple_rdata = rdata;
+    end else begin : g_dual
+      assign rdd_stc_triple_hit   = 1'b0;
+      assign rdd_stc_triple_rdata = {RDD_APB_DATA_W{1'b0}};
+    end
+  endgenerate
 
   // Port out of reset
   // pready stays low until the first clock edge after reset, so a transfer that straddles the
@@ -232,7 +277,10 @@ module rdd_stc_regs (
         rdd_stc_rdata_d = err_cnt_close;
         rdd_stc_err_d   = pwrite;
       end
-      default: rdd_stc_err_d = 1'b1;
+      default: begin
+        rdd_stc_rdata_d = rdd_stc_triple_rdata;
+        rdd_stc_err_d   = ~rdd_stc_triple_hit | pwrite;
+      end
     endcase
     if (pwrite) begin
       rdd_stc_rdata_d = {RDD_APB_DATA_W{1'b0}};

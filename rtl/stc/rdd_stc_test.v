@@ -3,22 +3,32 @@
 // and waits for every pending interval to resolve. We then force a difference into one compare
 // group at a time and into the signature path, and check that each shows up in exactly the
 // expected cycle and nowhere else. The outcome is kept for the status registers, and a miss
-// raises one latent-fault pulse when the test ends.
+// raises one latent-fault pulse when the test ends. The triple build runs the same pass once per
+// core (checker, third, main) for the groups and then for the accumulators, and also checks that
+// the vote names the core that got the difference.
 module rdd_stc_test (
     clk,
     rst_n,
     st_request,
     cmp_mismatch_q,
+    cmp_main_out_q,
+    cmp_vote_q,
+    cmp_vote_core_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
     ivl_pending_cnt,
     rbk_busy,
     rbk_halted,
     err_rollback_start,
     err_uncorr,
+    err_mask_valid,
     stc_cmp_inject,
+    stc_cmp_inject_core,
     stc_sig_test,
+    stc_sig_test_core,
     stc_st_active,
     stc_st_halt,
     stc_boot_done,
@@ -28,7 +38,11 @@ module rdd_stc_test (
     st_done,
     st_pass,
     st_cmp_detect,
-    st_sig_detect
+    st_sig_detect,
+    st_third_cmp_detect,
+    st_third_sig_detect,
+    st_main_cmp_detect,
+    st_main_sig_detect
 );
 
   `include "rdd_defs.vh"
@@ -40,13 +54,24 @@ module rdd_stc_test (
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
+  // Vote outcomes and the resynchronization mask, read only in the triple build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  input wire [1:0] cmp_vote_q;
+  input wire [RDD_CORE_W-1:0] cmp_vote_core_q;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
+  input wire err_mask_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire rbk_busy;
   input wire rbk_halted;
   input wire err_rollback_start;
   input wire err_uncorr;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   output reg stc_sig_test;
+  output wire [RDD_CORE_W-1:0] stc_sig_test_core;
   output wire stc_st_active;
   output reg stc_st_halt;
   output reg stc_boot_done;
@@ -57,6 +82,10 @@ module rdd_stc_test (
   output reg st_pass;
   output reg [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   output reg st_sig_detect;
+  output wire [RDD_CMP_GROUPS-1:0] st_third_cmp_detect;
+  output wire st_third_sig_detect;
+  output wire [RDD_CMP_GROUPS-1:0] st_main_cmp_detect;
+  output wire st_main_sig_detect;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd1;
@@ -72,10 +101,12 @@ module rdd_stc_test (
   localparam GROUP_W = 3;
   localparam [GROUP_W-1:0] GROUP_LAST = RDD_CMP_GROUPS - 1;
 
-  // The signature check runs one cycle past the expected compare
+  // The signature check runs one cycle past the expected compare. The third accumulator folds
+  // one cycle after the checker's, so the triple build compares a cycle later.
+  localparam SIG_LAT = (RDD_CORES == 3) ? RDD_SIG_TEST_LAT + 1 : RDD_SIG_TEST_LAT;
   localparam SIG_CNT_W = 3;
-  localparam [SIG_CNT_W-1:0] SIG_FLAG = RDD_SIG_TEST_LAT;
-  localparam [SIG_CNT_W-1:0] SIG_LAST = RDD_SIG_TEST_LAT + 1;
+  localparam [SIG_CNT_W-1:0] SIG_FLAG = SIG_LAT;
+  localparam [SIG_CNT_W-1:0] SIG_LAST = SIG_LAT + 1;
 
   reg [2:0] rdd_stc_state_q;
   reg rdd_stc_boot_q;
@@ -88,28 +119,40 @@ module rdd_stc_test (
   reg rdd_stc_sig_seen_q;
   reg rdd_stc_active_q;
 
+  // Pass control, constant in the dual build
+  wire rdd_stc_core_chk;
+  wire rdd_stc_core_last;
+  wire rdd_stc_cmp_vote_hit;
+  wire rdd_stc_sig_flag_ok;
+  wire rdd_stc_vote_seen;
+  wire rdd_stc_vote_prior_seen;
+  wire rdd_stc_masked;
+
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
   wire rdd_stc_pending_zero = (ivl_pending_cnt == {RDD_PEND_CNT_W{1'b0}});
-  wire rdd_stc_ready = rbk_halted & ~rbk_busy & ~err_rollback_start & rdd_stc_pending_zero;
+  wire rdd_stc_ready = rbk_halted & ~rbk_busy & ~err_rollback_start & rdd_stc_pending_zero &
+      ~rdd_stc_masked;
 
   // Rollback beside a test start
   // rbk_busy is registered after the start pulse, so we look at the pulse
   // itself. A recovered mismatch classified in the cycle we take rdd_stc_ready
   // starts its rollback in the lead cycle. We give the start back and wait for
   // the rollback to resume, and the mask drops in that same cycle so the
-  // rollback never sees the test.
-  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q & err_rollback_start;
+  // rollback never sees the test. A resynchronization start is given back the
+  // same way.
+  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q &
+      (err_rollback_start | rdd_stc_masked);
   assign stc_st_active = rdd_stc_active_q & ~rdd_stc_lead_abort;
 
   // Cycle checks
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_expect = (rdd_stc_slot_q == SLOT_FLAG) ?
       rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}};
-  wire rdd_stc_cmp_hit = (cmp_mismatch_q == rdd_stc_cmp_expect);
+  wire rdd_stc_cmp_hit = (cmp_mismatch_q == rdd_stc_cmp_expect) & rdd_stc_cmp_vote_hit;
   wire rdd_stc_sig_any = sig_cmp_valid & sig_cmp_test;
   wire rdd_stc_sig_hit = (rdd_stc_sig_cnt_q == SIG_FLAG) ?
-      (rdd_stc_sig_any & sig_cmp_mismatch) : ~rdd_stc_sig_any;
-  wire rdd_stc_all_seen = (&rdd_stc_cmp_seen_q) & rdd_stc_sig_seen_q;
+      (rdd_stc_sig_any & rdd_stc_sig_flag_ok) : ~rdd_stc_sig_any;
+  wire rdd_stc_all_seen = (&rdd_stc_cmp_seen_q) & rdd_stc_sig_seen_q & rdd_stc_vote_seen;
 
   assign st_busy = (rdd_stc_state_q != ST_IDLE) | rdd_stc_request_q | rdd_stc_boot_q;
 
@@ -188,12 +231,17 @@ module rdd_stc_test (
           rdd_stc_slot_q <= rdd_stc_slot_q + 1'b1;
           rdd_stc_ok_q   <= ((rdd_stc_slot_q == {SLOT_W{1'b0}}) | rdd_stc_ok_q) & rdd_stc_cmp_hit;
           if (rdd_stc_slot_q == SLOT_LAST) begin
-            rdd_stc_cmp_seen_q <= rdd_stc_cmp_seen_q |
-                ((rdd_stc_ok_q & rdd_stc_cmp_hit) ? rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}});
-            if (rdd_stc_group_q == GROUP_LAST) begin
+            if (rdd_stc_core_chk) begin
+              rdd_stc_cmp_seen_q <= rdd_stc_cmp_seen_q |
+                  ((rdd_stc_ok_q & rdd_stc_cmp_hit) ? rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}});
+            end
+            if ((rdd_stc_group_q == GROUP_LAST) & rdd_stc_core_last) begin
               rdd_stc_state_q <= ST_SIG;
               rdd_stc_sig_cnt_q <= {SIG_CNT_W{1'b0}};
               stc_sig_test <= 1'b1;
+            end else if (rdd_stc_group_q == GROUP_LAST) begin
+              rdd_stc_group_q <= {GROUP_W{1'b0}};
+              stc_cmp_inject  <= {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1};
             end else begin
               rdd_stc_group_q <= rdd_stc_group_q + 1'b1;
               stc_cmp_inject  <= rdd_stc_group_next_bit;
@@ -205,17 +253,23 @@ module rdd_stc_test (
           rdd_stc_sig_cnt_q <= rdd_stc_sig_cnt_q + 1'b1;
           rdd_stc_ok_q <= ((rdd_stc_sig_cnt_q == {SIG_CNT_W{1'b0}}) | rdd_stc_ok_q) &
               rdd_stc_sig_hit;
-          if (rdd_stc_sig_cnt_q == SIG_LAST) begin
-            rdd_stc_state_q <= ST_FINISH;
+          if ((rdd_stc_sig_cnt_q == SIG_LAST) & rdd_stc_core_chk) begin
             rdd_stc_sig_seen_q <= rdd_stc_ok_q & rdd_stc_sig_hit;
+          end
+          if ((rdd_stc_sig_cnt_q == SIG_LAST) & rdd_stc_core_last) begin
+            rdd_stc_state_q <= ST_FINISH;
             rdd_stc_active_q <= 1'b0;
             stc_st_end <= 1'b1;
-            stc_st_miss <= ~((&rdd_stc_cmp_seen_q) & rdd_stc_ok_q & rdd_stc_sig_hit);
+            stc_st_miss <= ~((&rdd_stc_cmp_seen_q) & rdd_stc_vote_prior_seen & rdd_stc_ok_q &
+                             rdd_stc_sig_hit);
             if (rdd_stc_boot_q) begin
               stc_boot_done <= 1'b1;
             end else begin
               stc_st_halt <= 1'b0;
             end
+          end else if (rdd_stc_sig_cnt_q == SIG_LAST) begin
+            rdd_stc_sig_cnt_q <= {SIG_CNT_W{1'b0}};
+            stc_sig_test <= 1'b1;
           end
         end
 
@@ -232,5 +286,118 @@ module rdd_stc_test (
       endcase
     end
   end
+
+  generate
+    if (RDD_CORES == 3) begin : g_triple
+      reg [RDD_CORE_W-1:0] core_q;
+      reg [RDD_CMP_GROUPS-1:0] third_cmp_seen_q;
+      reg third_sig_seen_q;
+      reg [RDD_CMP_GROUPS-1:0] main_cmp_seen_q;
+      reg main_sig_seen_q;
+      reg [RDD_CMP_GROUPS-1:0] third_cmp_detect_q;
+      reg third_sig_detect_q;
+      reg [RDD_CMP_GROUPS-1:0] main_cmp_detect_q;
+      reg main_sig_detect_q;
+
+      wire start = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_lead_abort;
+      wire cmp_slot_end = (rdd_stc_state_q == ST_CMP) & (rdd_stc_slot_q == SLOT_LAST);
+      wire cmp_pass_end = cmp_slot_end & (rdd_stc_group_q == GROUP_LAST);
+      wire sig_slot_end = (rdd_stc_state_q == ST_SIG) & (rdd_stc_sig_cnt_q == SIG_LAST);
+      wire core_main = (core_q == RDD_CORE_MAIN);
+      wire core_third = (core_q == RDD_CORE_THIRD);
+      wire [RDD_CMP_GROUPS-1:0] cmp_slot_seen = (rdd_stc_ok_q & rdd_stc_cmp_hit) ?
+          rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}};
+      wire sig_slot_seen = rdd_stc_ok_q & rdd_stc_sig_hit;
+
+      // Expected vote
+      // A difference in the main copy outvotes the main core, and one in a trailing copy names
+      // that core. Every other cycle of a slot must show an equal vote.
+      wire [1:0] vote_expect = core_main ? RDD_VOTE_MAIN : RDD_VOTE_TRAIL;
+      wire cmp_vote_named = (cmp_vote_q == vote_expect) & (core_main | (cmp_vote_core_q == core_q));
+      wire [RDD_CMP_GROUPS-1:0] main_out_expect = core_main ? rdd_stc_cmp_expect :
+          {RDD_CMP_GROUPS{1'b0}};
+      wire cmp_vote_ok = (rdd_stc_slot_q == SLOT_FLAG) ? cmp_vote_named :
+          (cmp_vote_q == RDD_VOTE_EQUAL);
+      wire sig_vote_named = (sig_cmp_vote == vote_expect) &
+          (core_main | (sig_cmp_vote_core == core_q));
+
+      assign rdd_stc_core_chk = (core_q == RDD_CORE_CHK);
+      assign rdd_stc_core_last = core_main;
+      assign rdd_stc_cmp_vote_hit = cmp_vote_ok & (cmp_main_out_q == main_out_expect);
+
+      // An outvoted trailing core still leaves a matching interval
+      assign rdd_stc_sig_flag_ok = (sig_cmp_mismatch == core_main) & sig_vote_named;
+      assign rdd_stc_vote_prior_seen = rdd_stc_sig_seen_q & (&third_cmp_seen_q) &
+          third_sig_seen_q & (&main_cmp_seen_q);
+      assign rdd_stc_vote_seen = (&third_cmp_seen_q) & third_sig_seen_q & (&main_cmp_seen_q) &
+          main_sig_seen_q;
+      assign rdd_stc_masked = err_mask_valid;
+      assign stc_cmp_inject_core = core_q;
+      assign stc_sig_test_core = core_q;
+      assign st_third_cmp_detect = third_cmp_detect_q;
+      assign st_third_sig_detect = third_sig_detect_q;
+      assign st_main_cmp_detect = main_cmp_detect_q;
+      assign st_main_sig_detect = main_sig_detect_q;
+
+      // Core order of both runs: checker, third, main
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          core_q <= RDD_CORE_CHK;
+          third_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+          third_sig_seen_q <= 1'b0;
+          main_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+          main_sig_seen_q <= 1'b0;
+          third_cmp_detect_q <= {RDD_CMP_GROUPS{1'b0}};
+          third_sig_detect_q <= 1'b0;
+          main_cmp_detect_q <= {RDD_CMP_GROUPS{1'b0}};
+          main_sig_detect_q <= 1'b0;
+        end else begin
+          if (start) begin
+            core_q <= RDD_CORE_CHK;
+            third_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+            third_sig_seen_q <= 1'b0;
+            main_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+            main_sig_seen_q <= 1'b0;
+          end
+          if (cmp_pass_end | sig_slot_end) begin
+            core_q <= core_main ? RDD_CORE_CHK :
+                (rdd_stc_core_chk ? RDD_CORE_THIRD : RDD_CORE_MAIN);
+          end
+          if (cmp_slot_end & core_third) begin
+            third_cmp_seen_q <= third_cmp_seen_q | cmp_slot_seen;
+          end
+          if (cmp_slot_end & core_main) begin
+            main_cmp_seen_q <= main_cmp_seen_q | cmp_slot_seen;
+          end
+          if (sig_slot_end & core_third) begin
+            third_sig_seen_q <= sig_slot_seen;
+          end
+          if (sig_slot_end & core_main) begin
+            main_sig_seen_q <= sig_slot_seen;
+          end
+          if (rdd_stc_state_q == ST_FINISH) begin
+            third_cmp_detect_q <= third_cmp_seen_q;
+            third_sig_detect_q <= third_sig_seen_q;
+            main_cmp_detect_q  <= main_cmp_seen_q;
+            main_sig_detect_q  <= main_sig_seen_q;
+          end
+        end
+      end
+    end else begin : g_dual
+      assign rdd_stc_core_chk = 1'b1;
+      assign rdd_stc_core_last = 1'b1;
+      assign rdd_stc_cmp_vote_hit = 1'b1;
+      assign rdd_stc_sig_flag_ok = sig_cmp_mismatch;
+      assign rdd_stc_vote_prior_seen = 1'b1;
+      assign rdd_stc_vote_seen = 1'b1;
+      assign rdd_stc_masked = 1'b0;
+      assign stc_cmp_inject_core = RDD_CORE_CHK;
+      assign stc_sig_test_core = RDD_CORE_CHK;
+      assign st_third_cmp_detect = {RDD_CMP_GROUPS{1'b0}};
+      assign st_third_sig_detect = 1'b0;
+      assign st_main_cmp_detect = {RDD_CMP_GROUPS{1'b0}};
+      assign st_main_sig_detect = 1'b0;
+    end
+  endgenerate
 
 endmodule

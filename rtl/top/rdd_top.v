@@ -533,6 +533,11 @@ module rdd_top (
   wire [3:0] cfg_irq_en;
   wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   wire stc_sig_test;
+  // The injection core is always the checker in the dual build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
+  wire [RDD_CORE_W-1:0] stc_sig_test_core;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire stc_st_active;
   wire stc_st_halt;
   wire stc_boot_done;
@@ -1047,9 +1052,14 @@ module rdd_top (
       .pready(pready),
       .pslverr(pslverr),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q({RDD_CMP_GROUPS{1'b0}}),
+      .cmp_vote_q(RDD_VOTE_EQUAL),
+      .cmp_vote_core_q(RDD_CORE_MAIN),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_vote(RDD_VOTE_EQUAL),
+      .sig_cmp_vote_core(RDD_CORE_MAIN),
       .ivl_target_recoverable(ivl_target_recoverable),
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
@@ -1069,6 +1079,9 @@ module rdd_top (
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(32'd0),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_MAIN),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -1076,7 +1089,9 @@ module rdd_top (
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
       .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(stc_sig_test_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),

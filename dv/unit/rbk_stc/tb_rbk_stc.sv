@@ -203,16 +203,24 @@ module tb_rbk_stc;
       .rst_n(rst_n),
       .st_request(st_request),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q({RDD_CMP_GROUPS{1'b0}}),
+      .cmp_vote_q(RDD_VOTE_EQUAL),
+      .cmp_vote_core_q(RDD_CORE_MAIN),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_valid),
       .sig_cmp_test(sig_cmp_valid),
+      .sig_cmp_vote(RDD_VOTE_EQUAL),
+      .sig_cmp_vote_core(RDD_CORE_MAIN),
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
+      .err_mask_valid(1'b0),
       .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
@@ -222,7 +230,11 @@ module tb_rbk_stc;
       .st_done(st_done),
       .st_pass(st_pass),
       .st_cmp_detect(st_cmp_detect),
-      .st_sig_detect(st_sig_detect)
+      .st_sig_detect(st_sig_detect),
+      .st_third_cmp_detect(),
+      .st_third_sig_detect(),
+      .st_main_cmp_detect(),
+      .st_main_sig_detect()
   );
 
   // Target map reads come back RDD_CPS_RD_LAT cycles later
