@@ -3,9 +3,9 @@
 // and waits for every pending interval to resolve. We then force a difference into one compare
 // group at a time and into the signature path, and check that each shows up in exactly the
 // expected cycle and nowhere else. The outcome is kept for the status registers, and a miss
-// raises one latent-fault pulse when the test ends. The triple build runs the same pass once per
-// core (checker, third, main) for the groups and then for the accumulators, and also checks that
-// the vote names the core that got the difference.
+// raises one latent-fault pulse when the test ends. The triple build repeats each group step and
+// the signature step for the checker's, the third core's and the main core's copy in turn, and
+// every step also checks that the vote names the core that got the difference.
 module rdd_stc_test (
     clk,
     rst_n,
@@ -101,12 +101,10 @@ module rdd_stc_test (
   localparam GROUP_W = 3;
   localparam [GROUP_W-1:0] GROUP_LAST = RDD_CMP_GROUPS - 1;
 
-  // The signature check runs one cycle past the expected compare. The third accumulator folds
-  // one cycle after the checker's, so the triple build compares a cycle later.
-  localparam SIG_LAT = (RDD_CORES == 3) ? RDD_SIG_TEST_LAT + 1 : RDD_SIG_TEST_LAT;
+  // The signature check runs one cycle past the expected compare
   localparam SIG_CNT_W = 3;
-  localparam [SIG_CNT_W-1:0] SIG_FLAG = SIG_LAT;
-  localparam [SIG_CNT_W-1:0] SIG_LAST = SIG_LAT + 1;
+  localparam [SIG_CNT_W-1:0] SIG_FLAG = RDD_SIG_TEST_LAT;
+  localparam [SIG_CNT_W-1:0] SIG_LAST = RDD_SIG_TEST_LAT + 1;
 
   reg [2:0] rdd_stc_state_q;
   reg rdd_stc_boot_q;
@@ -235,13 +233,12 @@ module rdd_stc_test (
               rdd_stc_cmp_seen_q <= rdd_stc_cmp_seen_q |
                   ((rdd_stc_ok_q & rdd_stc_cmp_hit) ? rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}});
             end
-            if ((rdd_stc_group_q == GROUP_LAST) & rdd_stc_core_last) begin
+            if (!rdd_stc_core_last) begin
+              stc_cmp_inject <= rdd_stc_group_bit;
+            end else if (rdd_stc_group_q == GROUP_LAST) begin
               rdd_stc_state_q <= ST_SIG;
               rdd_stc_sig_cnt_q <= {SIG_CNT_W{1'b0}};
               stc_sig_test <= 1'b1;
-            end else if (rdd_stc_group_q == GROUP_LAST) begin
-              rdd_stc_group_q <= {GROUP_W{1'b0}};
-              stc_cmp_inject  <= {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1};
             end else begin
               rdd_stc_group_q <= rdd_stc_group_q + 1'b1;
               stc_cmp_inject  <= rdd_stc_group_next_bit;
@@ -301,7 +298,6 @@ module rdd_stc_test (
 
       wire start = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_lead_abort;
       wire cmp_slot_end = (rdd_stc_state_q == ST_CMP) & (rdd_stc_slot_q == SLOT_LAST);
-      wire cmp_pass_end = cmp_slot_end & (rdd_stc_group_q == GROUP_LAST);
       wire sig_slot_end = (rdd_stc_state_q == ST_SIG) & (rdd_stc_sig_cnt_q == SIG_LAST);
       wire core_main = (core_q == RDD_CORE_MAIN);
       wire core_third = (core_q == RDD_CORE_THIRD);
@@ -339,7 +335,7 @@ module rdd_stc_test (
       assign st_main_cmp_detect = main_cmp_detect_q;
       assign st_main_sig_detect = main_sig_detect_q;
 
-      // Core order of both runs: checker, third, main
+      // Core order of every step: checker, third, main
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           core_q <= RDD_CORE_CHK;
@@ -359,7 +355,7 @@ module rdd_stc_test (
             main_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
             main_sig_seen_q <= 1'b0;
           end
-          if (cmp_pass_end | sig_slot_end) begin
+          if (cmp_slot_end | sig_slot_end) begin
             core_q <= core_main ? RDD_CORE_CHK :
                 (rdd_stc_core_chk ? RDD_CORE_THIRD : RDD_CORE_MAIN);
           end

@@ -17,7 +17,8 @@ module tb_stc_triple;
 
   // Sequence of the triple build, as specified
   localparam CMP_LAT = 2;
-  localparam SIG_LAT = RDD_SIG_TEST_LAT + 1;
+  // The third accumulator answers one cycle after the dual build's four
+  localparam SIG_LAT = 5;
   localparam CMP_SLOT = 4;
   localparam SIG_SLOT = SIG_LAT + 2;
   localparam INJECTS = RDD_CORES * RDD_CMP_GROUPS;
@@ -328,8 +329,9 @@ module tb_stc_triple;
 
   // Sequence monitor
   // Every cycle of a run is checked against the fixed schedule: one injection every CMP_SLOT
-  // cycles, checker, third and main core in turn over the seven groups, then one signature test
-  // every SIG_SLOT cycles in the same core order, and the end pulse.
+  // cycles, group by group with the checker's, the third core's and the main core's copy in
+  // turn, then one signature test every SIG_SLOT cycles in the same core order, and the end
+  // pulse.
   int runs = 0;
   int misses = 0;
   int cycle = 0;
@@ -369,8 +371,8 @@ module tb_stc_triple;
       end_expect = 0;
       if (run_open) begin
         if (cycle >= 1 && cycle < SIG_START && (cycle - 1) % CMP_SLOT == 0) begin
-          inject_expect = RDD_CMP_GROUPS'(1) << (((cycle - 1) / CMP_SLOT) % RDD_CMP_GROUPS);
-          inject_core_expect = core_order[(cycle-1)/(CMP_SLOT*RDD_CMP_GROUPS)];
+          inject_expect = RDD_CMP_GROUPS'(1) << ((cycle - 1) / (CMP_SLOT * RDD_CORES));
+          inject_core_expect = core_order[((cycle-1)/CMP_SLOT)%RDD_CORES];
         end
         if (cycle >= SIG_START && cycle < RUN_CYCLES && (cycle - SIG_START) % SIG_SLOT == 0) begin
           sig_expect = 1;
