@@ -32,6 +32,14 @@
 #define RDD_REG_CNT_VICTIM 0x064u
 #define RDD_REG_CNT_CLOSE 0x068u
 
+/*
+ * Triple build only. In the dual build these offsets are undefined addresses:
+ * every access returns PSLVERR, and a read returns 0.
+ */
+#define RDD_REG_CNT_RESYNC 0x06Cu
+#define RDD_REG_CORES 0x070u
+#define RDD_REG_ST_VOTE 0x074u
+
 /* ID */
 #define RDD_ID_VALUE 0x52444C01u
 
@@ -93,6 +101,39 @@
 #define RDD_ST_RESULT_CMP_MASK 0x7Fu
 #define RDD_ST_RESULT_SIG (1u << 8)
 #define RDD_ST_RESULT_ALL (RDD_ST_RESULT_CMP_MASK | RDD_ST_RESULT_SIG)
+
+/*
+ * FIRST_INFO and LAST_INFO: core of a vote event, triple build only (always 0
+ * in the dual build)
+ */
+#define RDD_INFO_CORE_SHIFT 24u
+#define RDD_INFO_CORE_MASK (0x3u << RDD_INFO_CORE_SHIFT)
+#define RDD_INFO_CORE_MAIN 0u
+#define RDD_INFO_CORE_CHK 1u
+#define RDD_INFO_CORE_THIRD 2u
+#define RDD_INFO_CORE_SPLIT 3u
+
+/* CORES, triple build only: the masked core reads 0 while no core is masked */
+#define RDD_CORES_COUNT_MASK 0x3u
+#define RDD_CORES_MASKED (1u << 8)
+#define RDD_CORES_MASK_CORE_SHIFT 9u
+#define RDD_CORES_MASK_CORE_MASK (0x3u << RDD_CORES_MASK_CORE_SHIFT)
+#define RDD_CORE_MAIN 0u
+#define RDD_CORE_CHK 1u
+#define RDD_CORE_THIRD 2u
+
+/*
+ * ST_VOTE, triple build only: one bit per compare group and one for the
+ * accumulator, for the main core's copy (low byte) and the third core's copy
+ * (high byte). ST_RESULT keeps the checker's bits.
+ */
+#define RDD_ST_VOTE_MAIN_SHIFT 0u
+#define RDD_ST_VOTE_THIRD_SHIFT 8u
+#define RDD_ST_VOTE_CMP_MASK 0x7Fu
+#define RDD_ST_VOTE_SIG (1u << 7)
+#define RDD_ST_VOTE_MAIN_ALL ((RDD_ST_VOTE_CMP_MASK | RDD_ST_VOTE_SIG) << RDD_ST_VOTE_MAIN_SHIFT)
+#define RDD_ST_VOTE_THIRD_ALL ((RDD_ST_VOTE_CMP_MASK | RDD_ST_VOTE_SIG) << RDD_ST_VOTE_THIRD_SHIFT)
+#define RDD_ST_VOTE_ALL (RDD_ST_VOTE_MAIN_ALL | RDD_ST_VOTE_THIRD_ALL)
 
 /* FIRST_ADDR_HI and LAST_ADDR_HI hold address bits [39:32] */
 #define RDD_ADDR_HI_MASK 0xFFu
