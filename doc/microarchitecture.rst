@@ -138,6 +138,69 @@ neighbour can break those two. It cannot show the other two, because a free
 fabric can return a response that nobody asked for, which moves the read
 counts.
 
+Self-test sequencer
+-------------------
+
+``rdd_stc_test`` runs the self-test as a fixed schedule of steps. Every step
+is one injection followed by a check window, and the sequencer compares the
+detector outputs with the expected ones in every cycle of the window, so a
+flag that comes early, late, in the wrong group or not at all fails the step.
+A run starts with one lead cycle in which ``stc_st_active`` is already high,
+then runs the group steps and the signature steps back to back, and drops
+``stc_st_active`` with the ``stc_st_end`` pulse. Results are moved to the
+result registers in the cycle after the end pulse.
+
+A group step is four cycles. ``stc_cmp_inject`` is high in the first, the
+flag of that group alone is expected in the third (``cmp_mismatch_q`` follows
+an injection two cycles later) and nothing in the other three. A signature
+step lasts ``RDD_SIG_TEST_LAT`` + 2 cycles. ``stc_sig_test`` is high in the
+first, and exactly one self-test compare (``sig_cmp_valid`` and
+``sig_cmp_test``) must arrive ``RDD_SIG_TEST_LAT`` cycles later, with none
+in the other cycles. The dual build steps through the seven groups and then
+makes one signature step, all on the checker's copy, as in the release.
+
+The triple build makes each group step three times in a row, on the
+checker's, the third core's and the main core's copy (``stc_cmp_inject_core``
+1, 2, 0), and then one signature step per accumulator in the same order
+(``stc_sig_test_core``). Besides the flags, the expected cycle must show the
+vote naming the injected core: ``RDD_VOTE_TRAIL`` with that core in
+``cmp_vote_q`` and ``cmp_vote_core_q`` for a trailing core, and
+``RDD_VOTE_MAIN`` with the group's ``cmp_main_out_q`` bit for the main core.
+Every other cycle of the step must show ``RDD_VOTE_EQUAL`` and no
+``cmp_main_out_q`` bit. A signature step expects the same outcome in
+``sig_cmp_vote`` and ``sig_cmp_vote_core``, with ``sig_cmp_mismatch`` high
+only for the main accumulator, because an interval with one trailing core
+outvoted still matches. ``ST_RESULT`` keeps the checker's steps and
+``ST_VOTE`` takes the main core's and the third core's.
+
+.. list-table:: Self-test length
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - build
+     - group steps
+     - signature steps
+     - cycles with ``stc_st_active`` high
+   * - dual
+     - 7 x 4
+     - 1 x 6
+     - 35
+   * - triple
+     - 21 x 4
+     - 3 x 7
+     - 106
+
+The length never varies. ``stc_boot_done`` rises 36 cycles (dual) or 107
+cycles (triple) after the first cycle in which ``rdd_stc`` is out of reset.
+A requested self-test adds the wait for the halt acknowledges and the pending
+intervals ahead of the lead cycle.
+
+A requested self-test starts only when the cores are halted, no rollback
+runs, no rollback start is in flight, no interval is pending and, in the
+triple build, no core is masked. A rollback start or a mask that appears in
+the lead cycle sends the sequencer back to wait with ``stc_st_active`` held
+low, so neither a rollback nor a resynchronization ever sees a test running.
+
 Inter-unit signals
 ------------------
 
