@@ -25,7 +25,29 @@ module rdd_stc_chk (
     stc_st_miss,
     stc_st_end,
     stc_fault_clear,
-    lock
+    lock,
+    stc_cmp_inject_core,
+    stc_sig_test_core,
+    cmp_mismatch_q,
+    cmp_main_out_q,
+    cmp_vote_q,
+    cmp_vote_core_q,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
+    err_mask_valid,
+    err_mask_core,
+    err_cnt_resync,
+    st_done,
+    st_cmp_detect,
+    st_sig_detect,
+    st_third_cmp_detect,
+    st_third_sig_detect,
+    st_main_cmp_detect,
+    st_main_sig_detect,
+    st_vote
 );
 
   `include "rdd_defs.vh"
@@ -56,6 +78,28 @@ module rdd_stc_chk (
   input wire stc_st_end;
   input wire [3:0] stc_fault_clear;
   input wire lock;
+  input wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
+  input wire [RDD_CORE_W-1:0] stc_sig_test_core;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  input wire [1:0] cmp_vote_q;
+  input wire [RDD_CORE_W-1:0] cmp_vote_core_q;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire [31:0] err_cnt_resync;
+  input wire st_done;
+  input wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
+  input wire st_sig_detect;
+  input wire [RDD_CMP_GROUPS-1:0] st_third_cmp_detect;
+  input wire st_third_sig_detect;
+  input wire [RDD_CMP_GROUPS-1:0] st_main_cmp_detect;
+  input wire st_main_sig_detect;
+  input wire [RDD_APB_DATA_W-1:0] st_vote;
 
   wire [78:0] config_word = {
     cfg_ivl_len, cfg_reserve, cfg_idle_close, cfg_esc_count, cfg_esc_window, cfg_irq_en
@@ -140,6 +184,275 @@ module rdd_stc_chk (
   a_boot_done_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) $past(stc_boot_done) |-> stc_boot_done);
 
+  // Self-test schedule
+  // Group steps of CMP_STEP cycles, each group on every core's copy in turn (checker, third,
+  // main; the checker only in the dual build), then one signature step per core in the same
+  // order, then the end pulse. The length of a run never varies.
+  localparam CMP_STEP = 4;
+  localparam CMP_FLAG = 2;
+  localparam SIG_STEP = RDD_SIG_TEST_LAT + 2;
+  localparam STEP_CORES = (RDD_CORES == 3) ? 3 : 1;
+  localparam RUN_CYCLES = 1 + RDD_CMP_GROUPS * STEP_CORES * CMP_STEP + STEP_CORES * SIG_STEP;
+  localparam [RDD_CMP_GROUPS-1:0] GROUP_FIRST = 1;
+  localparam [RDD_CMP_GROUPS-1:0] GROUP_LAST = 1 << (RDD_CMP_GROUPS - 1);
+  localparam [RDD_CORE_W-1:0] CORE_LAST = (RDD_CORES == 3) ? RDD_CORE_MAIN : RDD_CORE_CHK;
+
+  function automatic logic [RDD_CORE_W-1:0] next_core(input logic [RDD_CORE_W-1:0] core);
+    if (RDD_CORES != 3) return RDD_CORE_CHK;
+    case (core)
+      RDD_CORE_CHK: return RDD_CORE_THIRD;
+      RDD_CORE_THIRD: return RDD_CORE_MAIN;
+      default: return RDD_CORE_CHK;
+    endcase
+  endfunction
+
+  wire inject_any = (stc_cmp_inject != '0);
+
+  a_first_inject :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      stc_st_active
+  ) |=> (stc_cmp_inject == GROUP_FIRST && stc_cmp_inject_core == RDD_CORE_CHK));
+
+  a_run_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      stc_st_active
+  ) |-> ##RUN_CYCLES stc_st_end);
+
+  a_inject_step :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_any |-> ##CMP_STEP (inject_any || stc_sig_test));
+
+  a_inject_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (inject_any && $past(
+      inject_any, CMP_STEP
+  )) |-> (stc_cmp_inject_core == next_core(
+      $past(stc_cmp_inject_core, CMP_STEP)
+  )) && (stc_cmp_inject == (($past(
+      stc_cmp_inject_core, CMP_STEP
+  ) == CORE_LAST) ? ($past(
+      stc_cmp_inject, CMP_STEP
+  ) << 1) : $past(
+      stc_cmp_inject, CMP_STEP
+  ))));
+
+  a_sig_after_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) (stc_sig_test && $past(
+      inject_any, CMP_STEP
+  )) |-> ($past(
+      stc_cmp_inject, CMP_STEP
+  ) == GROUP_LAST && $past(
+      stc_cmp_inject_core, CMP_STEP
+  ) == CORE_LAST && stc_sig_test_core == RDD_CORE_CHK));
+
+  a_sig_step :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_sig_test |-> ##SIG_STEP (stc_sig_test || stc_st_end));
+
+  a_sig_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (stc_sig_test && $past(
+      stc_sig_test, SIG_STEP
+  )) |-> (stc_sig_test_core == next_core(
+      $past(stc_sig_test_core, SIG_STEP)
+  )));
+
+  a_end_after_sig :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_end |-> ($past(
+      stc_sig_test, SIG_STEP
+  ) && $past(
+      stc_sig_test_core, SIG_STEP
+  ) == CORE_LAST));
+
+  a_inject_core_named :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_any |-> (stc_cmp_inject_core < RDD_CORES &&
+      (RDD_CORES == 3 || stc_cmp_inject_core == RDD_CORE_CHK)));
+
+  a_sig_core_named :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_sig_test |-> (stc_sig_test_core < RDD_CORES &&
+      (RDD_CORES == 3 || stc_sig_test_core == RDD_CORE_CHK)));
+
+  genvar k;
+  for (k = 1; k < CMP_STEP; k = k + 1) begin : g_cmp_quiet
+    a_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) inject_any |-> ##k (!inject_any && !stc_sig_test));
+  end
+  for (k = 1; k < SIG_STEP; k = k + 1) begin : g_sig_quiet
+    a_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) stc_sig_test |-> ##k (!inject_any && !stc_sig_test));
+  end
+
+  // Self-test verdict
+  // We grade every step again from the detector outputs. A step runs from its injection or
+  // signature test to the next one or to the end pulse, and it passes when every cycle shows
+  // exactly what its injection gives two cycles on (or the signature compare RDD_SIG_TEST_LAT
+  // cycles on) and nothing else. The miss pulse and the result vectors must agree.
+  logic [RDD_CMP_GROUPS-1:0] inject_d1;
+  logic [RDD_CMP_GROUPS-1:0] inject_d2;
+  logic [RDD_CORE_W-1:0] inject_core_d1;
+  logic [RDD_CORE_W-1:0] inject_core_d2;
+  logic [RDD_SIG_TEST_LAT-1:0] sig_pipe;
+  logic [RDD_CORE_W-1:0] sig_core_pipe[RDD_SIG_TEST_LAT];
+  logic step_cmp;
+  logic step_ok;
+  int step_group;
+  logic [RDD_CORE_W-1:0] step_core;
+  logic active_prev;
+  logic graded;
+  logic miss_seen;
+  logic [RDD_CMP_GROUPS-1:0] grade_cmp[RDD_CORES];
+  logic grade_sig[RDD_CORES];
+
+  wire step_start = inject_any || stc_sig_test;
+  wire cmp_now = inject_any || (!stc_sig_test && step_cmp);
+
+  // Expected detector outputs of this cycle
+  logic [1:0] expect_vote;
+  logic [RDD_CMP_GROUPS-1:0] expect_main_out;
+  logic expect_sig;
+  logic [RDD_CORE_W-1:0] expect_sig_core;
+  logic cycle_ok;
+
+  always_comb begin
+    expect_main_out = '0;
+    expect_vote = RDD_VOTE_EQUAL;
+    if (inject_d2 != '0) begin
+      expect_vote = (inject_core_d2 == RDD_CORE_MAIN) ? RDD_VOTE_MAIN : RDD_VOTE_TRAIL;
+      if (inject_core_d2 == RDD_CORE_MAIN) expect_main_out = inject_d2;
+    end
+    expect_sig = sig_pipe[RDD_SIG_TEST_LAT-1];
+    expect_sig_core = sig_core_pipe[RDD_SIG_TEST_LAT-1];
+    if (cmp_now) begin
+      cycle_ok = (cmp_mismatch_q == inject_d2);
+      if (RDD_CORES == 3) begin
+        cycle_ok = cycle_ok && cmp_vote_q == expect_vote && cmp_main_out_q == expect_main_out &&
+            (expect_vote != RDD_VOTE_TRAIL || cmp_vote_core_q == inject_core_d2);
+      end
+    end else if (expect_sig) begin
+      cycle_ok = sig_cmp_valid && sig_cmp_test;
+      if (RDD_CORES == 3) begin
+        cycle_ok = cycle_ok && sig_cmp_mismatch == (expect_sig_core == RDD_CORE_MAIN) &&
+            sig_cmp_vote == ((expect_sig_core == RDD_CORE_MAIN) ? RDD_VOTE_MAIN :
+            RDD_VOTE_TRAIL) &&
+            (expect_sig_core == RDD_CORE_MAIN || sig_cmp_vote_core == expect_sig_core);
+      end else begin
+        cycle_ok = cycle_ok && sig_cmp_mismatch;
+      end
+    end else begin
+      cycle_ok = !(sig_cmp_valid && sig_cmp_test);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_d1 <= '0;
+      inject_d2 <= '0;
+      inject_core_d1 <= '0;
+      inject_core_d2 <= '0;
+      sig_pipe <= '0;
+      foreach (sig_core_pipe[i]) sig_core_pipe[i] <= '0;
+      step_cmp <= 1'b0;
+      step_ok <= 1'b0;
+      step_group <= 0;
+      step_core <= '0;
+      active_prev <= 1'b0;
+      graded <= 1'b0;
+      miss_seen <= 1'b0;
+      foreach (grade_cmp[i]) begin
+        grade_cmp[i] <= '0;
+        grade_sig[i] <= 1'b0;
+      end
+    end else begin
+      inject_d1 <= stc_cmp_inject;
+      inject_d2 <= inject_d1;
+      inject_core_d1 <= stc_cmp_inject_core;
+      inject_core_d2 <= inject_core_d1;
+      sig_pipe <= {sig_pipe[RDD_SIG_TEST_LAT-2:0], stc_sig_test};
+      sig_core_pipe[0] <= stc_sig_test_core;
+      for (int i = 1; i < RDD_SIG_TEST_LAT; i++) sig_core_pipe[i] <= sig_core_pipe[i-1];
+      active_prev <= stc_st_active;
+
+      if (stc_st_active && !active_prev) begin
+        foreach (grade_cmp[i]) begin
+          grade_cmp[i] <= '0;
+          grade_sig[i] <= 1'b0;
+        end
+      end else if ((step_start || stc_st_end) && step_cmp) begin
+        grade_cmp[step_core][step_group] <= step_ok;
+      end else if (step_start || stc_st_end) begin
+        grade_sig[step_core] <= step_ok;
+      end
+
+      if (inject_any) begin
+        step_cmp   <= 1'b1;
+        step_core  <= stc_cmp_inject_core;
+        step_group <= $clog2(stc_cmp_inject);
+      end else if (stc_sig_test) begin
+        step_cmp  <= 1'b0;
+        step_core <= stc_sig_test_core;
+      end
+      step_ok   <= (step_start || step_ok) && cycle_ok;
+      graded    <= stc_st_end;
+      miss_seen <= stc_st_miss;
+    end
+  end
+
+  wire all_graded = (&grade_cmp[RDD_CORE_CHK]) && grade_sig[RDD_CORE_CHK] &&
+      (RDD_CORES != 3 || ((&grade_cmp[RDD_CORE_MAIN]) && grade_sig[RDD_CORE_MAIN] &&
+                          (&grade_cmp[RDD_CORES-1]) && grade_sig[RDD_CORES-1]));
+
+  a_miss_graded :
+  assert property (@(posedge clk) disable iff (!rst_n) graded |-> (miss_seen == !all_graded));
+
+  a_result_graded :
+  assert property (@(posedge clk) disable iff (!rst_n) graded |-> (st_done &&
+      st_cmp_detect == grade_cmp[RDD_CORE_CHK] && st_sig_detect == grade_sig[RDD_CORE_CHK]));
+
+  // Registers of the triple build, and the same offsets left undefined in the dual build
+  wire read_done = psel && penable && pready && !pwrite;
+  wire triple_offset = (paddr == RDD_REG_CNT_RESYNC) || (paddr == RDD_REG_CORES) ||
+      (paddr == RDD_REG_ST_VOTE);
+
+  if (RDD_CORES == 3) begin : g_triple
+    a_vote_graded :
+    assert property (@(posedge clk) disable iff (!rst_n) graded |-> (
+        st_main_cmp_detect == grade_cmp[RDD_CORE_MAIN] &&
+        st_main_sig_detect == grade_sig[RDD_CORE_MAIN] &&
+        st_third_cmp_detect == grade_cmp[RDD_CORES-1] &&
+        st_third_sig_detect == grade_sig[RDD_CORES-1]));
+
+    a_st_vote_word :
+    assert property (@(posedge clk) disable iff (!rst_n) st_vote == {16'd0, st_third_sig_detect,
+        st_third_cmp_detect, st_main_sig_detect, st_main_cmp_detect});
+
+    a_cores_read :
+    assert property (@(posedge clk) disable iff (!rst_n) (read_done && paddr == RDD_REG_CORES) |->
+        (!pslverr && prdata == {21'd0, $past(
+        err_mask_valid ? err_mask_core : RDD_CORE_MAIN
+    ), $past(
+        err_mask_valid
+    ), 6'd0, 2'd3}));
+
+    a_resync_read :
+    assert property (@(posedge clk) disable iff (!rst_n) (read_done && paddr == RDD_REG_CNT_RESYNC)
+        |-> (!pslverr && prdata == $past(
+        err_cnt_resync
+    )));
+
+    a_st_vote_read :
+    assert property (@(posedge clk) disable iff (!rst_n) (read_done && paddr == RDD_REG_ST_VOTE)
+        |-> (!pslverr && prdata == $past(
+        st_vote
+    )));
+
+    a_triple_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n) (write_done && triple_offset) |-> pslverr);
+
+    a_no_test_masked :
+    assert property (@(posedge clk) disable iff (!rst_n) (stc_st_active && stc_boot_done) |->
+        !err_mask_valid);
+  end else begin : g_dual
+    a_triple_undefined :
+    assert property (@(posedge clk) disable iff (!rst_n) (psel && penable && pready &&
+        triple_offset) |-> (pslverr && prdata == '0));
+  end
+
 endmodule
 
 bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
@@ -168,5 +481,27 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .stc_st_miss(stc_st_miss),
     .stc_st_end(stc_st_end),
     .stc_fault_clear(stc_fault_clear),
-    .lock(rdd_stc_lock)
+    .lock(rdd_stc_lock),
+    .stc_cmp_inject_core(stc_cmp_inject_core),
+    .stc_sig_test_core(stc_sig_test_core),
+    .cmp_mismatch_q(cmp_mismatch_q),
+    .cmp_main_out_q(cmp_main_out_q),
+    .cmp_vote_q(cmp_vote_q),
+    .cmp_vote_core_q(cmp_vote_core_q),
+    .sig_cmp_valid(sig_cmp_valid),
+    .sig_cmp_mismatch(sig_cmp_mismatch),
+    .sig_cmp_test(sig_cmp_test),
+    .sig_cmp_vote(sig_cmp_vote),
+    .sig_cmp_vote_core(sig_cmp_vote_core),
+    .err_mask_valid(err_mask_valid),
+    .err_mask_core(err_mask_core),
+    .err_cnt_resync(err_cnt_resync),
+    .st_done(rdd_stc_st_done),
+    .st_cmp_detect(rdd_stc_cmp_detect),
+    .st_sig_detect(rdd_stc_sig_detect),
+    .st_third_cmp_detect(rdd_stc_third_cmp_detect),
+    .st_third_sig_detect(rdd_stc_third_sig_detect),
+    .st_main_cmp_detect(rdd_stc_main_cmp_detect),
+    .st_main_sig_detect(rdd_stc_main_sig_detect),
+    .st_vote(rdd_stc_st_vote)
 );
