@@ -3,6 +3,7 @@ module rdd_rbk_chk (
     input wire clk,
     input wire rst_n,
     input wire err_rollback_start,
+    input wire err_resync_start,
     input wire err_uncorr,
     input wire ivl_target_valid,
     input wire cps_wr_idle,
@@ -38,6 +39,7 @@ module rdd_rbk_chk (
   reg dead_q;
   reg [7:0] since_discard_q;
   reg [7:0] window_age_q;
+  reg [7:0] since_resync_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,7 +47,10 @@ module rdd_rbk_chk (
       dead_q <= 1'b0;
       since_discard_q <= 8'hFF;
       window_age_q <= 8'd0;
+      since_resync_q <= 8'hFF;
     end else begin
+      if (err_resync_start && RDD_CORES == 3) since_resync_q <= 8'd1;
+      else if (since_resync_q != 8'hFF) since_resync_q <= since_resync_q + 8'd1;
       if (stc_boot_done) boot_seen_q <= 1'b1;
       if (err_uncorr | rbk_halt_timeout | rbk_restore_timeout) dead_q <= 1'b1;
       if (rbk_discard) since_discard_q <= 8'd1;
@@ -98,10 +103,14 @@ module rdd_rbk_chk (
   // Fixed schedule
   ast_discard_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rbk_discard |-> cps_wr_idle);
+  // A resynchronization whose halt wait ends before S+6 discards in S+7
   ast_discard_after_window :
-  assert property (@(posedge clk) disable iff (!rst_n) rbk_discard |-> !rbk_window && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_discard |-> !rbk_window && ($past(
       rbk_window
-  ));
+  ) || since_resync_q == 8'd7));
+  ast_resync_discard_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbk_discard && since_resync_q < 8'hFF |-> since_resync_q >= 8'd7);
   ast_inv_step :
   assert property (@(posedge clk) disable iff (!rst_n) rbk_dc_inv |-> since_discard_q == AT_INV);
   ast_read_first :
@@ -138,6 +147,7 @@ bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .clk(clk),
     .rst_n(rst_n),
     .err_rollback_start(err_rollback_start),
+    .err_resync_start(err_resync_start),
     .err_uncorr(err_uncorr),
     .ivl_target_valid(ivl_target_valid),
     .cps_wr_idle(cps_wr_idle),

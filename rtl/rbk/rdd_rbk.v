@@ -4,16 +4,21 @@
 // core's own halt acknowledge and then runs one fixed schedule (discard,
 // invalidate, restore reads turned into restore writes, live map restore and
 // replay rewind) before it resumes at the restored PC, so only the
-// acknowledge waits change its length.
+// acknowledge waits change its length. In the triple build a
+// resynchronization runs the same schedule on all three cores, starting no
+// earlier than the compare of its own close in S+6.
 module rdd_rbk (
     clk,
     rst_n,
     err_rollback_start,
+    err_resync_start,
     err_uncorr,
     stg_main_halt_ack_q,
     stg_chk_halt_ack_q,
+    stg_third_halt_ack_q,
     stg_main_restore_ack_q,
     stg_chk_restore_ack_q,
+    stg_third_restore_ack_q,
     ivl_target_valid,
     cps_wr_idle,
     cps_live_pc,
@@ -55,6 +60,12 @@ module rdd_rbk (
   input wire stg_chk_halt_ack_q;
   input wire stg_main_restore_ack_q;
   input wire stg_chk_restore_ack_q;
+  // The third core and the resynchronization exist only in the triple build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire err_resync_start;
+  input wire stg_third_halt_ack_q;
+  input wire stg_third_restore_ack_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Only the bound checker looks at the target valid bit, because rdd_err
   // never starts a rollback without a recoverable target.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,9 +124,17 @@ module rdd_rbk (
   localparam HALT_CHK_LIMIT = RDD_HALT_ACK_MAX + 4;
   localparam RESTORE_MAIN_LIMIT = RDD_RESTORE_ACK_MAX + 2;
   localparam RESTORE_CHK_LIMIT = RDD_RESTORE_ACK_MAX + 4;
+  localparam HALT_THIRD_LIMIT = RDD_HALT_ACK_MAX + 5;
+  localparam RESTORE_THIRD_LIMIT = RDD_RESTORE_ACK_MAX + 5;
+  localparam HALT_LAST_LIMIT = (RDD_CORES == 3) ? HALT_THIRD_LIMIT : HALT_CHK_LIMIT;
+  localparam RESTORE_LAST_LIMIT = (RDD_CORES == 3) ? RESTORE_THIRD_LIMIT : RESTORE_CHK_LIMIT;
   localparam TIMER_W = $clog2(
-      (HALT_CHK_LIMIT > RESTORE_CHK_LIMIT ? HALT_CHK_LIMIT : RESTORE_CHK_LIMIT) + 1
+      (HALT_LAST_LIMIT > RESTORE_LAST_LIMIT ? HALT_LAST_LIMIT : RESTORE_LAST_LIMIT) + 1
   );
+
+  // A resynchronization compares its own close in S+6, so its fixed schedule
+  // starts no earlier than that cycle
+  localparam [2:0] RESYNC_FLOOR = 3'd6;
 
   localparam integer PAIR_LAST = RDD_PAIRS - 1;
 
@@ -156,6 +175,16 @@ module rdd_rbk (
   reg rdd_rbk_restore_to_q;
   reg [RDD_XLEN-1:0] rdd_rbk_resume_pc_q;
 
+  // Terms that differ in the triple build
+  wire rdd_rbk_start;
+  wire rdd_rbk_halt_settled;
+  wire rdd_rbk_all_seen;
+  wire rdd_rbk_third_seen;
+  wire rdd_rbk_any_owed;
+  wire rdd_rbk_third_halt_late;
+  wire rdd_rbk_third_restore_late;
+  wire rdd_rbk_window_next;
+
   // Halt acknowledges
   // A core that still owes the restore acknowledge of a self-test resume may
   // show a stale halt acknowledge, so we take it only once the restore one is in.
@@ -164,25 +193,23 @@ module rdd_rbk (
   wire rdd_rbk_main_seen = rdd_rbk_main_seen_q | rdd_rbk_main_ack;
   wire rdd_rbk_chk_seen = rdd_rbk_chk_seen_q | rdd_rbk_chk_ack;
 
-  // The checker's compare of the main core lags by two cycles, so the halt
-  // wait ends two cycles after the main acknowledge at the earliest. Until then
-  // a diverged checker can still show differences that belong to the first fault.
-  wire rdd_rbk_halt_settled = rdd_rbk_chk_seen & rdd_rbk_main_seen_old_q;
-
   wire rdd_rbk_halt_wait = (rdd_rbk_state_q == ST_HALT) | (rdd_rbk_state_q == ST_TEST_HALT);
   wire rdd_rbk_halt_late = rdd_rbk_halt_wait &
       (((rdd_rbk_halt_timer_q == HALT_MAIN_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_main_seen) |
-       ((rdd_rbk_halt_timer_q == HALT_CHK_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_chk_seen));
+       ((rdd_rbk_halt_timer_q == HALT_CHK_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_chk_seen))
+      | rdd_rbk_third_halt_late;
 
   // Restore acknowledges
   wire rdd_rbk_main_owed = rdd_rbk_main_owed_q & ~stg_main_restore_ack_q;
   wire rdd_rbk_chk_owed = rdd_rbk_chk_owed_q & ~stg_chk_restore_ack_q;
   wire rdd_rbk_restore_late = (rdd_rbk_state_q != ST_DEAD) &
       (((rdd_rbk_restore_timer_q == RESTORE_MAIN_LIMIT[TIMER_W-1:0]) & rdd_rbk_main_owed) |
-       ((rdd_rbk_restore_timer_q == RESTORE_CHK_LIMIT[TIMER_W-1:0]) & rdd_rbk_chk_owed));
+       ((rdd_rbk_restore_timer_q == RESTORE_CHK_LIMIT[TIMER_W-1:0]) & rdd_rbk_chk_owed)
+      | rdd_rbk_third_restore_late);
 
   // A self-test resume gives way to a rollback started in the same cycle
-  wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~err_rollback_start & ~err_uncorr;
+  wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~rdd_rbk_start & ~err_uncorr;
+
 
   // Next state
   always @(*) begin
@@ -193,7 +220,7 @@ module rdd_rbk (
         if (stc_boot_done) rdd_rbk_state_next = ST_IDLE;
       end
       ST_IDLE: begin
-        if (err_rollback_start) rdd_rbk_state_next = ST_HALT;
+        if (rdd_rbk_start) rdd_rbk_state_next = ST_HALT;
         else if (stc_st_halt) rdd_rbk_state_next = ST_TEST_HALT;
       end
       ST_HALT: begin
@@ -204,17 +231,17 @@ module rdd_rbk (
         else rdd_rbk_step_next = rdd_rbk_step_q + 1'b1;
       end
       ST_RESUME: begin
-        if (err_rollback_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
+        if (rdd_rbk_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
         else rdd_rbk_state_next = ST_ACK_WAIT;
       end
       ST_ACK_WAIT: begin
-        if (err_rollback_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
-        else if (~rdd_rbk_main_owed & ~rdd_rbk_chk_owed) rdd_rbk_state_next = ST_IDLE;
+        if (rdd_rbk_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
+        else if (~rdd_rbk_any_owed) rdd_rbk_state_next = ST_IDLE;
       end
       ST_TEST_HALT: begin
-        if (err_rollback_start) rdd_rbk_state_next = ST_HALT;
+        if (rdd_rbk_start) rdd_rbk_state_next = ST_HALT;
         else if (~stc_st_halt & rdd_rbk_main_seen & rdd_rbk_chk_seen)
-          rdd_rbk_state_next = ST_RESUME;
+          rdd_rbk_state_next = rdd_rbk_third_seen ? ST_RESUME : ST_TEST_HALT;
       end
       default: rdd_rbk_state_next = ST_DEAD;
     endcase
@@ -239,6 +266,76 @@ module rdd_rbk (
       (rdd_rbk_state_next == ST_RESTORE) |
       (((rdd_rbk_state_next == ST_RESUME) | (rdd_rbk_state_next == ST_ACK_WAIT)) &
        ~rdd_rbk_test_next);
+
+  generate
+    if (RDD_CORES == 3) begin : g_triple
+      reg third_seen_q;
+      reg third_owed_q;
+      reg main_seen_old2_q;
+      reg resync_q;
+      reg [2:0] age_q;
+      reg settled_q;
+
+      wire third_ack = stg_third_halt_ack_q & ~third_owed_q;
+      wire third_seen = third_seen_q | third_ack;
+      wire third_owed = third_owed_q & ~stg_third_restore_ack_q;
+
+      // The vote meets the three copies at the third core, one cycle after the
+      // checker's and three after the main core's, so the halt wait ends once
+      // each acknowledge has been seen at that distance.
+      wire settled = third_seen & rdd_rbk_chk_seen_q & main_seen_old2_q;
+      wire floor_ok = ~resync_q | (age_q >= RESYNC_FLOOR);
+
+      assign rdd_rbk_start = err_rollback_start | err_resync_start;
+      assign rdd_rbk_halt_settled = settled & floor_ok;
+      assign rdd_rbk_all_seen = rdd_rbk_main_seen & rdd_rbk_chk_seen & third_seen;
+      assign rdd_rbk_third_seen = third_seen;
+      assign rdd_rbk_any_owed = rdd_rbk_main_owed | rdd_rbk_chk_owed | third_owed;
+      assign rdd_rbk_third_halt_late = rdd_rbk_halt_wait &
+          (rdd_rbk_halt_timer_q == HALT_THIRD_LIMIT[TIMER_W-1:0]) & ~third_seen;
+      assign rdd_rbk_third_restore_late = (rdd_rbk_state_q != ST_DEAD) &
+          (rdd_rbk_restore_timer_q == RESTORE_THIRD_LIMIT[TIMER_W-1:0]) & third_owed;
+
+      // The after-effect window ends with the halt wait, also when the schedule
+      // of a resynchronization still waits for its close compare
+      wire settled_now = settled_q | ((rdd_rbk_state_q == ST_HALT) & settled);
+      assign rdd_rbk_window_next = (rdd_rbk_state_next == ST_HALT) & ~settled_now;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          third_seen_q <= 1'b0;
+          third_owed_q <= 1'b0;
+          main_seen_old2_q <= 1'b0;
+          resync_q <= 1'b0;
+          age_q <= 3'd0;
+          settled_q <= 1'b0;
+        end else begin
+          third_seen_q <= rdd_rbk_seen_keep & third_seen;
+          main_seen_old2_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen_old_q;
+          if (rdd_rbk_state_next == ST_DEAD) third_owed_q <= 1'b0;
+          else if (rdd_rbk_resume_now) third_owed_q <= 1'b1;
+          else third_owed_q <= third_owed;
+
+          if (rdd_rbk_enter_halt) resync_q <= err_resync_start & ~err_rollback_start;
+          if (rdd_rbk_enter_halt) age_q <= 3'd1;
+          else if (age_q != 3'd7) age_q <= age_q + 3'd1;
+          settled_q <= (rdd_rbk_state_next == ST_HALT) & settled_now;
+        end
+      end
+    end else begin : g_dual
+      // The checker's compare of the main core lags by two cycles, so the halt
+      // wait ends two cycles after the main acknowledge at the earliest. Until then
+      // a diverged checker can still show differences that belong to the first fault.
+      assign rdd_rbk_start = err_rollback_start;
+      assign rdd_rbk_halt_settled = rdd_rbk_chk_seen & rdd_rbk_main_seen_old_q;
+      assign rdd_rbk_all_seen = rdd_rbk_main_seen & rdd_rbk_chk_seen;
+      assign rdd_rbk_third_seen = 1'b1;
+      assign rdd_rbk_any_owed = rdd_rbk_main_owed | rdd_rbk_chk_owed;
+      assign rdd_rbk_third_halt_late = 1'b0;
+      assign rdd_rbk_third_restore_late = 1'b0;
+      assign rdd_rbk_window_next = rdd_rbk_state_next == ST_HALT;
+    end
+  endgenerate
 
   // Sequencer state
   always @(posedge clk or negedge rst_n) begin
@@ -271,7 +368,7 @@ module rdd_rbk (
       // err_rollback_start raises halt in its own cycle, a self-test one cycle later
       if (rdd_rbk_enter_halt) rdd_rbk_halt_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
       else if (rdd_rbk_enter_test) rdd_rbk_halt_timer_q <= {TIMER_W{1'b0}};
-      else if (rdd_rbk_halt_timer_q != HALT_CHK_LIMIT[TIMER_W-1:0])
+      else if (rdd_rbk_halt_timer_q != HALT_LAST_LIMIT[TIMER_W-1:0])
         rdd_rbk_halt_timer_q <= rdd_rbk_halt_timer_q + 1'b1;
 
       if (rdd_rbk_state_next == ST_DEAD) begin
@@ -286,7 +383,7 @@ module rdd_rbk (
       end
 
       if (rdd_rbk_resume_now) rdd_rbk_restore_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
-      else if (rdd_rbk_restore_timer_q != RESTORE_CHK_LIMIT[TIMER_W-1:0])
+      else if (rdd_rbk_restore_timer_q != RESTORE_LAST_LIMIT[TIMER_W-1:0])
         rdd_rbk_restore_timer_q <= rdd_rbk_restore_timer_q + 1'b1;
     end
   end
@@ -321,8 +418,8 @@ module rdd_rbk (
       rdd_rbk_resume_q <= rdd_rbk_state_next == ST_RESUME;
       rdd_rbk_done_q <= rdd_rbk_done_next;
       rdd_rbk_busy_q <= rdd_rbk_rollback_next | rdd_rbk_done_next;
-      rdd_rbk_window_q <= rdd_rbk_state_next == ST_HALT;
-      rdd_rbk_halted_q <= rdd_rbk_halting_next & rdd_rbk_main_seen & rdd_rbk_chk_seen;
+      rdd_rbk_window_q <= rdd_rbk_window_next;
+      rdd_rbk_halted_q <= rdd_rbk_halting_next & rdd_rbk_all_seen;
       rdd_rbk_halt_to_q <= rdd_rbk_halt_late & ~err_uncorr;
       rdd_rbk_restore_to_q <= rdd_rbk_restore_late & ~err_uncorr;
     end
@@ -368,7 +465,7 @@ module rdd_rbk (
   assign rbk_rst_value = cps_rd_value;
 
   // Restore port
-  assign rbk_halt_req = rdd_rbk_halt_q | err_rollback_start | err_uncorr;
+  assign rbk_halt_req = rdd_rbk_halt_q | rdd_rbk_start | err_uncorr;
   assign rbk_dc_inv = rdd_rbk_dc_inv_q & ~err_uncorr;
   assign rbk_resume = rdd_rbk_resume_now;
   assign rbk_resume_pc = rdd_rbk_resume_pc_q;
