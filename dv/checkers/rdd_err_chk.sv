@@ -10,6 +10,10 @@ module rdd_err_chk (
     input wire err_rollback_start,
     input wire err_uncorr,
     input wire err_freeze,
+    input wire err_resync_start,
+    input wire [1:0] err_resync_core,
+    input wire err_mask_valid,
+    input wire [1:0] err_mask_core,
     input wire [3:0] err_fault_status,
     input wire [31:0] err_first_info,
     input wire [39:0] err_first_addr,
@@ -59,6 +63,27 @@ module rdd_err_chk (
   ast_start_status :
   assert property (@(posedge clk) disable iff (!rst_n)
       err_rollback_start |-> err_fault_status[RDD_FAULT_RECOVERED] && err_freeze);
+  // Resynchronization start and mask (triple build, always low in the dual build)
+  ast_resync_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) err_resync_start |=> !err_resync_start);
+  ast_resync_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_resync_start |-> !rbk_busy && !err_uncorr && !err_rollback_start);
+  ast_resync_trailing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_resync_start |-> err_resync_core == RDD_CORE_CHK || err_resync_core == RDD_CORE_THIRD);
+  ast_resync_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_resync_start |-> err_mask_valid && err_mask_core == err_resync_core);
+  ast_mask_core_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) err_mask_valid && $past(
+      err_mask_valid
+  ) |-> $stable(
+      err_mask_core
+  ));
+  ast_mask_only_triple :
+  assert property (@(posedge clk) disable iff (!rst_n) RDD_CORES == 3 || !err_mask_valid);
+
   ast_uncorr_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) err_uncorr |=> err_uncorr);
   ast_uncorr_freeze :
@@ -111,6 +136,10 @@ bind rdd_err rdd_err_chk u_err_chk (
     .err_rollback_start(err_rollback_start),
     .err_uncorr(err_uncorr),
     .err_freeze(err_freeze),
+    .err_resync_start(err_resync_start),
+    .err_resync_core(err_resync_core),
+    .err_mask_valid(err_mask_valid),
+    .err_mask_core(err_mask_core),
     .err_fault_status(err_fault_status),
     .err_first_info(err_first_info),
     .err_first_addr(err_first_addr),

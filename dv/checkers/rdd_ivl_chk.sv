@@ -34,7 +34,8 @@ module rdd_ivl_chk (
     track_merged_q,
     track_pend_valid_q,
     track_pend_instr_q,
-    open_tag_q
+    open_tag_q,
+    resync_close_r1
 );
 
   `include "rdd_defs.vh"
@@ -74,6 +75,7 @@ module rdd_ivl_chk (
   input wire [RDD_PENDING-1:0] track_pend_valid_q;
   input wire [RDD_PENDING-1:0] track_pend_instr_q;
   input wire [RDD_TAG_W-1:0] open_tag_q;
+  input wire resync_close_r1;
 
   localparam TW = RDD_TAG_W;
   // Largest lead of the open tag over the target's that the tag-room stall allows
@@ -126,8 +128,11 @@ module rdd_ivl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) closing |->
       !((ivl_close_r2 == RDD_CLOSE_L0) ? cont0_r2
       : (ivl_close_r2 == RDD_CLOSE_L1) ? cont1_r2 : mid_instr_q));
+  // The resynchronization close of the triple build is the one made under halt
   a_empty_not_halted :
-  assert property (@(posedge clk) disable iff (!rst_n) ivl_close_r2 == RDD_CLOSE_EMPTY |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_close_r2 == RDD_CLOSE_EMPTY && !$past(
+      resync_close_r1
+  ) |-> !$past(
       stg_main_halt || stc_st_active
   ));
   a_lane1_alone :
@@ -283,5 +288,6 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     }),
     .track_pend_valid_q(u_track.rdd_ivl_pend_valid_q),
     .track_pend_instr_q(u_track.rdd_ivl_pend_instr_q),
-    .open_tag_q(u_close.rdd_ivl_open_tag_q)
+    .open_tag_q(u_close.rdd_ivl_open_tag_q),
+    .resync_close_r1(u_close.rdd_ivl_resync_close_r1)
 );

@@ -3,10 +3,14 @@ module rdd_err (
     clk,
     rst_n,
     cmp_mismatch_q,
+    cmp_vote_q,
+    cmp_vote_core_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
     ivl_target_recoverable,
     ivl_target_tag,
     ivl_target_id,
@@ -16,6 +20,7 @@ module rdd_err (
     ivl_head_id,
     ivl_head_advance,
     ivl_discarded,
+    ivl_resync_rollback,
     ivl_victim_evt,
     ivl_close_evt,
     rbk_discard,
@@ -25,6 +30,7 @@ module rdd_err (
     rbk_halt_timeout,
     rbk_restore_timeout,
     rbk_done,
+    rbk_resume,
     cps_rd_valid,
     cps_rd_pair,
     cps_rd_sbe,
@@ -41,6 +47,10 @@ module rdd_err (
     err_rollback_start,
     err_uncorr,
     err_freeze,
+    err_resync_start,
+    err_resync_core,
+    err_mask_valid,
+    err_mask_core,
     err_fault_status,
     err_first_info,
     err_first_addr,
@@ -53,6 +63,7 @@ module rdd_err (
     err_cnt_wrerr,
     err_cnt_victim,
     err_cnt_close,
+    err_cnt_resync,
     fault_recovered,
     fault_uncorr,
     fault_latent,
@@ -64,10 +75,14 @@ module rdd_err (
   input wire clk;
   input wire rst_n;
   input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire [1:0] cmp_vote_q;
+  input wire [RDD_CORE_W-1:0] cmp_vote_core_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
   input wire ivl_target_recoverable;
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
@@ -77,6 +92,7 @@ module rdd_err (
   input wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
   input wire ivl_head_advance;
   input wire ivl_discarded;
+  input wire ivl_resync_rollback;
   input wire ivl_victim_evt;
   input wire ivl_close_evt;
   input wire rbk_discard;
@@ -91,6 +107,7 @@ module rdd_err (
   input wire rbk_halt_timeout;
   input wire rbk_restore_timeout;
   input wire rbk_done;
+  input wire rbk_resume;
   input wire cps_rd_valid;
   input wire [RDD_PAIR_W-1:0] cps_rd_pair;
   input wire [1:0] cps_rd_sbe;
@@ -107,6 +124,10 @@ module rdd_err (
   output wire err_rollback_start;
   output wire err_uncorr;
   output wire err_freeze;
+  output wire err_resync_start;
+  output wire [RDD_CORE_W-1:0] err_resync_core;
+  output wire err_mask_valid;
+  output wire [RDD_CORE_W-1:0] err_mask_core;
   output wire [3:0] err_fault_status;
   output wire [31:0] err_first_info;
   output wire [RDD_PADDR_W-1:0] err_first_addr;
@@ -119,6 +140,7 @@ module rdd_err (
   output wire [31:0] err_cnt_wrerr;
   output wire [31:0] err_cnt_victim;
   output wire [31:0] err_cnt_close;
+  output wire [31:0] err_cnt_resync;
   output wire [1:0] fault_recovered;
   output wire [1:0] fault_uncorr;
   output wire [1:0] fault_latent;
@@ -129,6 +151,8 @@ module rdd_err (
   wire rdd_err_evt_first_q;
   wire [31:0] rdd_err_evt_info_q;
   wire [RDD_PADDR_W-1:0] rdd_err_evt_addr_q;
+  wire [1:0] rdd_err_inc_rollback;
+  wire rdd_err_inc_resync_q;
   wire rdd_err_inc_mismatch_q;
   wire rdd_err_inc_after_q;
   wire [1:0] rdd_err_inc_latent_q;
@@ -138,10 +162,14 @@ module rdd_err (
       .clk(clk),
       .rst_n(rst_n),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_target_recoverable(ivl_target_recoverable),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
@@ -151,12 +179,14 @@ module rdd_err (
       .ivl_head_id(ivl_head_id),
       .ivl_head_advance(ivl_head_advance),
       .ivl_discarded(ivl_discarded),
+      .ivl_resync_rollback(ivl_resync_rollback),
       .rbk_discard(rbk_discard),
       .rbk_busy(rbk_busy),
       .rbk_window(rbk_window),
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
       .rbk_done(rbk_done),
+      .rbk_resume(rbk_resume),
       .cps_rd_valid(cps_rd_valid),
       .cps_rd_pair(cps_rd_pair),
       .cps_rd_sbe(cps_rd_sbe),
@@ -171,11 +201,17 @@ module rdd_err (
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .err_freeze(err_freeze),
+      .err_resync_start(err_resync_start),
+      .err_resync_core(err_resync_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .rdd_err_set(rdd_err_set),
       .rdd_err_evt_valid_q(rdd_err_evt_valid_q),
       .rdd_err_evt_first_q(rdd_err_evt_first_q),
       .rdd_err_evt_info_q(rdd_err_evt_info_q),
       .rdd_err_evt_addr_q(rdd_err_evt_addr_q),
+      .rdd_err_inc_rollback(rdd_err_inc_rollback),
+      .rdd_err_inc_resync_q(rdd_err_inc_resync_q),
       .rdd_err_inc_mismatch_q(rdd_err_inc_mismatch_q),
       .rdd_err_inc_after_q(rdd_err_inc_after_q),
       .rdd_err_inc_latent_q(rdd_err_inc_latent_q),
@@ -189,7 +225,8 @@ module rdd_err (
       .rdd_err_evt_first_q(rdd_err_evt_first_q),
       .rdd_err_evt_info_q(rdd_err_evt_info_q),
       .rdd_err_evt_addr_q(rdd_err_evt_addr_q),
-      .rdd_err_inc_rollback(err_rollback_start),
+      .rdd_err_inc_rollback(rdd_err_inc_rollback),
+      .rdd_err_inc_resync_q(rdd_err_inc_resync_q),
       .rdd_err_inc_mismatch_q(rdd_err_inc_mismatch_q),
       .rdd_err_inc_after_q(rdd_err_inc_after_q),
       .rdd_err_inc_latent_q(rdd_err_inc_latent_q),
@@ -206,7 +243,8 @@ module rdd_err (
       .err_cnt_latent(err_cnt_latent),
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
-      .err_cnt_close(err_cnt_close)
+      .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(err_cnt_resync)
   );
 
   rdd_err_fault u_fault (

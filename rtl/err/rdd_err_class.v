@@ -8,15 +8,21 @@
 // the sticky uncorrectable flag and the status set vector all take effect in
 // T+3.
 // The winning event of the cycle and the counter increments are registered here
-// and written into records and counters one cycle later.
+// and written into records and counters one cycle later. In the triple build a
+// trailing core outvoted alone starts a resynchronization instead of a rollback,
+// and we mask that core from the start until the main core's resume.
 module rdd_err_class (
     clk,
     rst_n,
     cmp_mismatch_q,
+    cmp_vote_q,
+    cmp_vote_core_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
     ivl_target_recoverable,
     ivl_target_tag,
     ivl_target_id,
@@ -26,12 +32,14 @@ module rdd_err_class (
     ivl_head_id,
     ivl_head_advance,
     ivl_discarded,
+    ivl_resync_rollback,
     rbk_discard,
     rbk_busy,
     rbk_window,
     rbk_halt_timeout,
     rbk_restore_timeout,
     rbk_done,
+    rbk_resume,
     cps_rd_valid,
     cps_rd_pair,
     cps_rd_sbe,
@@ -46,11 +54,17 @@ module rdd_err_class (
     err_rollback_start,
     err_uncorr,
     err_freeze,
+    err_resync_start,
+    err_resync_core,
+    err_mask_valid,
+    err_mask_core,
     rdd_err_set,
     rdd_err_evt_valid_q,
     rdd_err_evt_first_q,
     rdd_err_evt_info_q,
     rdd_err_evt_addr_q,
+    rdd_err_inc_rollback,
+    rdd_err_inc_resync_q,
     rdd_err_inc_mismatch_q,
     rdd_err_inc_after_q,
     rdd_err_inc_latent_q,
@@ -62,10 +76,19 @@ module rdd_err_class (
   input wire clk;
   input wire rst_n;
   input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  // The vote inputs and the resynchronization's events carry nothing in the dual build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] cmp_vote_q;
+  input wire [RDD_CORE_W-1:0] cmp_vote_core_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire ivl_target_recoverable;
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire [RDD_TARGET_ID_W-1:0] ivl_target_id;
@@ -75,12 +98,18 @@ module rdd_err_class (
   input wire [RDD_TARGET_ID_W-1:0] ivl_head_id;
   input wire ivl_head_advance;
   input wire ivl_discarded;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ivl_resync_rollback;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire rbk_discard;
   input wire rbk_busy;
   input wire rbk_window;
   input wire rbk_halt_timeout;
   input wire rbk_restore_timeout;
   input wire rbk_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rbk_resume;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire cps_rd_valid;
   input wire [RDD_PAIR_W-1:0] cps_rd_pair;
   input wire [1:0] cps_rd_sbe;
@@ -95,11 +124,17 @@ module rdd_err_class (
   output wire err_rollback_start;
   output wire err_uncorr;
   output wire err_freeze;
+  output wire err_resync_start;
+  output wire [RDD_CORE_W-1:0] err_resync_core;
+  output wire err_mask_valid;
+  output wire [RDD_CORE_W-1:0] err_mask_core;
   output wire [3:0] rdd_err_set;
   output reg rdd_err_evt_valid_q;
   output reg rdd_err_evt_first_q;
   output reg [31:0] rdd_err_evt_info_q;
   output reg [RDD_PADDR_W-1:0] rdd_err_evt_addr_q;
+  output wire [1:0] rdd_err_inc_rollback;
+  output wire rdd_err_inc_resync_q;
   output reg rdd_err_inc_mismatch_q;
   output reg rdd_err_inc_after_q;
   output reg [1:0] rdd_err_inc_latent_q;
@@ -115,9 +150,17 @@ module rdd_err_class (
   reg rdd_err_esc_open_q;
   reg rdd_err_esc_hit_q;
 
+  // Terms of the triple build, constant in the dual build
+  wire rdd_err_sig_hit;
+  wire rdd_err_trail;
+  wire [RDD_CORE_W-1:0] rdd_err_vote_field;
+  wire rdd_err_resync_begin_q;
+  wire rdd_err_first_diff;
+  wire rdd_err_resync_evt;
+  wire rdd_err_conv_evt;
+
   // Compare detections, ignored while self-test drives them
   wire rdd_err_cmp_hit = |cmp_mismatch_q;
-  wire rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
   wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~stc_st_active;
 
   // Match of the oldest pending interval, taken under the same terms as in
@@ -150,8 +193,8 @@ module rdd_err_class (
   // Mismatch class
   // Our own start pulse stands in for rbk_busy and rbk_window in the one cycle
   // before rdd_rbk has registered them.
-  wire rdd_err_in_window = rbk_window | rdd_err_start_q;
-  wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q;
+  wire rdd_err_in_window = rbk_window | rdd_err_start_q | rdd_err_resync_begin_q;
+  wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q | rdd_err_resync_begin_q;
   // A match in this cycle is applied before the mismatch, so a target that
   // advances now is a new one for the repeat rule.
   wire rdd_err_same_target = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
@@ -159,16 +202,25 @@ module rdd_err_class (
   wire rdd_err_esc_fresh = cfg_esc_count == 8'd1;
   wire rdd_err_escalate = rdd_err_esc_open_q ? rdd_err_esc_hit_q : rdd_err_esc_fresh;
 
-  wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window;
+  wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window
+      & ~rdd_err_first_diff;
   wire rdd_err_mm_rec = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
-      rdd_err_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
-  wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec;
+      ~rdd_err_trail & rdd_err_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
+  wire rdd_err_mm_resync = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
+      rdd_err_trail & rdd_err_target_recoverable & ~rdd_err_escalate;
+  wire rdd_err_mm_conv = rdd_err_first_diff & rdd_err_target_recoverable & ~rdd_err_repeat &
+      ~rdd_err_escalate;
+  wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec &
+      ~rdd_err_mm_resync & ~rdd_err_mm_conv;
 
+  // A resynchronization restores the majority's own state, so the repeat rule
+  // leaves it alone. The first difference of one is a rollback and takes it.
   reg [4:0] rdd_err_unc_src;
   always @(*) begin
-    if (rdd_err_uncorr_q | rdd_err_in_rollback) rdd_err_unc_src = rdd_err_det_src;
+    if (rdd_err_uncorr_q | (rdd_err_in_rollback & ~rdd_err_first_diff))
+      rdd_err_unc_src = rdd_err_det_src;
     else if (~rdd_err_target_recoverable) rdd_err_unc_src = RDD_SRC_NO_TARGET;
-    else if (rdd_err_repeat) rdd_err_unc_src = RDD_SRC_REPEAT;
+    else if (rdd_err_repeat & ~rdd_err_trail) rdd_err_unc_src = RDD_SRC_REPEAT;
     else rdd_err_unc_src = RDD_SRC_ESCALATE;
   end
 
@@ -180,11 +232,120 @@ module rdd_err_class (
   wire rdd_err_unc_evt = rdd_err_mm_unc | rdd_err_other_unc;
   wire rdd_err_rec_evt = rdd_err_mm_rec & ~rdd_err_other_unc;
   wire rdd_err_latent_evt = rdd_err_sbe | stc_st_miss;
+  wire rdd_err_recovered = rdd_err_rec_evt | rdd_err_resync_evt | rdd_err_conv_evt;
+  wire rdd_err_rollback_evt = rdd_err_rec_evt | rdd_err_conv_evt;
 
-  assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_rec_evt;
+  assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_recovered;
   assign rdd_err_set[RDD_FAULT_UNCORR] = rdd_err_unc_evt;
   assign rdd_err_set[RDD_FAULT_LATENT] = rdd_err_latent_evt;
   assign rdd_err_set[RDD_FAULT_WRERR] = vsb_wr_err_valid;
+
+  // Triple build: vote outcome, resynchronization and the masked core
+  generate
+    if (RDD_CORES == 3) begin : g_triple
+      reg [1:0] vote;
+      reg [RDD_CORE_W-1:0] vote_core;
+      reg begin_q;
+      reg [RDD_CORE_W-1:0] core_q;
+      reg run_q;
+      reg conv_q;
+      reg [2:0] age_q;
+      reg mask_q;
+      reg [RDD_CORE_W-1:0] mask_core_q;
+      reg resume_q;
+      reg inc_resync_q;
+      reg inc_conv_q;
+      reg inc_cont_q;
+
+      // The signature vote joins the output vote as one more group
+      wire sig_event = sig_cmp_valid & ~sig_cmp_test & (sig_cmp_vote != RDD_VOTE_EQUAL);
+      always @(*) begin
+        if (~sig_event) begin
+          vote = cmp_vote_q;
+          vote_core = cmp_vote_core_q;
+        end else if (cmp_vote_q == RDD_VOTE_EQUAL) begin
+          vote = sig_cmp_vote;
+          vote_core = sig_cmp_vote_core;
+        end else if ((cmp_vote_q == sig_cmp_vote) & ((cmp_vote_q != RDD_VOTE_TRAIL)
+            | (cmp_vote_core_q == sig_cmp_vote_core))) begin
+          vote = cmp_vote_q;
+          vote_core = cmp_vote_core_q;
+        end else begin
+          vote = RDD_VOTE_SPLIT;
+          vote_core = RDD_CORE_MAIN;
+        end
+      end
+
+      assign rdd_err_sig_hit = sig_event;
+      assign rdd_err_trail = vote == RDD_VOTE_TRAIL;
+      assign rdd_err_vote_field = (vote == RDD_VOTE_TRAIL) ? vote_core
+          : (vote == RDD_VOTE_SPLIT) ? 2'd3 : 2'd0;
+
+      // The first difference between the two voting cores makes the sequence a
+      // rollback. An output difference counts until the halt wait ends, a
+      // signature compare up to S+6, because its interval retired before the halt.
+      wire running = begin_q | run_q;
+      wire sig_open = begin_q | (run_q & (age_q <= 3'd6));
+      assign rdd_err_resync_begin_q = begin_q;
+      assign rdd_err_first_diff = rdd_err_mismatch & ~rdd_err_uncorr_q & running & ~conv_q &
+          (rdd_err_in_window | (sig_event & sig_open));
+      assign rdd_err_resync_evt = rdd_err_mm_resync & ~rdd_err_other_unc;
+      assign rdd_err_conv_evt = rdd_err_mm_conv & ~rdd_err_other_unc;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          begin_q <= 1'b0;
+          core_q <= RDD_CORE_MAIN;
+          run_q <= 1'b0;
+          conv_q <= 1'b0;
+          age_q <= 3'd0;
+          mask_q <= 1'b0;
+          mask_core_q <= RDD_CORE_MAIN;
+          resume_q <= 1'b0;
+          inc_resync_q <= 1'b0;
+          inc_conv_q <= 1'b0;
+          inc_cont_q <= 1'b0;
+        end else begin
+          begin_q <= rdd_err_resync_evt;
+          if (rdd_err_resync_evt) core_q <= vote_core;
+          run_q  <= begin_q | (run_q & ~rbk_done);
+          conv_q <= running & ~rbk_done & (conv_q | rdd_err_conv_evt);
+          if (begin_q) age_q <= 3'd1;
+          else if (run_q & (age_q != 3'd7)) age_q <= age_q + 3'd1;
+
+          // masked from the start up to the main core's resume at its port
+          resume_q <= rbk_resume;
+          mask_q   <= rdd_err_resync_evt | (mask_q & ~resume_q);
+          if (rdd_err_resync_evt) mask_core_q <= vote_core;
+
+          inc_resync_q <= rdd_err_resync_evt;
+          inc_conv_q   <= rdd_err_conv_evt;
+          inc_cont_q   <= ivl_resync_rollback & ~rdd_err_uncorr_q;
+        end
+      end
+
+      assign err_resync_start = begin_q;
+      assign err_resync_core = core_q;
+      assign err_mask_valid = mask_q;
+      assign err_mask_core = mask_core_q;
+      assign rdd_err_inc_resync_q = inc_resync_q;
+      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q} + {1'b0, inc_conv_q} + {1'b0, inc_cont_q};
+    end else begin : g_dual
+      assign rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
+      assign rdd_err_trail = 1'b0;
+      assign rdd_err_vote_field = {RDD_CORE_W{1'b0}};
+      assign rdd_err_resync_begin_q = 1'b0;
+      assign rdd_err_first_diff = 1'b0;
+      assign rdd_err_resync_evt = 1'b0;
+      assign rdd_err_conv_evt = 1'b0;
+      assign err_resync_start = 1'b0;
+      assign err_resync_core = RDD_CORE_MAIN;
+      assign err_mask_valid = 1'b0;
+      assign err_mask_core = RDD_CORE_MAIN;
+      assign rdd_err_inc_resync_q = 1'b0;
+      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q};
+    end
+  endgenerate
 
   // Entry of a SECDED error, lane 0 first
   wire rdd_err_ecc_lane = rdd_err_dbe ? ~cps_rd_dbe[0] : ~cps_rd_sbe[0];
@@ -218,7 +379,7 @@ module rdd_err_class (
       rdd_err_evt_addr = rdd_err_ecc_addr;
     end else if (rpl_mismatch) begin
       rdd_err_evt_src = RDD_SRC_REPLAY;
-    end else if (rdd_err_mm_rec) begin
+    end else if (rdd_err_mm_rec | rdd_err_mm_resync | rdd_err_mm_conv) begin
       rdd_err_evt_class = RDD_CLS_RECOVERED;
       rdd_err_evt_tag   = rdd_err_det_tag;
     end else if (rdd_err_mm_after) begin
@@ -248,8 +409,12 @@ module rdd_err_class (
     rdd_err_evt_tag4[RDD_TAG_W-1:0] = rdd_err_evt_tag;
   end
 
+  // Vote events name the core in bits 25:24, every other record leaves them 0
+  wire rdd_err_evt_vote = rdd_err_mm_unc | (~rdd_err_other_unc & rdd_err_mismatch);
+  wire [RDD_CORE_W-1:0] rdd_err_evt_core = rdd_err_evt_vote ? rdd_err_vote_field
+      : {RDD_CORE_W{1'b0}};
   wire [31:0] rdd_err_evt_info = {
-    12'd0, rdd_err_evt_tag4, 3'd0, rdd_err_evt_src, 4'd0, rdd_err_evt_class
+    6'd0, rdd_err_evt_core, 4'd0, rdd_err_evt_tag4, 3'd0, rdd_err_evt_src, 4'd0, rdd_err_evt_class
   };
 
   // Classification state
@@ -263,11 +428,11 @@ module rdd_err_class (
     end else begin
       rdd_err_start_q <= rdd_err_rec_evt;
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
-      rdd_err_freeze_q <= rdd_err_rec_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
+      rdd_err_freeze_q <= rdd_err_rollback_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
           (rdd_err_freeze_q & ~rbk_done);
       // The target id wraps, so we forget the last target as soon as it
       // advances. A later wrap back to the same id is then a new target.
-      if (rdd_err_rec_evt) begin
+      if (rdd_err_rollback_evt) begin
         rdd_err_last_valid_q <= 1'b1;
         rdd_err_last_id_q <= rdd_err_target_id;
       end else if (~rdd_err_same_target | rdd_err_advance) begin
@@ -281,7 +446,7 @@ module rdd_err_class (
   // cfg_esc_window - 1 cycles after it. Whether the next rollback would reach
   // the count is worked out a cycle ahead from the next count, so a change of
   // cfg_esc_count takes effect one cycle late.
-  wire [7:0] rdd_err_esc_count_next = ~rdd_err_rec_evt ? rdd_err_esc_count_q :
+  wire [7:0] rdd_err_esc_count_next = ~rdd_err_recovered ? rdd_err_esc_count_q :
       ~rdd_err_esc_open_q ? 8'd1 :
       (&rdd_err_esc_count_q) ? rdd_err_esc_count_q : rdd_err_esc_count_q + 8'd1;
   wire [8:0] rdd_err_esc_reach = {1'b0, rdd_err_esc_count_next} + 9'd1;
@@ -294,7 +459,7 @@ module rdd_err_class (
       rdd_err_esc_hit_q   <= 1'b0;
     end else begin
       rdd_err_esc_count_q <= rdd_err_esc_count_next;
-      if (rdd_err_rec_evt & ~rdd_err_esc_open_q) begin
+      if (rdd_err_recovered & ~rdd_err_esc_open_q) begin
         rdd_err_esc_timer_q <= (cfg_esc_window == 32'd0) ? 32'd0 : cfg_esc_window - 32'd1;
         rdd_err_esc_open_q  <= cfg_esc_window > 32'd1;
       end else begin

@@ -7,6 +7,7 @@ module rdd_err_log (
     rdd_err_evt_info_q,
     rdd_err_evt_addr_q,
     rdd_err_inc_rollback,
+    rdd_err_inc_resync_q,
     rdd_err_inc_mismatch_q,
     rdd_err_inc_after_q,
     rdd_err_inc_latent_q,
@@ -23,7 +24,8 @@ module rdd_err_log (
     err_cnt_latent,
     err_cnt_wrerr,
     err_cnt_victim,
-    err_cnt_close
+    err_cnt_close,
+    err_cnt_resync
 );
 
   `include "rdd_defs.vh"
@@ -34,7 +36,11 @@ module rdd_err_log (
   input wire rdd_err_evt_first_q;
   input wire [31:0] rdd_err_evt_info_q;
   input wire [RDD_PADDR_W-1:0] rdd_err_evt_addr_q;
-  input wire rdd_err_inc_rollback;
+  input wire [1:0] rdd_err_inc_rollback;
+  // Resynchronizations exist only in the triple build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire rdd_err_inc_resync_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire rdd_err_inc_mismatch_q;
   input wire rdd_err_inc_after_q;
   input wire [1:0] rdd_err_inc_latent_q;
@@ -52,6 +58,7 @@ module rdd_err_log (
   output reg [31:0] err_cnt_wrerr;
   output reg [31:0] err_cnt_victim;
   output reg [31:0] err_cnt_close;
+  output wire [31:0] err_cnt_resync;
 
   localparam [31:0] CNT_MAX = 32'hFFFF_FFFF;
 
@@ -103,7 +110,7 @@ module rdd_err_log (
     end
   end
 
-  wire [31:0] rdd_err_rollback_next = bump(err_cnt_rollback, {1'b0, rdd_err_inc_rollback});
+  wire [31:0] rdd_err_rollback_next = bump(err_cnt_rollback, rdd_err_inc_rollback);
   wire [31:0] rdd_err_mismatch_next = bump(err_cnt_mismatch, {1'b0, rdd_err_inc_mismatch_q});
   wire [31:0] rdd_err_after_next = bump(err_cnt_after, {1'b0, rdd_err_inc_after_q});
   wire [31:0] rdd_err_latent_next = bump(err_cnt_latent, rdd_err_inc_latent_q);
@@ -130,5 +137,18 @@ module rdd_err_log (
       err_cnt_close <= rdd_err_close_next;
     end
   end
+
+  generate
+    if (RDD_CORES == 3) begin : g_resync
+      reg [31:0] count_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) count_q <= 32'd0;
+        else count_q <= bump(count_q, {1'b0, rdd_err_inc_resync_q});
+      end
+      assign err_cnt_resync = count_q;
+    end else begin : g_no_resync
+      assign err_cnt_resync = 32'd0;
+    end
+  endgenerate
 
 endmodule

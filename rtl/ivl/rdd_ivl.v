@@ -24,6 +24,7 @@ module rdd_ivl (
     err_freeze,
     rbk_discard,
     rbk_done,
+    err_resync_start,
     stc_st_active,
     ivl_close_r2,
     ivl_close_tag_r2,
@@ -50,6 +51,7 @@ module rdd_ivl (
     ivl_special_ok,
     ivl_victim_evt,
     ivl_close_evt,
+    ivl_resync_rollback,
     ivl_tag_room
 );
 
@@ -79,6 +81,7 @@ module rdd_ivl (
   input wire err_freeze;
   input wire rbk_discard;
   input wire stc_st_active;
+  input wire err_resync_start;
   output wire [1:0] ivl_close_r2;
   output wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
   output wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
@@ -104,6 +107,7 @@ module rdd_ivl (
   output wire ivl_special_ok;
   output wire ivl_victim_evt;
   output wire ivl_close_evt;
+  output wire ivl_resync_rollback;
   output wire ivl_tag_room;
 
   wire rdd_ivl_close_valid_r1;
@@ -130,6 +134,7 @@ module rdd_ivl (
       .stg_main_halt(stg_main_halt),
       .stg_read_held(stg_read_held),
       .rbk_discard(rbk_discard),
+      .err_resync_start(err_resync_start),
       .ivl_target_tag(ivl_target_tag),
       .track_quiet(rdd_ivl_quiet),
       .track_pend_empty(rdd_ivl_pend_empty),
@@ -148,7 +153,8 @@ module rdd_ivl (
       .ivl_alloc_r2(ivl_alloc_r2),
       .ivl_entry_r2(ivl_entry_r2),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .ivl_resync_rollback(ivl_resync_rollback)
   );
 
   rdd_ivl_track u_track (

@@ -3,7 +3,8 @@
 // the close position of the cycle, the slot needs of each lane and the tags.
 // A cycle without records can still close (RDD_CLOSE_EMPTY) after the last
 // record of an instruction, when a held read, an idle stretch or a slot stall
-// would otherwise never see another close.
+// would otherwise never see another close. In the triple build the start of a
+// resynchronization makes one more such close, under halt.
 module rdd_ivl_close (
     clk,
     rst_n,
@@ -16,6 +17,7 @@ module rdd_ivl_close (
     stg_main_halt,
     stg_read_held,
     rbk_discard,
+    err_resync_start,
     ivl_target_tag,
     track_quiet,
     track_pend_empty,
@@ -34,7 +36,8 @@ module rdd_ivl_close (
     ivl_alloc_r2,
     ivl_entry_r2,
     ivl_lane_tag_r2,
-    ivl_close_evt
+    ivl_close_evt,
+    ivl_resync_rollback
 );
 
   `include "rdd_defs.vh"
@@ -58,6 +61,10 @@ module rdd_ivl_close (
   input wire stg_main_halt;
   input wire stg_read_held;
   input wire rbk_discard;
+  // Only the triple build resynchronizes
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire err_resync_start;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire track_quiet;
   input wire track_pend_empty;
@@ -77,6 +84,7 @@ module rdd_ivl_close (
   output reg [2*RDD_ENTRY_W-1:0] ivl_entry_r2;
   output reg [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
   output reg ivl_close_evt;
+  output wire ivl_resync_rollback;
 
   // Open interval state
   reg [CNT_W-1:0] rdd_ivl_cnt_q;
@@ -162,9 +170,49 @@ module rdd_ivl_close (
   // No unmarked close falls between the records of one instruction. Waiting is
   // safe because the last record still retires: a slot or tag-room stall cannot
   // last while nothing is pending, and a buffer stall ends as released stores drain.
+  wire rdd_ivl_resync_block;
+  wire rdd_ivl_resync_close_r1;
   wire rdd_ivl_close_empty_r1 = ~rbk_discard & ~rdd_ivl_valid0_r1 & ~rdd_ivl_valid1_r1
       & ~track_quiet & ~stg_main_halt & rdd_ivl_merged_rec_r1 & ~rdd_ivl_mid_instr_q
-      & (rdd_ivl_held_close_r1 | rdd_ivl_idle_close_r1 | rdd_ivl_stall_close_r1);
+      & (rdd_ivl_held_close_r1 | rdd_ivl_idle_close_r1 | rdd_ivl_stall_close_r1)
+      & ~rdd_ivl_resync_block
+      | rdd_ivl_resync_close_r1;
+
+  // Resynchronization close of the triple build. The start S is registered in
+  // rdd_err, main retirement stops in S+1, so in S+2 the r1 record of main cycle
+  // S+1 is empty and we close after the main core's last record, whatever the
+  // halt, unless that record is continued or nothing retired since the last close.
+  generate
+    if (RDD_CORES == 3) begin : g_resync
+      reg start_r1;
+      reg start_r2;
+      reg fallback_q;
+      wire newest_cont = rdd_ivl_valid1_r1 ? rdd_ivl_cont1_r1 : rdd_ivl_valid0_r1 ? rdd_ivl_cont0_r1
+          : rdd_ivl_mid_instr_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          start_r1   <= 1'b0;
+          start_r2   <= 1'b0;
+          fallback_q <= 1'b0;
+        end else begin
+          start_r1   <= err_resync_start;
+          start_r2   <= start_r1;
+          fallback_q <= start_r1 & ~rbk_discard & newest_cont;
+        end
+      end
+
+      // Unmarked closes wait from main cycle S-1 on, as after a rollback start
+      assign rdd_ivl_resync_block = err_resync_start;
+      assign rdd_ivl_resync_close_r1 = start_r2 & ~rbk_discard & ~rdd_ivl_valid0_r1
+          & ~rdd_ivl_valid1_r1 & rdd_ivl_merged_rec_r1 & ~rdd_ivl_mid_instr_q;
+      assign ivl_resync_rollback = fallback_q;
+    end else begin : g_no_resync
+      assign rdd_ivl_resync_block = 1'b0;
+      assign rdd_ivl_resync_close_r1 = 1'b0;
+      assign ivl_resync_rollback = 1'b0;
+    end
+  endgenerate
 
   assign close_valid_r1 = rdd_ivl_close_l0_r1 | rdd_ivl_close_l1_r1 | rdd_ivl_close_empty_r1;
   assign close_tag_r1 = rdd_ivl_open_tag_q;

@@ -526,6 +526,23 @@ module rdd_top (
   wire [31:0] err_cnt_wrerr;
   wire [31:0] err_cnt_victim;
   wire [31:0] err_cnt_close;
+  wire ivl_resync_rollback;
+  wire err_resync_start;
+
+  // Triple-build signals of rdd_err and rdd_rbk. In the dual build the vote
+  // inputs stay equal, the third core's acknowledges low and the mask unused.
+  wire [1:0] cmp_vote_q = RDD_VOTE_EQUAL;
+  wire [RDD_CORE_W-1:0] cmp_vote_core_q = RDD_CORE_MAIN;
+  wire [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
+  wire [RDD_CORE_W-1:0] sig_cmp_vote_core = RDD_CORE_MAIN;
+  wire stg_third_halt_ack_q = 1'b0;
+  wire stg_third_restore_ack_q = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDD_CORE_W-1:0] err_resync_core;
+  wire err_mask_valid;
+  wire [RDD_CORE_W-1:0] err_mask_core;
+  wire [31:0] err_cnt_resync;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Self-test and configuration
   wire [10:0] cfg_ivl_len;
@@ -819,6 +836,7 @@ module rdd_top (
       .rbk_discard(rbk_discard),
       .rbk_done(rbk_done),
       .stc_st_active(stc_st_active),
+      .err_resync_start(err_resync_start),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
@@ -844,6 +862,7 @@ module rdd_top (
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
+      .ivl_resync_rollback(ivl_resync_rollback),
       .ivl_tag_room(ivl_tag_room)
   );
 
@@ -949,14 +968,14 @@ module rdd_top (
       .clk(clk),
       .rst_n(rst_sync_n),
       .err_rollback_start(err_rollback_start),
-      .err_resync_start(1'b0),
+      .err_resync_start(err_resync_start),
       .err_uncorr(err_uncorr),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
-      .stg_third_halt_ack_q(1'b0),
+      .stg_third_halt_ack_q(stg_third_halt_ack_q),
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
-      .stg_third_restore_ack_q(1'b0),
+      .stg_third_restore_ack_q(stg_third_restore_ack_q),
       .ivl_target_valid(ivl_target_valid),
       .cps_wr_idle(cps_wr_idle),
       .cps_live_pc(cps_live_pc),
@@ -992,10 +1011,14 @@ module rdd_top (
       .clk(clk),
       .rst_n(rst_sync_n),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag(sig_cmp_tag),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_target_recoverable(ivl_target_recoverable),
       .ivl_target_tag(ivl_target_tag),
       .ivl_target_id(ivl_target_id),
@@ -1005,6 +1028,7 @@ module rdd_top (
       .ivl_head_id(ivl_head_id),
       .ivl_head_advance(ivl_head_advance),
       .ivl_discarded(ivl_discarded),
+      .ivl_resync_rollback(ivl_resync_rollback),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .rbk_discard(rbk_discard),
@@ -1014,6 +1038,7 @@ module rdd_top (
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
       .rbk_done(rbk_done),
+      .rbk_resume(rbk_resume),
       .cps_rd_valid(cps_rd_valid),
       .cps_rd_pair(cps_rd_pair),
       .cps_rd_sbe(cps_rd_sbe),
@@ -1030,6 +1055,10 @@ module rdd_top (
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .err_freeze(err_freeze),
+      .err_resync_start(err_resync_start),
+      .err_resync_core(err_resync_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
       .err_first_addr(err_first_addr),
@@ -1042,6 +1071,7 @@ module rdd_top (
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(err_cnt_resync),
       .fault_recovered(fault_recovered),
       .fault_uncorr(fault_uncorr),
       .fault_latent(fault_latent),
