@@ -330,6 +330,23 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        self-test is never active while a rollback runs, and without the second
        mismatch it runs and passes after the rollback's resume. At least one
        offset must start the rollback while the halted pair waits for the test
+   * - ``unit/resync``
+     - triple build: ``rdd_ivl``, ``rdd_err`` and ``rdd_rbk`` with models of
+       three staggered restore ports, the pool reads and the signature
+       compares of each close. A checker and a third core outvoted on an
+       output with prompt, late and already seen halt acknowledges, a
+       continued record on the main port in S, a no-majority signature of a
+       pending interval in S+2, a difference after the halt wait, the main
+       core outvoted, no majority, an outvote without target, two trailing
+       cores outvoted in one cycle, and two outvotes with ``ESC_COUNT`` 2
+     - resynchronization start in T+3 naming the core, the mask from S to
+       the main resume, the close in S+2 and the target on it, 62 cycles
+       counted as the interface says (resume in S+62 when the acknowledges
+       were already in), the continued case as a rollback counted in S+4,
+       the first difference recorded with core 3 and counted as a rollback
+       with an after-effect behind it, uncorrectable after the wait, a
+       rollback for the main core outvoted, no majority or two trailing
+       cores, source 18 without a target and source 16 on the second outvote
    * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
      - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
        8 to 39 retirement cycles that each retire a fence and the next

@@ -1,0 +1,10 @@
++define+RDD_TRIPLE
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/ivl/files.f
+-f rtl/err/files.f
+-f rtl/rbk/files.f
+dv/checkers/rdd_ivl_chk.sv
+dv/checkers/rdd_err_chk.sv
+dv/checkers/rdd_rbk_chk.sv
+dv/unit/resync/tb_resync.sv
