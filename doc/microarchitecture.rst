@@ -72,6 +72,67 @@ checkpoint's bit settles two cycles after its close counts, and the compare of
 that interval comes three cycles after, so the copy is current whenever a match
 can use it (``a_head_complete_at_match``).
 
+Resynchronization in the triple build
+-------------------------------------
+
+In the triple build ``rdd_err`` combines the cycle's output vote
+(``cmp_vote_q``, ``cmp_vote_core_q``) with the signature vote
+(``sig_cmp_vote``, ``sig_cmp_vote_core``) as one more group. Equal outcomes
+drop out, two outcomes that name the same trailing core, or both the main
+core, stay, and anything else is no majority. A trailing core outvoted alone,
+with a recoverable target and no recovery running, starts a
+resynchronization instead of a rollback. The match-first rule applies as in
+the dual build, so a match with a trailing core outvoted first moves the
+target and then starts the resynchronization.
+
+The three units take these steps, counted from the start S = T+3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - event
+   * - T+2
+     - ``rdd_err`` classifies the outvote. The fault status, the record (core
+       in bits 25:24) and the counters follow as for a rollback.
+   * - S
+     - ``err_resync_start`` with ``err_resync_core``. ``err_mask_valid``
+       rises. ``rdd_rbk`` raises ``rbk_halt_req`` in this cycle, so
+       ``main_halt`` is high and retirement ready low in S+1. ``rdd_ivl``
+       makes no held-read, idle or stall close decided in S.
+   * - S+1
+     - ``rdd_ivl`` takes the newest main record, including the one in
+       ``stg_main_rec_r1`` now. If it carries the continued flag,
+       ``ivl_resync_rollback`` pulses in S+2. ``CNT_RESYNC`` changes.
+   * - S+2
+     - the resynchronization close: ``rdd_ivl`` makes an empty close while
+       ``main_halt`` is high, when a record retired since the last close and
+       the newest one is not continued. ``ivl_close_r2`` shows it in S+3.
+   * - S+3
+     - ``rdd_err`` registers the fallback count, so ``CNT_ROLLBACK`` changes in
+       S+4.
+   * - S+6
+     - the close is compared. ``rdd_rbk`` ends its halt wait no earlier.
+   * - E
+     - the halt wait ends: the third core's acknowledge seen, the checker's one
+       cycle and the main core's three cycles before. ``rbk_window`` falls
+       after E.
+   * - F
+     - the later of S+6 and E. ``rbk_discard`` in F+1, then the rollback's
+       schedule, so ``rbk_resume`` is in F+55 and ``main_resume`` in F+56.
+   * - F+57
+     - ``err_mask_valid`` falls, one cycle after ``main_resume``.
+
+During the sequence, ``rdd_err`` takes the first vote event (which is always
+no majority, because only two cores vote) as a recoverable mismatch that
+turns the sequence into a rollback, if it is an output event up to E or a
+signature event up to S+6. It raises ``err_freeze`` from the next cycle, so
+``rdd_ivl`` applies no further compare until the discard, and ``rdd_rbk``
+keeps its schedule. The continued-record fallback needs nothing from
+``rdd_rbk`` either: no close is made, and the discard in F+1 drops the open
+interval as in any rollback.
+
 Close encoding
 --------------
 
@@ -361,6 +422,42 @@ Inter-unit signals
      - reg
      - the rollback has discarded, so compares count again although
        ``err_freeze`` is still high
+   * - ``cmp_vote_q``, ``cmp_vote_core_q``
+     - cmp
+     - err
+     - reg, T+2
+     - triple build: the cycle's output vote outcome (``RDD_VOTE_*``) and the
+       trailing core it names
+   * - ``sig_cmp_vote``, ``sig_cmp_vote_core``
+     - sig
+     - err
+     - comb, T+2
+     - triple build: the signature vote of the compare, beside ``sig_cmp_*``
+   * - ``err_resync_start``, ``err_resync_core``
+     - err
+     - rbk, ivl, stg
+     - reg, S = T+3
+     - triple build: resynchronization start pulse and the outvoted core;
+       always low in the dual build
+   * - ``err_mask_valid``, ``err_mask_core``
+     - err
+     - cmp, sig, stc
+     - reg
+     - triple build: the outvoted core takes no part in any vote, from S up
+       to the cycle of ``main_resume``
+   * - ``ivl_resync_rollback``
+     - ivl
+     - err
+     - reg, S+2
+     - triple build: the main core stopped inside an instruction, so no
+       resynchronization close is made and the sequence restores the target
+       as it stands; counted as a rollback
+   * - ``stg_third_halt_ack_q``, ``stg_third_restore_ack_q``
+     - stg
+     - rbk
+     - reg
+     - triple build: the third core's acknowledges, registered once at its
+       port; low in the dual build
    * - ``ivl_special_ok``
      - ivl
      - stg

@@ -186,6 +186,16 @@ nor the simulator.
 
 ## Known issues
 
+- The triple build is not complete. `rdd_err`, `rdd_ivl` and `rdd_rbk`
+  carry its classification, resynchronization close and schedule behind
+  generates on the core count, and the dual build elaborates their release
+  logic. In this tree `rdd_top` ties their vote and third-core inputs to the
+  dual values, so the triple build runs only in `unit/resync`, against
+  models of `rdd_cmp`, `rdd_sig`, `rdd_stg` and the pool. There every
+  resynchronization takes 62 cycles, counted as the interface says, and a
+  rollback of the three cores 56. No top-level test, proof, coverage run or
+  layout covers the triple build yet.
+
 - `make pnr` is not complete. Of the twelve layout runs, ivl, err and stc
   were laid out on the release RTL and routed, ivl with a setup miss (next item), and cmp and rbk keep their
   earlier routed results. sig, rpl and rcm reached global routing on
