@@ -195,7 +195,10 @@ nor the simulator.
   models of `rdd_cmp`, `rdd_sig`, `rdd_stg` and the pool. There every
   resynchronization takes 62 cycles, counted as the interface says, and a
   rollback of the three cores 56. No top-level test, proof, coverage run or
-  layout covers the triple build yet.
+  layout covers the triple build yet. That the dual build of the three units
+  kept its logic was checked once with Yosys (`equiv_make`, `equiv_simple`
+  and `equiv_induct`, 5 steps) against their sources before the triple build,
+  on the full configuration; the check is not part of any make target.
 
 - `make pnr` is not complete. Of the twelve layout runs, ivl, err and stc
   were laid out on the release RTL and routed, ivl with a setup miss (next item), and cmp and rbk keep their
