@@ -123,6 +123,7 @@ module rdd_stg_formal (
     rbk_busy,
     rbk_discard,
     err_uncorr,
+    err_resync_start,
     stc_st_active,
     watch_ar_pick,
     watch_aw_pick
@@ -317,16 +318,20 @@ module rdd_stg_formal (
   input wire [RDD_IRQ_W-1:0] irq_lines;
   wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  wire [2*RDD_REC_W-1:0] stg_third_rec_r1;
   wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   wire [RDD_CMP_W-1:0] stg_cmp_chk;
+  wire [RDD_CMP_W-1:0] stg_cmp_third;
   wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   wire stg_main_halt_ack_q;
   wire stg_chk_halt_ack_q;
+  wire stg_third_halt_ack_q;
   wire stg_main_restore_ack_q;
   wire stg_chk_restore_ack_q;
+  wire stg_third_restore_ack_q;
   wire stg_read_held;
   wire stg_fabric_idle;
   wire [RDD_LINE_W-1:0] stg_lookup_line;
@@ -367,6 +372,7 @@ module rdd_stg_formal (
   input wire rbk_busy;
   input wire rbk_discard;
   input wire err_uncorr;
+  input wire err_resync_start;
   input wire stc_st_active;
 
   rdd_stg u_stg (
@@ -540,16 +546,20 @@ module rdd_stg_formal (
       .irq_lines(irq_lines),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_third_rec_r1(stg_third_rec_r1),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .stg_cmp_third(stg_cmp_third),
+      .cmp_main_out_q(cmp_mismatch_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+      .stg_third_halt_ack_q(stg_third_halt_ack_q),
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+      .stg_third_restore_ack_q(stg_third_restore_ack_q),
       .stg_read_held(stg_read_held),
       .stg_fabric_idle(stg_fabric_idle),
       .stg_lookup_line(stg_lookup_line),
@@ -590,6 +600,7 @@ module rdd_stg_formal (
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
+      .err_resync_start(err_resync_start),
       .stc_st_active(stc_st_active)
   );
 

@@ -52,6 +52,33 @@ module rdd_stg_chk (
     input logic chk_resume,
     input logic [63:0] chk_resume_pc,
     input logic chk_resume_excl,
+`ifdef RDD_TRIPLE
+    input logic third_ret_ready,
+    input logic third_awready,
+    input logic third_wready,
+    input logic third_arready,
+    input logic third_bvalid,
+    input logic [3:0] third_bid,
+    input logic [1:0] third_bresp,
+    input logic third_rvalid,
+    input logic [3:0] third_rid,
+    input logic [127:0] third_rdata,
+    input logic [1:0] third_rresp,
+    input logic third_rlast,
+    input logic third_inv_valid,
+    input logic [33:0] third_inv_addr,
+    input logic [15:0] third_irq,
+    input logic third_st_drained,
+    input logic third_halt,
+    input logic third_dc_inv,
+    input logic [1:0] third_rst_we,
+    input logic [3:0] third_rst_class,
+    input logic [9:0] third_rst_index,
+    input logic [127:0] third_rst_value,
+    input logic third_resume,
+    input logic [63:0] third_resume_pc,
+    input logic third_resume_excl,
+`endif
     input logic main_arvalid,
     input logic [39:0] main_araddr,
     input logic [3:0] main_arid,
@@ -104,7 +131,7 @@ module rdd_stg_chk (
     input logic fab_bready,
     input logic fab_inv_ready,
     input logic stg_rel_ready,
-    input logic [6:0] cmp_mismatch_q,
+    input logic [6:0] cmp_main_out_q,
     input logic err_uncorr,
     input logic rq_push,
     input logic rq_pop,
@@ -208,13 +235,64 @@ module rdd_stg_chk (
   ))
   else $error("rdd_stg: stagger slip, checker input differs from main input of two cycles earlier");
 
-  // Compare before issue: main requests whose checker copy compared clean
+`ifdef RDD_TRIPLE
+  // Third core: the main input of exactly three cycles earlier
+  logic [1:0] third_history;
+  wire [410:0] third_bundle = {
+    third_ret_ready,
+    third_awready,
+    third_wready,
+    third_arready,
+    third_bvalid,
+    third_bid,
+    third_bresp,
+    third_rvalid,
+    third_rid,
+    third_rdata,
+    third_rresp,
+    third_rlast,
+    third_inv_valid,
+    third_inv_addr,
+    third_irq,
+    third_st_drained,
+    third_halt,
+    third_dc_inv,
+    third_rst_we,
+    third_rst_class,
+    third_rst_index,
+    third_rst_value,
+    third_resume,
+    third_resume_pc,
+    third_resume_excl
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) third_history <= 2'd0;
+    else if (third_history != 2'd3) third_history <= third_history + 2'd1;
+  end
+
+  a_third_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n) third_history == 2'd3 |->
+                   third_bundle == $past(
+      main_bundle, 3
+  ))
+  else
+    $error("rdd_stg: stagger slip, third core input differs from main input of 3 cycles earlier");
+`endif
+
+  // Compare before issue: main requests whose cycle left the main core in
+  // the majority, four cycles after acceptance, or five with a third core
+`ifdef RDD_TRIPLE
+  localparam int Release = 5;
+`else
+  localparam int Release = 4;
+`endif
   typedef logic [64:0] ar_word_t;
   typedef logic [68:0] aw_word_t;
-  ar_word_t ar_stage[1:4];
-  aw_word_t aw_stage[1:4];
-  logic [4:1] ar_live;
-  logic [4:1] aw_live;
+  ar_word_t ar_stage[1:Release];
+  aw_word_t aw_stage[1:Release];
+  logic [Release:1] ar_live;
+  logic [Release:1] aw_live;
   ar_word_t clean_ar[$];
   aw_word_t clean_aw[$];
 
@@ -225,8 +303,8 @@ module rdd_stg_chk (
       clean_ar.delete();
       clean_aw.delete();
     end else begin
-      ar_live <= {ar_live[3:1], main_arvalid & main_arready};
-      aw_live <= {aw_live[3:1], main_awvalid & main_awready};
+      ar_live <= {ar_live[Release-1:1], main_arvalid & main_arready};
+      aw_live <= {aw_live[Release-1:1], main_awvalid & main_awready};
       ar_stage[1] <= {
         main_arid,
         main_araddr,
@@ -248,16 +326,16 @@ module rdd_stg_chk (
         main_awprot,
         main_awuser
       };
-      for (int s = 2; s <= 4; s++) begin
+      for (int s = 2; s <= Release; s++) begin
         ar_stage[s] <= ar_stage[s-1];
         aw_stage[s] <= aw_stage[s-1];
       end
-      if (ar_live[4] && cmp_mismatch_q == '0) begin
-        clean_ar.push_back(ar_stage[4]);
+      if (ar_live[Release] && cmp_main_out_q == '0) begin
+        clean_ar.push_back(ar_stage[Release]);
         if (clean_ar.size() > 64) clean_ar.pop_front();
       end
-      if (aw_live[4] && cmp_mismatch_q == '0) begin
-        clean_aw.push_back(aw_stage[4]);
+      if (aw_live[Release] && cmp_main_out_q == '0) begin
+        clean_aw.push_back(aw_stage[Release]);
         if (clean_aw.size() > 64) clean_aw.pop_front();
       end
       if (fab_arvalid && fab_arready && !fab_arid[4]) begin

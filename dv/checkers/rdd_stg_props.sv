@@ -14,6 +14,13 @@ module rdd_stg_props (
     main_aw_req,
     chk_awvalid,
     chk_aw_req,
+`ifdef RDD_TRIPLE
+    third_bundle,
+    third_arvalid,
+    third_ar_req,
+    third_awvalid,
+    third_aw_req,
+`endif
     fab_arvalid,
     fab_arready,
     fab_arid,
@@ -69,6 +76,13 @@ module rdd_stg_props (
   input logic [AW_REQ_W-1:0] main_aw_req;
   input logic chk_awvalid;
   input logic [AW_REQ_W-1:0] chk_aw_req;
+`ifdef RDD_TRIPLE
+  input logic [BUNDLE_W-1:0] third_bundle;
+  input logic third_arvalid;
+  input logic [AR_REQ_W-1:0] third_ar_req;
+  input logic third_awvalid;
+  input logic [AW_REQ_W-1:0] third_aw_req;
+`endif
   input logic fab_arvalid;
   input logic fab_arready;
   input logic [RDD_FAB_ID_W-1:0] fab_arid;
@@ -102,25 +116,32 @@ module rdd_stg_props (
   logic aw_issue_ok;
 
   // A main request accepted in cycle t is clean in t+4 when the checker's
-  // copy of t+2 was equal
-  logic [4:1] ar_fire_h;
-  logic [4:1] aw_fire_h;
-  logic [AR_REQ_W-1:0] ar_req_h[4:1];
-  logic [AW_REQ_W-1:0] aw_req_h[4:1];
-  logic [4:3] ar_equal_h;
-  logic [4:3] aw_equal_h;
-  logic [BUNDLE_W-1:0] main_bundle_h[2:1];
+  // copy of t+2 was equal. With a third core it is clean in t+5 when the
+  // checker's copy of t+2 or the third core's of t+3 was equal, which is the
+  // main core in a majority of three.
+`ifdef RDD_TRIPLE
+  localparam int Release = 5;
+`else
+  localparam int Release = 4;
+`endif
+  logic [Release:1] ar_fire_h;
+  logic [Release:1] aw_fire_h;
+  logic [AR_REQ_W-1:0] ar_req_h[Release:1];
+  logic [AW_REQ_W-1:0] aw_req_h[Release:1];
+  logic [Release:3] ar_equal_h;
+  logic [Release:3] aw_equal_h;
+  logic [BUNDLE_W-1:0] main_bundle_h[3:1];
 
-  wire ar_clean_now = ar_equal_h[4];
-  wire aw_clean_now = aw_equal_h[4];
+  wire ar_clean_now = ar_equal_h[Release];
+  wire aw_clean_now = aw_equal_h[Release];
   wire ar_core_issue = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1];
   wire aw_core_issue = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1];
 
   always_comb begin
     ar_issue_ok = (ar_clean.exists(fab_ar_req) && ar_clean[fab_ar_req] > 0) ||
-        (ar_clean_now && ar_req_h[4] == fab_ar_req);
+        (ar_clean_now && ar_req_h[Release] == fab_ar_req);
     aw_issue_ok = (aw_clean.exists(fab_aw_req) && aw_clean[fab_aw_req] > 0) ||
-        (aw_clean_now && aw_req_h[4] == fab_aw_req);
+        (aw_clean_now && aw_req_h[Release] == fab_aw_req);
   end
 
   // Requests on their way to the fabric, and whether the clean compares of
@@ -179,18 +200,27 @@ module rdd_stg_props (
       if (history < 4) history <= history + 1;
       main_bundle_h[1] <= main_bundle;
       main_bundle_h[2] <= main_bundle_h[1];
-      ar_fire_h <= {ar_fire_h[3:1], main_arvalid && main_arready};
-      aw_fire_h <= {aw_fire_h[3:1], main_awvalid && main_awready};
+      main_bundle_h[3] <= main_bundle_h[2];
+      ar_fire_h <= {ar_fire_h[Release-1:1], main_arvalid && main_arready};
+      aw_fire_h <= {aw_fire_h[Release-1:1], main_awvalid && main_awready};
       ar_req_h[1] <= main_ar_req;
       aw_req_h[1] <= main_aw_req;
-      for (int stage = 2; stage <= 4; stage++) begin
+      for (int stage = 2; stage <= Release; stage++) begin
         ar_req_h[stage] <= ar_req_h[stage-1];
         aw_req_h[stage] <= aw_req_h[stage-1];
       end
-      ar_equal_h <= {ar_equal_h[3], ar_fire_h[2] && chk_arvalid && (chk_ar_req == ar_req_h[2])};
-      aw_equal_h <= {aw_equal_h[3], aw_fire_h[2] && chk_awvalid && (chk_aw_req == aw_req_h[2])};
-      if (ar_clean_now) ar_clean[ar_req_h[4]] = ar_clean[ar_req_h[4]] + 1;
-      if (aw_clean_now) aw_clean[aw_req_h[4]] = aw_clean[aw_req_h[4]] + 1;
+      ar_equal_h[3] <= ar_fire_h[2] && chk_arvalid && (chk_ar_req == ar_req_h[2]);
+      aw_equal_h[3] <= aw_fire_h[2] && chk_awvalid && (chk_aw_req == aw_req_h[2]);
+`ifdef RDD_TRIPLE
+      ar_equal_h[4] <= ar_equal_h[3] ||
+          (ar_fire_h[3] && third_arvalid && (third_ar_req == ar_req_h[3]));
+      aw_equal_h[4] <= aw_equal_h[3] ||
+          (aw_fire_h[3] && third_awvalid && (third_aw_req == aw_req_h[3]));
+`endif
+      ar_equal_h[Release] <= ar_equal_h[Release-1];
+      aw_equal_h[Release] <= aw_equal_h[Release-1];
+      if (ar_clean_now) ar_clean[ar_req_h[Release]] = ar_clean[ar_req_h[Release]] + 1;
+      if (aw_clean_now) aw_clean[aw_req_h[Release]] = aw_clean[aw_req_h[Release]] + 1;
       if (ar_core_issue && ar_clean.exists(fab_ar_req)) ar_clean[fab_ar_req] = ar_clean[fab_ar_req] - 1;
       if (aw_core_issue && aw_clean.exists(fab_aw_req)) aw_clean[fab_aw_req] = aw_clean[fab_aw_req] - 1;
     end
@@ -200,6 +230,13 @@ module rdd_stg_props (
   assert property (@(posedge clk) disable iff (!rst_n)
       (history >= 2) |-> (chk_bundle == main_bundle_h[2]))
   else $error("rdd_stg_props: checker bundle differs from the main bundle of two cycles earlier");
+
+`ifdef RDD_TRIPLE
+  a_third_stagger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (history >= 3) |-> (third_bundle == main_bundle_h[3]))
+  else $error("rdd_stg_props: third core bundle differs from the main bundle of 3 cycles earlier");
+`endif
 
   a_ar_compared :
   assert property (@(posedge clk) disable iff (!rst_n) ar_core_issue |-> ar_issue_ok)
@@ -259,6 +296,25 @@ bind rdd_stg rdd_stg_props #(
     .main_aw_req(main_aw_req),
     .chk_awvalid(chk_awvalid),
     .chk_aw_req(chk_aw_req),
+`ifdef RDD_TRIPLE
+    .third_bundle({
+      third_ret_ready, third_awready, third_wready, third_arready, third_bvalid, third_bid,
+      third_bresp, third_rvalid, third_rid, third_rdata, third_rresp, third_rlast,
+      third_inv_valid, third_inv_addr, third_irq, third_st_drained, third_halt, third_dc_inv,
+      third_rst_we, third_rst_class, third_rst_index, third_rst_value, third_resume,
+      third_resume_pc, third_resume_excl
+    }),
+    .third_arvalid(third_arvalid),
+    .third_ar_req({
+      third_arid, third_araddr, third_arlen, third_arsize, third_arburst, third_arlock,
+      third_arcache, third_arprot
+    }),
+    .third_awvalid(third_awvalid),
+    .third_aw_req({
+      third_awid, third_awaddr, third_awlen, third_awsize, third_awburst, third_awlock,
+      third_awcache, third_awprot, third_awuser
+    }),
+`endif
     .fab_arvalid(fab_arvalid),
     .fab_arready(fab_arready),
     .fab_arid(fab_arid),

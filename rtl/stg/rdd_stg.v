@@ -1,5 +1,6 @@
-// Stagger unit: the registered input bundle of both cores, the checker delay
-// line, the output hold pipeline and the fabric AXI master.
+// Stagger unit: the registered input bundle of the cores, the checker delay
+// line and the third core's tap after it, the output hold pipeline and the
+// fabric AXI master.
 module rdd_stg (
     clk,
     rst_n,
@@ -129,6 +130,71 @@ module rdd_stg (
     chk_resume_pc,
     chk_resume_excl,
     chk_restore_ack,
+`ifdef RDD_TRIPLE
+    third_ret_valid,
+    third_ret_pc,
+    third_ret_dst_class,
+    third_ret_dst_index,
+    third_ret_value,
+    third_ret_store,
+    third_ret_st_addr,
+    third_ret_st_data,
+    third_ret_st_mask,
+    third_ret_flags,
+    third_ret_ready,
+    third_awvalid,
+    third_awready,
+    third_awid,
+    third_awaddr,
+    third_awlen,
+    third_awsize,
+    third_awburst,
+    third_awlock,
+    third_awcache,
+    third_awprot,
+    third_awuser,
+    third_wvalid,
+    third_wready,
+    third_wdata,
+    third_wstrb,
+    third_wlast,
+    third_bvalid,
+    third_bready,
+    third_bid,
+    third_bresp,
+    third_arvalid,
+    third_arready,
+    third_arid,
+    third_araddr,
+    third_arlen,
+    third_arsize,
+    third_arburst,
+    third_arlock,
+    third_arcache,
+    third_arprot,
+    third_rvalid,
+    third_rready,
+    third_rid,
+    third_rdata,
+    third_rresp,
+    third_rlast,
+    third_inv_valid,
+    third_inv_addr,
+    third_inv_ready,
+    third_irq,
+    third_st_drained,
+    third_halt,
+    third_halt_ack,
+    third_dc_inv,
+    third_rst_we,
+    third_rst_class,
+    third_rst_index,
+    third_rst_value,
+    third_resume,
+    third_resume_pc,
+    third_resume_excl,
+    third_restore_ack,
+`endif
     fab_awvalid,
     fab_awready,
     fab_awid,
@@ -171,16 +237,20 @@ module rdd_stg (
     irq_lines,
     stg_main_rec_r1,
     stg_chk_rec_r1,
+    stg_third_rec_r1,
     stg_cmp_main_h2,
     stg_cmp_chk,
-    cmp_mismatch_q,
+    stg_cmp_third,
+    cmp_main_out_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
     stg_main_halt_ack_q,
     stg_chk_halt_ack_q,
+    stg_third_halt_ack_q,
     stg_main_restore_ack_q,
     stg_chk_restore_ack_q,
+    stg_third_restore_ack_q,
     stg_read_held,
     stg_fabric_idle,
     stg_lookup_line,
@@ -221,6 +291,7 @@ module rdd_stg (
     rbk_busy,
     rbk_discard,
     err_uncorr,
+    err_resync_start,
     stc_st_active
 );
 
@@ -354,6 +425,71 @@ module rdd_stg (
   output wire [RDD_XLEN-1:0] chk_resume_pc;
   output wire chk_resume_excl;
   input wire chk_restore_ack;
+`ifdef RDD_TRIPLE
+  input wire [1:0] third_ret_valid;
+  input wire [2*RDD_XLEN-1:0] third_ret_pc;
+  input wire [3:0] third_ret_dst_class;
+  input wire [9:0] third_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] third_ret_value;
+  input wire [1:0] third_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] third_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] third_ret_st_data;
+  input wire [15:0] third_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] third_ret_flags;
+  output wire third_ret_ready;
+  input wire third_awvalid;
+  output wire third_awready;
+  input wire [RDD_CORE_ID_W-1:0] third_awid;
+  input wire [RDD_PADDR_W-1:0] third_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_awlen;
+  input wire [2:0] third_awsize;
+  input wire [1:0] third_awburst;
+  input wire third_awlock;
+  input wire [3:0] third_awcache;
+  input wire [2:0] third_awprot;
+  input wire [RDD_AXI_USER_W-1:0] third_awuser;
+  input wire third_wvalid;
+  output wire third_wready;
+  input wire [RDD_AXI_DATA_W-1:0] third_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] third_wstrb;
+  input wire third_wlast;
+  output wire third_bvalid;
+  input wire third_bready;
+  output wire [RDD_CORE_ID_W-1:0] third_bid;
+  output wire [1:0] third_bresp;
+  input wire third_arvalid;
+  output wire third_arready;
+  input wire [RDD_CORE_ID_W-1:0] third_arid;
+  input wire [RDD_PADDR_W-1:0] third_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_arlen;
+  input wire [2:0] third_arsize;
+  input wire [1:0] third_arburst;
+  input wire third_arlock;
+  input wire [3:0] third_arcache;
+  input wire [2:0] third_arprot;
+  output wire third_rvalid;
+  input wire third_rready;
+  output wire [RDD_CORE_ID_W-1:0] third_rid;
+  output wire [RDD_AXI_DATA_W-1:0] third_rdata;
+  output wire [1:0] third_rresp;
+  output wire third_rlast;
+  output wire third_inv_valid;
+  output wire [RDD_LINE_W-1:0] third_inv_addr;
+  input wire third_inv_ready;
+  output wire [RDD_IRQ_W-1:0] third_irq;
+  output wire third_st_drained;
+  output wire third_halt;
+  input wire third_halt_ack;
+  output wire third_dc_inv;
+  output wire [1:0] third_rst_we;
+  output wire [3:0] third_rst_class;
+  output wire [9:0] third_rst_index;
+  output wire [2*RDD_XLEN-1:0] third_rst_value;
+  output wire third_resume;
+  output wire [RDD_XLEN-1:0] third_resume_pc;
+  output wire third_resume_excl;
+  input wire third_restore_ack;
+`endif
   output wire fab_awvalid;
   input wire fab_awready;
   output wire [RDD_FAB_ID_W-1:0] fab_awid;
@@ -396,16 +532,20 @@ module rdd_stg (
   input wire [RDD_IRQ_W-1:0] irq_lines;
   output wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   output wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  output wire [2*RDD_REC_W-1:0] stg_third_rec_r1;
   output wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   output wire [RDD_CMP_W-1:0] stg_cmp_chk;
-  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  output wire [RDD_CMP_W-1:0] stg_cmp_third;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   output wire stg_main_halt_ack_q;
   output wire stg_chk_halt_ack_q;
+  output wire stg_third_halt_ack_q;
   output wire stg_main_restore_ack_q;
   output wire stg_chk_restore_ack_q;
+  output wire stg_third_restore_ack_q;
   output wire stg_read_held;
   output wire stg_fabric_idle;
   output wire [RDD_LINE_W-1:0] stg_lookup_line;
@@ -446,6 +586,7 @@ module rdd_stg (
   input wire rbk_busy;
   input wire rbk_discard;
   input wire err_uncorr;
+  input wire err_resync_start;
   input wire stc_st_active;
 
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
@@ -516,6 +657,84 @@ module rdd_stg (
   assign stg_chk_halt_ack_q = chk_halt_ack_q;
   assign stg_main_restore_ack_q = main_restore_ack_q;
   assign stg_chk_restore_ack_q = chk_restore_ack_q;
+
+  // Third core: records, acknowledgements and compare vector
+  generate
+    if (RDD_CORES == 3) begin : g_third
+      reg third_halt_ack_q;
+      reg third_restore_ack_q;
+
+`ifdef RDD_TRIPLE
+      rdd_stg_ret u_third_ret (
+          .clk(clk),
+          .rst_n(rst_n),
+          .ret_valid(third_ret_valid),
+          .ret_pc(third_ret_pc),
+          .ret_dst_class(third_ret_dst_class),
+          .ret_dst_index(third_ret_dst_index),
+          .ret_value(third_ret_value),
+          .ret_store(third_ret_store),
+          .ret_st_addr(third_ret_st_addr),
+          .ret_st_data(third_ret_st_data),
+          .ret_st_mask(third_ret_st_mask),
+          .ret_flags(third_ret_flags),
+          .ret_ready(third_ret_ready),
+          .rec_r1(stg_third_rec_r1)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          third_halt_ack_q <= 1'b0;
+          third_restore_ack_q <= 1'b0;
+        end else begin
+          third_halt_ack_q <= third_halt_ack;
+          third_restore_ack_q <= third_restore_ack;
+        end
+      end
+
+      assign stg_cmp_third = {
+        third_inv_ready,
+        third_halt_ack,
+        third_restore_ack,
+        third_ret_valid,
+        third_rready,
+        third_bready,
+        third_wvalid ? {third_wdata, third_wstrb, third_wlast, 1'b1} : {RDD_CMP_W_W{1'b0}},
+        third_awvalid ? {
+          third_awid,
+          third_awaddr,
+          third_awlen,
+          third_awsize,
+          third_awburst,
+          third_awlock,
+          third_awcache,
+          third_awprot,
+          third_awuser,
+          1'b1
+        } : {RDD_CMP_AW_W{1'b0}},
+        third_arvalid ? {
+          third_arid,
+          third_araddr,
+          third_arlen,
+          third_arsize,
+          third_arburst,
+          third_arlock,
+          third_arcache,
+          third_arprot,
+          1'b1
+        } : {RDD_CMP_AR_W{1'b0}}
+      };
+`endif
+
+      assign stg_third_halt_ack_q = third_halt_ack_q;
+      assign stg_third_restore_ack_q = third_restore_ack_q;
+    end else begin : g_pair
+      assign stg_third_rec_r1 = {2 * RDD_REC_W{1'b0}};
+      assign stg_cmp_third = {RDD_CMP_W{1'b0}};
+      assign stg_third_halt_ack_q = 1'b0;
+      assign stg_third_restore_ack_q = 1'b0;
+    end
+  endgenerate
 
   // Request words
   wire [AR_REQ_W-1:0] main_ar_req = {
@@ -604,7 +823,7 @@ module rdd_stg (
       .chk_halt_ack(chk_halt_ack),
       .chk_restore_ack(chk_restore_ack),
       .chk_inv_ready(chk_inv_ready),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
       .ar_out_valid(ar_held_valid),
@@ -665,7 +884,7 @@ module rdd_stg (
       .arready_d(arready_d),
       .awready_d(awready_d),
       .wready_d(wready_d),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_mismatch_q(cmp_main_out_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -673,6 +892,7 @@ module rdd_stg (
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
+      .err_resync_start(err_resync_start),
       .stc_st_active(stc_st_active),
       .vsb_lookup_hit(vsb_lookup_hit),
       .vsb_fence_hold(vsb_fence_hold),
@@ -876,6 +1096,33 @@ module rdd_stg (
       .main_resume(main_resume),
       .main_resume_pc(main_resume_pc),
       .main_resume_excl(main_resume_excl),
+`ifdef RDD_TRIPLE
+      .third_ret_ready(third_ret_ready),
+      .third_awready(third_awready),
+      .third_wready(third_wready),
+      .third_arready(third_arready),
+      .third_bvalid(third_bvalid),
+      .third_bid(third_bid),
+      .third_bresp(third_bresp),
+      .third_rvalid(third_rvalid),
+      .third_rid(third_rid),
+      .third_rdata(third_rdata),
+      .third_rresp(third_rresp),
+      .third_rlast(third_rlast),
+      .third_inv_valid(third_inv_valid),
+      .third_inv_addr(third_inv_addr),
+      .third_irq(third_irq),
+      .third_st_drained(third_st_drained),
+      .third_halt(third_halt),
+      .third_dc_inv(third_dc_inv),
+      .third_rst_we(third_rst_we),
+      .third_rst_class(third_rst_class),
+      .third_rst_index(third_rst_index),
+      .third_rst_value(third_rst_value),
+      .third_resume(third_resume),
+      .third_resume_pc(third_resume_pc),
+      .third_resume_excl(third_resume_excl),
+`endif
       .chk_ret_ready(chk_ret_ready),
       .chk_awready(chk_awready),
       .chk_wready(chk_wready),

@@ -2,7 +2,8 @@
 // once into the bundle register, which the main core sees directly, and the
 // checker sees the same word through two more registers. Response and
 // invalidation registers hold their beat until the main core takes it, and
-// the checker takes the same beat two cycles later.
+// the checker takes the same beat two cycles later. A third core sees the
+// bundle through one more register, three cycles after the main core.
 module rdd_stg_bundle (
     clk,
     rst_n,
@@ -59,6 +60,33 @@ module rdd_stg_bundle (
     main_resume,
     main_resume_pc,
     main_resume_excl,
+`ifdef RDD_TRIPLE
+    third_ret_ready,
+    third_awready,
+    third_wready,
+    third_arready,
+    third_bvalid,
+    third_bid,
+    third_bresp,
+    third_rvalid,
+    third_rid,
+    third_rdata,
+    third_rresp,
+    third_rlast,
+    third_inv_valid,
+    third_inv_addr,
+    third_irq,
+    third_st_drained,
+    third_halt,
+    third_dc_inv,
+    third_rst_we,
+    third_rst_class,
+    third_rst_index,
+    third_rst_value,
+    third_resume,
+    third_resume_pc,
+    third_resume_excl,
+`endif
     chk_ret_ready,
     chk_awready,
     chk_wready,
@@ -171,6 +199,33 @@ module rdd_stg_bundle (
   output wire chk_resume;
   output wire [RDD_XLEN-1:0] chk_resume_pc;
   output wire chk_resume_excl;
+`ifdef RDD_TRIPLE
+  output wire third_ret_ready;
+  output wire third_awready;
+  output wire third_wready;
+  output wire third_arready;
+  output wire third_bvalid;
+  output wire [RDD_CORE_ID_W-1:0] third_bid;
+  output wire [1:0] third_bresp;
+  output wire third_rvalid;
+  output wire [RDD_CORE_ID_W-1:0] third_rid;
+  output wire [RDD_AXI_DATA_W-1:0] third_rdata;
+  output wire [1:0] third_rresp;
+  output wire third_rlast;
+  output wire third_inv_valid;
+  output wire [RDD_LINE_W-1:0] third_inv_addr;
+  output wire [RDD_IRQ_W-1:0] third_irq;
+  output wire third_st_drained;
+  output wire third_halt;
+  output wire third_dc_inv;
+  output wire [1:0] third_rst_we;
+  output wire [3:0] third_rst_class;
+  output wire [9:0] third_rst_index;
+  output wire [2*RDD_XLEN-1:0] third_rst_value;
+  output wire third_resume;
+  output wire [RDD_XLEN-1:0] third_resume_pc;
+  output wire third_resume_excl;
+`endif
 
   // Restore fields below halt: dc_inv, rst_we, class, index, value, resume, pc, excl
   localparam BELOW_HALT_W = 1 + 2 + 4 + 10 + 2 * RDD_XLEN + 1 + RDD_XLEN + 1;
@@ -293,5 +348,50 @@ module rdd_stg_bundle (
     chk_resume_pc,
     chk_resume_excl
   } = delay2_q;
+
+  // Third core tap
+  generate
+    if (RDD_CORES == 3) begin : g_third
+      reg [BUNDLE_W-1:0] delay3_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          delay3_q <= BUNDLE_RESET;
+        end else begin
+          delay3_q <= delay2_q;
+        end
+      end
+
+`ifdef RDD_TRIPLE
+      assign {
+        third_ret_ready,
+        third_awready,
+        third_wready,
+        third_arready,
+        third_bvalid,
+        third_bid,
+        third_bresp,
+        third_rvalid,
+        third_rid,
+        third_rdata,
+        third_rresp,
+        third_rlast,
+        third_inv_valid,
+        third_inv_addr,
+        third_irq,
+        third_st_drained,
+        third_halt,
+        third_dc_inv,
+        third_rst_we,
+        third_rst_class,
+        third_rst_index,
+        third_rst_value,
+        third_resume,
+        third_resume_pc,
+        third_resume_excl
+      } = delay3_q;
+`endif
+    end
+  endgenerate
 
 endmodule

@@ -1,9 +1,11 @@
-// Compare vectors of both cores and the hold pipeline of main core requests.
+// Compare vectors of the cores and the hold pipeline of main core requests.
 // The main vector is registered twice to meet the checker's vector of the
 // same transfer, and every accepted main request rides along to stage 4,
 // where the compare result of its checker copy is known. Requests whose
-// cycle compared dirty are dropped there, the others move on to the issue
-// queues.
+// cycle left the main core out of the majority are dropped there, the others
+// move on to the issue queues. With a third core the vote waits one more
+// cycle, so the main vector is held three cycles, the checker's one, and the
+// release moves to stage 5.
 module rdd_stg_hold (
     clk,
     rst_n,
@@ -35,7 +37,7 @@ module rdd_stg_hold (
     chk_halt_ack,
     chk_restore_ack,
     chk_inv_ready,
-    cmp_mismatch_q,
+    cmp_main_out_q,
     stg_cmp_main_h2,
     stg_cmp_chk,
     ar_out_valid,
@@ -85,7 +87,7 @@ module rdd_stg_hold (
   input wire chk_halt_ack;
   input wire chk_restore_ack;
   input wire chk_inv_ready;
-  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
   output wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   output wire [RDD_CMP_W-1:0] stg_cmp_chk;
   output wire ar_out_valid;
@@ -111,7 +113,7 @@ module rdd_stg_hold (
     main_arvalid ? {main_ar_req, 1'b1} : {RDD_CMP_AR_W{1'b0}}
   };
 
-  assign stg_cmp_chk = {
+  wire [RDD_CMP_W-1:0] chk_vec = {
     chk_inv_ready,
     chk_halt_ack,
     chk_restore_ack,
@@ -136,60 +138,107 @@ module rdd_stg_hold (
     end
   end
 
-  assign stg_cmp_main_h2 = vec_h2;
+  // Accepted requests up to the release stage
+  localparam RELEASE = (RDD_CORES == 3) ? 5 : 4;
 
-  // Accepted requests, stages 1 to 4
-  reg [4:1] ar_acc_h;
-  reg [4:1] aw_acc_h;
-  reg [4:1] w_acc_h;
-  reg [AR_REQ_W-1:0] ar_h3;
-  reg [AR_REQ_W-1:0] ar_h4;
-  reg [AW_REQ_W-1:0] aw_h3;
-  reg [AW_REQ_W-1:0] aw_h4;
-  reg [W_REQ_W-1:0] w_h3;
-  reg [W_REQ_W-1:0] w_h4;
+  reg [RELEASE:1] ar_acc_h;
+  reg [RELEASE:1] aw_acc_h;
+  reg [RELEASE:1] w_acc_h;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_acc_h <= 4'b0000;
-      aw_acc_h <= 4'b0000;
-      w_acc_h  <= 4'b0000;
+      ar_acc_h <= {RELEASE{1'b0}};
+      aw_acc_h <= {RELEASE{1'b0}};
+      w_acc_h  <= {RELEASE{1'b0}};
     end else if (flush) begin
-      ar_acc_h <= 4'b0000;
-      aw_acc_h <= 4'b0000;
-      w_acc_h  <= 4'b0000;
+      ar_acc_h <= {RELEASE{1'b0}};
+      aw_acc_h <= {RELEASE{1'b0}};
+      w_acc_h  <= {RELEASE{1'b0}};
     end else begin
-      ar_acc_h <= {ar_acc_h[3:1], main_arvalid & main_arready};
-      aw_acc_h <= {aw_acc_h[3:1], main_awvalid & main_awready};
-      w_acc_h  <= {w_acc_h[3:1], main_wvalid & main_wready};
+      ar_acc_h <= {ar_acc_h[RELEASE-1:1], main_arvalid & main_arready};
+      aw_acc_h <= {aw_acc_h[RELEASE-1:1], main_awvalid & main_awready};
+      w_acc_h  <= {w_acc_h[RELEASE-1:1], main_wvalid & main_wready};
     end
   end
 
-  // Stages 1 and 2 share the compare vector registers
-  always @(posedge clk) begin
-    ar_h3 <= vec_h2[RDD_CMP_AR_LSB+1+:AR_REQ_W];
-    ar_h4 <= ar_h3;
-    aw_h3 <= vec_h2[RDD_CMP_AW_LSB+1+:AW_REQ_W];
-    aw_h4 <= aw_h3;
-    w_h3  <= vec_h2[RDD_CMP_W_LSB+1+:W_REQ_W];
-    w_h4  <= w_h3;
-  end
+  // Request words after the compare vector registers
+  generate
+    if (RDD_CORES == 3) begin : g_vote3
+      reg [RDD_CMP_W-1:0] vec_h3;
+      reg [RDD_CMP_W-1:0] chk_h1;
+      reg [ AR_REQ_W-1:0] ar_h4;
+      reg [ AR_REQ_W-1:0] ar_h5;
+      reg [ AW_REQ_W-1:0] aw_h4;
+      reg [ AW_REQ_W-1:0] aw_h5;
+      reg [  W_REQ_W-1:0] w_h4;
+      reg [  W_REQ_W-1:0] w_h5;
 
-  // Stage 4 release
-  wire clean = ~|cmp_mismatch_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          vec_h3 <= {RDD_CMP_W{1'b0}};
+          chk_h1 <= {RDD_CMP_W{1'b0}};
+        end else begin
+          vec_h3 <= vec_h2;
+          chk_h1 <= chk_vec;
+        end
+      end
 
-  assign ar_out_valid = ar_acc_h[4] & clean & !flush;
-  assign aw_out_valid = aw_acc_h[4] & clean & !flush;
-  assign w_out_valid = w_acc_h[4] & clean & !flush;
-  assign ar_out_req = ar_h4;
-  assign aw_out_req = aw_h4;
-  assign w_out_req = w_h4;
+      always @(posedge clk) begin
+        ar_h4 <= vec_h3[RDD_CMP_AR_LSB+1+:AR_REQ_W];
+        ar_h5 <= ar_h4;
+        aw_h4 <= vec_h3[RDD_CMP_AW_LSB+1+:AW_REQ_W];
+        aw_h5 <= aw_h4;
+        w_h4  <= vec_h3[RDD_CMP_W_LSB+1+:W_REQ_W];
+        w_h5  <= w_h4;
+      end
 
-  assign ar_hold_cnt = {2'b00, ar_acc_h[1]} + {2'b00, ar_acc_h[2]} + {2'b00, ar_acc_h[3]}
-                       + {2'b00, ar_acc_h[4]};
-  assign aw_hold_cnt = {2'b00, aw_acc_h[1]} + {2'b00, aw_acc_h[2]} + {2'b00, aw_acc_h[3]}
-                       + {2'b00, aw_acc_h[4]};
-  assign w_hold_cnt = {2'b00, w_acc_h[1]} + {2'b00, w_acc_h[2]} + {2'b00, w_acc_h[3]}
-                      + {2'b00, w_acc_h[4]};
+      assign stg_cmp_main_h2 = vec_h3;
+      assign stg_cmp_chk = chk_h1;
+      assign ar_out_req = ar_h5;
+      assign aw_out_req = aw_h5;
+      assign w_out_req = w_h5;
+      assign ar_hold_cnt = {2'b00, ar_acc_h[1]} + {2'b00, ar_acc_h[2]} + {2'b00, ar_acc_h[3]}
+                           + {2'b00, ar_acc_h[4]} + {2'b00, ar_acc_h[5]};
+      assign aw_hold_cnt = {2'b00, aw_acc_h[1]} + {2'b00, aw_acc_h[2]} + {2'b00, aw_acc_h[3]}
+                           + {2'b00, aw_acc_h[4]} + {2'b00, aw_acc_h[5]};
+      assign w_hold_cnt = {2'b00, w_acc_h[1]} + {2'b00, w_acc_h[2]} + {2'b00, w_acc_h[3]}
+                          + {2'b00, w_acc_h[4]} + {2'b00, w_acc_h[5]};
+    end else begin : g_vote2
+      reg [AR_REQ_W-1:0] ar_h3;
+      reg [AR_REQ_W-1:0] ar_h4;
+      reg [AW_REQ_W-1:0] aw_h3;
+      reg [AW_REQ_W-1:0] aw_h4;
+      reg [ W_REQ_W-1:0] w_h3;
+      reg [ W_REQ_W-1:0] w_h4;
+
+      always @(posedge clk) begin
+        ar_h3 <= vec_h2[RDD_CMP_AR_LSB+1+:AR_REQ_W];
+        ar_h4 <= ar_h3;
+        aw_h3 <= vec_h2[RDD_CMP_AW_LSB+1+:AW_REQ_W];
+        aw_h4 <= aw_h3;
+        w_h3  <= vec_h2[RDD_CMP_W_LSB+1+:W_REQ_W];
+        w_h4  <= w_h3;
+      end
+
+      assign stg_cmp_main_h2 = vec_h2;
+      assign stg_cmp_chk = chk_vec;
+      assign ar_out_req = ar_h4;
+      assign aw_out_req = aw_h4;
+      assign w_out_req = w_h4;
+      assign ar_hold_cnt = {2'b00, ar_acc_h[1]} + {2'b00, ar_acc_h[2]} + {2'b00, ar_acc_h[3]}
+                           + {2'b00, ar_acc_h[4]};
+      assign aw_hold_cnt = {2'b00, aw_acc_h[1]} + {2'b00, aw_acc_h[2]} + {2'b00, aw_acc_h[3]}
+                           + {2'b00, aw_acc_h[4]};
+      assign w_hold_cnt = {2'b00, w_acc_h[1]} + {2'b00, w_acc_h[2]} + {2'b00, w_acc_h[3]}
+                          + {2'b00, w_acc_h[4]};
+    end
+  endgenerate
+
+  // Release stage
+  wire clean = ~|cmp_main_out_q;
+
+  assign ar_out_valid = ar_acc_h[RELEASE] & clean & !flush;
+  assign aw_out_valid = aw_acc_h[RELEASE] & clean & !flush;
+  assign w_out_valid  = w_acc_h[RELEASE] & clean & !flush;
 
 endmodule

@@ -29,6 +29,7 @@ module rdd_stg_issue (
     rbk_busy,
     rbk_discard,
     err_uncorr,
+    err_resync_start,
     stc_st_active,
     vsb_lookup_hit,
     vsb_fence_hold,
@@ -124,6 +125,7 @@ module rdd_stg_issue (
   input wire rbk_busy;
   input wire rbk_discard;
   input wire err_uncorr;
+  input wire err_resync_start;
   input wire stc_st_active;
   input wire vsb_lookup_hit;
   input wire vsb_fence_hold;
@@ -170,7 +172,7 @@ module rdd_stg_issue (
   // Issue block
   wire cmp_dirty = |cmp_mismatch_q;
   wire mismatch_now = (cmp_dirty & !stc_st_active) |
-                      (sig_cmp_valid & sig_cmp_mismatch & !sig_cmp_test);
+                      (sig_cmp_valid & sig_cmp_mismatch & !sig_cmp_test) | err_resync_start;
   reg block_q;
 
   // The flag carries a mismatch until the halt or the uncorrectable state

@@ -128,6 +128,71 @@ module rdd_top (
     chk_resume_pc,
     chk_resume_excl,
     chk_restore_ack,
+`ifdef RDD_TRIPLE
+    third_ret_valid,
+    third_ret_pc,
+    third_ret_dst_class,
+    third_ret_dst_index,
+    third_ret_value,
+    third_ret_store,
+    third_ret_st_addr,
+    third_ret_st_data,
+    third_ret_st_mask,
+    third_ret_flags,
+    third_ret_ready,
+    third_awvalid,
+    third_awready,
+    third_awid,
+    third_awaddr,
+    third_awlen,
+    third_awsize,
+    third_awburst,
+    third_awlock,
+    third_awcache,
+    third_awprot,
+    third_awuser,
+    third_wvalid,
+    third_wready,
+    third_wdata,
+    third_wstrb,
+    third_wlast,
+    third_bvalid,
+    third_bready,
+    third_bid,
+    third_bresp,
+    third_arvalid,
+    third_arready,
+    third_arid,
+    third_araddr,
+    third_arlen,
+    third_arsize,
+    third_arburst,
+    third_arlock,
+    third_arcache,
+    third_arprot,
+    third_rvalid,
+    third_rready,
+    third_rid,
+    third_rdata,
+    third_rresp,
+    third_rlast,
+    third_inv_valid,
+    third_inv_addr,
+    third_inv_ready,
+    third_irq,
+    third_st_drained,
+    third_halt,
+    third_halt_ack,
+    third_dc_inv,
+    third_rst_we,
+    third_rst_class,
+    third_rst_index,
+    third_rst_value,
+    third_resume,
+    third_resume_pc,
+    third_resume_excl,
+    third_restore_ack,
+`endif
     fab_awvalid,
     fab_awready,
     fab_awid,
@@ -323,6 +388,75 @@ module rdd_top (
   output wire [RDD_XLEN-1:0] chk_resume_pc;
   output wire chk_resume_excl;
   input wire chk_restore_ack;
+`ifdef RDD_TRIPLE
+  // third core retirement
+  input wire [1:0] third_ret_valid;
+  input wire [2*RDD_XLEN-1:0] third_ret_pc;
+  input wire [3:0] third_ret_dst_class;
+  input wire [9:0] third_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] third_ret_value;
+  input wire [1:0] third_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] third_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] third_ret_st_data;
+  input wire [15:0] third_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] third_ret_flags;
+  output wire third_ret_ready;
+  // third core AXI4, block is the slave
+  input wire third_awvalid;
+  output wire third_awready;
+  input wire [RDD_CORE_ID_W-1:0] third_awid;
+  input wire [RDD_PADDR_W-1:0] third_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_awlen;
+  input wire [2:0] third_awsize;
+  input wire [1:0] third_awburst;
+  input wire third_awlock;
+  input wire [3:0] third_awcache;
+  input wire [2:0] third_awprot;
+  input wire [RDD_AXI_USER_W-1:0] third_awuser;
+  input wire third_wvalid;
+  output wire third_wready;
+  input wire [RDD_AXI_DATA_W-1:0] third_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] third_wstrb;
+  input wire third_wlast;
+  output wire third_bvalid;
+  input wire third_bready;
+  output wire [RDD_CORE_ID_W-1:0] third_bid;
+  output wire [1:0] third_bresp;
+  input wire third_arvalid;
+  output wire third_arready;
+  input wire [RDD_CORE_ID_W-1:0] third_arid;
+  input wire [RDD_PADDR_W-1:0] third_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_arlen;
+  input wire [2:0] third_arsize;
+  input wire [1:0] third_arburst;
+  input wire third_arlock;
+  input wire [3:0] third_arcache;
+  input wire [2:0] third_arprot;
+  output wire third_rvalid;
+  input wire third_rready;
+  output wire [RDD_CORE_ID_W-1:0] third_rid;
+  output wire [RDD_AXI_DATA_W-1:0] third_rdata;
+  output wire [1:0] third_rresp;
+  output wire third_rlast;
+  // third core invalidations, interrupts and store drain
+  output wire third_inv_valid;
+  output wire [RDD_LINE_W-1:0] third_inv_addr;
+  input wire third_inv_ready;
+  output wire [RDD_IRQ_W-1:0] third_irq;
+  output wire third_st_drained;
+  // third core restore port
+  output wire third_halt;
+  input wire third_halt_ack;
+  output wire third_dc_inv;
+  output wire [1:0] third_rst_we;
+  output wire [3:0] third_rst_class;
+  output wire [9:0] third_rst_index;
+  output wire [2*RDD_XLEN-1:0] third_rst_value;
+  output wire third_resume;
+  output wire [RDD_XLEN-1:0] third_resume_pc;
+  output wire third_resume_excl;
+  input wire third_restore_ack;
+`endif
   // Fabric AXI4, block is the master
   output wire fab_awvalid;
   input wire fab_awready;
@@ -389,17 +523,22 @@ module rdd_top (
   // Retirement records
   wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  wire [2*RDD_REC_W-1:0] stg_third_rec_r1;
 
   // Output compare
   wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   wire [RDD_CMP_W-1:0] stg_cmp_chk;
+  wire [RDD_CMP_W-1:0] stg_cmp_third;
   wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
 
   // Core acknowledgements
   wire stg_main_halt_ack_q;
   wire stg_chk_halt_ack_q;
+  wire stg_third_halt_ack_q;
   wire stg_main_restore_ack_q;
   wire stg_chk_restore_ack_q;
+  wire stg_third_restore_ack_q;
 
   // Fabric port status
   wire stg_read_held;
@@ -509,6 +648,7 @@ module rdd_top (
 
   // Error classification
   wire err_rollback_start;
+  wire err_resync_start;
   wire err_uncorr;
   wire err_freeze;
   wire [3:0] err_fault_status;
@@ -675,6 +815,71 @@ module rdd_top (
       .chk_resume_pc(chk_resume_pc),
       .chk_resume_excl(chk_resume_excl),
       .chk_restore_ack(chk_restore_ack),
+`ifdef RDD_TRIPLE
+      .third_ret_valid(third_ret_valid),
+      .third_ret_pc(third_ret_pc),
+      .third_ret_dst_class(third_ret_dst_class),
+      .third_ret_dst_index(third_ret_dst_index),
+      .third_ret_value(third_ret_value),
+      .third_ret_store(third_ret_store),
+      .third_ret_st_addr(third_ret_st_addr),
+      .third_ret_st_data(third_ret_st_data),
+      .third_ret_st_mask(third_ret_st_mask),
+      .third_ret_flags(third_ret_flags),
+      .third_ret_ready(third_ret_ready),
+      .third_awvalid(third_awvalid),
+      .third_awready(third_awready),
+      .third_awid(third_awid),
+      .third_awaddr(third_awaddr),
+      .third_awlen(third_awlen),
+      .third_awsize(third_awsize),
+      .third_awburst(third_awburst),
+      .third_awlock(third_awlock),
+      .third_awcache(third_awcache),
+      .third_awprot(third_awprot),
+      .third_awuser(third_awuser),
+      .third_wvalid(third_wvalid),
+      .third_wready(third_wready),
+      .third_wdata(third_wdata),
+      .third_wstrb(third_wstrb),
+      .third_wlast(third_wlast),
+      .third_bvalid(third_bvalid),
+      .third_bready(third_bready),
+      .third_bid(third_bid),
+      .third_bresp(third_bresp),
+      .third_arvalid(third_arvalid),
+      .third_arready(third_arready),
+      .third_arid(third_arid),
+      .third_araddr(third_araddr),
+      .third_arlen(third_arlen),
+      .third_arsize(third_arsize),
+      .third_arburst(third_arburst),
+      .third_arlock(third_arlock),
+      .third_arcache(third_arcache),
+      .third_arprot(third_arprot),
+      .third_rvalid(third_rvalid),
+      .third_rready(third_rready),
+      .third_rid(third_rid),
+      .third_rdata(third_rdata),
+      .third_rresp(third_rresp),
+      .third_rlast(third_rlast),
+      .third_inv_valid(third_inv_valid),
+      .third_inv_addr(third_inv_addr),
+      .third_inv_ready(third_inv_ready),
+      .third_irq(third_irq),
+      .third_st_drained(third_st_drained),
+      .third_halt(third_halt),
+      .third_halt_ack(third_halt_ack),
+      .third_dc_inv(third_dc_inv),
+      .third_rst_we(third_rst_we),
+      .third_rst_class(third_rst_class),
+      .third_rst_index(third_rst_index),
+      .third_rst_value(third_rst_value),
+      .third_resume(third_resume),
+      .third_resume_pc(third_resume_pc),
+      .third_resume_excl(third_resume_excl),
+      .third_restore_ack(third_restore_ack),
+`endif
       .fab_awvalid(fab_awvalid),
       .fab_awready(fab_awready),
       .fab_awid(fab_awid),
@@ -717,16 +922,20 @@ module rdd_top (
       .irq_lines(irq_lines),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_third_rec_r1(stg_third_rec_r1),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .stg_cmp_third(stg_cmp_third),
+      .cmp_main_out_q(cmp_main_out_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+      .stg_third_halt_ack_q(stg_third_halt_ack_q),
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+      .stg_third_restore_ack_q(stg_third_restore_ack_q),
       .stg_read_held(stg_read_held),
       .stg_fabric_idle(stg_fabric_idle),
       .stg_lookup_line(stg_lookup_line),
@@ -767,6 +976,7 @@ module rdd_top (
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
+      .err_resync_start(err_resync_start),
       .stc_st_active(stc_st_active)
   );
 
@@ -1086,5 +1296,9 @@ module rdd_top (
   );
 
   assign fabric_idle = stg_fabric_idle;
+
+  // Vote outputs and resynchronization start, until rdd_cmp and rdd_err drive them
+  assign cmp_main_out_q = cmp_mismatch_q;
+  assign err_resync_start = 1'b0;
 
 endmodule

@@ -88,6 +88,11 @@ module tb_stg;
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1;
   wire [288:0] stg_cmp_main_h2, stg_cmp_chk;
   wire  [6:0] cmp_mismatch_q;
+  wire  [6:0] cmp_main_out_q;
+  wire [511:0] stg_third_rec_r1;
+  wire [288:0] stg_cmp_third;
+  wire stg_third_halt_ack_q, stg_third_restore_ack_q;
+  logic err_resync_start;
   logic [6:0] stc_cmp_inject;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_main_restore_ack_q, stg_chk_restore_ack_q;
@@ -112,6 +117,9 @@ module tb_stg;
   logic [127:0] rbk_rst_value;
   logic [ 63:0] rbk_resume_pc;
   logic err_uncorr, stc_st_active;
+
+  // Dual build: the main core is out of the majority exactly when its group mismatches
+  assign cmp_main_out_q = cmp_mismatch_q;
 
   rdd_stg u_stg (.*);
 
@@ -898,6 +906,7 @@ module tb_stg;
     rbk_rst_value = '0;
     rbk_resume_pc = '0;
     err_uncorr = 1'b0;
+    err_resync_start = 1'b0;
     stc_st_active = 1'b0;
     irq_lines = '0;
     for (int i = 0; i < 16; i++) begin
