@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 RTL_FULL := rtl/full.f
 RTL_REDUCED := rtl/reduced.f
 
-.PHONY: all lint lint-full lint-reduced test sweep measure elab formal mutants coverage model synth pnr gls clean
+.PHONY: all lint lint-full lint-reduced lint-triple lint-triple-full lint-triple-reduced elab-triple test sweep measure elab formal mutants coverage model synth pnr gls clean
 
 all: lint elab test
 
@@ -19,9 +19,23 @@ lint-full lint-reduced: lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$*.f -f rtl/sim.f --top-module rdd_top
 	slang -q --top rdd_top -f rtl/$*.f -f rtl/sim.f
 
+# Triple-core builds, full size and reduced
+TRIPLE_LIST_full := rtl/triple.f
+TRIPLE_LIST_reduced := rtl/triple_reduced.f
+
+lint-triple: lint-triple-full lint-triple-reduced
+
+lint-triple-full lint-triple-reduced: lint-triple-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(TRIPLE_LIST_$*) -f rtl/sim.f --top-module rdd_top
+	slang -q --top rdd_top -f $(TRIPLE_LIST_$*) -f rtl/sim.f
+
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/elab.log -s syn/elab.ys
+
+elab-triple:
+	@mkdir -p $(BUILD_DIR)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/elab_triple.log -s syn/elab_triple.ys
 
 # Unit and top-level simulations; NAME selects one test, for example NAME=unit/rcm
 test:
