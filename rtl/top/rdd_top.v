@@ -394,6 +394,9 @@ module rdd_top (
   wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   wire [RDD_CMP_W-1:0] stg_cmp_chk;
   wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  wire [1:0] cmp_vote_q;
+  wire [RDD_CORE_W-1:0] cmp_vote_core_q;
 
   // Core acknowledgements
   wire stg_main_halt_ack_q;
@@ -770,13 +773,29 @@ module rdd_top (
       .stc_st_active(stc_st_active)
   );
 
+  // Vote inputs at their dual values
+  // Their triple-build sources in rdd_stg, rdd_stc and rdd_err are not connected here yet, and
+  // the vote outputs have no reader yet.
+  wire [RDD_CMP_W-1:0] vote_cmp_third = {RDD_CMP_W{1'b0}};
+  wire [RDD_CORE_W-1:0] vote_inject_core = RDD_CORE_CHK;
+  wire vote_mask_valid = 1'b0;
+  wire [RDD_CORE_W-1:0] vote_mask_core = RDD_CORE_CHK;
+  wire vote_unused = ^{cmp_main_out_q, cmp_vote_q, cmp_vote_core_q};
+
   rdd_cmp u_cmp (
       .clk(clk),
       .rst_n(rst_sync_n),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
+      .stg_cmp_third(vote_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
-      .cmp_mismatch_q(cmp_mismatch_q)
+      .stc_cmp_inject_core(vote_inject_core),
+      .err_mask_valid(vote_mask_valid),
+      .err_mask_core(vote_mask_core),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q)
   );
 
   rdd_sig u_sig (
