@@ -1,21 +1,29 @@
-// Retirement signatures of both cores and their compare at a fixed latency.
+// Retirement signatures of every core and their compare at a fixed latency.
 // The main accumulator folds its records one stage after the port register, in r2 with the close
 // decision, and the checker accumulator folds its own records one cycle later with that decision
 // delayed. The main signature is held one more cycle, so both final signatures sit in registers
 // in the same cycle, T+2 after the checker's last record of the interval, where we compare them.
+// The triple build adds a third accumulator one more cycle behind and holds the main and checker
+// signatures one more cycle, so the three meet in T+2 of the third core and are voted there.
 module rdd_sig (
     clk,
     rst_n,
     stg_main_rec_r1,
     stg_chk_rec_r1,
+    stg_third_rec_r1,
     ivl_close_r2,
     ivl_close_tag_r2,
     rbk_discard,
     stc_sig_test,
+    stc_sig_test_core,
+    err_mask_valid,
+    err_mask_core,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
-    sig_cmp_tag
+    sig_cmp_tag,
+    sig_cmp_vote,
+    sig_cmp_vote_core
 );
 
   `include "rdd_defs.vh"
@@ -24,18 +32,25 @@ module rdd_sig (
   input wire rst_n;
   input wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   input wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  input wire [2*RDD_REC_W-1:0] stg_third_rec_r1;
   input wire [1:0] ivl_close_r2;
   input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
   input wire rbk_discard;
   input wire stc_sig_test;
+  input wire [RDD_CORE_W-1:0] stc_sig_test_core;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
   output wire sig_cmp_valid;
   output wire sig_cmp_mismatch;
   output wire sig_cmp_test;
   output wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  output wire [1:0] sig_cmp_vote;
+  output wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
 
   // Self-test record
-  // Both paths take this record in lane 0. The checker copy has one bit inverted, so a working
-  // path always reports a mismatch, because a single-bit change never leaves a CRC unchanged.
+  // Every path takes this record in lane 0. One copy has one bit inverted (the checker's in the
+  // dual build, the named core's in the triple build), so a working path always reports that
+  // core, because a single-bit change never leaves a CRC unchanged.
   localparam [RDD_CRC_REC_W-1:0] TEST_DATA = {7'h2D, {31{8'h96}}};
   localparam TEST_FLIP_BIT = RDD_REC_VALUE_LSB;
   localparam [RDD_CRC_REC_W-1:0] TEST_FLIP = {{(RDD_CRC_REC_W - 1) {1'b0}}, 1'b1} << TEST_FLIP_BIT;
@@ -54,6 +69,8 @@ module rdd_sig (
 
   wire [RDD_SIG_W-1:0] rdd_sig_main_sig_r3;
   wire [RDD_SIG_W-1:0] rdd_sig_chk_sig_r4;
+  wire [RDD_CRC_REC_W-1:0] rdd_sig_main_test;
+  wire [RDD_CRC_REC_W-1:0] rdd_sig_chk_test;
   wire rdd_sig_close_valid_r3 = (rdd_sig_close_r3 != RDD_CLOSE_NONE) | rdd_sig_test_r3;
 
   // Main record stage r2
@@ -72,7 +89,7 @@ module rdd_sig (
 
   always @(posedge clk) begin
     rdd_sig_main_data_r2[RDD_CRC_REC_W-1:0] <= rdd_sig_test_r1 ?
-        TEST_DATA : stg_main_rec_r1[RDD_CRC_REC_W-1:0];
+        rdd_sig_main_test : stg_main_rec_r1[RDD_CRC_REC_W-1:0];
     rdd_sig_main_data_r2[2*RDD_CRC_REC_W-1:RDD_CRC_REC_W] <=
         stg_main_rec_r1[RDD_REC_W+RDD_CRC_REC_W-1:RDD_REC_W];
   end
@@ -86,7 +103,7 @@ module rdd_sig (
 
   // Checker record with the test record in lane 0
   wire [2*RDD_REC_W-1:0] rdd_sig_chk_rec = rdd_sig_test_r3 ?
-      {stg_chk_rec_r1[2*RDD_REC_W-1:RDD_REC_W], 1'b1, TEST_DATA ^ TEST_FLIP} : stg_chk_rec_r1;
+      {stg_chk_rec_r1[2*RDD_REC_W-1:RDD_REC_W], 1'b1, rdd_sig_chk_test} : stg_chk_rec_r1;
 
   // Close and self-test pipeline
   // A discard drops every close that has not yet reached the compare outputs.
@@ -139,10 +156,140 @@ module rdd_sig (
       .sig_q(rdd_sig_chk_sig_r4)
   );
 
-  // Compare in T+2
-  assign sig_cmp_valid = rdd_sig_valid_r4;
-  assign sig_cmp_mismatch = rdd_sig_valid_r4 & (rdd_sig_main_sig_r4 != rdd_sig_chk_sig_r4);
-  assign sig_cmp_test = rdd_sig_test_r4;
-  assign sig_cmp_tag = rdd_sig_tag_r4;
+  generate
+    if (RDD_CORES == 3) begin : g_vote
+      reg [RDD_CORE_W-1:0] rdd_sig_test_core_r1;
+      reg [RDD_CORE_W-1:0] rdd_sig_test_core_r2;
+      reg [RDD_CORE_W-1:0] rdd_sig_test_core_r3;
+      reg [RDD_CORE_W-1:0] rdd_sig_test_core_r4;
+      reg [1:0] rdd_sig_close_r4;
+      reg rdd_sig_test_r5;
+      reg rdd_sig_valid_r5;
+      reg [RDD_TAG_W-1:0] rdd_sig_tag_r5;
+      reg [RDD_SIG_W-1:0] rdd_sig_main_sig_r5;
+      reg [RDD_SIG_W-1:0] rdd_sig_chk_sig_r5;
+      reg rdd_sig_mask_valid_r5;
+      reg [RDD_CORE_W-1:0] rdd_sig_mask_core_r5;
+
+      wire [RDD_SIG_W-1:0] rdd_sig_third_sig_r5;
+
+      // Test records, flipped in the named core's copy
+      assign rdd_sig_main_test = TEST_DATA ^
+          (TEST_FLIP & {RDD_CRC_REC_W{rdd_sig_test_core_r1 == RDD_CORE_MAIN}});
+      assign rdd_sig_chk_test = TEST_DATA ^
+          (TEST_FLIP & {RDD_CRC_REC_W{rdd_sig_test_core_r3 == RDD_CORE_CHK}});
+      wire [RDD_CRC_REC_W-1:0] rdd_sig_third_test = TEST_DATA ^
+          (TEST_FLIP & {RDD_CRC_REC_W{rdd_sig_test_core_r4 == RDD_CORE_THIRD}});
+
+      wire [2*RDD_REC_W-1:0] rdd_sig_third_rec = rdd_sig_test_r4 ?
+          {stg_third_rec_r1[2*RDD_REC_W-1:RDD_REC_W], 1'b1, rdd_sig_third_test} :
+          stg_third_rec_r1;
+
+      // Third close stage and the hold to T+2 of the third core
+      // The mask is taken one cycle before the vote, like the output vote's.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rdd_sig_test_core_r1 <= RDD_CORE_MAIN;
+          rdd_sig_test_core_r2 <= RDD_CORE_MAIN;
+          rdd_sig_test_core_r3 <= RDD_CORE_MAIN;
+          rdd_sig_test_core_r4 <= RDD_CORE_MAIN;
+          rdd_sig_close_r4 <= RDD_CLOSE_NONE;
+          rdd_sig_test_r5 <= 1'b0;
+          rdd_sig_valid_r5 <= 1'b0;
+          rdd_sig_tag_r5 <= {RDD_TAG_W{1'b0}};
+          rdd_sig_main_sig_r5 <= {RDD_SIG_W{1'b0}};
+          rdd_sig_chk_sig_r5 <= {RDD_SIG_W{1'b0}};
+          rdd_sig_mask_valid_r5 <= 1'b0;
+          rdd_sig_mask_core_r5 <= RDD_CORE_MAIN;
+        end else begin
+          rdd_sig_test_core_r1 <= stc_sig_test_core;
+          rdd_sig_test_core_r2 <= rdd_sig_test_core_r1;
+          rdd_sig_test_core_r3 <= rdd_sig_test_core_r2;
+          rdd_sig_test_core_r4 <= rdd_sig_test_core_r3;
+          rdd_sig_close_r4 <= rbk_discard ? RDD_CLOSE_NONE : rdd_sig_close_r3;
+          rdd_sig_test_r5 <= rdd_sig_test_r4 & ~rbk_discard;
+          rdd_sig_valid_r5 <= rdd_sig_valid_r4 & ~rbk_discard;
+          if (rdd_sig_valid_r4) begin
+            rdd_sig_tag_r5 <= rdd_sig_tag_r4;
+            rdd_sig_main_sig_r5 <= rdd_sig_main_sig_r4;
+            rdd_sig_chk_sig_r5 <= rdd_sig_chk_sig_r4;
+          end
+          rdd_sig_mask_valid_r5 <= err_mask_valid;
+          rdd_sig_mask_core_r5  <= err_mask_core;
+        end
+      end
+
+      rdd_sig_acc u_third_acc (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rec(rdd_sig_third_rec),
+          .close(rdd_sig_close_r4),
+          .save(rdd_sig_test_r3),
+          .test(rdd_sig_test_r4),
+          .discard(rbk_discard),
+          .sig_q(rdd_sig_third_sig_r5)
+      );
+
+      // Vote in T+2
+      // A masked core leaves a pair, whose difference has no majority.
+      wire rdd_sig_differ = rdd_sig_main_sig_r5 != rdd_sig_chk_sig_r5;
+      wire rdd_sig_differ_third = rdd_sig_main_sig_r5 != rdd_sig_third_sig_r5;
+      wire rdd_sig_differ_trail = rdd_sig_chk_sig_r5 != rdd_sig_third_sig_r5;
+
+      wire rdd_sig_mask_main = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_MAIN);
+      wire rdd_sig_mask_chk = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_CHK);
+      wire rdd_sig_mask_third = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_THIRD);
+      wire rdd_sig_masked = rdd_sig_mask_main | rdd_sig_mask_chk | rdd_sig_mask_third;
+      wire rdd_sig_pair_differ = (rdd_sig_mask_main & rdd_sig_differ_trail) |
+                                 (rdd_sig_mask_chk & rdd_sig_differ_third) |
+                                 (rdd_sig_mask_third & rdd_sig_differ);
+
+      reg [1:0] rdd_sig_vote;
+      reg [RDD_CORE_W-1:0] rdd_sig_vote_core;
+
+      always @* begin
+        rdd_sig_vote = RDD_VOTE_EQUAL;
+        rdd_sig_vote_core = RDD_CORE_MAIN;
+        if (!rdd_sig_valid_r5) begin
+          rdd_sig_vote = RDD_VOTE_EQUAL;
+        end else if (rdd_sig_masked) begin
+          rdd_sig_vote = rdd_sig_pair_differ ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+        end else if (!rdd_sig_differ && !rdd_sig_differ_third) begin
+          rdd_sig_vote = RDD_VOTE_EQUAL;
+        end else if (!rdd_sig_differ) begin
+          rdd_sig_vote = RDD_VOTE_TRAIL;
+          rdd_sig_vote_core = RDD_CORE_THIRD;
+        end else if (!rdd_sig_differ_third) begin
+          rdd_sig_vote = RDD_VOTE_TRAIL;
+          rdd_sig_vote_core = RDD_CORE_CHK;
+        end else if (!rdd_sig_differ_trail) begin
+          rdd_sig_vote = RDD_VOTE_MAIN;
+        end else begin
+          rdd_sig_vote = RDD_VOTE_SPLIT;
+        end
+      end
+
+      assign sig_cmp_valid = rdd_sig_valid_r5;
+      assign sig_cmp_mismatch = (rdd_sig_vote == RDD_VOTE_MAIN) | (rdd_sig_vote == RDD_VOTE_SPLIT);
+      assign sig_cmp_test = rdd_sig_test_r5;
+      assign sig_cmp_tag = rdd_sig_tag_r5;
+      assign sig_cmp_vote = rdd_sig_vote;
+      assign sig_cmp_vote_core = rdd_sig_vote_core;
+    end else begin : g_pair
+      assign rdd_sig_main_test = TEST_DATA;
+      assign rdd_sig_chk_test = TEST_DATA ^ TEST_FLIP;
+
+      // Compare in T+2
+      // With two cores a mismatch has no majority.
+      assign sig_cmp_valid = rdd_sig_valid_r4;
+      assign sig_cmp_mismatch = rdd_sig_valid_r4 & (rdd_sig_main_sig_r4 != rdd_sig_chk_sig_r4);
+      assign sig_cmp_test = rdd_sig_test_r4;
+      assign sig_cmp_tag = rdd_sig_tag_r4;
+      assign sig_cmp_vote = sig_cmp_mismatch ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+      assign sig_cmp_vote_core = RDD_CORE_MAIN;
+
+      wire unused = ^{stg_third_rec_r1, stc_sig_test_core, err_mask_valid, err_mask_core};
+    end
+  endgenerate
 
 endmodule

@@ -444,6 +444,8 @@ module rdd_top (
   wire sig_cmp_mismatch;
   wire sig_cmp_test;
   wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  wire [1:0] sig_cmp_vote;
+  wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
 
   // Interval control
   wire [1:0] ivl_close_r2;
@@ -777,10 +779,11 @@ module rdd_top (
   // Their triple-build sources in rdd_stg, rdd_stc and rdd_err are not connected here yet, and
   // the vote outputs have no reader yet.
   wire [RDD_CMP_W-1:0] vote_cmp_third = {RDD_CMP_W{1'b0}};
+  wire [2*RDD_REC_W-1:0] vote_third_rec_r1 = {(2 * RDD_REC_W) {1'b0}};
   wire [RDD_CORE_W-1:0] vote_inject_core = RDD_CORE_CHK;
   wire vote_mask_valid = 1'b0;
   wire [RDD_CORE_W-1:0] vote_mask_core = RDD_CORE_CHK;
-  wire vote_unused = ^{cmp_main_out_q, cmp_vote_q, cmp_vote_core_q};
+  wire vote_unused = ^{cmp_main_out_q, cmp_vote_q, cmp_vote_core_q, sig_cmp_vote, sig_cmp_vote_core};
 
   rdd_cmp u_cmp (
       .clk(clk),
@@ -803,14 +806,20 @@ module rdd_top (
       .rst_n(rst_sync_n),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_third_rec_r1(vote_third_rec_r1),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .rbk_discard(rbk_discard),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(vote_inject_core),
+      .err_mask_valid(vote_mask_valid),
+      .err_mask_core(vote_mask_core),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
-      .sig_cmp_tag(sig_cmp_tag)
+      .sig_cmp_tag(sig_cmp_tag),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core)
   );
 
   rdd_ivl u_ivl (
