@@ -531,6 +531,8 @@ module rdd_top (
   wire [RDD_CMP_W-1:0] stg_cmp_third;
   wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  wire [1:0] cmp_vote_q;
+  wire [RDD_CORE_W-1:0] cmp_vote_core_q;
 
   // Core acknowledgements
   wire stg_main_halt_ack_q;
@@ -580,6 +582,8 @@ module rdd_top (
   wire sig_cmp_mismatch;
   wire sig_cmp_test;
   wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  wire [1:0] sig_cmp_vote;
+  wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
 
   // Interval control
   wire [1:0] ivl_close_r2;
@@ -980,13 +984,28 @@ module rdd_top (
       .stc_st_active(stc_st_active)
   );
 
+  // Vote inputs at their dual values
+  // Their triple-build sources in rdd_stc and rdd_err are not connected here yet, and the vote
+  // outputs have no reader yet.
+  wire [RDD_CORE_W-1:0] vote_inject_core = RDD_CORE_CHK;
+  wire vote_mask_valid = 1'b0;
+  wire [RDD_CORE_W-1:0] vote_mask_core = RDD_CORE_CHK;
+  wire vote_unused = ^{cmp_vote_q, cmp_vote_core_q, sig_cmp_vote, sig_cmp_vote_core};
+
   rdd_cmp u_cmp (
       .clk(clk),
       .rst_n(rst_sync_n),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
+      .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
-      .cmp_mismatch_q(cmp_mismatch_q)
+      .stc_cmp_inject_core(vote_inject_core),
+      .err_mask_valid(vote_mask_valid),
+      .err_mask_core(vote_mask_core),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q)
   );
 
   rdd_sig u_sig (
@@ -994,14 +1013,20 @@ module rdd_top (
       .rst_n(rst_sync_n),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
+      .stg_third_rec_r1(stg_third_rec_r1),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .rbk_discard(rbk_discard),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(vote_inject_core),
+      .err_mask_valid(vote_mask_valid),
+      .err_mask_core(vote_mask_core),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
-      .sig_cmp_tag(sig_cmp_tag)
+      .sig_cmp_tag(sig_cmp_tag),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core)
   );
 
   rdd_ivl u_ivl (
@@ -1297,8 +1322,9 @@ module rdd_top (
 
   assign fabric_idle = stg_fabric_idle;
 
-  // Vote outputs and resynchronization start, until rdd_cmp and rdd_err drive them
-  assign cmp_main_out_q = cmp_mismatch_q;
+  // Resynchronization start and the third core's acknowledgements, until rdd_err and rdd_rbk
+  // have ports for them
   assign err_resync_start = 1'b0;
+  wire third_ack_unused = stg_third_halt_ack_q ^ stg_third_restore_ack_q;
 
 endmodule
