@@ -1,0 +1,8 @@
++define+RDD_TRIPLE
++incdir+rtl/include
++incdir+rtl/include/full
+rtl/lib/rdd_fifo.v
+-f rtl/stg/files.f
+dv/checkers/rdd_stg_chk.sv
+dv/checkers/rdd_stg_props.sv
+dv/unit/stg_triple/tb_stg_triple.sv
