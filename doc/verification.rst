@@ -537,6 +537,25 @@ responses, and holds special writes back with ``core_aw_want`` high while
 releases wait, as the issue stage does when a mismatch blocks a send. Its
 stimulus keeps the fabric master's input rules (``microarchitecture.rst``).
 
+``unit/stg_triple`` builds ``rdd_stg`` for the triple build. Two trailing
+cores replay the main core's outputs two and three cycles later, and a vote
+model in the testbench stands in for ``rdd_cmp``. For each group it takes the
+main copy of T-3, the checker's copy of T-1 and the third core's copy of T,
+and raises ``cmp_main_out_q`` in T+2 when neither trailing copy equals the
+main one. Beside the bound checkers, the testbench checks in every cycle that
+each ``third_`` output equals the ``main_`` output of three cycles earlier,
+that the three copies handed to the vote are those of T-3, T-1 and T, and the
+third core's records and acknowledgement registers. It runs reads through
+ready stalls, two rollbacks and single outvoted trailing copies, which must
+hold up nothing. A read in a cycle that outvotes the main core, in the AR
+group or on retirement, must then stay back with every later read until the
+halt and go out once after resume. Last, ``err_resync_start`` is raised while
+a device read waits for store responses and while a normal read waits on a
+buffered line. Neither may leave from that cycle on, also when the halt comes
+three cycles later and the wait ends in between, and each must go out exactly
+once after resume. The shortest time from the main core's AR handshake to the
+fabric in this test is 8 cycles.
+
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the
 specification.
