@@ -146,8 +146,15 @@ module m34_miter (
       .rst_n(rst_n),
       .stg_cmp_main_h2(orig_stg_cmp_main_h2),
       .stg_cmp_chk(orig_stg_cmp_chk),
+      .stg_cmp_third({RDD_CMP_W{1'b0}}),
       .stc_cmp_inject(inject),
-      .cmp_mismatch_q(orig_mismatch)
+      .stc_cmp_inject_core(RDD_CORE_CHK),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_CHK),
+      .cmp_mismatch_q(orig_mismatch),
+      .cmp_main_out_q(),
+      .cmp_vote_q(),
+      .cmp_vote_core_q()
   );
 
   rdd_stg_hold_m34 u_mut_hold (
@@ -200,8 +207,15 @@ module m34_miter (
       .rst_n(rst_n),
       .stg_cmp_main_h2(mut_stg_cmp_main_h2),
       .stg_cmp_chk(mut_stg_cmp_chk),
+      .stg_cmp_third({RDD_CMP_W{1'b0}}),
       .stc_cmp_inject(inject),
-      .cmp_mismatch_q(mut_mismatch)
+      .stc_cmp_inject_core(RDD_CORE_CHK),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_CHK),
+      .cmp_mismatch_q(mut_mismatch),
+      .cmp_main_out_q(),
+      .cmp_vote_q(),
+      .cmp_vote_core_q()
   );
 
   // Reset in the first cycle only
