@@ -1,0 +1,6 @@
++define+RDD_TRIPLE
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/cmp/files.f
+dv/checkers/rdd_cmp_chk.sv
+dv/unit/cmp_vote/tb_cmp_vote.sv
