@@ -4,16 +4,26 @@ module rdd_sig_chk (
     rst_n,
     stg_main_rec_r1,
     stg_chk_rec_r1,
+    stg_third_rec_r1,
     ivl_close_r2,
     ivl_close_tag_r2,
     rbk_discard,
     stc_sig_test,
+    stc_sig_test_core,
+    err_mask_valid,
+    err_mask_core,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
     sig_cmp_tag,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
     main_acc,
-    chk_acc
+    chk_acc,
+    third_acc,
+    main_sig,
+    chk_sig,
+    third_sig
 );
 
   `include "rdd_defs.vh"
@@ -22,55 +32,79 @@ module rdd_sig_chk (
   input wire rst_n;
   input wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   input wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
+  input wire [2*RDD_REC_W-1:0] stg_third_rec_r1;
   input wire [1:0] ivl_close_r2;
   input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
   input wire rbk_discard;
   input wire stc_sig_test;
+  input wire [RDD_CORE_W-1:0] stc_sig_test_core;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
   input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
   input wire [RDD_SIG_W-1:0] main_acc;
   input wire [RDD_SIG_W-1:0] chk_acc;
+  input wire [RDD_SIG_W-1:0] third_acc;
+  input wire [RDD_SIG_W-1:0] main_sig;
+  input wire [RDD_SIG_W-1:0] chk_sig;
+  input wire [RDD_SIG_W-1:0] third_sig;
 
   localparam LAT = RDD_SIG_TEST_LAT;
 
+  // Cycles from the close in r2 to its compare
+  localparam CMP_LAT = RDD_CORES;
+
   wire main_lanes = stg_main_rec_r1[RDD_REC_VALID_BIT] | stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT];
   wire chk_lanes = stg_chk_rec_r1[RDD_REC_VALID_BIT] | stg_chk_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT];
+  wire third_lanes = stg_third_rec_r1[RDD_REC_VALID_BIT] |
+      stg_third_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT];
   wire closing = (ivl_close_r2 != RDD_CLOSE_NONE);
 
   // Close and self-test history, cleared by a discard
-  reg [1:0] close_history;
-  reg [RDD_TAG_W-1:0] tag_history[0:1];
+  reg [CMP_LAT-1:0] close_history;
+  reg [RDD_TAG_W-1:0] tag_history[0:CMP_LAT-1];
   reg [LAT-1:0] test_history;
+  reg [RDD_CORE_W-1:0] test_core_history[0:LAT-1];
+  reg mask_valid_1;
+  reg [RDD_CORE_W-1:0] mask_core_1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_history <= 2'b00;
+      close_history <= '0;
       test_history  <= '0;
+      mask_valid_1  <= 1'b0;
+      mask_core_1   <= RDD_CORE_MAIN;
     end else begin
-      close_history <= {close_history[0], closing} & {2{~rbk_discard}};
+      close_history <= {close_history[CMP_LAT-2:0], closing} & {CMP_LAT{~rbk_discard}};
       test_history  <= {test_history[LAT-2:0], stc_sig_test} & {LAT{~rbk_discard}};
+      mask_valid_1  <= err_mask_valid;
+      mask_core_1   <= err_mask_core;
     end
   end
 
   always @(posedge clk) begin
     tag_history[0] <= ivl_close_tag_r2;
-    tag_history[1] <= tag_history[0];
+    test_core_history[0] <= stc_sig_test_core;
+    for (int k = 1; k < CMP_LAT; k++) tag_history[k] <= tag_history[k-1];
+    for (int k = 1; k < LAT; k++) test_core_history[k] <= test_core_history[k-1];
   end
 
-  // Compares follow closes exactly two cycles later, in close order
+  // Compares follow closes exactly RDD_CORES cycles later, in close order
   a_close_to_cmp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (close_history[0] && !rbk_discard) |=> (sig_cmp_valid && !sig_cmp_test));
+      (close_history[CMP_LAT-2] && !rbk_discard) |=> (sig_cmp_valid && !sig_cmp_test));
 
   a_cmp_from_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sig_cmp_valid && !sig_cmp_test) |-> close_history[1]);
+      (sig_cmp_valid && !sig_cmp_test) |-> close_history[CMP_LAT-1]);
 
   a_cmp_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sig_cmp_valid && !sig_cmp_test) |-> (sig_cmp_tag == tag_history[1]));
+      (sig_cmp_valid && !sig_cmp_test) |-> (sig_cmp_tag == tag_history[CMP_LAT-1]));
 
   a_mismatch_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sig_cmp_mismatch |-> sig_cmp_valid);
@@ -79,9 +113,19 @@ module rdd_sig_chk (
   a_test_latency :
   assert property (@(posedge clk) disable iff (!rst_n) sig_cmp_test == test_history[LAT-1]);
 
+  // The self-test names the core whose test record was flipped
+  wire [RDD_CORE_W-1:0] test_core = (RDD_CORES == 3) ? test_core_history[LAT-1] : RDD_CORE_CHK;
+
   a_test_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sig_cmp_test |-> (sig_cmp_valid && sig_cmp_mismatch));
+      (sig_cmp_test && !mask_valid_1) |-> (sig_cmp_valid &&
+      (sig_cmp_mismatch == (RDD_CORES == 2 || test_core == RDD_CORE_MAIN))));
+
+  a_test_core :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sig_cmp_test && !mask_valid_1 && RDD_CORES == 3) |->
+      (test_core == RDD_CORE_MAIN ? sig_cmp_vote == RDD_VOTE_MAIN :
+      (sig_cmp_vote == RDD_VOTE_TRAIL && sig_cmp_vote_core == test_core)));
 
   // Nothing may meet the test record in either accumulator
   a_test_quiet_main :
@@ -96,15 +140,78 @@ module rdd_sig_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (test_history[1] || test_history[2]) |-> !chk_lanes);
 
+  a_test_quiet_third :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (RDD_CORES == 3 && (test_history[2] || test_history[3])) |-> !third_lanes);
+
   // Main stream keeps lane order
   a_main_lane_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT] |-> stg_main_rec_r1[RDD_REC_VALID_BIT]);
 
-  // Discard restarts both accumulators
+  // Discard restarts every accumulator
   a_discard_seed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rbk_discard |=> (main_acc == RDD_CRC_SEED && chk_acc == RDD_CRC_SEED));
+      rbk_discard |=> (main_acc == RDD_CRC_SEED && chk_acc == RDD_CRC_SEED &&
+      third_acc == RDD_CRC_SEED));
+
+  // Vote of the three final signatures, leaving out the core masked one cycle earlier
+  reg [1:0] expect_vote;
+  reg [RDD_CORE_W-1:0] expect_core;
+
+  always @* begin
+    expect_vote = RDD_VOTE_EQUAL;
+    expect_core = RDD_CORE_MAIN;
+    if (!sig_cmp_valid) begin
+      expect_vote = RDD_VOTE_EQUAL;
+    end else if (RDD_CORES == 2) begin
+      expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_MAIN) begin
+      expect_vote = (chk_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_CHK) begin
+      expect_vote = (main_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_THIRD) begin
+      expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+    end else if (main_sig == chk_sig && chk_sig == third_sig) begin
+      expect_vote = RDD_VOTE_EQUAL;
+    end else if (main_sig == chk_sig) begin
+      expect_vote = RDD_VOTE_TRAIL;
+      expect_core = RDD_CORE_THIRD;
+    end else if (main_sig == third_sig) begin
+      expect_vote = RDD_VOTE_TRAIL;
+      expect_core = RDD_CORE_CHK;
+    end else if (chk_sig == third_sig) begin
+      expect_vote = RDD_VOTE_MAIN;
+    end else begin
+      expect_vote = RDD_VOTE_SPLIT;
+    end
+  end
+
+  a_vote_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sig_cmp_vote == expect_vote && sig_cmp_vote_core == expect_core)
+  else
+    $error(
+        "rdd_sig: vote %0d core %0d, expected %0d core %0d",
+        sig_cmp_vote,
+        sig_cmp_vote_core,
+        expect_vote,
+        expect_core
+    );
+
+  // A mismatch is a vote without the main core in the majority
+  a_mismatch_vote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sig_cmp_mismatch == (sig_cmp_vote == RDD_VOTE_MAIN || sig_cmp_vote == RDD_VOTE_SPLIT));
+
+  a_masked_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_valid_1 |-> (sig_cmp_vote == RDD_VOTE_EQUAL || sig_cmp_vote == RDD_VOTE_SPLIT));
+
+  a_mask_trailing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (RDD_CORES == 3 && err_mask_valid) |->
+      (err_mask_core == RDD_CORE_CHK || err_mask_core == RDD_CORE_THIRD));
 
 endmodule
 
@@ -113,14 +220,31 @@ bind rdd_sig rdd_sig_chk u_rdd_sig_chk (
     .rst_n(rst_n),
     .stg_main_rec_r1(stg_main_rec_r1),
     .stg_chk_rec_r1(stg_chk_rec_r1),
+    .stg_third_rec_r1(stg_third_rec_r1),
     .ivl_close_r2(ivl_close_r2),
     .ivl_close_tag_r2(ivl_close_tag_r2),
     .rbk_discard(rbk_discard),
     .stc_sig_test(stc_sig_test),
+    .stc_sig_test_core(stc_sig_test_core),
+    .err_mask_valid(err_mask_valid),
+    .err_mask_core(err_mask_core),
     .sig_cmp_valid(sig_cmp_valid),
     .sig_cmp_mismatch(sig_cmp_mismatch),
     .sig_cmp_test(sig_cmp_test),
     .sig_cmp_tag(sig_cmp_tag),
+    .sig_cmp_vote(sig_cmp_vote),
+    .sig_cmp_vote_core(sig_cmp_vote_core),
     .main_acc(u_main_acc.rdd_sig_acc_q),
-    .chk_acc(u_chk_acc.rdd_sig_acc_q)
+    .chk_acc(u_chk_acc.rdd_sig_acc_q),
+`ifdef RDD_TRIPLE
+    .third_acc(g_vote.u_third_acc.rdd_sig_acc_q),
+    .main_sig(g_vote.rdd_sig_main_sig_r5),
+    .chk_sig(g_vote.rdd_sig_chk_sig_r5),
+    .third_sig(g_vote.rdd_sig_third_sig_r5)
+`else
+    .third_acc(64'hFFFF_FFFF_FFFF_FFFF),
+    .main_sig(rdd_sig_main_sig_r4),
+    .chk_sig(rdd_sig_chk_sig_r4),
+    .third_sig(64'd0)
+`endif
 );

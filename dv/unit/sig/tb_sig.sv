@@ -32,20 +32,28 @@ module tb_sig;
   wire cmp_mismatch;
   wire cmp_test;
   wire [RDD_TAG_W-1:0] cmp_tag;
+  wire [1:0] cmp_vote;
+  wire [RDD_CORE_W-1:0] cmp_vote_core;
 
   rdd_sig u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .stg_main_rec_r1(main_rec),
       .stg_chk_rec_r1(chk_rec),
+      .stg_third_rec_r1('0),
       .ivl_close_r2(close),
       .ivl_close_tag_r2(tag),
       .rbk_discard(discard),
       .stc_sig_test(sig_test),
+      .stc_sig_test_core(RDD_CORE_CHK),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_CHK),
       .sig_cmp_valid(cmp_valid),
       .sig_cmp_mismatch(cmp_mismatch),
       .sig_cmp_test(cmp_test),
-      .sig_cmp_tag(cmp_tag)
+      .sig_cmp_tag(cmp_tag),
+      .sig_cmp_vote(cmp_vote),
+      .sig_cmp_vote_core(cmp_vote_core)
   );
 
   // Model
@@ -181,6 +189,8 @@ module tb_sig;
       if (cmp_tag !== m.tag) fail($sformatf("tag %0d, expected %0d", cmp_tag, m.tag));
       if (cmp_mismatch !== differ)
         fail($sformatf("mismatch %0b, expected %0b", cmp_mismatch, differ));
+      if (cmp_vote !== (differ ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL) || cmp_vote_core !== RDD_CORE_MAIN)
+        fail($sformatf("vote %0d core %0d for a two-core compare", cmp_vote, cmp_vote_core));
       if (u_dut.rdd_sig_main_sig_r4 !== m.sig)
         fail($sformatf("main signature %h, model %h", u_dut.rdd_sig_main_sig_r4, m.sig));
       if (u_dut.rdd_sig_chk_sig_r4 !== c.sig)
@@ -190,10 +200,12 @@ module tb_sig;
     end else if (expect_test) begin
       void'(test_queue.pop_front());
       if (!(cmp_valid && cmp_test && cmp_mismatch)) fail("self-test compare missing");
+      if (cmp_vote !== RDD_VOTE_SPLIT) fail("self-test compare is not reported as no majority");
       if (cmp_tag !== '0) fail("self-test compare carries a nonzero tag");
       n_test++;
     end else begin
       if (cmp_valid || cmp_test || cmp_mismatch) fail("unexpected signature compare");
+      if (cmp_vote !== RDD_VOTE_EQUAL) fail("vote without a compare");
     end
   endtask
 
