@@ -118,9 +118,6 @@ module tb_stg;
   logic [ 63:0] rbk_resume_pc;
   logic err_uncorr, stc_st_active;
 
-  // Dual build: the main core is out of the majority exactly when its group mismatches
-  assign cmp_main_out_q = cmp_mismatch_q;
-
   rdd_stg u_stg (.*);
 
   rdd_cmp u_cmp (
@@ -128,8 +125,15 @@ module tb_stg;
       .rst_n(rst_n),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
+      .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
-      .cmp_mismatch_q(cmp_mismatch_q)
+      .stc_cmp_inject_core(RDD_CORE_CHK),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_CHK),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(),
+      .cmp_vote_core_q()
   );
 
   task automatic fail(input string msg);
