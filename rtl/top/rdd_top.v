@@ -677,6 +677,8 @@ module rdd_top (
   wire [3:0] cfg_irq_en;
   wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   wire stc_sig_test;
+  wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
+  wire [RDD_CORE_W-1:0] stc_sig_test_core;
   wire stc_st_active;
   wire stc_st_halt;
   wire stc_boot_done;
@@ -984,13 +986,9 @@ module rdd_top (
       .stc_st_active(stc_st_active)
   );
 
-  // Vote inputs at their dual values
-  // Their triple-build sources in rdd_stc and rdd_err are not connected here yet, and the vote
-  // outputs have no reader yet.
-  wire [RDD_CORE_W-1:0] vote_inject_core = RDD_CORE_CHK;
+  // Outvoted-core mask at its dual value, until rdd_err drives it
   wire vote_mask_valid = 1'b0;
   wire [RDD_CORE_W-1:0] vote_mask_core = RDD_CORE_CHK;
-  wire vote_unused = ^{cmp_vote_q, cmp_vote_core_q, sig_cmp_vote, sig_cmp_vote_core};
 
   rdd_cmp u_cmp (
       .clk(clk),
@@ -999,7 +997,7 @@ module rdd_top (
       .stg_cmp_chk(stg_cmp_chk),
       .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
-      .stc_cmp_inject_core(vote_inject_core),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
       .err_mask_valid(vote_mask_valid),
       .err_mask_core(vote_mask_core),
       .cmp_mismatch_q(cmp_mismatch_q),
@@ -1018,7 +1016,7 @@ module rdd_top (
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .rbk_discard(rbk_discard),
       .stc_sig_test(stc_sig_test),
-      .stc_sig_test_core(vote_inject_core),
+      .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(vote_mask_valid),
       .err_mask_core(vote_mask_core),
       .sig_cmp_valid(sig_cmp_valid),
@@ -1282,9 +1280,14 @@ module rdd_top (
       .pready(pready),
       .pslverr(pslverr),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_target_recoverable(ivl_target_recoverable),
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
@@ -1304,6 +1307,9 @@ module rdd_top (
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(32'd0),
+      .err_mask_valid(vote_mask_valid),
+      .err_mask_core(vote_mask_core),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -1311,7 +1317,9 @@ module rdd_top (
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
       .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
+      .stc_sig_test_core(stc_sig_test_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
