@@ -541,20 +541,25 @@ stimulus keeps the fabric master's input rules (``microarchitecture.rst``).
 cores replay the main core's outputs two and three cycles later, and a vote
 model in the testbench stands in for ``rdd_cmp``. For each group it takes the
 main copy of T-3, the checker's copy of T-1 and the third core's copy of T,
-and raises ``cmp_main_out_q`` in T+2 when neither trailing copy equals the
-main one. Beside the bound checkers, the testbench checks in every cycle that
-each ``third_`` output equals the ``main_`` output of three cycles earlier,
-that the three copies handed to the vote are those of T-3, T-1 and T, and the
-third core's records and acknowledgement registers. It runs reads through
-ready stalls, two rollbacks and single outvoted trailing copies, which must
-hold up nothing. A read in a cycle that outvotes the main core, in the AR
-group or on retirement, must then stay back with every later read until the
-halt and go out once after resume. Last, ``err_resync_start`` is raised while
-a device read waits for store responses and while a normal read waits on a
-buffered line. Neither may leave from that cycle on, also when the halt comes
-three cycles later and the wait ends in between, and each must go out exactly
-once after resume. The shortest time from the main core's AR handshake to the
-fabric in this test is 8 cycles.
+and in T+2 raises ``cmp_mismatch_q`` when the three differ and
+``cmp_main_out_q`` when neither trailing copy equals the main one. Beside the
+bound checkers, the testbench checks in every cycle that each ``third_``
+output equals the ``main_`` output of three cycles earlier, that the three
+copies handed to the vote are those of T-3, T-1 and T, and the third core's
+records and acknowledgement registers. Reads run through ready stalls and two
+rollbacks first. Then each trailing core and the main core are outvoted in
+the cycle of a read, in AR and on retirement, with the start and halt that
+``rdd_err`` and ``rdd_rbk`` would give in T+3. The read of the vote cycle must
+enter the issue queue exactly when the main core is in the majority, no core
+read may reach the fabric from T+2 until resume, and each read must go out
+once after resume. The same hold from T+2 is checked for an output vote and a
+signature vote that outvote a trailing core while a read waiting on a
+buffered line is let go in that cycle. Last, ``err_resync_start`` is raised
+while a device read waits for store responses and while a normal read waits
+on a buffered line. Neither may leave from that cycle on, also when the halt
+comes three cycles later and the wait ends in between, and each must go out
+exactly once after resume. The shortest time from the main core's AR
+handshake to the fabric in this test is 8 cycles.
 
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the

@@ -467,6 +467,11 @@ module rdd_stg_chk (
                                                main_wready || chk_ret_ready || chk_arready ||
                                                chk_awready || chk_wready || fab_rready ||
                                                fab_bready || fab_inv_ready || stg_rel_ready));
+`ifdef RDD_TRIPLE
+  a_reset_third_readies :
+  assert property (@(posedge clk) !rst_n |-> !(third_ret_ready || third_arready ||
+                                               third_awready || third_wready));
+`endif
 
 endmodule
 

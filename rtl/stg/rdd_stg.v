@@ -241,10 +241,12 @@ module rdd_stg (
     stg_cmp_main_h2,
     stg_cmp_chk,
     stg_cmp_third,
+    cmp_mismatch_q,
     cmp_main_out_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
+    sig_cmp_vote,
     stg_main_halt_ack_q,
     stg_chk_halt_ack_q,
     stg_third_halt_ack_q,
@@ -536,10 +538,15 @@ module rdd_stg (
   output wire [RDD_CMP_W-1:0] stg_cmp_main_h2;
   output wire [RDD_CMP_W-1:0] stg_cmp_chk;
   output wire [RDD_CMP_W-1:0] stg_cmp_third;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   input wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
+  // The signature vote outcome is read only in the triple build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] sig_cmp_vote;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire stg_main_halt_ack_q;
   output wire stg_chk_halt_ack_q;
   output wire stg_third_halt_ack_q;
@@ -837,7 +844,19 @@ module rdd_stg (
       .w_hold_cnt(w_hold_cnt)
   );
 
-  // Issue of compared requests
+  // Issue of compared requests. Every vote event blocks new core requests from
+  // its T+2, so a signature vote that outvotes a trailing core counts as a
+  // mismatch here although the interval matches.
+  wire sig_event;
+
+  generate
+    if (RDD_CORES == 3) begin : g_sig_vote
+      assign sig_event = sig_cmp_mismatch | (sig_cmp_vote != RDD_VOTE_EQUAL);
+    end else begin : g_sig_pair
+      assign sig_event = sig_cmp_mismatch;
+    end
+  endgenerate
+
   wire arready_d;
   wire awready_d;
   wire wready_d;
@@ -884,9 +903,9 @@ module rdd_stg (
       .arready_d(arready_d),
       .awready_d(awready_d),
       .wready_d(wready_d),
-      .cmp_mismatch_q(cmp_main_out_q),
+      .cmp_mismatch_q(cmp_mismatch_q),
       .sig_cmp_valid(sig_cmp_valid),
-      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_mismatch(sig_event),
       .sig_cmp_test(sig_cmp_test),
       .rbk_halt_req(rbk_halt_req),
       .rbk_busy(rbk_busy),

@@ -95,6 +95,7 @@ module tb_stg;
   logic err_resync_start;
   logic [6:0] stc_cmp_inject;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
+  logic [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_main_restore_ack_q, stg_chk_restore_ack_q;
   wire stg_read_held, stg_fabric_idle;
   wire [33:0] stg_lookup_line;

@@ -112,7 +112,9 @@ module tb_stg_triple;
 
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1, stg_third_rec_r1;
   wire [288:0] stg_cmp_main_h2, stg_cmp_chk, stg_cmp_third;
+  logic [6:0] cmp_mismatch_q;
   logic [6:0] cmp_main_out_q;
+  logic [1:0] sig_cmp_vote;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_third_halt_ack_q;
   wire stg_main_restore_ack_q, stg_chk_restore_ack_q, stg_third_restore_ack_q;
@@ -380,9 +382,12 @@ module tb_stg_triple;
     };
   endfunction
 
-  function automatic logic [6:0] main_out_groups(input logic [288:0] m, input logic [288:0] c,
-                                                 input logic [288:0] t);
-    logic [6:0] out;
+  // Per group: bit 0 of the pair is a difference among the three copies,
+  // bit 1 the main core out of the majority
+  function automatic logic [13:0] vote_groups(input logic [288:0] m, input logic [288:0] c,
+                                              input logic [288:0] t);
+    logic [6:0] differ;
+    logic [6:0] main_out;
     int lsb[7] = '{
         RDD_CMP_AR_LSB,
         RDD_CMP_AW_LSB,
@@ -408,14 +413,15 @@ module tb_stg_triple;
         if (c[lsb[g]+b] !== m[lsb[g]+b]) chk_agrees = 1'b0;
         if (t[lsb[g]+b] !== m[lsb[g]+b]) third_agrees = 1'b0;
       end
-      out[g] = !(chk_agrees || third_agrees);
+      differ[g]   = !(chk_agrees && third_agrees);
+      main_out[g] = !(chk_agrees || third_agrees);
     end
-    return out;
+    return {main_out, differ};
   endfunction
 
   logic [288:0] main_vec_h[1:3];
   logic [288:0] chk_vec_h1;
-  logic [6:0] vote_t1;
+  logic [13:0] vote_t1;
   logic [3:0] history = 4'd0;
   int alignment_checks = 0;
 
@@ -423,6 +429,7 @@ module tb_stg_triple;
     if (!rst_n) begin
       history <= 4'd0;
       vote_t1 <= '0;
+      cmp_mismatch_q <= '0;
       cmp_main_out_q <= '0;
       for (int i = 1; i <= 3; i++) main_vec_h[i] <= '0;
       chk_vec_h1 <= '0;
@@ -432,10 +439,10 @@ module tb_stg_triple;
       main_vec_h[2] <= main_vec_h[1];
       main_vec_h[3] <= main_vec_h[2];
       chk_vec_h1 <= cmp_vec(chk_out);
-      vote_t1 <= (history >= 4'd3) ? main_out_groups(
+      vote_t1 <= (history >= 4'd3) ? vote_groups(
           main_vec_h[3], chk_vec_h1, cmp_vec(third_out)
-      ) : 7'd0;
-      cmp_main_out_q <= vote_t1;
+      ) : 14'd0;
+      {cmp_main_out_q, cmp_mismatch_q} <= vote_t1;
 
       // Hold alignment of the three copies handed to the vote
       if (history >= 4'd3) begin
@@ -787,6 +794,7 @@ module tb_stg_triple;
     sig_cmp_valid = 1'b0;
     sig_cmp_mismatch = 1'b0;
     sig_cmp_test = 1'b0;
+    sig_cmp_vote = RDD_VOTE_EQUAL;
     vsb_lookup_hit = 1'b0;
     vsb_rel_valid = 1'b0;
     vsb_rel_device = 1'b0;
@@ -829,19 +837,14 @@ module tb_stg_triple;
     rst_n = 1'b1;
     cycles(5);
 
-    // Stagger through traffic, ready stalls, halts and restores, with one
-    // trailing core outvoted now and then, which must hold up nothing
-    $display("[%0d] stagger and traffic with stalls, halts and outvoted trailing cores", now);
+    // Stagger through traffic, ready stalls, halts and restores
+    $display("[%0d] stagger and traffic with stalls, halts and restores", now);
     for (int i = 0; i < 60; i++) begin
       read(4'($urandom % 8), {20'h00020, 14'($urandom), 6'h00}, (i % 3 == 0) ? 8'd3 : 8'd0, 1'b0);
       if (i % 4 == 0) inv_todo.push_back(34'($urandom));
     end
-    // Corruptions are spaced so that no vote sees both trailing copies differ
-    for (int c = 0, quiet = 0; c < 500; c++) begin
+    for (int c = 0; c < 500; c++) begin
       @(negedge clk);
-      corrupt_chk   = -1;
-      corrupt_third = -1;
-      if (quiet > 0) quiet--;
       if (c % 7 == 0) irq_lines = 16'($urandom);
       if (c % 11 == 0) rbk_rst_value = {4{$urandom}};
       if (c % 13 == 0) rbk_resume_pc = {2{$urandom}};
@@ -849,19 +852,8 @@ module tb_stg_triple;
       if (c % 19 == 0) rcm_slot_ok = $urandom % 4 != 0;
       if (c % 23 == 0) rpl_replay_pending = $urandom % 3 == 0;
       if (c % 29 == 0) vsb_drained = ($urandom % 2) != 0;
-      if (quiet == 0 && $urandom % 9 == 0) begin
-        quiet = 4;
-        if ($urandom % 2 == 0) corrupt_chk = ($urandom % 2 == 0) ? RDD_GRP_AR : RDD_GRP_RET;
-        else corrupt_third = ($urandom % 2 == 0) ? RDD_GRP_AR : RDD_GRP_RET;
-      end
-      if (c == 150 || c == 330) begin
-        corrupt_chk   = -1;
-        corrupt_third = -1;
-        recovery(6 + $urandom % 8);
-      end
+      if (c == 150 || c == 330) recovery(6 + $urandom % 8);
     end
-    corrupt_chk = -1;
-    corrupt_third = -1;
     vsb_space_ok = 1'b1;
     rcm_slot_ok = 1'b1;
     rpl_replay_pending = 1'b0;
@@ -871,75 +863,66 @@ module tb_stg_triple;
     if (inv_seen != 15)
       fail($sformatf("%0d invalidations reached the core, expected 15", inv_seen));
 
-    // A trailing core outvoted in the cycle of a read lets the read go
-    $display("[%0d] read with one trailing copy outvoted", now);
-    for (int k = 0; k < 2; k++) begin
+    // Votes in the cycle of a read. Case 0 outvotes the checker and case 1
+    // the third core in AR, which starts a resynchronization. Case 2 outvotes
+    // the main core in AR and case 3 on retirement, which starts a rollback.
+    // The read of the vote cycle passes the hold only with the main core in
+    // the majority, nothing new leaves from T+2 until resume, and every read
+    // goes out once after resume.
+    for (int k = 0; k < 4; k++) begin
       automatic logic [39:0] addr = 40'h00_0555_0000 + 40'(k * 64);
+      automatic logic [39:0] later = 40'h00_0555_1000 + 40'(k * 64);
+      automatic int group = (k == 3) ? RDD_GRP_RET : RDD_GRP_AR;
+      automatic logic main_kept = (k < 2);
+      $display("[%0d] vote case %0d in the cycle of a read", now, k);
+      ret_quiet = (k == 3);
+      cycles(4);
       read(4'd6, addr, 8'd0, 1'b0);
-      wait_accept(addr);
-      // The main copy of cycle t meets the checker's in t+2 and the third's in t+3
-      cycles(k == 0 ? 2 : 3);
-      if (k == 0) corrupt_chk = RDD_GRP_AR;
-      else corrupt_third = RDD_GRP_AR;
-      @(negedge clk);
-      corrupt_chk   = -1;
-      corrupt_third = -1;
-      drain("outvoted trailing core", 500);
-      if (fabric_reads_of(addr) != 1)
-        fail("a read with one outvoted trailing copy did not go once");
-    end
-
-    // Main core outvoted in the cycle of a read: the read and every later
-    // core request stay back until the halt drops them
-    $display("[%0d] read with the main core outvoted", now);
-    begin
-      automatic logic [39:0] addr = 40'h00_0666_0000;
-      automatic logic [39:0] later = 40'h00_0666_0400;
-      read(4'd7, addr, 8'd0, 1'b0);
       read(4'd1, later, 8'd0, 1'b0);
       wait_accept(addr);
+      // The main copy of cycle t meets the checker's of t+2 and the third's of t+3
       cycles(2);
-      corrupt_chk = RDD_GRP_AR;
+      if (k != 1) corrupt_chk = group;
       @(negedge clk);
-      corrupt_chk   = -1;
-      corrupt_third = RDD_GRP_AR;
+      corrupt_chk = -1;
+      if (k != 0) corrupt_third = group;
       @(negedge clk);
       corrupt_third = -1;
-      // Flags in T+2, the hold from then until resume
-      cycles(2);
+      @(negedge clk);
+      // T+2: the read of cycle t is at the release stage
       no_issue_window = 1'b1;
-      cycles(25);
-      if (fabric_reads_of(addr) != 0) fail("a read with the main core outvoted reached the fabric");
-      if (fabric_reads_of(later) != 0) fail("a read after the main core was outvoted went out");
-      recovery(6);
-      no_issue_window = 1'b0;
-      drain("after the main core was outvoted", 500);
-      if (fabric_reads_of(addr) != 1) fail("the outvoted read did not go out once after resume");
-      if (fabric_reads_of(later) != 1) fail("the later read did not go out once after resume");
-    end
-
-    // The main core outvoted in another group holds the read of that cycle
-    $display("[%0d] read in a cycle where the main core is outvoted on retirement", now);
-    begin
-      automatic logic [39:0] addr = 40'h00_0777_0000;
-      ret_quiet = 1'b1;
-      cycles(4);
-      read(4'd2, addr, 8'd0, 1'b0);
-      wait_accept(addr);
-      // Both trailing copies of the read cycle's retirement valid differ
-      cycles(2);
-      corrupt_chk = RDD_GRP_RET;
+      if (u_stg.u_issue.u_read_queue.push !== main_kept)
+        fail($sformatf(
+             "vote case %0d: read released %b, expected %b",
+             k,
+             u_stg.u_issue.u_read_queue.push,
+             main_kept
+             ));
       @(negedge clk);
-      corrupt_chk   = -1;
-      corrupt_third = RDD_GRP_RET;
+      // S = T+3: resynchronization or rollback start, halt from S
+      err_resync_start = main_kept;
+      rbk_halt_req = 1'b1;
+      rbk_busy = 1'b1;
       @(negedge clk);
-      corrupt_third = -1;
+      err_resync_start = 1'b0;
       cycles(20);
-      if (fabric_reads_of(addr) != 0) fail("read left in a cycle whose vote was lost on RET");
-      recovery(5);
+      if (fabric_reads_of(addr) != 0) fail($sformatf("vote case %0d: read left before resume", k));
+      if (fabric_reads_of(later) != 0) fail($sformatf("vote case %0d: later read left", k));
+      recovery(2);
+      no_issue_window = 1'b0;
       ret_quiet = 1'b0;
-      drain("after the retirement vote", 500);
-      if (fabric_reads_of(addr) != 1) fail("the held read did not go out once after resume");
+      drain("after the vote", 500);
+      if (fabric_reads_of(addr) != 1 || fabric_reads_of(later) != 1)
+        fail($sformatf(
+             "vote case %0d: reads went out %0d and %0d times, expected once",
+             k,
+             fabric_reads_of(
+                 addr
+             ),
+             fabric_reads_of(
+                 later
+             )
+             ));
     end
 
     // Resynchronization: a compared device read waiting at the fabric port
@@ -997,6 +980,66 @@ module tb_stg_triple;
       no_issue_window = 1'b0;
       drain("after the held read", 500);
       if (fabric_reads_of(addr) != 1) fail("held read did not go out once after resume");
+    end
+
+    // An output vote that outvotes a trailing core holds new core requests
+    // from its T+2 too, here a read whose line is released in that cycle
+    $display("[%0d] output vote with a trailing core outvoted and a read released", now);
+    begin
+      automatic logic [39:0] addr = 40'h00_0bbb_0040;
+      vsb_lookup_hit = 1'b1;
+      read(4'd4, addr, 8'd0, 1'b0);
+      wait_accept(addr);
+      cycles(12);
+      corrupt_chk = RDD_GRP_RET;
+      @(negedge clk);
+      corrupt_chk = -1;
+      cycles(2);
+      // T+2 of the vote
+      vsb_lookup_hit  = 1'b0;
+      no_issue_window = 1'b1;
+      if (cmp_mismatch_q != 7'(1 << RDD_GRP_RET) || cmp_main_out_q != 7'd0)
+        fail("vote model did not flag the outvoted checker in T+2");
+      @(negedge clk);
+      err_resync_start = 1'b1;
+      rbk_halt_req = 1'b1;
+      rbk_busy = 1'b1;
+      @(negedge clk);
+      err_resync_start = 1'b0;
+      cycles(4);
+      recovery(4);
+      no_issue_window = 1'b0;
+      drain("after the output vote", 500);
+      if (fabric_reads_of(addr) != 1) fail("read held at the output vote did not go out once");
+    end
+
+    // A signature vote that outvotes a trailing core matches the interval but
+    // still holds new core requests from its T+2
+    $display("[%0d] signature vote with a trailing core outvoted", now);
+    begin
+      automatic logic [39:0] addr = 40'h00_0aaa_0040;
+      vsb_lookup_hit = 1'b1;
+      read(4'd4, addr, 8'd0, 1'b0);
+      wait_accept(addr);
+      cycles(12);
+      // The read's line is released in the vote cycle itself, one cycle before the start
+      sig_cmp_valid = 1'b1;
+      sig_cmp_vote = RDD_VOTE_TRAIL;
+      vsb_lookup_hit = 1'b0;
+      no_issue_window = 1'b1;
+      @(negedge clk);
+      sig_cmp_valid = 1'b0;
+      sig_cmp_vote = RDD_VOTE_EQUAL;
+      err_resync_start = 1'b1;
+      rbk_halt_req = 1'b1;
+      rbk_busy = 1'b1;
+      @(negedge clk);
+      err_resync_start = 1'b0;
+      cycles(4);
+      recovery(4);
+      no_issue_window = 1'b0;
+      drain("after the signature vote", 500);
+      if (fabric_reads_of(addr) != 1) fail("read held at the signature vote did not go out once");
     end
 
     cycles(20);
