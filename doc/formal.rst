@@ -124,6 +124,14 @@ load of the machine (the slot proof took 312 s at a load average near 30).
      - unbounded (k = 4)
      -
      - 4 s
+   * - ``rdd_stg_stagger_triple``
+     - in the reduced triple build, every ``third_`` output equals the
+       ``main_`` output of three cycles earlier, and every ``chk_`` output
+       the one of two cycles earlier
+     - smtbmc yices
+     - unbounded (k = 5)
+     -
+     - 3 s
    * - ``rdd_stg_clean``
      - no fabric AR or AW carries a core request whose checker copy did not
        compare clean, and the fabric master's two input rules hold

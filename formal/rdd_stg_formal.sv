@@ -77,6 +77,46 @@ module rdd_stg_formal (
     chk_inv_ready,
     chk_halt_ack,
     chk_restore_ack,
+`ifdef RDD_TRIPLE
+    third_ret_valid,
+    third_ret_pc,
+    third_ret_dst_class,
+    third_ret_dst_index,
+    third_ret_value,
+    third_ret_store,
+    third_ret_st_addr,
+    third_ret_st_data,
+    third_ret_st_mask,
+    third_ret_flags,
+    third_awvalid,
+    third_awid,
+    third_awaddr,
+    third_awlen,
+    third_awsize,
+    third_awburst,
+    third_awlock,
+    third_awcache,
+    third_awprot,
+    third_awuser,
+    third_wvalid,
+    third_wdata,
+    third_wstrb,
+    third_wlast,
+    third_bready,
+    third_arvalid,
+    third_arid,
+    third_araddr,
+    third_arlen,
+    third_arsize,
+    third_arburst,
+    third_arlock,
+    third_arcache,
+    third_arprot,
+    third_rready,
+    third_inv_ready,
+    third_halt_ack,
+    third_restore_ack,
+`endif
     fab_awready,
     fab_wready,
     fab_bvalid,
@@ -276,6 +316,71 @@ module rdd_stg_formal (
   wire [RDD_XLEN-1:0] chk_resume_pc;
   wire chk_resume_excl;
   input wire chk_restore_ack;
+`ifdef RDD_TRIPLE
+  input wire [1:0] third_ret_valid;
+  input wire [2*RDD_XLEN-1:0] third_ret_pc;
+  input wire [3:0] third_ret_dst_class;
+  input wire [9:0] third_ret_dst_index;
+  input wire [2*RDD_XLEN-1:0] third_ret_value;
+  input wire [1:0] third_ret_store;
+  input wire [2*RDD_PADDR_W-1:0] third_ret_st_addr;
+  input wire [2*RDD_XLEN-1:0] third_ret_st_data;
+  input wire [15:0] third_ret_st_mask;
+  input wire [2*RDD_FLAGS_W-1:0] third_ret_flags;
+  wire third_ret_ready;
+  input wire third_awvalid;
+  wire third_awready;
+  input wire [RDD_CORE_ID_W-1:0] third_awid;
+  input wire [RDD_PADDR_W-1:0] third_awaddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_awlen;
+  input wire [2:0] third_awsize;
+  input wire [1:0] third_awburst;
+  input wire third_awlock;
+  input wire [3:0] third_awcache;
+  input wire [2:0] third_awprot;
+  input wire [RDD_AXI_USER_W-1:0] third_awuser;
+  input wire third_wvalid;
+  wire third_wready;
+  input wire [RDD_AXI_DATA_W-1:0] third_wdata;
+  input wire [RDD_AXI_STRB_W-1:0] third_wstrb;
+  input wire third_wlast;
+  wire third_bvalid;
+  input wire third_bready;
+  wire [RDD_CORE_ID_W-1:0] third_bid;
+  wire [1:0] third_bresp;
+  input wire third_arvalid;
+  wire third_arready;
+  input wire [RDD_CORE_ID_W-1:0] third_arid;
+  input wire [RDD_PADDR_W-1:0] third_araddr;
+  input wire [RDD_AXI_LEN_W-1:0] third_arlen;
+  input wire [2:0] third_arsize;
+  input wire [1:0] third_arburst;
+  input wire third_arlock;
+  input wire [3:0] third_arcache;
+  input wire [2:0] third_arprot;
+  wire third_rvalid;
+  input wire third_rready;
+  wire [RDD_CORE_ID_W-1:0] third_rid;
+  wire [RDD_AXI_DATA_W-1:0] third_rdata;
+  wire [1:0] third_rresp;
+  wire third_rlast;
+  wire third_inv_valid;
+  wire [RDD_LINE_W-1:0] third_inv_addr;
+  input wire third_inv_ready;
+  wire [RDD_IRQ_W-1:0] third_irq;
+  wire third_st_drained;
+  wire third_halt;
+  input wire third_halt_ack;
+  wire third_dc_inv;
+  wire [1:0] third_rst_we;
+  wire [3:0] third_rst_class;
+  wire [9:0] third_rst_index;
+  wire [2*RDD_XLEN-1:0] third_rst_value;
+  wire third_resume;
+  wire [RDD_XLEN-1:0] third_resume_pc;
+  wire third_resume_excl;
+  input wire third_restore_ack;
+`endif
   wire fab_awvalid;
   input wire fab_awready;
   wire [RDD_FAB_ID_W-1:0] fab_awid;
@@ -504,6 +609,71 @@ module rdd_stg_formal (
       .chk_resume_pc(chk_resume_pc),
       .chk_resume_excl(chk_resume_excl),
       .chk_restore_ack(chk_restore_ack),
+`ifdef RDD_TRIPLE
+      .third_ret_valid(third_ret_valid),
+      .third_ret_pc(third_ret_pc),
+      .third_ret_dst_class(third_ret_dst_class),
+      .third_ret_dst_index(third_ret_dst_index),
+      .third_ret_value(third_ret_value),
+      .third_ret_store(third_ret_store),
+      .third_ret_st_addr(third_ret_st_addr),
+      .third_ret_st_data(third_ret_st_data),
+      .third_ret_st_mask(third_ret_st_mask),
+      .third_ret_flags(third_ret_flags),
+      .third_ret_ready(third_ret_ready),
+      .third_awvalid(third_awvalid),
+      .third_awready(third_awready),
+      .third_awid(third_awid),
+      .third_awaddr(third_awaddr),
+      .third_awlen(third_awlen),
+      .third_awsize(third_awsize),
+      .third_awburst(third_awburst),
+      .third_awlock(third_awlock),
+      .third_awcache(third_awcache),
+      .third_awprot(third_awprot),
+      .third_awuser(third_awuser),
+      .third_wvalid(third_wvalid),
+      .third_wready(third_wready),
+      .third_wdata(third_wdata),
+      .third_wstrb(third_wstrb),
+      .third_wlast(third_wlast),
+      .third_bvalid(third_bvalid),
+      .third_bready(third_bready),
+      .third_bid(third_bid),
+      .third_bresp(third_bresp),
+      .third_arvalid(third_arvalid),
+      .third_arready(third_arready),
+      .third_arid(third_arid),
+      .third_araddr(third_araddr),
+      .third_arlen(third_arlen),
+      .third_arsize(third_arsize),
+      .third_arburst(third_arburst),
+      .third_arlock(third_arlock),
+      .third_arcache(third_arcache),
+      .third_arprot(third_arprot),
+      .third_rvalid(third_rvalid),
+      .third_rready(third_rready),
+      .third_rid(third_rid),
+      .third_rdata(third_rdata),
+      .third_rresp(third_rresp),
+      .third_rlast(third_rlast),
+      .third_inv_valid(third_inv_valid),
+      .third_inv_addr(third_inv_addr),
+      .third_inv_ready(third_inv_ready),
+      .third_irq(third_irq),
+      .third_st_drained(third_st_drained),
+      .third_halt(third_halt),
+      .third_halt_ack(third_halt_ack),
+      .third_dc_inv(third_dc_inv),
+      .third_rst_we(third_rst_we),
+      .third_rst_class(third_rst_class),
+      .third_rst_index(third_rst_index),
+      .third_rst_value(third_rst_value),
+      .third_resume(third_resume),
+      .third_resume_pc(third_resume_pc),
+      .third_resume_excl(third_resume_excl),
+      .third_restore_ack(third_restore_ack),
+`endif
       .fab_awvalid(fab_awvalid),
       .fab_awready(fab_awready),
       .fab_awid(fab_awid),
@@ -712,6 +882,52 @@ module rdd_stg_formal (
     main_bundle_h1 <= main_bundle;
     main_bundle_h2 <= main_bundle_h1;
   end
+
+`ifdef RDD_TRIPLE
+  // The third core's bundle is the main one of three cycles earlier
+  wire [BUNDLE_W-1:0] third_bundle = {
+    third_ret_ready,
+    third_awready,
+    third_wready,
+    third_arready,
+    third_bvalid,
+    third_bid,
+    third_bresp,
+    third_rvalid,
+    third_rid,
+    third_rdata,
+    third_rresp,
+    third_rlast,
+    third_inv_valid,
+    third_inv_addr,
+    third_irq,
+    third_st_drained,
+    third_halt,
+    third_dc_inv,
+    third_rst_we,
+    third_rst_class,
+    third_rst_index,
+    third_rst_value,
+    third_resume,
+    third_resume_pc,
+    third_resume_excl
+  };
+
+  reg [BUNDLE_W-1:0] main_bundle_h3;
+  reg third_history_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      third_history_q <= 1'b0;
+    end else if (history_q == 2'd2) begin
+      third_history_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    main_bundle_h3 <= main_bundle_h2;
+  end
+`endif
 
   // Compared requests: one watched AR and one watched AW request word.
   // A main request accepted in cycle t counts as clean in t+4, when the
@@ -924,6 +1140,11 @@ module rdd_stg_formal (
       if (history_q == 2'd2) begin
         assert (chk_bundle == main_bundle_h2);
       end
+`ifdef RDD_TRIPLE
+      if (third_history_q) begin
+        assert (third_bundle == main_bundle_h3);
+      end
+`endif
 `endif
 `ifdef RDD_FORMAL_CLEAN
       assert (ar_credit_total >= {{CNT_W{1'b0}}, ar_fab_evt});

@@ -1,0 +1,25 @@
+# Exact three-cycle stagger of every third-core output of rdd_stg in the triple build, and the checker's two cycles
+[options]
+mode prove
+depth 5
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . -D RDD_FORMAL_STAGGER -D RDD_TRIPLE --top rdd_stg_formal rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
+prep -top rdd_stg_formal
+flatten
+memory_map
+
+[files]
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/lib/rdd_fifo.v
+../rtl/stg/rdd_stg_ret.v
+../rtl/stg/rdd_stg_bundle.v
+../rtl/stg/rdd_stg_hold.v
+../rtl/stg/rdd_stg_issue.v
+../rtl/stg/rdd_stg_fabric.v
+../rtl/stg/rdd_stg.v
+rdd_stg_formal.sv
