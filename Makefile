@@ -11,7 +11,7 @@ RTL_REDUCED := rtl/reduced.f
 
 all: lint elab test
 
-lint: lint-full lint-reduced
+lint: lint-full lint-reduced lint-triple
 	python3 dv/mutants/operators.py check dv/mutants/mutants.tsv
 
 lint-full lint-reduced: lint-%:
@@ -29,7 +29,7 @@ lint-triple-full lint-triple-reduced: lint-triple-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(TRIPLE_LIST_$*) -f rtl/sim.f --top-module rdd_top
 	slang -q --top rdd_top -f $(TRIPLE_LIST_$*) -f rtl/sim.f
 
-elab:
+elab: elab-triple
 	@mkdir -p $(BUILD_DIR)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/elab.log -s syn/elab.ys
 

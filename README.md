@@ -58,10 +58,9 @@ with the rtl-flow machine image.
 |---|---|
 | `make test` | builds and runs every unit and top-level test, prints `N passed, N failed` |
 | `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
-| `make lint` | Verilator `-Wall` and slang on the full and the reduced build |
-| `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
-| `make lint-triple` | Verilator `-Wall` and slang on the full and the reduced triple-core build (`rtl/triple.f`, `rtl/triple_reduced.f`) |
-| `make elab-triple` | the checks of `make elab` on the full triple-core build |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced build, dual and triple-core |
+| `make elab` | Yosys reads the whole design, dual and triple-core, and checks for latches, loops and undriven or multiply driven nets |
+| `make lint-triple`, `make elab-triple` | the triple-core part of `make lint` (`rtl/triple.f`, `rtl/triple_reduced.f`) and of `make elab` (full triple-core build) alone |
 | `make measure` | runs the measurement tests and prints the target figures |
 | `make formal` | SymbiYosys proofs on the reduced build |
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
