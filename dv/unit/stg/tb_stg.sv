@@ -88,8 +88,14 @@ module tb_stg;
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1;
   wire [288:0] stg_cmp_main_h2, stg_cmp_chk;
   wire  [6:0] cmp_mismatch_q;
+  wire  [6:0] cmp_main_out_q;
+  wire [511:0] stg_third_rec_r1;
+  wire [288:0] stg_cmp_third;
+  wire stg_third_halt_ack_q, stg_third_restore_ack_q;
+  logic err_resync_start;
   logic [6:0] stc_cmp_inject;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
+  logic [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_main_restore_ack_q, stg_chk_restore_ack_q;
   wire stg_read_held, stg_fabric_idle;
   wire [33:0] stg_lookup_line;
@@ -120,8 +126,15 @@ module tb_stg;
       .rst_n(rst_n),
       .stg_cmp_main_h2(stg_cmp_main_h2),
       .stg_cmp_chk(stg_cmp_chk),
+      .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
-      .cmp_mismatch_q(cmp_mismatch_q)
+      .stc_cmp_inject_core(RDD_CORE_CHK),
+      .err_mask_valid(1'b0),
+      .err_mask_core(RDD_CORE_CHK),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(),
+      .cmp_vote_core_q()
   );
 
   task automatic fail(input string msg);
@@ -898,6 +911,7 @@ module tb_stg;
     rbk_rst_value = '0;
     rbk_resume_pc = '0;
     err_uncorr = 1'b0;
+    err_resync_start = 1'b0;
     stc_st_active = 1'b0;
     irq_lines = '0;
     for (int i = 0; i < 16; i++) begin
