@@ -671,21 +671,12 @@ module rdd_top (
   wire [31:0] err_cnt_victim;
   wire [31:0] err_cnt_close;
   wire ivl_resync_rollback;
-  wire err_resync_start;
-
-  // Triple-build signals of rdd_err and rdd_rbk. In the dual build the vote
-  // inputs stay equal, the third core's acknowledges low and the mask unused.
-  wire [1:0] cmp_vote_q = RDD_VOTE_EQUAL;
-  wire [RDD_CORE_W-1:0] cmp_vote_core_q = RDD_CORE_MAIN;
-  wire [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
-  wire [RDD_CORE_W-1:0] sig_cmp_vote_core = RDD_CORE_MAIN;
-  wire stg_third_halt_ack_q = 1'b0;
-  wire stg_third_restore_ack_q = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [RDD_CORE_W-1:0] err_resync_core;
   wire err_mask_valid;
   wire [RDD_CORE_W-1:0] err_mask_core;
   wire [31:0] err_cnt_resync;
+  // The outvoted core reaches the other units through the mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDD_CORE_W-1:0] err_resync_core;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Self-test and configuration
@@ -1008,10 +999,6 @@ module rdd_top (
       .stc_st_active(stc_st_active)
   );
 
-  // Outvoted-core mask at its dual value, until rdd_err drives it
-  wire vote_mask_valid = 1'b0;
-  wire [RDD_CORE_W-1:0] vote_mask_core = RDD_CORE_CHK;
-
   rdd_cmp u_cmp (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -1020,8 +1007,8 @@ module rdd_top (
       .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
-      .err_mask_valid(vote_mask_valid),
-      .err_mask_core(vote_mask_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(cmp_vote_q),
@@ -1039,8 +1026,8 @@ module rdd_top (
       .rbk_discard(rbk_discard),
       .stc_sig_test(stc_sig_test),
       .stc_sig_test_core(stc_sig_test_core),
-      .err_mask_valid(vote_mask_valid),
-      .err_mask_core(vote_mask_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -1354,9 +1341,9 @@ module rdd_top (
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
-      .err_cnt_resync(32'd0),
-      .err_mask_valid(vote_mask_valid),
-      .err_mask_core(vote_mask_core),
+      .err_cnt_resync(err_cnt_resync),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -1376,10 +1363,5 @@ module rdd_top (
   );
 
   assign fabric_idle = stg_fabric_idle;
-
-  // Resynchronization start and the third core's acknowledgements, until rdd_err and rdd_rbk
-  // have ports for them
-  assign err_resync_start = 1'b0;
-  wire third_ack_unused = stg_third_halt_ack_q ^ stg_third_restore_ack_q;
 
 endmodule
