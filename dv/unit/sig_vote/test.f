@@ -1,0 +1,6 @@
++define+RDD_TRIPLE
++incdir+rtl/include
++incdir+rtl/include/full
+-f rtl/sig/files.f
+dv/checkers/rdd_sig_chk.sv
+dv/unit/sig_vote/tb_sig_vote.sv
