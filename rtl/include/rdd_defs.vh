@@ -177,9 +177,7 @@ localparam RDD_HALT_ACK_MAX = 64;
 localparam RDD_RESTORE_ACK_MAX = 64;
 localparam RDD_RCM_SETTLE = 4;
 localparam RDD_CPS_RD_LAT = 3;
-// The signature self-test answers one cycle later in the triple build, where the third
-// accumulator takes the test record last
-localparam RDD_SIG_TEST_LAT = RDD_CORES + 2;
+localparam RDD_SIG_TEST_LAT = 4;
 
 // Replay log request and response words
 localparam [1:0] RDD_RPL_DEV_READ = 2'd1;
