@@ -53,7 +53,8 @@ module rdd_sig_chk (
   input wire [RDD_SIG_W-1:0] chk_sig;
   input wire [RDD_SIG_W-1:0] third_sig;
 
-  localparam LAT = RDD_SIG_TEST_LAT;
+  // The triple build's test compare comes one cycle after the dual build's
+  localparam LAT = RDD_SIG_TEST_LAT + RDD_CORES - 2;
 
   // Cycles from the close in r2 to its compare
   localparam CMP_LAT = RDD_CORES;
@@ -69,20 +70,14 @@ module rdd_sig_chk (
   reg [RDD_TAG_W-1:0] tag_history[0:CMP_LAT-1];
   reg [LAT-1:0] test_history;
   reg [RDD_CORE_W-1:0] test_core_history[0:LAT-1];
-  reg mask_valid_1;
-  reg [RDD_CORE_W-1:0] mask_core_1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_history <= '0;
       test_history  <= '0;
-      mask_valid_1  <= 1'b0;
-      mask_core_1   <= RDD_CORE_MAIN;
     end else begin
       close_history <= {close_history[CMP_LAT-2:0], closing} & {CMP_LAT{~rbk_discard}};
       test_history  <= {test_history[LAT-2:0], stc_sig_test} & {LAT{~rbk_discard}};
-      mask_valid_1  <= err_mask_valid;
-      mask_core_1   <= err_mask_core;
     end
   end
 
@@ -118,12 +113,12 @@ module rdd_sig_chk (
 
   a_test_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sig_cmp_test && !mask_valid_1) |-> (sig_cmp_valid &&
+      (sig_cmp_test && !err_mask_valid) |-> (sig_cmp_valid &&
       (sig_cmp_mismatch == (RDD_CORES == 2 || test_core == RDD_CORE_MAIN))));
 
   a_test_core :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sig_cmp_test && !mask_valid_1 && RDD_CORES == 3) |->
+      (sig_cmp_test && !err_mask_valid && RDD_CORES == 3) |->
       (test_core == RDD_CORE_MAIN ? sig_cmp_vote == RDD_VOTE_MAIN :
       (sig_cmp_vote == RDD_VOTE_TRAIL && sig_cmp_vote_core == test_core)));
 
@@ -155,7 +150,7 @@ module rdd_sig_chk (
       rbk_discard |=> (main_acc == RDD_CRC_SEED && chk_acc == RDD_CRC_SEED &&
       third_acc == RDD_CRC_SEED));
 
-  // Vote of the three final signatures, leaving out the core masked one cycle earlier
+  // Vote of the three final signatures, leaving out the core masked in the same cycle
   reg [1:0] expect_vote;
   reg [RDD_CORE_W-1:0] expect_core;
 
@@ -166,11 +161,11 @@ module rdd_sig_chk (
       expect_vote = RDD_VOTE_EQUAL;
     end else if (RDD_CORES == 2) begin
       expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
-    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_MAIN) begin
+    end else if (err_mask_valid && err_mask_core == RDD_CORE_MAIN) begin
       expect_vote = (chk_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
-    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_CHK) begin
+    end else if (err_mask_valid && err_mask_core == RDD_CORE_CHK) begin
       expect_vote = (main_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
-    end else if (mask_valid_1 && mask_core_1 == RDD_CORE_THIRD) begin
+    end else if (err_mask_valid && err_mask_core == RDD_CORE_THIRD) begin
       expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
     end else if (main_sig == chk_sig && chk_sig == third_sig) begin
       expect_vote = RDD_VOTE_EQUAL;
@@ -206,7 +201,7 @@ module rdd_sig_chk (
 
   a_masked_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mask_valid_1 |-> (sig_cmp_vote == RDD_VOTE_EQUAL || sig_cmp_vote == RDD_VOTE_SPLIT));
+      err_mask_valid |-> (sig_cmp_vote == RDD_VOTE_EQUAL || sig_cmp_vote == RDD_VOTE_SPLIT));
 
   a_mask_trailing :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -168,8 +168,7 @@ module rdd_sig (
       reg [RDD_TAG_W-1:0] rdd_sig_tag_r5;
       reg [RDD_SIG_W-1:0] rdd_sig_main_sig_r5;
       reg [RDD_SIG_W-1:0] rdd_sig_chk_sig_r5;
-      reg rdd_sig_mask_valid_r5;
-      reg [RDD_CORE_W-1:0] rdd_sig_mask_core_r5;
+      reg rdd_sig_differ_r5;
 
       wire [RDD_SIG_W-1:0] rdd_sig_third_sig_r5;
 
@@ -186,7 +185,8 @@ module rdd_sig (
           stg_third_rec_r1;
 
       // Third close stage and the hold to T+2 of the third core
-      // The mask is taken one cycle before the vote, like the output vote's.
+      // The main and checker signatures are compared one cycle early, which keeps the mismatch
+      // path into rdd_ivl and rdd_err as short as the dual build's.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rdd_sig_test_core_r1 <= RDD_CORE_MAIN;
@@ -199,8 +199,7 @@ module rdd_sig (
           rdd_sig_tag_r5 <= {RDD_TAG_W{1'b0}};
           rdd_sig_main_sig_r5 <= {RDD_SIG_W{1'b0}};
           rdd_sig_chk_sig_r5 <= {RDD_SIG_W{1'b0}};
-          rdd_sig_mask_valid_r5 <= 1'b0;
-          rdd_sig_mask_core_r5 <= RDD_CORE_MAIN;
+          rdd_sig_differ_r5 <= 1'b0;
         end else begin
           rdd_sig_test_core_r1 <= stc_sig_test_core;
           rdd_sig_test_core_r2 <= rdd_sig_test_core_r1;
@@ -213,9 +212,8 @@ module rdd_sig (
             rdd_sig_tag_r5 <= rdd_sig_tag_r4;
             rdd_sig_main_sig_r5 <= rdd_sig_main_sig_r4;
             rdd_sig_chk_sig_r5 <= rdd_sig_chk_sig_r4;
+            rdd_sig_differ_r5 <= rdd_sig_main_sig_r4 != rdd_sig_chk_sig_r4;
           end
-          rdd_sig_mask_valid_r5 <= err_mask_valid;
-          rdd_sig_mask_core_r5  <= err_mask_core;
         end
       end
 
@@ -231,18 +229,23 @@ module rdd_sig (
       );
 
       // Vote in T+2
-      // A masked core leaves a pair, whose difference has no majority.
-      wire rdd_sig_differ = rdd_sig_main_sig_r5 != rdd_sig_chk_sig_r5;
+      // A masked core leaves a pair, whose difference has no majority. The mask applies in the
+      // vote cycle itself.
+      wire rdd_sig_differ = rdd_sig_differ_r5;
       wire rdd_sig_differ_third = rdd_sig_main_sig_r5 != rdd_sig_third_sig_r5;
       wire rdd_sig_differ_trail = rdd_sig_chk_sig_r5 != rdd_sig_third_sig_r5;
 
-      wire rdd_sig_mask_main = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_MAIN);
-      wire rdd_sig_mask_chk = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_CHK);
-      wire rdd_sig_mask_third = rdd_sig_mask_valid_r5 & (rdd_sig_mask_core_r5 == RDD_CORE_THIRD);
+      wire rdd_sig_mask_main = err_mask_valid & (err_mask_core == RDD_CORE_MAIN);
+      wire rdd_sig_mask_chk = err_mask_valid & (err_mask_core == RDD_CORE_CHK);
+      wire rdd_sig_mask_third = err_mask_valid & (err_mask_core == RDD_CORE_THIRD);
       wire rdd_sig_masked = rdd_sig_mask_main | rdd_sig_mask_chk | rdd_sig_mask_third;
       wire rdd_sig_pair_differ = (rdd_sig_mask_main & rdd_sig_differ_trail) |
                                  (rdd_sig_mask_chk & rdd_sig_differ_third) |
                                  (rdd_sig_mask_third & rdd_sig_differ);
+
+      // The main core is out of the majority exactly when it differs from both other cores
+      wire rdd_sig_main_out = rdd_sig_masked ? rdd_sig_pair_differ :
+          (rdd_sig_differ & rdd_sig_differ_third);
 
       reg [1:0] rdd_sig_vote;
       reg [RDD_CORE_W-1:0] rdd_sig_vote_core;
@@ -270,7 +273,7 @@ module rdd_sig (
       end
 
       assign sig_cmp_valid = rdd_sig_valid_r5;
-      assign sig_cmp_mismatch = (rdd_sig_vote == RDD_VOTE_MAIN) | (rdd_sig_vote == RDD_VOTE_SPLIT);
+      assign sig_cmp_mismatch = rdd_sig_valid_r5 & rdd_sig_main_out;
       assign sig_cmp_test = rdd_sig_test_r5;
       assign sig_cmp_tag = rdd_sig_tag_r5;
       assign sig_cmp_vote = rdd_sig_vote;

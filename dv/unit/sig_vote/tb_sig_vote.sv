@@ -87,8 +87,6 @@ module tb_sig_vote;
   logic [RDD_TAG_W-1:0] tag_prev;
   logic [RDD_TAG_W-1:0] tag_prev2;
   logic [RDD_TAG_W-1:0] next_tag;
-  bit mask_valid_prev;
-  logic [1:0] mask_core_prev;
 
   // Records on their way to the trailing cores, newest first
   logic [2*W-1:0] lag[3];
@@ -215,8 +213,6 @@ module tb_sig_vote;
     close_prev2 = RDD_CLOSE_NONE;
     tag_prev = '0;
     tag_prev2 = '0;
-    mask_valid_prev = 0;
-    mask_core_prev = RDD_CORE_MAIN;
   endtask
 
   // Outputs of the cycle that just ended
@@ -241,7 +237,7 @@ module tb_sig_vote;
       end
       if (!e[0].dirty && !e[1].dirty && !e[2].dirty && (sig[0] != sig[1] || sig[0] != sig[2]))
         fail("model streams differ without a corrupted record");
-      vote_of(sig, mask_valid_prev, mask_core_prev, outcome, core);
+      vote_of(sig, mask_valid, mask_core, outcome, core);
       if (!cmp_valid || cmp_test) fail("missing signature compare");
       if (cmp_tag !== e[0].tag) fail($sformatf("tag %0d, expected %0d", cmp_tag, e[0].tag));
       if (u_dut.g_vote.rdd_sig_main_sig_r5 !== sig[0])
@@ -255,9 +251,9 @@ module tb_sig_vote;
              "vote %0d core %0d, model %0d core %0d", cmp_vote, cmp_vote_core, outcome, core));
       if (cmp_mismatch !== (outcome == RDD_VOTE_MAIN || outcome == RDD_VOTE_SPLIT))
         fail($sformatf("mismatch %0b for vote %0d", cmp_mismatch, outcome));
-      if (mask_valid_prev) n_masked[outcome]++;
+      if (mask_valid) n_masked[outcome]++;
       else n_vote[outcome]++;
-      if (!mask_valid_prev && outcome == RDD_VOTE_TRAIL) n_trail[core]++;
+      if (!mask_valid && outcome == RDD_VOTE_TRAIL) n_trail[core]++;
     end else if (expect_test) begin
       test_t t = test_queue.pop_front();
       logic [1:0] outcome = (t.core == RDD_CORE_MAIN) ? RDD_VOTE_MAIN : RDD_VOTE_TRAIL;
@@ -301,7 +297,8 @@ module tb_sig_vote;
         queue[1].push_back('{cycle + 2, sig, tag_prev, sig_dirty});
       if (fold(2, third_rec, rec_dirty[2], close_prev2, sig, sig_dirty))
         queue[2].push_back('{cycle + 1, sig, tag_prev2, sig_dirty});
-      if (sig_test) test_queue.push_back('{cycle + RDD_SIG_TEST_LAT, sig_test_core});
+      // One cycle after the dual build's test latency
+      if (sig_test) test_queue.push_back('{cycle + RDD_SIG_TEST_LAT + 1, sig_test_core});
     end
 
     main_rec_prev = main_rec;
@@ -309,8 +306,6 @@ module tb_sig_vote;
     close_prev = discard ? RDD_CLOSE_NONE : close;
     tag_prev2 = tag_prev;
     tag_prev = tag;
-    mask_valid_prev = mask_valid;
-    mask_core_prev = mask_core;
   endtask
 
   function automatic logic [2*W-1:0] flip_lane_bit(input logic [2*W-1:0] rec, input int lane,
