@@ -779,7 +779,8 @@ The signature step saves all three accumulators, gives all three the test
 record and flips the copy of the accumulator named by
 ``stc_sig_test_core``. The third core's accumulator folds one stage later
 than the checker's, so the test compare arrives one cycle later than in the
-dual build, ``RDD_SIG_TEST_LAT`` + 1 cycles after ``stc_sig_test``.
+dual build. ``RDD_SIG_TEST_LAT`` follows the core count, 4 cycles after
+``stc_sig_test`` in the dual build and 5 in the triple build.
 
 Triple build signals
 ~~~~~~~~~~~~~~~~~~~~
