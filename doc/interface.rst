@@ -1416,8 +1416,8 @@ the dual build these offsets are undefined addresses, so any access returns
 ``PSLVERR`` in the triple build.
 
 ``CORES`` bits [10:8] show the mask as it stands in the read's setup cycle.
-The mask stands from S up to and including the cycle before
-``main_resume`` is high. For example, a read whose setup phase is in S+10 of
+The mask stands from S up to and including the cycle in which
+``main_resume`` is high (The masked core, above). For example, a read whose setup phase is in S+10 of
 a resynchronization of the third core returns 0x503.
 
 The other registers keep their fields. ``ST_RESULT`` reports the checker's
