@@ -582,7 +582,11 @@ device stores, and their write responses return in order. These rules hold:
   results are still logged.
 - After the pair has been declared uncorrectable nothing new starts, owed
   write beats are sent, and responses are accepted and dropped until the port
-  is idle.
+  is idle. Nothing new starts from the cycle in which ``fault_uncorr`` rises
+  (T+3 of the classification). A released store that the fabric port took
+  into its AW queue before that cycle is still sent, so up to two such
+  stores, the queue depth, can show on ``fab_awvalid`` from T+3 on. Such a
+  store belongs to an interval that matched before the fault.
 
 Outside these rules the order between released stores and core reads of other
 lines is free, and so is the order among core reads. Arbitration between the
