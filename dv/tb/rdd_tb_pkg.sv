@@ -8,6 +8,11 @@ package rdd_tb_pkg;
 
   localparam int MAIN = 0;
   localparam int CHK = 1;
+  localparam int THIRD = 2;
+
+  // The core that votes last, and its lag behind the main core
+  localparam int VOTER = RDD_CORES - 1;
+  localparam int LAG = RDD_CORES;
 
   // Block outputs toward one core, which are exactly its staggered bundle
   typedef struct packed {

@@ -6,8 +6,8 @@ module rdd_tb_refmodel
     input logic rst_n,
     input longint unsigned cycle,
     input logic [1:0] design_close,
-    input core_in_t core_in[2],
-    input core_out_t core_out[2],
+    input core_in_t core_in[RDD_CORES],
+    input core_out_t core_out[RDD_CORES],
     input logic fab_awvalid,
     input logic fab_awready,
     input logic [RDD_FAB_ID_W-1:0] fab_awid,
@@ -91,9 +91,17 @@ module rdd_tb_refmodel
 `endif
   localparam int TAG_LEAD_MAX = (1 << RDD_TAG_W) - 10;
 
+  // Resynchronization close: made in main cycle S+1, it counts LAG-1 cycles later and is
+  // compared in T+2, so its compare falls in S+6
+  localparam int RESYNC_COMPARE = 6;
+  localparam int RESYNC_MAX = 80;
+  localparam int NO_CORE = -1;
+
   typedef struct {
     logic [RDD_SIG_W-1:0] main_sig;
     logic [RDD_SIG_W-1:0] chk_sig;
+    logic [RDD_SIG_W-1:0] third_sig;
+    int outvoted;
     bit chk_closed;
     longint unsigned close_cycle;
     int result;
@@ -149,6 +157,8 @@ module rdd_tb_refmodel
   typedef struct {
     longint unsigned when;
     int source;
+    int vote;
+    int core;
   } output_mismatch_t;
 
   typedef struct {
@@ -233,6 +243,7 @@ module rdd_tb_refmodel
   longint unsigned mismatch_effective = 0;
   int first_record_class = -1;
   int first_record_source = -1;
+  int first_record_core = 0;
   longint unsigned first_record_cycle = 0;
   int rollback_length = -1;
   int rollback_length_first = -1;
@@ -255,6 +266,23 @@ module rdd_tb_refmodel
   bit trace = 0;
   bit [IRQ_DELAYS-1:0] irq_delay_ok = '1;
 
+  // Triple build: outvotes, resynchronizations and the masked core
+  int unsigned outvotes[RDD_CORES];
+  int unsigned resyncs = 0;
+  int unsigned resync_rollbacks = 0;
+  int unsigned resync_closes = 0;
+  int unsigned masked_events = 0;
+  bit resync = 0;
+  int masked = NO_CORE;
+  longint unsigned resync_start = 0;
+  longint unsigned resync_close_cycle = 0;
+  bit resync_close_due = 0;
+  int resync_length = -1;
+  int resync_length_first = -1;
+  longint last_reexecuted = -1;
+  longint unsigned retired_at_halt = 0;
+  longint unsigned outvote_seen[RDD_CORES];
+
   // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
   // of each write's access phase, because each applies at its own lag.
   setting_t ivl_len_writes[$];
@@ -276,6 +304,9 @@ module rdd_tb_refmodel
   int chk_open_id;
   logic [RDD_SIG_W-1:0] main_crc;
   logic [RDD_SIG_W-1:0] chk_crc;
+  logic [RDD_SIG_W-1:0] third_crc;
+  logic [1:0] chk_prev_valid;
+  record_t chk_prev_rec[2];
   int unsigned open_insns;
   int unsigned open_entries;
   int unsigned open_records;
@@ -332,6 +363,11 @@ module rdd_tb_refmodel
   logic [1:0] hist_main_valid[HISTORY];
   record_t hist_main_rec[HISTORY][2];
   logic [RDD_CMP_W-1:0] hist_main_cmp[HISTORY];
+  logic [RDD_CMP_W-1:0] hist_chk_cmp[HISTORY];
+  bit hist_main_ar[HISTORY];
+  bit hist_main_aw[HISTORY];
+  request_t hist_main_ar_req[HISTORY];
+  request_t hist_main_aw_req[HISTORY];
   logic [RDD_IRQ_W-1:0] hist_irq[HISTORY];
   logic hist_halt[HISTORY];
   logic hist_ready[HISTORY];
@@ -353,6 +389,10 @@ module rdd_tb_refmodel
   bit chk_ack_seen;
   bit main_restore_acked;
   bit chk_restore_acked;
+  bit third_halt_q;
+  longint unsigned third_ack_cycle;
+  bit third_ack_seen;
+  bit third_restore_acked;
   int restore_count;
   longint unsigned restore_last_cycle;
   state_t restored;
@@ -460,12 +500,18 @@ module rdd_tb_refmodel
     chk_open_id = 0;
     main_crc = RDD_CRC_SEED;
     chk_crc = RDD_CRC_SEED;
+    third_crc = RDD_CRC_SEED;
+    chk_prev_valid = '0;
     open_insns = 0;
     open_entries = 0;
     open_records = 0;
     open_stores = 0;
     close_due = 0;
     total_insns = 0;
+    resync = 0;
+    masked = NO_CORE;
+    resync_close_due = 0;
+    first_record_core = 0;
     foreach (live[e]) live[e] = '0;
     written = '0;
     last_boundary = 0;
@@ -495,6 +541,7 @@ module rdd_tb_refmodel
     end
     main_halt_q = 1;
     chk_halt_q = 1;
+    third_halt_q = 1;
     selftest_requested = 0;
     boot_done = 0;
     esc_window_open = 0;
@@ -548,6 +595,8 @@ module rdd_tb_refmodel
     cfg_esc_count = RDD_ESC_COUNT_RESET;
     cfg_esc_window = RDD_ESC_WINDOW_RESET;
     foreach (hist_main_valid[i]) hist_main_valid[i] = '0;
+    foreach (hist_main_ar[i]) hist_main_ar[i] = 0;
+    foreach (hist_main_aw[i]) hist_main_aw[i] = 0;
     foreach (hist_halt[i]) hist_halt[i] = 1;
     foreach (hist_ready[i]) hist_ready[i] = 0;
     last_halt_rise = 0;
@@ -703,6 +752,8 @@ module rdd_tb_refmodel
     last_close_cycle = when;
     entry.main_sig = main_crc;
     entry.chk_sig = '0;
+    entry.third_sig = '0;
+    entry.outvoted = NO_CORE;
     entry.chk_closed = 0;
     entry.close_cycle = when + 1;
     entry.result = RESULT_NONE;
@@ -887,7 +938,7 @@ module rdd_tb_refmodel
         close_due  = 1;
       end
       if (close_here) begin
-        close_main(0, main_cycle + 1);
+        close_main(0, main_cycle + LAG - 1);
         position = (lane == 0) ? RDD_CLOSE_L0 : RDD_CLOSE_L1;
       end
     end
@@ -899,29 +950,40 @@ module rdd_tb_refmodel
   function automatic longint unsigned halt_wait_end();
     longint unsigned last;
     if (!main_ack_seen || !chk_ack_seen) return 64'hFFFF_FFFF_FFFF_FFFF;
+`ifdef RDD_TRIPLE
+    if (!third_ack_seen) return 64'hFFFF_FFFF_FFFF_FFFF;
+    last = last_rollback_start + 1;
+    if (main_ack_cycle + 4 > last) last = main_ack_cycle + 4;
+    if (chk_ack_cycle + 2 > last) last = chk_ack_cycle + 2;
+    if (third_ack_cycle + 1 > last) last = third_ack_cycle + 1;
+`else
     last = last_rollback_start + 1;
     if (main_ack_cycle + 3 > last) last = main_ack_cycle + 3;
     if (chk_ack_cycle + 1 > last) last = chk_ack_cycle + 1;
+`endif
     return last;
   endfunction
 
   // First error record, kept from the first classified event on
-  function automatic void note_record(int record_class, int source, longint unsigned when);
+  function automatic void note_record(int record_class, int source, longint unsigned when,
+                                     int core = 0);
     if (first_record_class >= 0) return;
     first_record_class  = record_class;
     first_record_source = source;
     first_record_cycle  = when;
+    first_record_core   = core;
   endfunction
 
   // Classification of any mismatch, effective in the cycle given
-  function automatic void classify(longint unsigned when, bit output_path, int source);
+  function automatic void classify(longint unsigned when, bit output_path, int source,
+                                  int core = 0);
     bit uncorr;
     int rule;
     mismatches++;
     if (uncorr_state) return;
     if (roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
       after_events++;
-      note_record(RDD_CLS_AFTER, source, when);
+      note_record(RDD_CLS_AFTER, source, when, core);
       return;
     end
 
@@ -950,7 +1012,7 @@ module rdd_tb_refmodel
         rule = RDD_SRC_ESCALATE;
       end
     end
-    note_record(uncorr ? RDD_CLS_UNCORR : RDD_CLS_RECOVERED, rule, when);
+    note_record(uncorr ? RDD_CLS_UNCORR : RDD_CLS_RECOVERED, rule, when, core);
     // Records retired before the halt still close intervals, so the main stream is followed
     // on until the rollback discards it
     compares_stopped = 1;
@@ -984,7 +1046,155 @@ module rdd_tb_refmodel
     restore_count = 0;
     restored_mask = '0;
     dc_inv_count  = 0;
+`ifdef RDD_TRIPLE
+    third_ack_seen = 0;
+    if (core == MAIN) outvotes[MAIN]++;
+`endif
   endfunction
+
+`ifdef RDD_TRIPLE
+  // Vote of one group or signature. A masked core takes no part, so the other two are a pair
+  // and any difference between them has no majority.
+  function automatic int vote_of(bit main_chk, bit main_third, bit chk_third, output int core);
+    core = NO_CORE;
+    if (masked == CHK) return main_third ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+    if (masked == THIRD) return main_chk ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+    if (!main_chk && !main_third) return RDD_VOTE_EQUAL;
+    if (main_chk && main_third && !chk_third) begin
+      core = MAIN;
+      return RDD_VOTE_MAIN;
+    end
+    if (!main_chk && main_third) begin
+      core = THIRD;
+      return RDD_VOTE_TRAIL;
+    end
+    if (main_chk && !main_third) begin
+      core = CHK;
+      return RDD_VOTE_TRAIL;
+    end
+    return RDD_VOTE_SPLIT;
+  endfunction
+
+  // Outcome of one cycle over every group, with the lowest differing group as the source
+  function automatic int cycle_vote(logic [RDD_CMP_W-1:0] main_vec, logic [RDD_CMP_W-1:0] chk_vec,
+                                    logic [RDD_CMP_W-1:0] third_vec, output int core,
+                                    output int group);
+    logic [RDD_CMP_GROUPS-1:0] main_chk, main_third, chk_third;
+    int outcome;
+    int named;
+    int vote;
+    int who;
+    main_chk = group_diff(main_vec, chk_vec);
+    main_third = group_diff(main_vec, third_vec);
+    chk_third = group_diff(chk_vec, third_vec);
+    outcome = RDD_VOTE_EQUAL;
+    named = NO_CORE;
+    group = -1;
+    for (int g = 0; g < RDD_CMP_GROUPS; g++) begin
+      vote = vote_of(main_chk[g], main_third[g], chk_third[g], who);
+      if (vote == RDD_VOTE_EQUAL) continue;
+      if (group < 0) group = g;
+      if (vote == RDD_VOTE_SPLIT || outcome == RDD_VOTE_SPLIT) outcome = RDD_VOTE_SPLIT;
+      else if (named == NO_CORE) begin
+        named   = who;
+        outcome = vote;
+      end else if (named != who) outcome = RDD_VOTE_SPLIT;
+    end
+    core = (outcome == RDD_VOTE_SPLIT) ? NO_CORE : named;
+    return outcome;
+  endfunction
+
+  // Escalation over rollbacks and resynchronizations together
+  function automatic bit escalates(longint unsigned when);
+    if (!esc_window_open || when >= esc_window_start + cfg_esc_window) begin
+      esc_window_open  = 1;
+      esc_window_start = when;
+      esc_window_count = 1;
+    end else begin
+      esc_window_count++;
+    end
+    return esc_window_count >= cfg_esc_count;
+  endfunction
+
+  // Halt, acknowledges and fault output of a recovery that starts in S, the cycle after when
+  function automatic void start_recovery(longint unsigned when);
+    roll_phase = ROLL_AFTER;
+    last_rollback_start = when + 1;
+    expect_halt = 1;
+    expect_halt_cycle = when + 2;
+    stop_cycle = when + 1;
+    if (previous_recovered !== RDD_RAIL_ON) begin
+      expect_rise[0] = 1;
+      expect_rise_loose[0] = 0;
+      expect_rise_cycle[0] = when + 1;
+    end
+    main_ack_seen = 0;
+    chk_ack_seen = 0;
+    third_ack_seen = 0;
+    restore_count = 0;
+    restored_mask = '0;
+    dc_inv_count = 0;
+  endfunction
+
+  // A resynchronization that becomes a rollback to the target as it stands
+  function automatic void resync_to_rollback(string why);
+    resync = 0;
+    resync_close_due = 0;
+    resync_rollbacks++;
+    rollbacks++;
+    last_rollback_target = target_id;
+    last_rollback_valid = 1;
+    if (verbose) $display("model, cycle %0d: resynchronization becomes a rollback (%s)", cycle, why);
+  endfunction
+
+  // Classification of a vote event counting in when
+  function automatic void classify_vote(longint unsigned when, bit output_path, int source,
+                                        int vote, int core);
+    if (vote == RDD_VOTE_EQUAL) return;
+    if (uncorr_state) begin
+      mismatches++;
+      return;
+    end
+
+    // The two cores still voting differ while the outvoted one drains
+    if (resync && roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
+      mismatches++;
+      note_record(RDD_CLS_RECOVERED, source, when, 3);
+      compares_stopped = 1;
+      resync_to_rollback("the voting pair differs");
+      return;
+    end
+    if (resync || vote != RDD_VOTE_TRAIL || roll_phase != ROLL_NONE) begin
+      classify(when, output_path, source, (vote == RDD_VOTE_SPLIT) ? 3 : core);
+      return;
+    end
+
+    // One trailing core outvoted: the majority goes on and the core is resynchronized
+    mismatches++;
+    outvotes[core]++;
+    if (!target_recoverable()) begin
+      note_record(RDD_CLS_UNCORR, RDD_SRC_NO_TARGET, when, core);
+      declare_uncorr(when);
+      return;
+    end
+    if (escalates(when)) begin
+      note_record(RDD_CLS_UNCORR, RDD_SRC_ESCALATE, when, core);
+      declare_uncorr(when);
+      return;
+    end
+    note_record(RDD_CLS_RECOVERED, source, when, core);
+    if (verbose)
+      $display("model, cycle %0d: core %0d outvoted on %s, source %0d, resynchronization", cycle,
+               core, output_path ? "an output" : "a signature", source);
+    start_recovery(when);
+    resync = 1;
+    masked = core;
+    resync_start = when + 1;
+    resync_close_due = 1;
+    resync_close_cycle = when + 2;
+    resyncs++;
+  endfunction
+`endif
 
   function automatic void declare_uncorr(longint unsigned when);
     uncorr_state = 1;
@@ -1005,15 +1215,22 @@ module rdd_tb_refmodel
   // The checker's signature is known in T, but the compare counts in T+2 with the other events
   // of that cycle
   function automatic void close_chk(longint unsigned chk_cycle);
+`ifdef RDD_TRIPLE
+    int vote;
+    int core;
+`endif
     if (!ivl.exists(chk_open_id)) begin
       fail($sformatf("checker closed interval %0d that the main stream never closed", chk_open_id));
       chk_crc = RDD_CRC_SEED;
+      third_crc = RDD_CRC_SEED;
       chk_open_id++;
       return;
     end
     ivl[chk_open_id].chk_sig = chk_crc;
+    ivl[chk_open_id].third_sig = third_crc;
     ivl[chk_open_id].chk_closed = 1;
     chk_crc = RDD_CRC_SEED;
+    third_crc = RDD_CRC_SEED;
     if (ivl[chk_open_id].count_cycle + 1 != chk_cycle)
       fail($sformatf(
            "checker closed interval %0d in cycle %0d, its close counted in cycle %0d",
@@ -1031,12 +1248,30 @@ module rdd_tb_refmodel
             ivl[chk_open_id].main_sig,
             ivl[chk_open_id].chk_sig
         );
+`ifdef RDD_TRIPLE
+      // The mask is the one in force at the compare, two cycles on
+      vote = vote_of(ivl[chk_open_id].chk_sig != ivl[chk_open_id].main_sig,
+                     ivl[chk_open_id].third_sig != ivl[chk_open_id].main_sig,
+                     ivl[chk_open_id].chk_sig != ivl[chk_open_id].third_sig, core);
+      if (verbose)
+        $display("model, cycle %0d: interval %0d third signature %h, vote %0d core %0d", chk_cycle,
+                 chk_open_id, ivl[chk_open_id].third_sig, vote, core);
+      if (vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL) begin
+        ivl[chk_open_id].result   = RESULT_MATCH;
+        ivl[chk_open_id].outvoted = (vote == RDD_VOTE_TRAIL) ? core : NO_CORE;
+      end else begin
+        ivl[chk_open_id].result   = RESULT_MISMATCH;
+        ivl[chk_open_id].outvoted = (vote == RDD_VOTE_MAIN) ? MAIN : 3;
+        mismatch_effective = chk_cycle + 2;
+      end
+`else
       if (ivl[chk_open_id].chk_sig == ivl[chk_open_id].main_sig) begin
         ivl[chk_open_id].result = RESULT_MATCH;
       end else begin
         ivl[chk_open_id].result = RESULT_MISMATCH;
         mismatch_effective = chk_cycle + 2;
       end
+`endif
       results_due.push_back(chk_open_id);
     end
     chk_open_id++;
@@ -1059,16 +1294,32 @@ module rdd_tb_refmodel
         ivl[id].compared = 1;
         oldest_pending   = id + 1;
         if (ivl[id].kept) move_target(id, when);
+`ifdef RDD_TRIPLE
+        if (ivl[id].outvoted != NO_CORE) begin
+          last_retire_to_halt = -1;
+          classify_vote(when, 0, RDD_SRC_SIG, RDD_VOTE_TRAIL, ivl[id].outvoted);
+        end
+`endif
       end else begin
         last_retire_to_halt = -1;
+`ifdef RDD_TRIPLE
+        classify_vote(when, 0, RDD_SRC_SIG,
+                      (ivl[id].outvoted == MAIN) ? RDD_VOTE_MAIN : RDD_VOTE_SPLIT,
+                      ivl[id].outvoted);
+`else
         classify(when, 0, RDD_SRC_SIG);
+`endif
       end
     end
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
       last_mismatch_to_fault = -1;
+`ifdef RDD_TRIPLE
+      classify_vote(item.when, 1, item.source, item.vote, item.core);
+`else
       classify(item.when, 1, item.source);
+`endif
     end
   endfunction
 
@@ -1126,6 +1377,8 @@ module rdd_tb_refmodel
     chk_open_id = id + 1;
     main_crc = RDD_CRC_SEED;
     chk_crc = RDD_CRC_SEED;
+    third_crc = RDD_CRC_SEED;
+    chk_prev_valid = '0;
     open_insns = 0;
     open_entries = 0;
     open_records = 0;
@@ -1209,10 +1462,21 @@ module rdd_tb_refmodel
         fail($sformatf(
              "resume_excl %0b with %0d logged entries", core_in[MAIN].resume_excl, replay_log.size()
              ));
+      retired_at_halt = total_insns;
+      last_reexecuted = longint'(total_insns) - longint'(ivl[actual].insns);
       rewind_to(actual);
     end
+`ifdef RDD_TRIPLE
+    masked = NO_CORE;
+    if (resync) begin
+      finish_resync();
+      return;
+    end
+    rollback_length = int'(cycle - halt_wait_end());
+`else
     rollback_length = int'(cycle - (main_ack_cycle > chk_ack_cycle ? main_ack_cycle :
                                      chk_ack_cycle) - 1);
+`endif
     if (rollback_length_first < 0) rollback_length_first = rollback_length;
     else if (rollback_length != rollback_length_first)
       fail($sformatf(
@@ -1231,7 +1495,40 @@ module rdd_tb_refmodel
     roll_phase = ROLL_ACKS;
     main_restore_acked = 0;
     chk_restore_acked = 0;
+    third_restore_acked = 0;
   endfunction
+
+`ifdef RDD_TRIPLE
+  // The length counts from S to the resume, less the wait for the last halt acknowledge
+  // beyond the close's compare
+  function automatic void finish_resync();
+    longint unsigned schedule;
+    schedule = resync_start + RESYNC_COMPARE;
+    if (halt_wait_end() > schedule) schedule = halt_wait_end();
+    resync_length = int'(cycle - schedule) + RESYNC_COMPARE;
+    if (resync_length_first < 0) resync_length_first = resync_length;
+    else if (resync_length != resync_length_first)
+      fail($sformatf(
+           "resynchronization length %0d, earlier ones took %0d", resync_length, resync_length_first
+           ));
+    if (resync_length > RESYNC_MAX)
+      fail($sformatf("resynchronization length %0d is over %0d", resync_length, RESYNC_MAX));
+    if (last_reexecuted != 0)
+      fail($sformatf(
+           "resynchronization restored %0d instructions before the main core's last retire",
+           last_reexecuted
+           ));
+    $display("MEASURE resync_length %0d", resync_length);
+    $display("MEASURE resync_reexecuted %0d", last_reexecuted);
+    resync = 0;
+    chk_ar_queue.delete();
+    chk_aw_queue.delete();
+    roll_phase = ROLL_ACKS;
+    main_restore_acked = 0;
+    chk_restore_acked = 0;
+    third_restore_acked = 0;
+  endfunction
+`endif
 
   // Fabric port checks
   function automatic bit same_request(request_t a, request_t b);
@@ -1270,7 +1567,7 @@ module rdd_tb_refmodel
     int main_cycle;
     foreach (queue[i]) begin
       if (same_request(queue[i], req)) begin
-        main_cycle = int'(queue[i].cycle) - 2;
+        main_cycle = int'(queue[i].cycle) - LAG;
         if (queue[i].cycle >= cycle)
           fail($sformatf(
                "%s to 0x%0h reached the fabric before its checker copy was compared",
@@ -1687,6 +1984,9 @@ module rdd_tb_refmodel
       int slot;
       int slot1;
       int slot2;
+      int slot_lag;
+      int slot_after;
+      int slot_stall;
       logic [1:0] main_valid;
       logic [1:0] chk_valid;
       record_t main_rec[2];
@@ -1700,6 +2000,11 @@ module rdd_tb_refmodel
       slot  = int'(cycle % HISTORY);
       slot1 = int'((cycle + HISTORY - 1) % HISTORY);
       slot2 = int'((cycle + HISTORY - 2) % HISTORY);
+
+      // Main cycle M of the records that close now, and the main cycles M+1 and M+2
+      slot_lag = int'((cycle + HISTORY - LAG) % HISTORY);
+      slot_after = int'((cycle + HISTORY - LAG + 1) % HISTORY);
+      slot_stall = int'((cycle + HISTORY - LAG + 2) % HISTORY);
 
       // Escalation settings apply from two cycles after the write. Interval length, idle count
       // and reserve are kept with the cycle of the access phase.
@@ -1737,6 +2042,31 @@ module rdd_tb_refmodel
       main_vec = compare_vector(core_out[MAIN]);
       chk_vec = compare_vector(core_out[CHK]);
       hist_main_cmp[slot] = main_vec;
+      hist_chk_cmp[slot] = chk_vec;
+      hist_main_ar[slot] = core_out[MAIN].arvalid && core_in[MAIN].arready;
+      hist_main_aw[slot] = core_out[MAIN].awvalid && core_in[MAIN].awready;
+      hist_main_ar_req[slot] = request(
+        core_out[MAIN].arid,
+        core_out[MAIN].araddr,
+        core_out[MAIN].arlen,
+        core_out[MAIN].arsize,
+        core_out[MAIN].arburst,
+        core_out[MAIN].arlock,
+        core_out[MAIN].arcache,
+        core_out[MAIN].arprot,
+        '0
+      );
+      hist_main_aw_req[slot] = request(
+        core_out[MAIN].awid,
+        core_out[MAIN].awaddr,
+        core_out[MAIN].awlen,
+        core_out[MAIN].awsize,
+        core_out[MAIN].awburst,
+        core_out[MAIN].awlock,
+        core_out[MAIN].awcache,
+        core_out[MAIN].awprot,
+        core_out[MAIN].awuser
+      );
       hist_irq[slot] = irq_lines;
       hist_halt[slot] = core_in[MAIN].halt;
       hist_ready[slot] = core_in[MAIN].ret_ready;
@@ -1752,32 +2082,48 @@ module rdd_tb_refmodel
         logic [1:0] old_valid;
         record_t old_rec[2];
         int unmarked;
-        old_valid = hist_main_valid[slot2];
-        old_rec   = hist_main_rec[slot2];
+        old_valid = hist_main_valid[slot_lag];
+        old_rec   = hist_main_rec[slot_lag];
         if (old_valid != 2'b00) idle_run = 0;
         else idle_run++;
-        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1, slot) : UNMARKED_NONE;
+        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - LAG, slot_after, slot_stall) :
+            UNMARKED_NONE;
         if (trace)
           $display(
               "model trace, main cycle %0d: valid %b, ready %b %b and halt %b %b in the next two cycles, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
-              cycle - 2,
+              cycle - LAG,
               old_valid,
-              hist_ready[slot1],
-              hist_ready[slot],
-              hist_halt[slot1],
-              hist_halt[slot],
+              hist_ready[slot_after],
+              hist_ready[slot_stall],
+              hist_halt[slot_after],
+              hist_halt[slot_stall],
               pending_count(),
               merged_records(),
               merged_stores(),
               idle_run,
               read_held(
-                  cycle - 2
+                  cycle - LAG
               )
           );
         rows_full = target_id >= 0 && kept_pending_count() == RDD_PENDING;
         apply_compares(cycle - 1);
         if (!discarding) begin
-          position = process_main(old_valid, old_rec, cycle - 2);
+          position = process_main(old_valid, old_rec, cycle - LAG);
+`ifdef RDD_TRIPLE
+          // Resynchronization close after the main core's last retired record, or a rollback
+          // when that record is inside an instruction
+          if (resync_close_due && cycle - LAG == resync_close_cycle) begin
+            resync_close_due = 0;
+            unmarked = UNMARKED_NONE;
+            if (last_continued) begin
+              resync_to_rollback("the main core stopped inside an instruction");
+            end else if (open_records != 0) begin
+              close_main(1, cycle - 1);
+              position = RDD_CLOSE_EMPTY;
+              resync_closes++;
+            end
+          end
+`endif
           if (unmarked != UNMARKED_NONE) begin
             if (verbose)
               $display(
@@ -1804,7 +2150,7 @@ module rdd_tb_refmodel
             fail($sformatf(
                  "close position %0d for main cycle %0d, design closed at %0d",
                  position,
-                 cycle - 2,
+                 cycle - LAG,
                  design_close
                  ));
         end
@@ -1814,6 +2160,39 @@ module rdd_tb_refmodel
       if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)
         close_coincidences++;
 
+`ifdef RDD_TRIPLE
+      // Third core records of this cycle, and the checker's of the cycle before, which the
+      // close of the same main cycle ends
+      chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
+      if (!discarding) begin
+        logic [1:0] third_valid;
+        third_valid = core_out[THIRD].ret_valid & {2{core_in[THIRD].ret_ready}};
+        for (int lane = 0; lane < 2; lane++) begin
+          if (chk_prev_valid[lane]) chk_crc = crc_fold(chk_crc, record_word(chk_prev_rec[lane]));
+          if (third_valid[lane])
+            third_crc = crc_fold(third_crc, record_word(lane_record(core_out[THIRD], lane)));
+          if ((lane == 0 && position == RDD_CLOSE_L0) || (lane == 1 && position == RDD_CLOSE_L1))
+            close_chk(cycle);
+        end
+        if (position == RDD_CLOSE_EMPTY) close_chk(cycle);
+      end
+      chk_prev_valid = chk_valid;
+      chk_prev_rec   = chk_rec;
+
+      // Output vote in the third core's cycle: the main copy held three cycles, the checker's
+      // held one
+      if (boot_done) begin
+        int vote;
+        int core;
+        int group;
+        vote = cycle_vote(hist_main_cmp[slot_lag], hist_chk_cmp[slot1],
+                          compare_vector(core_out[THIRD]), core, group);
+        if (vote != RDD_VOTE_EQUAL) begin
+          if (vote == RDD_VOTE_TRAIL) outvote_seen[core] = cycle;
+          output_mismatches.push_back('{cycle + 2, group, vote, core});
+        end
+      end
+`else
       // Checker records of this cycle
       chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
       if (!discarding) begin
@@ -1833,8 +2212,9 @@ module rdd_tb_refmodel
         int group;
         group = 0;
         for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (diff[g]) group = g;
-        output_mismatches.push_back('{cycle + 2, group});
+        output_mismatches.push_back('{cycle + 2, group, 0, 0});
       end
+`endif
 
       // Acknowledged stores stay for the held-read check a few cycles longer
       while (stores.size() > 0 && stores[0].acked && stores[0].ack_cycle + 4 < cycle)
@@ -1927,6 +2307,12 @@ module rdd_tb_refmodel
         chk_ack_seen  = 1;
         chk_ack_cycle = cycle;
       end
+`ifdef RDD_TRIPLE
+      if (core_in[THIRD].halt && core_out[THIRD].halt_ack && !third_ack_seen) begin
+        third_ack_seen  = 1;
+        third_ack_cycle = cycle;
+      end
+`endif
       if (roll_phase == ROLL_AFTER && cycle > halt_wait_end()) roll_phase = ROLL_RESTORE;
       if (core_in[MAIN].dc_inv) dc_inv_count++;
       if (core_in[MAIN].rst_we != 2'b00 && !uncorr_state) begin
@@ -1975,12 +2361,35 @@ module rdd_tb_refmodel
       if (roll_phase == ROLL_ACKS) begin
         if (core_out[MAIN].restore_ack) main_restore_acked = 1;
         if (core_out[CHK].restore_ack) chk_restore_acked = 1;
+`ifdef RDD_TRIPLE
+        if (core_out[THIRD].restore_ack) third_restore_acked = 1;
+        if (main_restore_acked && chk_restore_acked && third_restore_acked) roll_phase = ROLL_NONE;
+`else
         if (main_restore_acked && chk_restore_acked) roll_phase = ROLL_NONE;
+`endif
       end
       if (uncorr_state && core_in[MAIN].resume) fail("resume after an uncorrectable fault");
       main_halt_q = core_in[MAIN].halt;
       chk_halt_q  = core_in[CHK].halt;
+`ifdef RDD_TRIPLE
+      third_halt_q = core_in[THIRD].halt;
+`endif
 
+`ifdef RDD_TRIPLE
+      // Main requests of three cycles ago, voted in the third core's cycle. The fabric takes
+      // the main core's copy, so a corrupted trailing copy does not change the request.
+      if (hist_main_ar[slot_lag]) begin
+        req = hist_main_ar_req[slot_lag];
+        req.cycle = cycle;
+        chk_ar_queue.push_back(req);
+        read_queue.push_back('{cycle, req.id, req.addr, req.cache, 1'b0, 0});
+      end
+      if (hist_main_aw[slot_lag]) begin
+        req = hist_main_aw_req[slot_lag];
+        req.cycle = cycle;
+        chk_aw_queue.push_back(req);
+      end
+`else
       // Checker requests, compared once they handshake on the checker port
       if (core_out[CHK].arvalid && core_in[CHK].arready) begin
         req = request(
@@ -2020,6 +2429,7 @@ module rdd_tb_refmodel
         );
         chk_aw_queue.push_back(req);
       end
+`endif
 
       // New fabric requests from the cores are barred from a mismatch to its resume
       if (fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready)) begin

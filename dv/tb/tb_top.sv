@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Top-level testbench of the block with two trace-replay cores
+// Top-level testbench of the block with its trace-replay cores
 module tb_top;
   import rdd_tb_pkg::*;
 
@@ -76,15 +76,18 @@ module tb_top;
   logic fabric_idle;
 
   // Core ports of the block. The testbench can flip any core output for a cycle.
-  wire core_in_t core_in[2];
-  wire core_out_t core_out[2];
-  wire core_out_t model_out[2];
-  core_out_t flip[2];
-  wire [1:0] core_done;
+  wire core_in_t core_in[RDD_CORES];
+  wire core_out_t core_out[RDD_CORES];
+  wire core_out_t model_out[RDD_CORES];
+  core_out_t flip[RDD_CORES];
+  wire [RDD_CORES-1:0] core_done;
   logic [1:0] design_close;
 
   assign core_out[MAIN] = model_out[MAIN] ^ flip[MAIN];
   assign core_out[CHK]  = model_out[CHK] ^ flip[CHK];
+`ifdef RDD_TRIPLE
+  assign core_out[THIRD] = model_out[THIRD] ^ flip[THIRD];
+`endif
 
   rdd_top u_dut (
       .main_ret_valid(core_out[MAIN].ret_valid),
@@ -213,12 +216,77 @@ module tb_top;
       .chk_resume(core_in[CHK].resume),
       .chk_resume_pc(core_in[CHK].resume_pc),
       .chk_resume_excl(core_in[CHK].resume_excl),
+`ifdef RDD_TRIPLE
+      .third_ret_valid(core_out[THIRD].ret_valid),
+      .third_ret_pc(core_out[THIRD].ret_pc),
+      .third_ret_dst_class(core_out[THIRD].ret_dst_class),
+      .third_ret_dst_index(core_out[THIRD].ret_dst_index),
+      .third_ret_value(core_out[THIRD].ret_value),
+      .third_ret_store(core_out[THIRD].ret_store),
+      .third_ret_st_addr(core_out[THIRD].ret_st_addr),
+      .third_ret_st_data(core_out[THIRD].ret_st_data),
+      .third_ret_st_mask(core_out[THIRD].ret_st_mask),
+      .third_ret_flags(core_out[THIRD].ret_flags),
+      .third_awvalid(core_out[THIRD].awvalid),
+      .third_awid(core_out[THIRD].awid),
+      .third_awaddr(core_out[THIRD].awaddr),
+      .third_awlen(core_out[THIRD].awlen),
+      .third_awsize(core_out[THIRD].awsize),
+      .third_awburst(core_out[THIRD].awburst),
+      .third_awlock(core_out[THIRD].awlock),
+      .third_awcache(core_out[THIRD].awcache),
+      .third_awprot(core_out[THIRD].awprot),
+      .third_awuser(core_out[THIRD].awuser),
+      .third_wvalid(core_out[THIRD].wvalid),
+      .third_wdata(core_out[THIRD].wdata),
+      .third_wstrb(core_out[THIRD].wstrb),
+      .third_wlast(core_out[THIRD].wlast),
+      .third_bready(core_out[THIRD].bready),
+      .third_arvalid(core_out[THIRD].arvalid),
+      .third_arid(core_out[THIRD].arid),
+      .third_araddr(core_out[THIRD].araddr),
+      .third_arlen(core_out[THIRD].arlen),
+      .third_arsize(core_out[THIRD].arsize),
+      .third_arburst(core_out[THIRD].arburst),
+      .third_arlock(core_out[THIRD].arlock),
+      .third_arcache(core_out[THIRD].arcache),
+      .third_arprot(core_out[THIRD].arprot),
+      .third_rready(core_out[THIRD].rready),
+      .third_inv_ready(core_out[THIRD].inv_ready),
+      .third_halt_ack(core_out[THIRD].halt_ack),
+      .third_restore_ack(core_out[THIRD].restore_ack),
+      .third_ret_ready(core_in[THIRD].ret_ready),
+      .third_awready(core_in[THIRD].awready),
+      .third_wready(core_in[THIRD].wready),
+      .third_bvalid(core_in[THIRD].bvalid),
+      .third_bid(core_in[THIRD].bid),
+      .third_bresp(core_in[THIRD].bresp),
+      .third_arready(core_in[THIRD].arready),
+      .third_rvalid(core_in[THIRD].rvalid),
+      .third_rid(core_in[THIRD].rid),
+      .third_rdata(core_in[THIRD].rdata),
+      .third_rresp(core_in[THIRD].rresp),
+      .third_rlast(core_in[THIRD].rlast),
+      .third_inv_valid(core_in[THIRD].inv_valid),
+      .third_inv_addr(core_in[THIRD].inv_addr),
+      .third_irq(core_in[THIRD].irq),
+      .third_st_drained(core_in[THIRD].st_drained),
+      .third_halt(core_in[THIRD].halt),
+      .third_dc_inv(core_in[THIRD].dc_inv),
+      .third_rst_we(core_in[THIRD].rst_we),
+      .third_rst_class(core_in[THIRD].rst_class),
+      .third_rst_index(core_in[THIRD].rst_index),
+      .third_rst_value(core_in[THIRD].rst_value),
+      .third_resume(core_in[THIRD].resume),
+      .third_resume_pc(core_in[THIRD].resume_pc),
+      .third_resume_excl(core_in[THIRD].resume_excl),
+`endif
       .*
   );
 
-  for (genvar core = 0; core < 2; core++) begin : g_core
+  for (genvar core = 0; core < RDD_CORES; core++) begin : g_core
     rdd_tb_core #(
-        .NAME(core == MAIN ? "main" : "chk")
+        .NAME(core == MAIN ? "main" : core == CHK ? "chk" : "third")
     ) u_core (
         .clk(clk),
         .rst_n(rst_n),
@@ -363,6 +431,9 @@ module tb_top;
   // controller's close, cycle by cycle. It reads nothing else inside the design.
 `ifdef RDD_GATE_LEVEL
   assign design_close = {u_dut.\ivl_close_r2[1] , u_dut.\ivl_close_r2[0] };
+`elsif RDD_TRIPLE
+  // The third core's accumulator takes the close one register after the checker's
+  always @(posedge clk) design_close <= u_dut.ivl_close_r2;
 `else
   assign design_close = u_dut.ivl_close_r2;
 `endif
@@ -386,13 +457,27 @@ module tb_top;
     end
   end
 
+`ifdef RDD_TRIPLE
+  // Third core: the main core's bundle of exactly three cycles earlier
+  core_in_t main_in_d3;
+  int unsigned third_slip = 0;
+
+  always @(posedge clk) begin
+    main_in_d3 <= main_in_d2;
+    if (rst_n && active_cycles >= 3 && core_in[THIRD] !== main_in_d3) begin
+      third_slip <= third_slip + 1;
+      if (third_slip < 5) $display("ERROR third core stagger slip in cycle %0d", cycle);
+    end
+  end
+`endif
+
   // Value corruption by architectural instruction number
-  longint unsigned corrupt_at[2][$];
-  longint unsigned retired_count[2];
+  longint unsigned corrupt_at[RDD_CORES][$];
+  longint unsigned retired_count[RDD_CORES];
   longint unsigned resume_insns;
-  bit resume_seen[2];
-  int unsigned corruptions_done[2];
-  logic [1:0] flip_lanes[2];
+  bit resume_seen[RDD_CORES];
+  int unsigned corruptions_done[RDD_CORES];
+  logic [1:0] flip_lanes[RDD_CORES];
 
   function automatic bit corrupt_wanted(int core, longint unsigned index);
     foreach (corrupt_at[core][i]) if (corrupt_at[core][i] == index) return 1;
@@ -411,7 +496,7 @@ module tb_top;
 
   // Pick the lanes to flip for the current cycle once the core outputs have settled
   always @(negedge clk) begin
-    for (int core = 0; core < 2; core++) begin
+    for (int core = 0; core < RDD_CORES; core++) begin
       logic [1:0] valid;
       logic [2*RDD_FLAGS_W-1:0] flags;
       longint unsigned count;
@@ -434,10 +519,10 @@ module tb_top;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retired_count <= '{0, 0};
-      resume_seen   <= '{0, 0};
+      retired_count <= '{default: 0};
+      resume_seen   <= '{default: 0};
     end else begin
-      for (int core = 0; core < 2; core++) begin
+      for (int core = 0; core < RDD_CORES; core++) begin
         logic [1:0] valid;
         logic [2*RDD_FLAGS_W-1:0] flags;
         longint unsigned count;
@@ -448,7 +533,7 @@ module tb_top;
           resume_insns = u_model.total_insns;
           count = resume_insns;
         end
-        if (core == 1 && resume_seen[1]) count = resume_insns;
+        if (core != 0 && resume_seen[core]) count = resume_insns;
         for (int lane = 0; lane < 2; lane++) begin
           if (valid[lane] && !flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
               !flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY]) begin
@@ -2281,6 +2366,9 @@ module tb_top;
     int unsigned value;
     flip[MAIN] = '0;
     flip[CHK]  = '0;
+`ifdef RDD_TRIPLE
+    flip[THIRD] = '0;
+`endif
     irq_lines  = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "program";
     if (!$value$plusargs("kind=%s", kind)) kind = test_name;
