@@ -141,11 +141,22 @@ for name in "${units[@]}"; do
 done
 
 # Top-level tests: one build per file list, one run per line of its test list.
-# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt.
+# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt and the
+# triple build dv/top/tests_triple.txt.
 top_suite() {
   local prefix=$1 flist=$2 tlist=$3 bdir=$out/$1 built tname args base k run runs name names=()
   [ -f "$flist" ] && [ -f "$tlist" ] || return 0
   [ -z "$only" ] || [[ "$only" == "$prefix"/* ]] || [[ "$only" == *"|"* ]] || return 0
+
+  # No build for a list that the pattern leaves empty
+  if [ -n "$only" ]; then
+    k=0
+    while read -r tname args; do
+      case "$tname" in "" | \#*) continue ;; esac
+      [[ "$prefix/$tname" =~ ^($only)$ ]] && k=1
+    done <"$tlist"
+    [ "$k" = 1 ] || return 0
+  fi
   mkdir -p "$bdir"
   if build_sim "$flist" tb_top "$bdir"; then
     built=1
@@ -194,6 +205,7 @@ top_suite() {
 }
 top_suite top dv/top/test.f dv/top/tests.txt
 top_suite reduced dv/top/test_reduced.f dv/top/tests_reduced.txt
+top_suite top3 dv/top/test_triple.f dv/top/tests_triple.txt
 
 if [ $((pass + fail + known + miss)) = 0 ]; then
   echo "no test ran"

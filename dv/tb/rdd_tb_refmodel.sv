@@ -281,7 +281,6 @@ module rdd_tb_refmodel
   int resync_length_first = -1;
   longint last_reexecuted = -1;
   longint unsigned retired_at_halt = 0;
-  longint unsigned outvote_seen[RDD_CORES];
 
   // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
   // of each write's access phase, because each applies at its own lag.
@@ -1120,7 +1119,9 @@ module rdd_tb_refmodel
   function automatic void start_recovery(longint unsigned when);
     roll_phase = ROLL_AFTER;
     last_rollback_start = when + 1;
-    expect_halt = 1;
+
+    // Cores already halted for a requested self-test see no new halt edge
+    expect_halt = !core_in[MAIN].halt;
     expect_halt_cycle = when + 2;
     stop_cycle = when + 1;
     if (previous_recovered !== RDD_RAIL_ON) begin
@@ -2188,7 +2189,6 @@ module rdd_tb_refmodel
         vote = cycle_vote(hist_main_cmp[slot_lag], hist_chk_cmp[slot1],
                           compare_vector(core_out[THIRD]), core, group);
         if (vote != RDD_VOTE_EQUAL) begin
-          if (vote == RDD_VOTE_TRAIL) outvote_seen[core] = cycle;
           output_mismatches.push_back('{cycle + 2, group, vote, core});
         end
       end

@@ -735,7 +735,7 @@ module tb_top;
     longint unsigned start;
     int unsigned quiet;
     start = cycle;
-    while (!(core_done[MAIN] && core_done[CHK]) && !u_model.uncorr_state) begin
+    while (!(&core_done) && !u_model.uncorr_state) begin
       @(negedge clk);
       if (cycle - start > timeout_cycles) begin
         fail($sformatf("program did not finish, %0d instructions retired", retired_count[0]));
@@ -927,6 +927,11 @@ module tb_top;
     if (u_model.rollbacks != 0)
       fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
     if (u_model.closes == 0) fail("no interval ever closed");
+`ifdef RDD_TRIPLE
+    if (u_model.resyncs != 0)
+      fail($sformatf("%0d resynchronizations in a run without faults", u_model.resyncs));
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "resynchronization count");
+`endif
     if ($test$plusargs("idle_close=") && u_model.empty_closes == 0)
       missed("no unmarked close happened with a short idle count");
   endtask
@@ -1499,6 +1504,12 @@ module tb_top;
     u_fabric.latency_max = 12;
     apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after a requested self-test");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
+`ifdef RDD_TRIPLE
+    apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "requested self-test vote result");
+    apb_expect(RDD_REG_CORES, 32'h3FF, 32'h3, "core count with no core masked");
+    if (u_model.resyncs != 0 || u_model.rollbacks != 0)
+      fail("the self-test started a recovery");
+`endif
     wait_program_end();
     check_final();
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
@@ -1521,6 +1532,12 @@ module tb_top;
         fab_bready || fab_rready || fab_inv_ready || pready || !core_in[MAIN].halt || !core_in[CHK].halt ||
         fab_arvalid || fab_awvalid || fab_wvalid)
       fail("a ready or valid is high, or halt low, in reset");
+`ifdef RDD_TRIPLE
+    if (core_in[THIRD].ret_ready || core_in[THIRD].arready || core_in[THIRD].awready ||
+        core_in[THIRD].wready || !core_in[THIRD].halt)
+      fail("a third core ready is high, or its halt low, in reset");
+    g_core[THIRD].u_core.seed = g_core[MAIN].u_core.seed;
+`endif
     // The core models draw their retire rates from one seed, which must restart equal
     g_core[CHK].u_core.seed = g_core[MAIN].u_core.seed;
     wait_cycles(4);
@@ -2360,6 +2377,482 @@ module tb_top;
 `endif
   endtask
 
+`ifdef RDD_TRIPLE
+  // Triple build: outvotes, resynchronization and the vote's figures
+  localparam logic [RDD_APB_ADDR_W-1:0] REG_ST_VOTE = 12'h074;
+
+  function automatic int core_lag(int core);
+    return (core == MAIN) ? 0 : (core == CHK) ? 2 : 3;
+  endfunction
+
+  function automatic int core_number(string which);
+    return (which == "main") ? MAIN : (which == "third") ? THIRD : CHK;
+  endfunction
+
+  // A core can show a difference in the group in this cycle
+  function automatic bit group_live(int core, int group);
+    case (group)
+      RDD_GRP_AR: return model_out[core].arvalid;
+      RDD_GRP_AW: return model_out[core].awvalid;
+      RDD_GRP_W: return model_out[core].wvalid;
+      RDD_GRP_RESP: return core_in[core].rvalid;
+      RDD_GRP_RET: return model_out[core].ret_valid != 0 && core_in[core].ret_ready;
+      RDD_GRP_ACK: return 1'b1;
+      default: return core_in[core].inv_valid;
+    endcase
+  endfunction
+
+  // Flip one group of a core for the current cycle, by a value where the group has a payload
+  function automatic void flip_group(int core, int group, int unsigned value);
+    case (group)
+      RDD_GRP_AR: flip[core].araddr = RDD_PADDR_W'(value) << 6;
+      RDD_GRP_AW: flip[core].awaddr = RDD_PADDR_W'(value) << 3;
+      RDD_GRP_W: flip[core].wdata = RDD_AXI_DATA_W'(value);
+      RDD_GRP_RESP: flip[core].rready = 1;
+      RDD_GRP_RET: flip[core].ret_valid = model_out[core].ret_valid;
+      RDD_GRP_ACK: flip[core].halt_ack = 1;
+      default: flip[core].inv_ready = 1;
+    endcase
+  endfunction
+
+  function automatic void clear_flips(int core);
+    flip[core].araddr = '0;
+    flip[core].awaddr = '0;
+    flip[core].wdata = '0;
+    flip[core].rready = '0;
+    flip[core].ret_valid = '0;
+    flip[core].halt_ack = '0;
+    flip[core].inv_ready = '0;
+  endfunction
+
+  // Output corruption of one group of one core, in the first cycle it can show
+  task automatic corrupt_group(int core, int group, output longint unsigned when);
+    do @(negedge clk); while (!group_live(core, group));
+    flip_group(core, group, 1);
+    when = cycle;
+    @(negedge clk);
+    clear_flips(core);
+  endtask
+
+  task automatic wait_recovered(int unsigned count, longint unsigned limit = 400000);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (u_model.rollbacks + u_model.resyncs < count || u_model.roll_phase != 0) begin
+      @(negedge clk);
+      if (u_model.uncorr_state) return;
+      if (cycle - start_cycle > limit) begin
+        fail("recovery did not complete");
+        return;
+      end
+    end
+  endtask
+
+  // First record: class, source and the core it names
+  task automatic expect_first(int record_class, int source, int core);
+    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(core), 11'd0, 5'(source), 4'd0,
+                                                  4'(record_class)}, "first error record");
+  endtask
+
+  task automatic expect_counts(int unsigned rollbacks, int unsigned resyncs);
+    if (u_model.rollbacks != rollbacks)
+      fail($sformatf("%0d rollbacks, expected %0d", u_model.rollbacks, rollbacks));
+    if (u_model.resyncs - u_model.resync_rollbacks != resyncs)
+      fail($sformatf("%0d resynchronizations, expected %0d",
+                     u_model.resyncs - u_model.resync_rollbacks, resyncs));
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, rollbacks, "rollback count");
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, u_model.resyncs, "resynchronization count");
+  endtask
+
+  // Each buffered store reached the fabric once
+  task automatic expect_releases();
+    if (u_model.releases != u_fabric.store_count)
+      fail($sformatf("%0d stores at the fabric, the model released %0d", u_fabric.store_count,
+                     u_model.releases));
+  endtask
+
+  // One core outvoted in one compare group (+group) or on its signature (+at)
+  task automatic test_outvote();
+    string which;
+    int core;
+    int group;
+    longint unsigned at;
+    longint unsigned when;
+    longint vote_cycle;
+    longint rise;
+    bit signature;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    signature = $value$plusargs("at=%d", at);
+    if (!$value$plusargs("group=%d", group)) group = RDD_GRP_AR;
+    if (group == RDD_GRP_INV) begin
+      for (int line = 0; line < 64; line++)
+      u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
+      u_fabric.inv_pct = 10;
+    end
+    start();
+    if (signature) begin
+      corrupt_at[core].push_back(at);
+      while (corruptions_done[core] == 0 && !(&core_done)) @(negedge clk);
+      if (corruptions_done[core] == 0) begin
+        fail($sformatf("instruction %0d never retired", at));
+        return;
+      end
+    end else begin
+      wait_until_recoverable();
+      apb_write(RDD_REG_FAULT, 32'hF);
+      corrupt_group(core, group, when);
+
+      // The vote sees the difference in the third core's copy of that cycle
+      vote_cycle = longint'(when) + LAG - core_lag(core);
+      wait_cycles(10);
+      rise = u_fcu.last_rise(0);
+      if (rise < 0) fail("recovered fault output never asserted");
+      else begin
+        $display("MEASURE vote_to_fault %0d", rise - vote_cycle);
+        if (rise - vote_cycle != 3)
+          fail($sformatf("fault output %0d cycles after the third core's cycle of the difference",
+                         rise - vote_cycle));
+      end
+    end
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("an outvote with a target was declared uncorrectable");
+      return;
+    end
+    if (u_fcu.rise_count(1) != 0) fail("uncorrectable fault output asserted");
+    if (signature) begin
+      $display("MEASURE retire_to_recovery %0d", u_model.last_retire_to_halt);
+      if (u_model.last_retire_to_halt != 4)
+        fail($sformatf("halt rose %0d cycles after the third core's last retire",
+                       u_model.last_retire_to_halt));
+    end
+    check_restore_against_log();
+    if (core != MAIN && u_model.last_reexecuted != 0)
+      fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
+    wait_program_end();
+    check_final();
+    expect_counts(core == MAIN ? 1 : 0, core == MAIN ? 0 : 1);
+    expect_first(RDD_CLS_RECOVERED, signature ? RDD_SRC_SIG : group, core);
+    expect_releases();
+  endtask
+
+  // Two cores corrupted in the same program cycle: alike, or apart so no two agree
+  task automatic test_two_cores();
+    string which;
+    int first;
+    int second;
+    int group;
+    int unsigned second_value;
+    longint unsigned at;
+    longint unsigned main_cycle;
+    bit alike;
+    if (!$value$plusargs("pair=%s", which)) which = "chk_third";
+    first = (which == "chk_third") ? CHK : MAIN;
+    second = (which == "main_chk") ? CHK : THIRD;
+    alike = $test$plusargs("alike");
+    if (!$value$plusargs("group=%d", group)) group = RDD_GRP_AR;
+    if (alike && first == MAIN) begin
+      fail("a disturbance can make only the two trailing cores wrong alike");
+      return;
+    end
+    start();
+    if ($value$plusargs("at=%d", at)) begin
+      if (!alike) begin
+        fail("signature corruption flips one value bit, so two cores go wrong alike");
+        return;
+      end
+      corrupt_at[first].push_back(at);
+      corrupt_at[second].push_back(at);
+    end else begin
+      wait_until_recoverable();
+      apb_write(RDD_REG_FAULT, 32'hF);
+      do @(negedge clk); while (!group_live(MAIN, group));
+      main_cycle = cycle;
+      second_value = alike ? 1 : 2;
+      fork
+        begin
+          wait_cycles(core_lag(first));
+          flip_group(first, group, 1);
+          @(negedge clk);
+          clear_flips(first);
+        end
+        begin
+          wait_cycles(core_lag(second));
+          flip_group(second, group, second_value);
+          @(negedge clk);
+          clear_flips(second);
+        end
+      join
+      wait_cycles(10);
+      if (u_fcu.last_rise(0) - longint'(main_cycle + LAG) != 3)
+        fail($sformatf("fault output in cycle %0d, the third core's cycle of the difference is %0d",
+                       u_fcu.last_rise(0), main_cycle + LAG));
+    end
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("the corruption was declared uncorrectable");
+      return;
+    end
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    expect_counts(1, 0);
+    if ($test$plusargs("at=")) expect_first(RDD_CLS_RECOVERED, RDD_SRC_SIG, MAIN);
+    else expect_first(RDD_CLS_RECOVERED, group, alike ? MAIN : 3);
+    expect_releases();
+  endtask
+
+  // Outvote the checker, then corrupt the third core while the checker drains (+phase=drain)
+  // or once every halt acknowledge is in (+phase=restore)
+  task automatic test_resync_second();
+    string phase;
+    longint unsigned at;
+    if (!$value$plusargs("phase=%s", phase)) phase = "drain";
+    if (!$value$plusargs("at=%d", at)) at = 700;
+    start();
+    corrupt_at[CHK].push_back(at);
+    while (!(u_model.resync && u_model.roll_phase == 1) && !(&core_done)) @(negedge clk);
+    if (!u_model.resync) begin
+      fail("no resynchronization started");
+      return;
+    end
+    if (phase == "drain") begin
+      do @(negedge clk);
+      while (!(model_out[THIRD].ret_valid != 0 && core_in[THIRD].ret_ready) && !core_in[THIRD].halt);
+      flip_group(THIRD, core_in[THIRD].halt ? RDD_GRP_ACK : RDD_GRP_RET, 1);
+      @(negedge clk);
+      clear_flips(THIRD);
+      wait_recovered(1);
+      if (u_model.uncorr_state) fail("a difference during the drain was declared uncorrectable");
+      if (u_model.resync_rollbacks != 1)
+        fail("the resynchronization did not become a rollback");
+      check_restore_against_log();
+      wait_program_end();
+      check_final();
+      expect_counts(1, 0);
+      expect_releases();
+    end else begin
+      check_final_state = 0;
+      while (u_model.roll_phase != 2 && !u_model.uncorr_state) @(negedge clk);
+      wait_cycles(4);
+      flip[THIRD].halt_ack = 1;
+      @(negedge clk);
+      flip[THIRD].halt_ack = 0;
+      wait_cycles(20);
+      if (!u_model.uncorr_state) fail("a difference during the restore was not uncorrectable");
+      wait_cycles(200);
+      if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+      expect_releases();
+    end
+  endtask
+
+  // Outvote with no target, or repeated outvotes of one core up to escalation
+  task automatic test_outvote_uncorrectable(string kind);
+    longint unsigned at;
+    int unsigned count;
+    check_final_state = 0;
+    if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
+    start();
+    count = (kind == "early") ? 1 : u_model.cfg_esc_count;
+    for (int i = 0; i < count; i++) corrupt_at[CHK].push_back(at + i * 800);
+    while (!u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    if (!u_model.uncorr_state) begin
+      fail("the pair was never declared uncorrectable");
+      return;
+    end
+    wait_cycles(200);
+    if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+    if (!core_in[MAIN].halt || !core_in[CHK].halt || !core_in[THIRD].halt)
+      fail("cores not halted after an uncorrectable fault");
+    if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+    if (kind != "early" && u_model.resyncs != count - 1)
+      fail($sformatf("%0d resynchronizations before escalation, expected %0d", u_model.resyncs,
+                     count - 1));
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+               6'd0, 2'(CHK), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
+               RDD_CLS_UNCORR}, "last error record");
+    expect_releases();
+  endtask
+
+  // Checker outvoted while the main core pauses after the first record of a CSR instruction
+  task automatic test_resync_split();
+    int pauses;
+    bit placed;
+    if (g_core[MAIN].u_core.case_stream != "doorbell" || !g_core[MAIN].u_core.case_split) begin
+      fail("give +case_stream=doorbell +case_split=1");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    placed = 0;
+    while (!placed && !(&core_done)) begin
+      @(negedge clk);
+      if (core_in[MAIN].ret_ready && model_out[MAIN].ret_valid == 2'b01 &&
+          model_out[MAIN].ret_flags[RDD_FLAG_CONT]) begin
+        @(negedge clk);
+        flip_group(CHK, RDD_GRP_ACK, 1);
+        @(negedge clk);
+        clear_flips(CHK);
+        placed = 1;
+      end
+    end
+    if (!placed) begin
+      fail("the main core never paused inside an instruction");
+      return;
+    end
+    wait_recovered(1);
+    if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
+    if (u_model.resync_rollbacks == 0)
+      missed("the main core's last record before the halt ended its instruction");
+    wait_program_end();
+    if (!g_core[MAIN].u_core.final_ok || !g_core[CHK].u_core.final_ok ||
+        !g_core[THIRD].u_core.final_ok)
+      fail("final registers differ from the stream");
+    expect_counts(u_model.resync_rollbacks, 1 - u_model.resync_rollbacks);
+    expect_releases();
+  endtask
+
+  // Checker outvoted while a compared device read waits at the fabric port
+  task automatic test_resync_device();
+    bit reached;
+    u_fabric.latency_max = 80;
+    start();
+    reached = 0;
+    while (!(&core_done)) begin
+      @(negedge clk);
+      if (core_out[MAIN].arvalid && core_in[MAIN].arready && !core_out[MAIN].arcache[1] &&
+          u_model.unacked_stores() > 0 && u_model.target_recoverable())
+        break;
+    end
+    if (&core_done) begin
+      fail("no device read behind a buffered store");
+      return;
+    end
+    flip_group(CHK, RDD_GRP_ACK, 1);
+    @(negedge clk);
+    clear_flips(CHK);
+    while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    while (cycle < u_model.resync_start) @(negedge clk);
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) reached = 1;
+    if (!reached) missed("the device read was not waiting at the fabric port at the outvote");
+    wait_recovered(1);
+    u_fabric.latency_max = 12;
+    if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    expect_counts(0, 1);
+    expect_releases();
+  endtask
+
+  // Checker outvoted while a requested self-test holds the cores
+  task automatic test_resync_selftest();
+    longint unsigned at;
+    if (!$value$plusargs("at=%d", at)) at = 700;
+    start();
+
+    // A resynchronization outside the self-test first, for its length
+    corrupt_at[CHK].push_back(at);
+    wait_recovered(1);
+    wait_cycles(500);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    while (!(core_in[THIRD].halt && model_out[THIRD].halt_ack) && !(&core_done)) @(negedge clk);
+    if (&core_done) begin
+      fail("the requested self-test never halted the cores");
+      return;
+    end
+    wait_cycles(2);
+    flip[CHK].halt_ack = 1;
+    @(negedge clk);
+    flip[CHK].halt_ack = 0;
+    wait_recovered(2);
+    if (u_model.uncorr_state) fail("an outvote during the self-test was declared uncorrectable");
+    if (u_model.resync_length_first < 0) fail("no resynchronization length was measured");
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    expect_counts(0, 2);
+    expect_releases();
+  endtask
+
+  // Outvote in the interval after a device read, main or checker
+  task automatic test_outvote_after_device();
+    string which;
+    int core;
+    longint first;
+    longint unsigned after;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    if (!$value$plusargs("after=%d", after)) after = 300;
+    first = first_instruction(RDD_FLAG_DEVICE, after);
+    if (first < 0) begin
+      fail("the program has no device read after the chosen point");
+      return;
+    end
+    start();
+    corrupt_at[core].push_back(first + 1);
+    wait_recovered(1);
+    if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    if (core == MAIN && u_model.replay_answers == 0)
+      fail("the re-executed device read was not answered from the log");
+    expect_counts(core == MAIN ? 1 : 0, core == MAIN ? 0 : 1);
+    expect_releases();
+  endtask
+
+  // Outvotes just before fences, so the next interval often closes as the outvote counts
+  task automatic test_outvote_at_close();
+    string which;
+    int core;
+    longint fence;
+    longint unsigned after;
+    int unsigned count;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    if (!$value$plusargs("after=%d", after)) after = 300;
+    if (!$value$plusargs("count=%d", count)) count = 10;
+    start();
+    for (int i = 0; i < count; i++) begin
+      fence = first_instruction(RDD_FLAG_FENCE, after);
+      if (fence < 0) break;
+      corrupt_at[core].push_back(fence - 1);
+      after = fence + 60;
+    end
+    if (corrupt_at[core].size() == 0) begin
+      fail("the program has no fence");
+      return;
+    end
+    wait_program_end();
+    check_final();
+    if (u_model.rollbacks + u_model.resyncs == 0) fail("no outvote was recovered");
+    if (u_model.close_coincidences == 0) missed("no close fell in the cycle of an outvote");
+    expect_releases();
+  endtask
+
+  // Checker outvoted and a write error on a released store in one run
+  task automatic test_outvote_write_error();
+    longint unsigned at;
+    int unsigned index;
+    if (!$value$plusargs("store=%d", index)) index = 5;
+    if (!$value$plusargs("at=%d", at)) at = 700;
+    u_fabric.wrerr_store_index = index;
+    start();
+    corrupt_at[CHK].push_back(at);
+    wait_recovered(1);
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    if (!u_fabric.wrerr_given) fail("the program released too few stores for the error");
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h9, "fault status after an outvote and a write error");
+    apb_expect(RDD_REG_CNT_WRERR, 32'hFFFF_FFFF, 32'h1, "write error count");
+    expect_counts(0, 1);
+    expect_releases();
+  endtask
+`endif
+
   initial begin
     string trace;
     string kind;
@@ -2419,6 +2912,19 @@ module tb_top;
       "watermark_at_mismatch": test_watermark_at_mismatch();
       "hidden_state": test_hidden_state(0);
       "hidden_state_broken": test_hidden_state(1);
+`ifdef RDD_TRIPLE
+      "outvote": test_outvote();
+      "two_cores": test_two_cores();
+      "resync_second": test_resync_second();
+      "outvote_no_target": test_outvote_uncorrectable("early");
+      "outvote_escalate": test_outvote_uncorrectable("escalate");
+      "resync_split": test_resync_split();
+      "resync_device": test_resync_device();
+      "resync_selftest": test_resync_selftest();
+      "outvote_after_device": test_outvote_after_device();
+      "outvote_at_close": test_outvote_at_close();
+      "outvote_write_error": test_outvote_write_error();
+`endif
       default: fail($sformatf("unknown test kind %s", kind));
     endcase
     finish_test();
@@ -2453,6 +2959,12 @@ module tb_top;
     u_model.final_check(expect_drain && !u_model.uncorr_state);
     $display("MEASURE stagger_slip %0d", stagger_slip);
     if (stagger_slip != 0) fail($sformatf("%0d cycles of stagger slip", stagger_slip));
+`ifdef RDD_TRIPLE
+    $display("MEASURE third_stagger_slip %0d", third_slip);
+    if (third_slip != 0) fail($sformatf("%0d cycles of third core stagger slip", third_slip));
+    if (g_core[THIRD].u_core.errors != 0)
+      fail($sformatf("third core model reports %0d errors", g_core[THIRD].u_core.errors));
+`endif
     if (u_model.errors != 0) fail($sformatf("%0d reference model errors", u_model.errors));
     if (u_fcu.errors != 0) fail($sformatf("%0d dual-rail errors", u_fcu.errors));
     if (u_fabric.errors != 0) fail($sformatf("%0d fabric errors", u_fabric.errors));
