@@ -854,6 +854,121 @@ self-test request of ``selftest`` (3,000 cycles), the reset point of
 latency limits, ``IVL_LEN``, ``RESERVE`` and the shape of every synthetic and
 case stream.
 
+Triple build
+------------
+
+The triple build adds a third core three cycles behind the main core and
+turns every compare into a two-out-of-three vote. The same testbench and
+reference model serve it under ``RDD_TRIPLE``, so the dual build's testbench,
+its tests and their results are unchanged. ``dv/top/test_triple.f`` builds the
+testbench on ``rtl/triple.f`` and ``dv/run_tests.sh`` runs
+``dv/top/tests_triple.txt`` as the ``top3`` suite.
+
+A third trace-replay core plays the same program from the same seed and gets
+the third core's ports. Every test checks in every cycle that each ``third_``
+input equals the ``main_`` input of exactly three cycles earlier
+(``third_stagger_slip``), beside the checker's two-cycle check. The testbench
+can flip any output of any core, so a test corrupts one core or two, in a
+chosen compare group and cycle, or a retired value by instruction number,
+which reaches only that core's signature.
+
+Closes still count in the cycle after the main core's closing record, so the
+model follows the main stream as in the dual build and checks the design's
+close of the same main cycle. The checker's records close its signature at
+that position, and the third core's records close its own one cycle later, at
+T of the interval. The three signatures are voted in T+2 with the output vote
+of the same cycle, the signature counting as one more group. The output vote
+compares the main copy held three cycles, the checker's held one and the third
+core's live copy, group by group, and forms the cycle's outcome as the
+interface specification gives it. An interval matches while the main core is in
+the majority. A trailing core outvoted with a recoverable target starts a
+resynchronization, and the main core outvoted, or no majority, starts the
+dual build's rollback. Outvotes count toward escalation together with
+rollbacks, and the first record names the core (0 main, 1 checker, 2 third, 3
+no majority).
+
+For a resynchronization started in S the model masks the outvoted core for
+every event classified from S to the main core's resume, expects the fault
+output in S and the main core's halt in S+1, and makes the resynchronization
+close in main cycle S+1. When the main core's newest record carries the
+continued flag there is no close and the sequence becomes a rollback to the
+target as it stands. The first difference between the two voting cores (an
+output vote up to the end of the halt wait, or a signature compare up to S+6)
+is a new recoverable mismatch that turns the sequence into a rollback, later
+ones are after-effects, and differences after the halt wait are
+uncorrectable. At the resume the model checks that the restore equals the
+checkpoint of the resynchronization close, so that no retired instruction
+runs again, and that the length, from S to the resume less the wait beyond
+S+6, is 62 cycles. Fabric requests are queued from the main core's handshakes
+in the third core's cycle, so a request at the fabric before its vote fails,
+and none may start from S to the resume.
+
+.. list-table:: Triple-build tests (``top3``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - what it checks
+   * - ``program_*``
+     - clean runs of the five committed programs: Spike's final registers
+       and memory, no recovery, ``CNT_RESYNC`` zero
+   * - ``vote_chk_*``, ``vote_third_*``
+     - one trailing core outvoted in each of the seven groups and on its
+       signature: one resynchronization and no rollback, fault output 3
+       cycles after the third core's cycle of the difference, halt 4 cycles
+       after the third core's last retire, restore equal to Spike's state at
+       the main core's retired count, nothing re-executed, every store
+       released once, record and counters
+   * - ``vote_main_*``
+     - the main core outvoted in each group and on its signature: one
+       rollback, restore equal to Spike's state at the target
+   * - ``split_*``, ``droop_*``
+     - two cores wrong apart in one vote (no majority) and the two trailing
+       cores wrong alike (main core outvoted): rollback in both
+   * - ``resync_drain``, ``resync_restore``
+     - the third core corrupted while the outvoted checker drains (rollback)
+       and after every halt acknowledge (uncorrectable)
+   * - ``outvote_no_target``, ``outvote_escalate``
+     - an outvote before the first complete checkpoint, and repeated
+       outvotes of the checker up to ``ESC_COUNT``: uncorrectable, the
+       record names the checker
+   * - ``resync_split``
+     - review row T1: the checker outvoted while the main core waits after
+       the first record of a CSR instruction, which must be a rollback
+   * - ``resync_device``
+     - review row T2: the checker outvoted while a compared device read
+       waits at the fabric port behind buffered stores. The read goes out
+       once after the resume
+   * - ``resync_selftest``
+     - review row T4: one resynchronization, then the checker outvoted
+       during a requested self-test's halt, with the same length
+   * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
+     - outvotes in the interval after a device read, just before fences so
+       a close meets the outvote, and beside a write error
+   * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
+     - reset in mid-traffic and a transfer in the first cycle after it, the
+       self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
+       figure, all in the triple build
+
+Review row T3 is the stagger itself, checked in every test, and the
+``droop_*`` tests show that the two trailing cores wrong alike roll back.
+Every test prints ``stagger_slip`` and ``third_stagger_slip``. The outvote
+tests print ``vote_to_fault`` (target 3), ``retire_to_recovery`` (4),
+``resync_length`` (fixed, at most 80), ``resync_reexecuted`` (0) and
+``rollback_length`` (56, as in the dual build), and ``stall`` prints
+``stall_percent`` (under 3). ``make measure`` collects them from both suites.
+
+The triple suite was written before the triple RTL was merged. It was
+compiled against a scratch copy of the dual RTL with the third core's ports
+added, and ``program_copysum`` ran there as a smoke test of the testbench. The
+results of the ``top3`` tests on the triple RTL are given below once they have
+been run. The store-watermark close in the cycle of an outvote has no triple
+test, for the reason the dual build gives under Limits, and the reduced triple
+build has no suite. ``resync_selftest`` flips the checker's halt acknowledge
+in the cycle the third core's acknowledge arrives. The specification leaves
+the start of the self-test's injection to the design, and an outvote that
+falls into it is not classified, so the test reports that case as missed.
+
 Limits
 ------
 

@@ -91,17 +91,20 @@ module rdd_tb_refmodel
 `endif
   localparam int TAG_LEAD_MAX = (1 << RDD_TAG_W) - 10;
 
-  // Resynchronization close: made in main cycle S+1, it counts LAG-1 cycles later and is
-  // compared in T+2, so its compare falls in S+6
+  // The resynchronization close of main cycle S+1 is compared in S+6, and the rollback
+  // schedule follows the later of that and the halt wait
   localparam int RESYNC_COMPARE = 6;
   localparam int RESYNC_MAX = 80;
+  localparam int RESYNC_LENGTH = RESYNC_COMPARE + RDD_PAIRS + RDD_CPS_RD_LAT + 5;
   localparam int NO_CORE = -1;
 
   typedef struct {
     logic [RDD_SIG_W-1:0] main_sig;
     logic [RDD_SIG_W-1:0] chk_sig;
     logic [RDD_SIG_W-1:0] third_sig;
-    int outvoted;
+    bit sig_main_chk;
+    bit sig_main_third;
+    bit sig_chk_third;
     bit chk_closed;
     longint unsigned close_cycle;
     int result;
@@ -157,8 +160,9 @@ module rdd_tb_refmodel
   typedef struct {
     longint unsigned when;
     int source;
-    int vote;
-    int core;
+    logic [RDD_CMP_GROUPS-1:0] main_chk;
+    logic [RDD_CMP_GROUPS-1:0] main_third;
+    logic [RDD_CMP_GROUPS-1:0] chk_third;
   } output_mismatch_t;
 
   typedef struct {
@@ -273,6 +277,9 @@ module rdd_tb_refmodel
   int unsigned resync_closes = 0;
   int unsigned masked_events = 0;
   bit resync = 0;
+  bit resync_rolled = 0;
+  bit resync_pair_differed = 0;
+  longint unsigned mask_until = 0;
   int masked = NO_CORE;
   longint unsigned resync_start = 0;
   longint unsigned resync_close_cycle = 0;
@@ -304,8 +311,11 @@ module rdd_tb_refmodel
   logic [RDD_SIG_W-1:0] main_crc;
   logic [RDD_SIG_W-1:0] chk_crc;
   logic [RDD_SIG_W-1:0] third_crc;
-  logic [1:0] chk_prev_valid;
-  record_t chk_prev_rec[2];
+  int third_open_id;
+  int previous_position;
+  logic [RDD_CMP_GROUPS-1:0] vote_main_chk;
+  logic [RDD_CMP_GROUPS-1:0] vote_main_third;
+  logic [RDD_CMP_GROUPS-1:0] vote_chk_third;
   int unsigned open_insns;
   int unsigned open_entries;
   int unsigned open_records;
@@ -500,7 +510,8 @@ module rdd_tb_refmodel
     main_crc = RDD_CRC_SEED;
     chk_crc = RDD_CRC_SEED;
     third_crc = RDD_CRC_SEED;
-    chk_prev_valid = '0;
+    third_open_id = 0;
+    previous_position = RDD_CLOSE_NONE;
     open_insns = 0;
     open_entries = 0;
     open_records = 0;
@@ -752,7 +763,9 @@ module rdd_tb_refmodel
     entry.main_sig = main_crc;
     entry.chk_sig = '0;
     entry.third_sig = '0;
-    entry.outvoted = NO_CORE;
+    entry.sig_main_chk = 0;
+    entry.sig_main_third = 0;
+    entry.sig_chk_third = 0;
     entry.chk_closed = 0;
     entry.close_cycle = when + 1;
     entry.result = RESULT_NONE;
@@ -937,7 +950,7 @@ module rdd_tb_refmodel
         close_due  = 1;
       end
       if (close_here) begin
-        close_main(0, main_cycle + LAG - 1);
+        close_main(0, main_cycle + 1);
         position = (lane == 0) ? RDD_CLOSE_L0 : RDD_CLOSE_L1;
       end
     end
@@ -1054,10 +1067,11 @@ module rdd_tb_refmodel
 `ifdef RDD_TRIPLE
   // Vote of one group or signature. A masked core takes no part, so the other two are a pair
   // and any difference between them has no majority.
-  function automatic int vote_of(bit main_chk, bit main_third, bit chk_third, output int core);
+  function automatic int vote_of(bit main_chk, bit main_third, bit chk_third, int mask,
+                                 output int core);
     core = NO_CORE;
-    if (masked == CHK) return main_third ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
-    if (masked == THIRD) return main_chk ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+    if (mask == CHK) return main_third ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
+    if (mask == THIRD) return main_chk ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
     if (!main_chk && !main_third) return RDD_VOTE_EQUAL;
     if (main_chk && main_third && !chk_third) begin
       core = MAIN;
@@ -1074,33 +1088,19 @@ module rdd_tb_refmodel
     return RDD_VOTE_SPLIT;
   endfunction
 
-  // Outcome of one cycle over every group, with the lowest differing group as the source
-  function automatic int cycle_vote(logic [RDD_CMP_W-1:0] main_vec, logic [RDD_CMP_W-1:0] chk_vec,
-                                    logic [RDD_CMP_W-1:0] third_vec, output int core,
-                                    output int group);
-    logic [RDD_CMP_GROUPS-1:0] main_chk, main_third, chk_third;
-    int outcome;
-    int named;
-    int vote;
+  // Vote of this cycle in one group, for the fabric port
+  function automatic bit main_in_majority(int group);
     int who;
-    main_chk = group_diff(main_vec, chk_vec);
-    main_third = group_diff(main_vec, third_vec);
-    chk_third = group_diff(chk_vec, third_vec);
-    outcome = RDD_VOTE_EQUAL;
-    named = NO_CORE;
-    group = -1;
-    for (int g = 0; g < RDD_CMP_GROUPS; g++) begin
-      vote = vote_of(main_chk[g], main_third[g], chk_third[g], who);
-      if (vote == RDD_VOTE_EQUAL) continue;
-      if (group < 0) group = g;
-      if (vote == RDD_VOTE_SPLIT || outcome == RDD_VOTE_SPLIT) outcome = RDD_VOTE_SPLIT;
-      else if (named == NO_CORE) begin
-        named   = who;
-        outcome = vote;
-      end else if (named != who) outcome = RDD_VOTE_SPLIT;
-    end
-    core = (outcome == RDD_VOTE_SPLIT) ? NO_CORE : named;
-    return outcome;
+    int vote;
+    vote = vote_of(vote_main_chk[group], vote_main_third[group], vote_chk_third[group],
+                   mask_at(cycle), who);
+    return vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL;
+  endfunction
+
+  // The mask holds for events classified from S to the main core's resume
+  function automatic int mask_at(longint unsigned when);
+    if (masked == NO_CORE || when < resync_start || when > mask_until) return NO_CORE;
+    return masked;
   endfunction
 
   // Escalation over rollbacks and resynchronizations together
@@ -1129,44 +1129,107 @@ module rdd_tb_refmodel
       expect_rise_loose[0] = 0;
       expect_rise_cycle[0] = when + 1;
     end
-    main_ack_seen = 0;
-    chk_ack_seen = 0;
-    third_ack_seen = 0;
+    if (expect_halt) begin
+      main_ack_seen  = 0;
+      chk_ack_seen   = 0;
+      third_ack_seen = 0;
+    end
     restore_count = 0;
     restored_mask = '0;
     dc_inv_count = 0;
   endfunction
 
-  // A resynchronization that becomes a rollback to the target as it stands
-  function automatic void resync_to_rollback(string why);
-    resync = 0;
-    resync_close_due = 0;
+  // The first difference between the two voting cores of a resynchronization: a recoverable
+  // mismatch that turns the sequence into a rollback, under the rollback rules
+  function automatic void pair_difference(longint unsigned when, int source);
+    int rule;
+    rule = -1;
+    resync_pair_differed = 1;
+    mismatches++;
+    if (!target_recoverable()) rule = RDD_SRC_NO_TARGET;
+    else if (last_rollback_valid && ivl[target_id].insns == ivl[last_rollback_target].insns)
+      rule = RDD_SRC_REPEAT;
+    else if (escalates(when)) rule = RDD_SRC_ESCALATE;
+    note_record(rule >= 0 ? RDD_CLS_UNCORR : RDD_CLS_RECOVERED, rule >= 0 ? rule : source, when, 3);
+    if (rule >= 0) begin
+      declare_uncorr(when);
+      return;
+    end
+    compares_stopped = 1;
+    resync_rolled = 1;
     resync_rollbacks++;
     rollbacks++;
     last_rollback_target = target_id;
     last_rollback_valid = 1;
-    if (verbose) $display("model, cycle %0d: resynchronization becomes a rollback (%s)", cycle, why);
+    if (previous_recovered !== RDD_RAIL_ON) begin
+      expect_rise[0] = 1;
+      expect_rise_loose[0] = 0;
+      expect_rise_cycle[0] = when + 1;
+    end
+    if (verbose)
+      $display("model, cycle %0d: the voting pair differs, the resynchronization rolls back", cycle);
   endfunction
 
-  // Classification of a vote event counting in when
-  function automatic void classify_vote(longint unsigned when, bit output_path, int source,
-                                        int vote, int core);
-    if (vote == RDD_VOTE_EQUAL) return;
+  // Output groups and the signature of one cycle, voted as one outcome with the signature as one
+  // more group, and classified in when
+  function automatic void classify_cycle(longint unsigned when, bit sig, bit sig_main_chk,
+                                         bit sig_main_third, bit sig_chk_third,
+                                         logic [RDD_CMP_GROUPS-1:0] main_chk,
+                                         logic [RDD_CMP_GROUPS-1:0] main_third,
+                                         logic [RDD_CMP_GROUPS-1:0] chk_third);
+    int mask;
+    int outcome;
+    int named;
+    int source;
+    int core;
+    int vote;
+    int who;
+    bit a, b, c;
+    mask = mask_at(when);
+    outcome = RDD_VOTE_EQUAL;
+    named = NO_CORE;
+    source = -1;
+    for (int g = 0; g <= RDD_CMP_GROUPS; g++) begin
+      if (g < RDD_CMP_GROUPS) {a, b, c} = {main_chk[g], main_third[g], chk_third[g]};
+      else if (sig) {a, b, c} = {sig_main_chk, sig_main_third, sig_chk_third};
+      else continue;
+      vote = vote_of(a, b, c, mask, who);
+      if (vote == RDD_VOTE_EQUAL) continue;
+      if (source < 0) source = (g < RDD_CMP_GROUPS) ? g : RDD_SRC_SIG;
+      if (vote == RDD_VOTE_SPLIT || outcome == RDD_VOTE_SPLIT) outcome = RDD_VOTE_SPLIT;
+      else if (named == NO_CORE) begin
+        named   = who;
+        outcome = vote;
+      end else if (named != who) outcome = RDD_VOTE_SPLIT;
+    end
+    if (outcome == RDD_VOTE_EQUAL) begin
+      if (mask != NO_CORE) masked_events++;
+      return;
+    end
+    core = (outcome == RDD_VOTE_SPLIT) ? 3 : named;
     if (uncorr_state) begin
       mismatches++;
       return;
     end
 
-    // The two cores still voting differ while the outvoted one drains
-    if (resync && roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
-      mismatches++;
-      note_record(RDD_CLS_RECOVERED, source, when, 3);
-      compares_stopped = 1;
-      resync_to_rollback("the voting pair differs");
+    // While a resynchronization runs only the voting pair can differ
+    if (resync && roll_phase != ROLL_NONE) begin
+      if (!resync_pair_differed && ((sig && when <= resync_start + RESYNC_COMPARE) ||
+                                    (roll_phase == ROLL_AFTER && when <= halt_wait_end()))) begin
+        pair_difference(when, source);
+        return;
+      end
+      if (roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
+        mismatches++;
+        after_events++;
+        note_record(RDD_CLS_AFTER, source, when, core);
+        return;
+      end
+      classify(when, source != RDD_SRC_SIG, source, core);
       return;
     end
-    if (resync || vote != RDD_VOTE_TRAIL || roll_phase != ROLL_NONE) begin
-      classify(when, output_path, source, (vote == RDD_VOTE_SPLIT) ? 3 : core);
+    if (outcome != RDD_VOTE_TRAIL || roll_phase != ROLL_NONE) begin
+      classify(when, source != RDD_SRC_SIG, source, core);
       return;
     end
 
@@ -1185,15 +1248,28 @@ module rdd_tb_refmodel
     end
     note_record(RDD_CLS_RECOVERED, source, when, core);
     if (verbose)
-      $display("model, cycle %0d: core %0d outvoted on %s, source %0d, resynchronization", cycle,
-               core, output_path ? "an output" : "a signature", source);
+      $display("model, cycle %0d: core %0d outvoted, source %0d, resynchronization", cycle, core,
+               source);
     start_recovery(when);
     resync = 1;
+    resync_rolled = 0;
+    resync_pair_differed = 0;
     masked = core;
+    mask_until = NEVER;
     resync_start = when + 1;
     resync_close_due = 1;
     resync_close_cycle = when + 2;
     resyncs++;
+  endfunction
+
+  // A resynchronization whose main core stopped inside an instruction rolls back instead. It
+  // keeps the resynchronization's schedule and writes no record of its own.
+  function automatic void resync_to_rollback();
+    resync_rolled = 1;
+    resync_rollbacks++;
+    rollbacks++;
+    if (verbose)
+      $display("model, cycle %0d: main core stopped inside an instruction, rollback", cycle);
   endfunction
 `endif
 
@@ -1213,25 +1289,128 @@ module rdd_tb_refmodel
     end
   endfunction
 
-  // The checker's signature is known in T, but the compare counts in T+2 with the other events
-  // of that cycle
-  function automatic void close_chk(longint unsigned chk_cycle);
 `ifdef RDD_TRIPLE
-    int vote;
-    int core;
-`endif
+  // The checker's signature closes in T-1 and waits for the third core's
+  function automatic void close_chk(longint unsigned chk_cycle);
     if (!ivl.exists(chk_open_id)) begin
       fail($sformatf("checker closed interval %0d that the main stream never closed", chk_open_id));
       chk_crc = RDD_CRC_SEED;
-      third_crc = RDD_CRC_SEED;
       chk_open_id++;
       return;
     end
     ivl[chk_open_id].chk_sig = chk_crc;
-    ivl[chk_open_id].third_sig = third_crc;
+    chk_crc = RDD_CRC_SEED;
+    if (ivl[chk_open_id].count_cycle + 1 != chk_cycle)
+      fail($sformatf(
+           "checker closed interval %0d in cycle %0d, its close counted in cycle %0d",
+           chk_open_id,
+           chk_cycle,
+           ivl[chk_open_id].count_cycle
+           ));
+    chk_open_id++;
+  endfunction
+
+  // The third core's close is T of the interval. The three signatures are voted in T+2, with the
+  // mask in force then.
+  function automatic void close_third(longint unsigned third_cycle);
+    int id;
+    id = third_open_id++;
+    if (!ivl.exists(id)) begin
+      fail($sformatf("third core closed interval %0d that the main stream never closed", id));
+      third_crc = RDD_CRC_SEED;
+      return;
+    end
+    ivl[id].third_sig = third_crc;
+    ivl[id].chk_closed = 1;
+    third_crc = RDD_CRC_SEED;
+    if (ivl[id].count_cycle + 2 != third_cycle)
+      fail($sformatf(
+           "third core closed interval %0d in cycle %0d, its close counted in cycle %0d",
+           id,
+           third_cycle,
+           ivl[id].count_cycle
+           ));
+    ivl[id].sig_main_chk = ivl[id].chk_sig != ivl[id].main_sig;
+    ivl[id].sig_main_third = ivl[id].third_sig != ivl[id].main_sig;
+    ivl[id].sig_chk_third = ivl[id].chk_sig != ivl[id].third_sig;
+    if (verbose)
+      $display("model, cycle %0d: interval %0d signatures %h %h %h", third_cycle, id,
+               ivl[id].main_sig, ivl[id].chk_sig, ivl[id].third_sig);
+    if (!compares_stopped) begin
+      ivl[id].result_cycle = third_cycle + 2;
+      results_due.push_back(id);
+    end
+  endfunction
+
+  // Compares and output votes counting in cycle when, as one outcome. A match is applied
+  // before the outcome is classified.
+  function automatic void apply_compares(longint unsigned when);
+    bit sig;
+    bit sig_main_chk, sig_main_third, sig_chk_third;
+    logic [RDD_CMP_GROUPS-1:0] main_chk, main_third, chk_third;
+    bit any_output;
+    int vote;
+    int who;
+    sig = 0;
+    {sig_main_chk, sig_main_third, sig_chk_third} = '0;
+    while (results_due.size() > 0 && ivl[results_due[0]].result_cycle <= when) begin
+      int id;
+      id = results_due.pop_front();
+      if (compares_stopped) begin
+        ivl[id].result = RESULT_NONE;
+        continue;
+      end
+      if (id != oldest_pending)
+        fail($sformatf("compare of interval %0d with %0d the oldest pending", id, oldest_pending));
+      vote = vote_of(ivl[id].sig_main_chk, ivl[id].sig_main_third, ivl[id].sig_chk_third,
+                     mask_at(when), who);
+      if (vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL) begin
+        ivl[id].result = RESULT_MATCH;
+        match_now = 1;
+        match_count++;
+        ivl[id].compared = 1;
+        oldest_pending   = id + 1;
+        if (ivl[id].kept) move_target(id, when);
+      end else begin
+        ivl[id].result = RESULT_MISMATCH;
+        mismatch_effective = when;
+      end
+      if (vote != RDD_VOTE_EQUAL) begin
+        last_retire_to_halt = -1;
+        sig = 1;
+        sig_main_chk = ivl[id].sig_main_chk;
+        sig_main_third = ivl[id].sig_main_third;
+        sig_chk_third = ivl[id].sig_chk_third;
+      end
+    end
+    any_output = 0;
+    {main_chk, main_third, chk_third} = '0;
+    while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
+      output_mismatch_t item;
+      item = output_mismatches.pop_front();
+      last_mismatch_to_fault = -1;
+      any_output = 1;
+      main_chk |= item.main_chk;
+      main_third |= item.main_third;
+      chk_third |= item.chk_third;
+    end
+    if (sig || any_output)
+      classify_cycle(when, sig, sig_main_chk, sig_main_third, sig_chk_third, main_chk, main_third,
+                     chk_third);
+  endfunction
+`else
+  // The checker's signature is known in T, but the compare counts in T+2 with the other events
+  // of that cycle
+  function automatic void close_chk(longint unsigned chk_cycle);
+    if (!ivl.exists(chk_open_id)) begin
+      fail($sformatf("checker closed interval %0d that the main stream never closed", chk_open_id));
+      chk_crc = RDD_CRC_SEED;
+      chk_open_id++;
+      return;
+    end
+    ivl[chk_open_id].chk_sig = chk_crc;
     ivl[chk_open_id].chk_closed = 1;
     chk_crc = RDD_CRC_SEED;
-    third_crc = RDD_CRC_SEED;
     if (ivl[chk_open_id].count_cycle + 1 != chk_cycle)
       fail($sformatf(
            "checker closed interval %0d in cycle %0d, its close counted in cycle %0d",
@@ -1249,30 +1428,12 @@ module rdd_tb_refmodel
             ivl[chk_open_id].main_sig,
             ivl[chk_open_id].chk_sig
         );
-`ifdef RDD_TRIPLE
-      // The mask is the one in force at the compare, two cycles on
-      vote = vote_of(ivl[chk_open_id].chk_sig != ivl[chk_open_id].main_sig,
-                     ivl[chk_open_id].third_sig != ivl[chk_open_id].main_sig,
-                     ivl[chk_open_id].chk_sig != ivl[chk_open_id].third_sig, core);
-      if (verbose)
-        $display("model, cycle %0d: interval %0d third signature %h, vote %0d core %0d", chk_cycle,
-                 chk_open_id, ivl[chk_open_id].third_sig, vote, core);
-      if (vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL) begin
-        ivl[chk_open_id].result   = RESULT_MATCH;
-        ivl[chk_open_id].outvoted = (vote == RDD_VOTE_TRAIL) ? core : NO_CORE;
-      end else begin
-        ivl[chk_open_id].result   = RESULT_MISMATCH;
-        ivl[chk_open_id].outvoted = (vote == RDD_VOTE_MAIN) ? MAIN : 3;
-        mismatch_effective = chk_cycle + 2;
-      end
-`else
       if (ivl[chk_open_id].chk_sig == ivl[chk_open_id].main_sig) begin
         ivl[chk_open_id].result = RESULT_MATCH;
       end else begin
         ivl[chk_open_id].result = RESULT_MISMATCH;
         mismatch_effective = chk_cycle + 2;
       end
-`endif
       results_due.push_back(chk_open_id);
     end
     chk_open_id++;
@@ -1295,34 +1456,19 @@ module rdd_tb_refmodel
         ivl[id].compared = 1;
         oldest_pending   = id + 1;
         if (ivl[id].kept) move_target(id, when);
-`ifdef RDD_TRIPLE
-        if (ivl[id].outvoted != NO_CORE) begin
-          last_retire_to_halt = -1;
-          classify_vote(when, 0, RDD_SRC_SIG, RDD_VOTE_TRAIL, ivl[id].outvoted);
-        end
-`endif
       end else begin
         last_retire_to_halt = -1;
-`ifdef RDD_TRIPLE
-        classify_vote(when, 0, RDD_SRC_SIG,
-                      (ivl[id].outvoted == MAIN) ? RDD_VOTE_MAIN : RDD_VOTE_SPLIT,
-                      ivl[id].outvoted);
-`else
         classify(when, 0, RDD_SRC_SIG);
-`endif
       end
     end
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
       last_mismatch_to_fault = -1;
-`ifdef RDD_TRIPLE
-      classify_vote(item.when, 1, item.source, item.vote, item.core);
-`else
       classify(item.when, 1, item.source);
-`endif
     end
   endfunction
+`endif
 
   // A match with a kept checkpoint moves the target past every older interval, merged ones
   // too. The old target's checkpoint leaves once the cycle's close is known.
@@ -1379,7 +1525,8 @@ module rdd_tb_refmodel
     main_crc = RDD_CRC_SEED;
     chk_crc = RDD_CRC_SEED;
     third_crc = RDD_CRC_SEED;
-    chk_prev_valid = '0;
+    third_open_id = id + 1;
+    previous_position = RDD_CLOSE_NONE;
     open_insns = 0;
     open_entries = 0;
     open_records = 0;
@@ -1468,7 +1615,7 @@ module rdd_tb_refmodel
       rewind_to(actual);
     end
 `ifdef RDD_TRIPLE
-    masked = NO_CORE;
+    mask_until = cycle;
     if (resync) begin
       finish_resync();
       return;
@@ -1514,14 +1661,20 @@ module rdd_tb_refmodel
            ));
     if (resync_length > RESYNC_MAX)
       fail($sformatf("resynchronization length %0d is over %0d", resync_length, RESYNC_MAX));
-    if (last_reexecuted != 0)
-      fail($sformatf(
-           "resynchronization restored %0d instructions before the main core's last retire",
-           last_reexecuted
-           ));
+    if (resync_length != RESYNC_LENGTH)
+      fail($sformatf("resynchronization length %0d, the schedule gives %0d", resync_length,
+                     RESYNC_LENGTH));
     $display("MEASURE resync_length %0d", resync_length);
-    $display("MEASURE resync_reexecuted %0d", last_reexecuted);
-    resync = 0;
+
+    // A sequence that became a rollback restores the target as it stands
+    if (!resync_rolled) begin
+      if (last_reexecuted != 0)
+        fail($sformatf(
+             "resynchronization restored %0d instructions before the main core's last retire",
+             last_reexecuted
+             ));
+      $display("MEASURE resync_reexecuted %0d", last_reexecuted);
+    end
     chk_ar_queue.delete();
     chk_aw_queue.delete();
     roll_phase = ROLL_ACKS;
@@ -1986,8 +2139,6 @@ module rdd_tb_refmodel
       int slot1;
       int slot2;
       int slot_lag;
-      int slot_after;
-      int slot_stall;
       logic [1:0] main_valid;
       logic [1:0] chk_valid;
       record_t main_rec[2];
@@ -2001,11 +2152,7 @@ module rdd_tb_refmodel
       slot  = int'(cycle % HISTORY);
       slot1 = int'((cycle + HISTORY - 1) % HISTORY);
       slot2 = int'((cycle + HISTORY - 2) % HISTORY);
-
-      // Main cycle M of the records that close now, and the main cycles M+1 and M+2
       slot_lag = int'((cycle + HISTORY - LAG) % HISTORY);
-      slot_after = int'((cycle + HISTORY - LAG + 1) % HISTORY);
-      slot_stall = int'((cycle + HISTORY - LAG + 2) % HISTORY);
 
       // Escalation settings apply from two cycles after the write. Interval length, idle count
       // and reserve are kept with the cycle of the access phase.
@@ -2083,41 +2230,40 @@ module rdd_tb_refmodel
         logic [1:0] old_valid;
         record_t old_rec[2];
         int unmarked;
-        old_valid = hist_main_valid[slot_lag];
-        old_rec   = hist_main_rec[slot_lag];
+        old_valid = hist_main_valid[slot2];
+        old_rec   = hist_main_rec[slot2];
         if (old_valid != 2'b00) idle_run = 0;
         else idle_run++;
-        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - LAG, slot_after, slot_stall) :
-            UNMARKED_NONE;
+        unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1, slot) : UNMARKED_NONE;
         if (trace)
           $display(
               "model trace, main cycle %0d: valid %b, ready %b %b and halt %b %b in the next two cycles, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
-              cycle - LAG,
+              cycle - 2,
               old_valid,
-              hist_ready[slot_after],
-              hist_ready[slot_stall],
-              hist_halt[slot_after],
-              hist_halt[slot_stall],
+              hist_ready[slot1],
+              hist_ready[slot],
+              hist_halt[slot1],
+              hist_halt[slot],
               pending_count(),
               merged_records(),
               merged_stores(),
               idle_run,
               read_held(
-                  cycle - LAG
+                  cycle - 2
               )
           );
         rows_full = target_id >= 0 && kept_pending_count() == RDD_PENDING;
         apply_compares(cycle - 1);
         if (!discarding) begin
-          position = process_main(old_valid, old_rec, cycle - LAG);
+          position = process_main(old_valid, old_rec, cycle - 2);
 `ifdef RDD_TRIPLE
           // Resynchronization close after the main core's last retired record, or a rollback
           // when that record is inside an instruction
-          if (resync_close_due && cycle - LAG == resync_close_cycle) begin
+          if (resync_close_due && cycle - 2 == resync_close_cycle) begin
             resync_close_due = 0;
             unmarked = UNMARKED_NONE;
             if (last_continued) begin
-              resync_to_rollback("the main core stopped inside an instruction");
+              resync_to_rollback();
             end else if (open_records != 0) begin
               close_main(1, cycle - 1);
               position = RDD_CLOSE_EMPTY;
@@ -2151,7 +2297,7 @@ module rdd_tb_refmodel
             fail($sformatf(
                  "close position %0d for main cycle %0d, design closed at %0d",
                  position,
-                 cycle - LAG,
+                 cycle - 2,
                  design_close
                  ));
         end
@@ -2162,36 +2308,34 @@ module rdd_tb_refmodel
         close_coincidences++;
 
 `ifdef RDD_TRIPLE
-      // Third core records of this cycle, and the checker's of the cycle before, which the
-      // close of the same main cycle ends
+      // Checker records of this cycle close at the position of main cycle c-2, the third
+      // core's at the one of c-3
       chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
       if (!discarding) begin
         logic [1:0] third_valid;
         third_valid = core_out[THIRD].ret_valid & {2{core_in[THIRD].ret_ready}};
         for (int lane = 0; lane < 2; lane++) begin
-          if (chk_prev_valid[lane]) chk_crc = crc_fold(chk_crc, record_word(chk_prev_rec[lane]));
-          if (third_valid[lane])
-            third_crc = crc_fold(third_crc, record_word(lane_record(core_out[THIRD], lane)));
+          if (chk_valid[lane]) chk_crc = crc_fold(chk_crc, record_word(chk_rec[lane]));
           if ((lane == 0 && position == RDD_CLOSE_L0) || (lane == 1 && position == RDD_CLOSE_L1))
             close_chk(cycle);
+          if (third_valid[lane])
+            third_crc = crc_fold(third_crc, record_word(lane_record(core_out[THIRD], lane)));
+          if ((lane == 0 && previous_position == RDD_CLOSE_L0) ||
+              (lane == 1 && previous_position == RDD_CLOSE_L1))
+            close_third(cycle);
         end
         if (position == RDD_CLOSE_EMPTY) close_chk(cycle);
+        if (previous_position == RDD_CLOSE_EMPTY) close_third(cycle);
       end
-      chk_prev_valid = chk_valid;
-      chk_prev_rec   = chk_rec;
+      previous_position = discarding ? RDD_CLOSE_NONE : position;
 
       // Output vote in the third core's cycle: the main copy held three cycles, the checker's
       // held one
-      if (boot_done) begin
-        int vote;
-        int core;
-        int group;
-        vote = cycle_vote(hist_main_cmp[slot_lag], hist_chk_cmp[slot1],
-                          compare_vector(core_out[THIRD]), core, group);
-        if (vote != RDD_VOTE_EQUAL) begin
-          output_mismatches.push_back('{cycle + 2, group, vote, core});
-        end
-      end
+      vote_main_chk = group_diff(hist_main_cmp[slot_lag], hist_chk_cmp[slot1]);
+      vote_main_third = group_diff(hist_main_cmp[slot_lag], compare_vector(core_out[THIRD]));
+      vote_chk_third = group_diff(hist_chk_cmp[slot1], compare_vector(core_out[THIRD]));
+      if (boot_done && (vote_main_chk | vote_main_third) != 0)
+        output_mismatches.push_back('{cycle + 2, 0, vote_main_chk, vote_main_third, vote_chk_third});
 `else
       // Checker records of this cycle
       chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
@@ -2212,7 +2356,7 @@ module rdd_tb_refmodel
         int group;
         group = 0;
         for (int g = RDD_CMP_GROUPS - 1; g >= 0; g--) if (diff[g]) group = g;
-        output_mismatches.push_back('{cycle + 2, group, 0, 0});
+        output_mismatches.push_back('{cycle + 2, group, diff, '0, '0});
       end
 `endif
 
@@ -2363,7 +2507,11 @@ module rdd_tb_refmodel
         if (core_out[CHK].restore_ack) chk_restore_acked = 1;
 `ifdef RDD_TRIPLE
         if (core_out[THIRD].restore_ack) third_restore_acked = 1;
-        if (main_restore_acked && chk_restore_acked && third_restore_acked) roll_phase = ROLL_NONE;
+        if (main_restore_acked && chk_restore_acked && third_restore_acked) begin
+          roll_phase = ROLL_NONE;
+          resync = 0;
+          masked = NO_CORE;
+        end
 `else
         if (main_restore_acked && chk_restore_acked) roll_phase = ROLL_NONE;
 `endif
@@ -2377,14 +2525,15 @@ module rdd_tb_refmodel
 
 `ifdef RDD_TRIPLE
       // Main requests of three cycles ago, voted in the third core's cycle. The fabric takes
-      // the main core's copy, so a corrupted trailing copy does not change the request.
-      if (hist_main_ar[slot_lag]) begin
+      // the main core's copy, so a corrupted trailing copy does not change the request, and only
+      // from a cycle in which the main core is in the majority of its group.
+      if (hist_main_ar[slot_lag] && main_in_majority(RDD_GRP_AR)) begin
         req = hist_main_ar_req[slot_lag];
         req.cycle = cycle;
         chk_ar_queue.push_back(req);
         read_queue.push_back('{cycle, req.id, req.addr, req.cache, 1'b0, 0});
       end
-      if (hist_main_aw[slot_lag]) begin
+      if (hist_main_aw[slot_lag] && main_in_majority(RDD_GRP_AW)) begin
         req = hist_main_aw_req[slot_lag];
         req.cycle = cycle;
         chk_aw_queue.push_back(req);

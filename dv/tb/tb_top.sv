@@ -431,9 +431,6 @@ module tb_top;
   // controller's close, cycle by cycle. It reads nothing else inside the design.
 `ifdef RDD_GATE_LEVEL
   assign design_close = {u_dut.\ivl_close_r2[1] , u_dut.\ivl_close_r2[0] };
-`elsif RDD_TRIPLE
-  // The third core's accumulator takes the close one register after the checker's
-  always @(posedge clk) design_close <= u_dut.ivl_close_r2;
 `else
   assign design_close = u_dut.ivl_close_r2;
 `endif
@@ -2471,6 +2468,8 @@ module tb_top;
   endtask
 
   // One core outvoted in one compare group (+group) or on its signature (+at)
+  int unsigned cores_masked;
+
   task automatic test_outvote();
     string which;
     int core;
@@ -2514,6 +2513,20 @@ module tb_top;
                          rise - vote_cycle));
       end
     end
+    // CORES shows the mask while the resynchronization runs
+    cores_masked = 0;
+    if (core != MAIN) begin
+      while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      wait_cycles(4);
+      if (u_model.resync) begin
+        logic [31:0] data;
+        apb_read(RDD_REG_CORES, data);
+        if (data[10:0] !== {2'(core), 1'b1, 6'd0, 2'd3})
+          fail($sformatf("CORES reads 0x%03h during a resynchronization of core %0d", data[10:0],
+                         core));
+        else cores_masked++;
+      end
+    end
     wait_recovered(1);
     if (u_model.uncorr_state) begin
       fail("an outvote with a target was declared uncorrectable");
@@ -2527,6 +2540,7 @@ module tb_top;
                        u_model.last_retire_to_halt));
     end
     check_restore_against_log();
+    if (core != MAIN && cores_masked == 0) fail("CORES never showed the outvoted core masked");
     if (core != MAIN && u_model.last_reexecuted != 0)
       fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
     wait_program_end();
@@ -2757,15 +2771,23 @@ module tb_top;
     wait_recovered(1);
     wait_cycles(500);
     apb_write(RDD_REG_CTRL, 32'h1);
+
+    // Every halt acknowledge is in when the checker drops its own. The self-test may start its
+    // injection as early as that, and then the vote is not classified.
     while (!(core_in[THIRD].halt && model_out[THIRD].halt_ack) && !(&core_done)) @(negedge clk);
     if (&core_done) begin
       fail("the requested self-test never halted the cores");
       return;
     end
-    wait_cycles(2);
     flip[CHK].halt_ack = 1;
     @(negedge clk);
     flip[CHK].halt_ack = 0;
+    wait_cycles(8);
+    if (u_model.resyncs < 2) begin
+      missed("the outvote fell into the self-test's injection and was not classified");
+      wait_program_end();
+      return;
+    end
     wait_recovered(2);
     if (u_model.uncorr_state) fail("an outvote during the self-test was declared uncorrectable");
     if (u_model.resync_length_first < 0) fail("no resynchronization length was measured");
