@@ -1373,9 +1373,9 @@ module rdd_tb_refmodel
         if (ivl[id].kept) move_target(id, when);
       end else begin
         ivl[id].result = RESULT_MISMATCH;
-        mismatch_effective = when;
       end
       if (vote != RDD_VOTE_EQUAL) begin
+        mismatch_effective = when;
         last_retire_to_halt = -1;
         sig = 1;
         sig_main_chk = ivl[id].sig_main_chk;

@@ -2700,9 +2700,11 @@ module tb_top;
     wait_until_recoverable();
     placed = 0;
     while (!placed && !(&core_done)) begin
+      int newest;
       @(negedge clk);
-      if (core_in[MAIN].ret_ready && model_out[MAIN].ret_valid == 2'b01 &&
-          model_out[MAIN].ret_flags[RDD_FLAG_CONT]) begin
+      newest = model_out[MAIN].ret_valid[1] ? 1 : 0;
+      if (core_in[MAIN].ret_ready && model_out[MAIN].ret_valid[0] &&
+          model_out[MAIN].ret_flags[newest*RDD_FLAGS_W+RDD_FLAG_CONT]) begin
         @(negedge clk);
         flip_group(CHK, RDD_GRP_ACK, 1);
         @(negedge clk);
@@ -2726,20 +2728,23 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Checker outvoted while a compared device read waits at the fabric port
+  // Checker outvoted while a compared device read waits at the fabric port behind stores
+  function automatic bit device_read_waits();
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1] &&
+        u_model.read_queue[i].handshake + 4 < cycle)
+      return u_model.unacked_stores() > 0;
+    return 0;
+  endfunction
+
   task automatic test_resync_device();
     bit reached;
     u_fabric.latency_max = 80;
     start();
-    reached = 0;
-    while (!(&core_done)) begin
-      @(negedge clk);
-      if (core_out[MAIN].arvalid && core_in[MAIN].arready && !core_out[MAIN].arcache[1] &&
-          u_model.unacked_stores() > 0 && u_model.target_recoverable())
-        break;
-    end
+    wait_until_recoverable();
+    while (!device_read_waits() && !(&core_done)) @(negedge clk);
     if (&core_done) begin
-      fail("no device read behind a buffered store");
+      fail("no device read waited behind a buffered store");
       return;
     end
     flip_group(CHK, RDD_GRP_ACK, 1);
@@ -2747,9 +2752,10 @@ module tb_top;
     clear_flips(CHK);
     while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     while (cycle < u_model.resync_start) @(negedge clk);
+    reached = 0;
     foreach (u_model.read_queue[i])
     if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) reached = 1;
-    if (!reached) missed("the device read was not waiting at the fabric port at the outvote");
+    if (!reached) missed("the device read left before the resynchronization started");
     wait_recovered(1);
     u_fabric.latency_max = 12;
     if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
