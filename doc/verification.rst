@@ -958,11 +958,18 @@ tests print ``vote_to_fault`` (target 3), ``retire_to_recovery`` (4),
 ``rollback_length`` (56, as in the dual build), and ``stall`` prints
 ``stall_percent`` (under 3). ``make measure`` collects them from both suites.
 
-The triple suite was written before the triple RTL was merged. It was
-compiled against a scratch copy of the dual RTL with the third core's ports
-added, and ``program_copysum`` ran there as a smoke test of the testbench. The
-results of the ``top3`` tests on the triple RTL are given below once they have
-been run. The store-watermark close in the cycle of an outvote has no triple
+The triple suite was written before the triple RTL was complete. It was run
+on an intermediate state in which only ``rdd_stg``, ``rdd_cmp`` and
+``rdd_sig`` had their triple logic, with the bound checkers left out, because
+those of ``rdd_cmp`` and ``rdd_sig`` still held dual-build rules there. In that
+state the clean runs of ``copysum``, ``mmio`` and ``lock`` met every check but
+the read of ``CNT_RESYNC``, which was not yet mapped, with no stagger slip on
+either trailing core. The outvote of the main core, and the two trailing cores
+corrupted alike or apart, rolled back to the right target and ended on Spike's
+state, with a rollback length of 55 against the interface's 56 and, for no
+majority, a first record without its core field. None of the ``top3`` results
+in this document come from the complete triple RTL yet.
+The store-watermark close in the cycle of an outvote has no triple
 test, for the reason the dual build gives under Limits, and the reduced triple
 build has no suite. ``resync_selftest`` flips the checker's halt acknowledge
 in the cycle the third core's acknowledge arrives. The specification leaves
