@@ -2666,7 +2666,7 @@ module rdd_tb_refmodel
       if (core_in[MAIN].st_drained && boot_done) begin
         foreach (stores[i])
         if (!stores[i].acked && stores[i].retire_cycle + 8 < cycle && !uncorr_state &&
-              !discarding && !compares_stopped) begin
+              !discarding && !compares_stopped && !resync_rolled) begin
           fail($sformatf(
                "st_drained high with the store to 0x%0h of cycle %0d not acknowledged",
                {

@@ -2668,7 +2668,19 @@ module tb_top;
     if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
     start();
     count = (kind == "early") ? 1 : u_model.cfg_esc_count;
-    for (int i = 0; i < count; i++) corrupt_at[CHK].push_back(at + i * 800);
+
+    // A signature outvote of a trailing core is a match, which moves the target before the
+    // outvote is classified, so the early case flips an output before any target
+    if (kind == "early") begin
+      longint unsigned when;
+      if (u_model.target_recoverable()) begin
+        fail("a recoverable target exists right after boot");
+        return;
+      end
+      corrupt_group(CHK, RDD_GRP_ACK, when);
+    end else begin
+      for (int i = 0; i < count; i++) corrupt_at[CHK].push_back(at + i * 800);
+    end
     while (!u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (!u_model.uncorr_state) begin
       fail("the pair was never declared uncorrectable");
@@ -2868,6 +2880,7 @@ module tb_top;
     if (!$value$plusargs("at=%d", at)) at = 700;
     u_fabric.wrerr_store_index = index;
     start();
+    apb_write(RDD_REG_FAULT, 32'hF);
     corrupt_at[CHK].push_back(at);
     wait_recovered(1);
     check_restore_against_log();
