@@ -967,8 +967,49 @@ the read of ``CNT_RESYNC``, which was not yet mapped, with no stagger slip on
 either trailing core. The outvote of the main core, and the two trailing cores
 corrupted alike or apart, rolled back to the right target and ended on Spike's
 state, with a rollback length of 55 against the interface's 56 and, for no
-majority, a first record without its core field. None of the ``top3`` results
-in this document come from the complete triple RTL yet.
+majority, a first record without its core field. Once the triple RTL was in place, the whole ``top3`` suite ran on it
+(main at commit c49555c with this testbench merged in): 44 of the 49 tests
+passed and 5 failed, each listed in ``dv/known_failures.txt``. Two are design
+faults (the boot self-test misses the checker's AR group, and a released
+store's AW is presented in T+3 of an uncorrectable classification), and
+three are limits of the testbench (``resync_selftest``, ``vote_main_resp``,
+below). The figures over these runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - figure
+     - target
+     - measured
+   * - ``stagger_slip``, ``third_stagger_slip``
+     - 0
+     - 0 in all 49 runs
+   * - ``vote_to_fault``
+     - 3
+     - 3 in 20 runs, every core and group but the main core's
+       response readies
+   * - ``retire_to_recovery``
+     - 4
+     - 4 in 4 runs
+   * - ``resync_length``
+     - fixed, at most 80 (62 by the schedule)
+     - 62 in 39 runs
+   * - ``resync_reexecuted``
+     - 0
+     - 0 in 37 runs
+   * - ``rollback_length``
+     - 56
+     - 56 in 12 runs
+   * - ``stall_percent``
+     - under 3
+     - 2.34
+
+The one ``resync_length`` of 107 and the 623 re-executed instructions printed
+by ``resync_selftest`` are the model's wrong prediction listed for that test,
+not measurements of a resynchronization. The whole ``make test`` was not run
+on the triple RTL.
+
 The store-watermark close in the cycle of an outvote has no triple
 test, for the reason the dual build gives under Limits, and the reduced triple
 build has no suite. ``resync_selftest`` flips the checker's halt acknowledge
