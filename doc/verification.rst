@@ -984,7 +984,7 @@ below). The figures over these runs:
      - measured
    * - ``stagger_slip``, ``third_stagger_slip``
      - 0
-     - 0 in all 49 runs
+     - 0 in 48 runs (``vote_main_resp`` stops before its end)
    * - ``vote_to_fault``
      - 3
      - 3 in 20 runs, every core and group but the main core's
@@ -994,10 +994,10 @@ below). The figures over these runs:
      - 4 in 4 runs
    * - ``resync_length``
      - fixed, at most 80 (62 by the schedule)
-     - 62 in 39 runs
+     - 62 in 38 runs
    * - ``resync_reexecuted``
      - 0
-     - 0 in 37 runs
+     - 0 in 36 runs
    * - ``rollback_length``
      - 56
      - 56 in 12 runs
