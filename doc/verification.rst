@@ -904,6 +904,169 @@ self-test request of ``selftest`` (3,000 cycles), the reset point of
 latency limits, ``IVL_LEN``, ``RESERVE`` and the shape of every synthetic and
 case stream.
 
+Triple build
+------------
+
+The triple build adds a third core three cycles behind the main core and
+turns every compare into a two-out-of-three vote. The same testbench and
+reference model serve it under ``RDD_TRIPLE``, so the dual build's testbench,
+its tests and their results are unchanged. ``dv/top/test_triple.f`` builds the
+testbench on ``rtl/triple.f`` and ``dv/run_tests.sh`` runs
+``dv/top/tests_triple.txt`` as the ``top3`` suite.
+
+A third trace-replay core plays the same program from the same seed and gets
+the third core's ports. Every test checks in every cycle that each ``third_``
+input equals the ``main_`` input of exactly three cycles earlier
+(``third_stagger_slip``), beside the checker's two-cycle check. The testbench
+can flip any output of any core, so a test corrupts one core or two, in a
+chosen compare group and cycle, or a retired value by instruction number,
+which reaches only that core's signature.
+
+Closes still count in the cycle after the main core's closing record, so the
+model follows the main stream as in the dual build and checks the design's
+close of the same main cycle. The checker's records close its signature at
+that position, and the third core's records close its own one cycle later, at
+T of the interval. The three signatures are voted in T+2 with the output vote
+of the same cycle, the signature counting as one more group. The output vote
+compares the main copy held three cycles, the checker's held one and the third
+core's live copy, group by group, and forms the cycle's outcome as the
+interface specification gives it. An interval matches while the main core is in
+the majority. A trailing core outvoted with a recoverable target starts a
+resynchronization, and the main core outvoted, or no majority, starts the
+dual build's rollback. Outvotes count toward escalation together with
+rollbacks, and the first record names the core (0 main, 1 checker, 2 third, 3
+no majority).
+
+For a resynchronization started in S the model masks the outvoted core for
+every event classified from S to the main core's resume, expects the fault
+output in S and the main core's halt in S+1, and makes the resynchronization
+close in main cycle S+1. When the main core's newest record carries the
+continued flag there is no close and the sequence becomes a rollback to the
+target as it stands. The first difference between the two voting cores (an
+output vote up to the end of the halt wait, or a signature compare up to S+6)
+is a new recoverable mismatch that turns the sequence into a rollback, later
+ones are after-effects, and differences after the halt wait are
+uncorrectable. At the resume the model checks that the restore equals the
+checkpoint of the resynchronization close, so that no retired instruction
+runs again, and that the length, from S to the resume less the wait beyond
+S+6, is 62 cycles. Fabric requests are queued from the main core's handshakes
+in the third core's cycle, so a request at the fabric before its vote fails,
+and none may start from S to the resume.
+
+.. list-table:: Triple-build tests (``top3``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - what it checks
+   * - ``program_*``
+     - clean runs of the five committed programs: Spike's final registers
+       and memory, no recovery, ``CNT_RESYNC`` zero
+   * - ``vote_chk_*``, ``vote_third_*``
+     - one trailing core outvoted in each of the seven groups and on its
+       signature: one resynchronization and no rollback, fault output 3
+       cycles after the third core's cycle of the difference, halt 4 cycles
+       after the third core's last retire, restore equal to Spike's state at
+       the main core's retired count, nothing re-executed, every store
+       released once, record and counters
+   * - ``vote_main_*``
+     - the main core outvoted in each group and on its signature: one
+       rollback, restore equal to Spike's state at the target
+   * - ``split_*``, ``droop_*``
+     - two cores wrong apart in one vote (no majority) and the two trailing
+       cores wrong alike (main core outvoted): rollback in both
+   * - ``resync_drain``, ``resync_restore``
+     - the third core corrupted while the outvoted checker drains (rollback)
+       and after every halt acknowledge (uncorrectable)
+   * - ``outvote_no_target``, ``outvote_escalate``
+     - an outvote before the first complete checkpoint, and repeated
+       outvotes of the checker up to ``ESC_COUNT``: uncorrectable, the
+       record names the checker
+   * - ``resync_split``
+     - review row T1: the checker outvoted while the main core waits after
+       the first record of a CSR instruction, which must be a rollback
+   * - ``resync_device``
+     - review row T2: the checker outvoted while a compared device read
+       waits at the fabric port behind buffered stores. The read goes out
+       once after the resume
+   * - ``resync_selftest``
+     - review row T4: one resynchronization, then the checker outvoted
+       during a requested self-test's halt, with the same length
+   * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
+     - outvotes in the interval after a device read, just before fences so
+       a close meets the outvote, and beside a write error
+   * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
+     - reset in mid-traffic and a transfer in the first cycle after it, the
+       self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
+       figure, all in the triple build
+
+Review row T3 is the stagger itself, checked in every test, and the
+``droop_*`` tests show that the two trailing cores wrong alike roll back.
+Every test prints ``stagger_slip`` and ``third_stagger_slip``. The outvote
+tests print ``vote_to_fault`` (target 3), ``retire_to_recovery`` (4),
+``resync_length`` (fixed, at most 80), ``resync_reexecuted`` (0) and
+``rollback_length`` (56, as in the dual build), and ``stall`` prints
+``stall_percent`` (under 3). ``make measure`` collects them from both suites.
+
+The triple suite was written before the triple RTL was complete. It was run
+on an intermediate state in which only ``rdd_stg``, ``rdd_cmp`` and
+``rdd_sig`` had their triple logic, with the bound checkers left out, because
+those of ``rdd_cmp`` and ``rdd_sig`` still held dual-build rules there. In that
+state the clean runs of ``copysum``, ``mmio`` and ``lock`` met every check but
+the read of ``CNT_RESYNC``, which was not yet mapped, with no stagger slip on
+either trailing core. The outvote of the main core, and the two trailing cores
+corrupted alike or apart, rolled back to the right target and ended on Spike's
+state, with a rollback length of 55 against the interface's 56 and, for no
+majority, a first record without its core field. Once the triple RTL was in place, the whole ``top3`` suite ran on it
+(main at commit c49555c with this testbench merged in): 44 of the 49 tests
+passed and 5 failed, each listed in ``dv/known_failures.txt``. Two are design
+faults (the boot self-test misses the checker's AR group, and a released
+store's AW is presented in T+3 of an uncorrectable classification), and
+three are limits of the testbench (``resync_selftest``, ``vote_main_resp``,
+below). The figures over these runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - figure
+     - target
+     - measured
+   * - ``stagger_slip``, ``third_stagger_slip``
+     - 0
+     - 0 in 48 runs (``vote_main_resp`` stops before its end)
+   * - ``vote_to_fault``
+     - 3
+     - 3 in 20 runs, every core and group but the main core's
+       response readies
+   * - ``retire_to_recovery``
+     - 4
+     - 4 in 4 runs
+   * - ``resync_length``
+     - fixed, at most 80 (62 by the schedule)
+     - 62 in 38 runs
+   * - ``resync_reexecuted``
+     - 0
+     - 0 in 36 runs
+   * - ``rollback_length``
+     - 56
+     - 56 in 12 runs
+   * - ``stall_percent``
+     - under 3
+     - 2.34
+
+The one ``resync_length`` of 107 and the 623 re-executed instructions printed
+by ``resync_selftest`` are the model's wrong prediction listed for that test,
+not measurements of a resynchronization. The whole ``make test`` was not run
+on the triple RTL.
+
+The store-watermark close in the cycle of an outvote has no triple
+test, for the reason the dual build gives under Limits, and the reduced triple
+build has no suite. ``resync_selftest`` flips the checker's halt acknowledge
+in the cycle the third core's acknowledge arrives. The specification leaves
+the start of the self-test's injection to the design, and an outvote that
+falls into it is not classified, so the test reports that case as missed.
+
 Limits
 ------
 
