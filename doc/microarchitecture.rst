@@ -329,8 +329,11 @@ outvoted still matches. ``ST_RESULT`` keeps the checker's steps and
      - 3 x 7
      - 106
 
-The length never varies. ``stc_boot_done`` rises 36 cycles (dual) or 107
+The length never varies. ``stc_boot_done`` rises 36 cycles (dual) or 108
 cycles (triple) after the first cycle in which ``rdd_stc`` is out of reset.
+The triple build starts its boot run one cycle later than the dual build,
+because ``rdd_cmp`` loads its compare registers from the held main copy for
+three cycles after reset and would drop an injection made in the third.
 A requested self-test adds the wait for the halt acknowledges and the pending
 intervals ahead of the lead cycle.
 

@@ -268,6 +268,18 @@ module rdd_stc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) stc_sig_test |-> (stc_sig_test_core < RDD_CORES &&
       (RDD_CORES == 3 || stc_sig_test_core == RDD_CORE_CHK)));
 
+  // The compare registers take the held main copy for RDD_CORES cycles after reset, and an
+  // injection there would never reach the flags
+  logic [RDD_CORES-1:0] cmp_primed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmp_primed <= '0;
+    else cmp_primed <= {cmp_primed[RDD_CORES-2:0], 1'b1};
+  end
+
+  a_inject_primed :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_any |-> cmp_primed[RDD_CORES-1]);
+
   genvar k;
   for (k = 1; k < CMP_STEP; k = k + 1) begin : g_cmp_quiet
     a_quiet :

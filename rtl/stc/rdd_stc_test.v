@@ -125,6 +125,7 @@ module rdd_stc_test (
   wire rdd_stc_vote_seen;
   wire rdd_stc_vote_prior_seen;
   wire rdd_stc_masked;
+  wire rdd_stc_cmp_primed;
 
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
@@ -188,8 +189,10 @@ module rdd_stc_test (
       case (rdd_stc_state_q)
         ST_IDLE: begin
           if (rdd_stc_boot_q) begin
-            rdd_stc_state_q  <= ST_LEAD;
-            rdd_stc_active_q <= 1'b1;
+            if (rdd_stc_cmp_primed) begin
+              rdd_stc_state_q  <= ST_LEAD;
+              rdd_stc_active_q <= 1'b1;
+            end
           end else if (rdd_stc_request_q) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
@@ -287,6 +290,7 @@ module rdd_stc_test (
   generate
     if (RDD_CORES == 3) begin : g_triple
       reg [RDD_CORE_W-1:0] core_q;
+      reg primed_q;
       reg [RDD_CMP_GROUPS-1:0] third_cmp_seen_q;
       reg third_sig_seen_q;
       reg [RDD_CMP_GROUPS-1:0] main_cmp_seen_q;
@@ -328,12 +332,24 @@ module rdd_stc_test (
       assign rdd_stc_vote_seen = (&third_cmp_seen_q) & third_sig_seen_q & (&main_cmp_seen_q) &
           main_sig_seen_q;
       assign rdd_stc_masked = err_mask_valid;
+      assign rdd_stc_cmp_primed = primed_q;
       assign stc_cmp_inject_core = core_q;
       assign stc_sig_test_core = core_q;
       assign st_third_cmp_detect = third_cmp_detect_q;
       assign st_third_sig_detect = third_sig_detect_q;
       assign st_main_cmp_detect = main_cmp_detect_q;
       assign st_main_sig_detect = main_sig_detect_q;
+
+      // The compare registers load the held main copy for three cycles after reset, one more
+      // than in the dual build, and drop any injection meanwhile. We hold the boot run back by
+      // that cycle so its first injection reaches a live compare.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          primed_q <= 1'b0;
+        end else begin
+          primed_q <= 1'b1;
+        end
+      end
 
       // Core order of every step: checker, third, main
       always @(posedge clk or negedge rst_n) begin
@@ -387,6 +403,7 @@ module rdd_stc_test (
       assign rdd_stc_vote_prior_seen = 1'b1;
       assign rdd_stc_vote_seen = 1'b1;
       assign rdd_stc_masked = 1'b0;
+      assign rdd_stc_cmp_primed = 1'b1;
       assign stc_cmp_inject_core = RDD_CORE_CHK;
       assign stc_sig_test_core = RDD_CORE_CHK;
       assign st_third_cmp_detect = {RDD_CMP_GROUPS{1'b0}};

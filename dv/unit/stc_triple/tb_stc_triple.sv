@@ -24,8 +24,9 @@ module tb_stc_triple;
   localparam INJECTS = RDD_CORES * RDD_CMP_GROUPS;
   localparam SIG_START = 1 + INJECTS * CMP_SLOT;
   localparam RUN_CYCLES = SIG_START + RDD_CORES * SIG_SLOT;
-  // Boot done is high from this cycle, counting the first cycle out of reset as cycle 1
-  localparam BOOT_CYCLES = RUN_CYCLES + 2;
+  // Boot done is high from this cycle, counting the first cycle out of reset as cycle 1. The
+  // boot run waits one cycle for the compare registers, which fill in three cycles here.
+  localparam BOOT_CYCLES = RUN_CYCLES + 3;
 
   // Sequencer state of the lead cycle, for the two cases that must meet it
   localparam [2:0] LEAD_STATE = 3'd2;
