@@ -342,6 +342,11 @@ runs, no rollback start is in flight, no interval is pending and, in the
 triple build, no core is masked. A rollback start or a mask that appears in
 the lead cycle sends the sequencer back to wait with ``stc_st_active`` held
 low, so neither a rollback nor a resynchronization ever sees a test running.
+In the triple build an output vote reported in the lead cycle does the same.
+It cannot come from an injection yet, so ``rdd_err`` classifies it and the
+test waits for the recovery it starts, as for an outvote reported while the
+test waits for its halt. The dual build keeps the released behaviour, in
+which a mismatch reported in the lead cycle is not classified.
 
 Inter-unit signals
 ------------------

@@ -126,6 +126,7 @@ module rdd_stc_test (
   wire rdd_stc_vote_prior_seen;
   wire rdd_stc_masked;
   wire rdd_stc_cmp_primed;
+  wire rdd_stc_lead_vote;
 
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
@@ -141,7 +142,7 @@ module rdd_stc_test (
   // rollback never sees the test. A resynchronization start is given back the
   // same way.
   wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q &
-      (err_rollback_start | rdd_stc_masked);
+      (err_rollback_start | rdd_stc_masked | rdd_stc_lead_vote);
   assign stc_st_active = rdd_stc_active_q & ~rdd_stc_lead_abort;
 
   // Cycle checks
@@ -333,6 +334,11 @@ module rdd_stc_test (
           main_sig_seen_q;
       assign rdd_stc_masked = err_mask_valid;
       assign rdd_stc_cmp_primed = primed_q;
+
+      // An output vote reported in the lead cycle comes from the cores, because the first
+      // injection is still to be made. We give the start back so that rdd_err classifies it.
+      // No signature compare can arrive here, since nothing was pending when we started.
+      assign rdd_stc_lead_vote = |cmp_mismatch_q;
       assign stc_cmp_inject_core = core_q;
       assign stc_sig_test_core = core_q;
       assign st_third_cmp_detect = third_cmp_detect_q;
@@ -404,6 +410,7 @@ module rdd_stc_test (
       assign rdd_stc_vote_seen = 1'b1;
       assign rdd_stc_masked = 1'b0;
       assign rdd_stc_cmp_primed = 1'b1;
+      assign rdd_stc_lead_vote = 1'b0;
       assign stc_cmp_inject_core = RDD_CORE_CHK;
       assign stc_sig_test_core = RDD_CORE_CHK;
       assign st_third_cmp_detect = {RDD_CMP_GROUPS{1'b0}};

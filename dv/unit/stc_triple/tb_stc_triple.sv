@@ -162,6 +162,7 @@ module tb_stc_triple;
   endfunction
 
   // Planted fault
+  logic core_outvote = 1'b0;
   int fault_kind = FAULT_NONE;
   logic [RDD_CORE_W-1:0] fault_core = '0;
   int fault_group = 0;
@@ -258,6 +259,15 @@ module tb_stc_triple;
       cmp_vote_core_q = named_chk ? RDD_CORE_CHK : RDD_CORE_THIRD;
     end else begin
       cmp_vote_q = RDD_VOTE_EQUAL;
+    end
+
+    // A difference from the cores themselves, the checker outvoted in the ACK group
+    if (core_outvote) begin
+      cmp_mismatch_q[RDD_GRP_ACK] = 1'b1;
+      if (cmp_vote_q == RDD_VOTE_EQUAL) begin
+        cmp_vote_q = RDD_VOTE_TRAIL;
+        cmp_vote_core_q = RDD_CORE_CHK;
+      end
     end
   end
 
@@ -687,6 +697,36 @@ module tb_stc_triple;
       @(negedge clk);
       if (stc_st_active) fail("self-test ran beside a rollback start");
       err_rollback_start = 0;
+      wait_runs(runs_before + 1, RUN_CYCLES + 20);
+      expect_results();
+    end
+
+    // An outvote reported in the lead cycle is left to rdd_err, which starts a resynchronization
+    $display("an outvote reported in the lead cycle takes the start back");
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      int runs_before;
+      runs_before = runs;
+      apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
+      @(posedge rbk_halted);
+      @(posedge clk);
+      #1;
+      core_outvote = 1;
+      #1;
+      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE) fail("outvote missed the lead cycle");
+      if (stc_st_active) fail("an outvote in the lead cycle was hidden from the classification");
+      @(posedge clk);
+      #1;
+      core_outvote   = 0;
+      err_mask_valid = 1;
+      err_mask_core  = RDD_CORE_CHK;
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_active) fail("self-test ran beside the resynchronization of an outvote");
+      end
+      err_mask_valid = 0;
       wait_runs(runs_before + 1, RUN_CYCLES + 20);
       expect_results();
     end
