@@ -329,8 +329,11 @@ outvoted still matches. ``ST_RESULT`` keeps the checker's steps and
      - 3 x 7
      - 106
 
-The length never varies. ``stc_boot_done`` rises 36 cycles (dual) or 107
+The length never varies. ``stc_boot_done`` rises 36 cycles (dual) or 108
 cycles (triple) after the first cycle in which ``rdd_stc`` is out of reset.
+The triple build starts its boot run one cycle later than the dual build,
+because ``rdd_cmp`` loads its compare registers from the held main copy for
+three cycles after reset and would drop an injection made in the third.
 A requested self-test adds the wait for the halt acknowledges and the pending
 intervals ahead of the lead cycle.
 
@@ -339,6 +342,11 @@ runs, no rollback start is in flight, no interval is pending and, in the
 triple build, no core is masked. A rollback start or a mask that appears in
 the lead cycle sends the sequencer back to wait with ``stc_st_active`` held
 low, so neither a rollback nor a resynchronization ever sees a test running.
+In the triple build an output vote reported in the lead cycle does the same.
+It cannot come from an injection yet, so ``rdd_err`` classifies it and the
+test waits for the recovery it starts, as for an outvote reported while the
+test waits for its halt. The dual build keeps the released behaviour, in
+which a mismatch reported in the lead cycle is not classified.
 
 Inter-unit signals
 ------------------

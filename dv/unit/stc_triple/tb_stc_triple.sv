@@ -24,8 +24,9 @@ module tb_stc_triple;
   localparam INJECTS = RDD_CORES * RDD_CMP_GROUPS;
   localparam SIG_START = 1 + INJECTS * CMP_SLOT;
   localparam RUN_CYCLES = SIG_START + RDD_CORES * SIG_SLOT;
-  // Boot done is high from this cycle, counting the first cycle out of reset as cycle 1
-  localparam BOOT_CYCLES = RUN_CYCLES + 2;
+  // Boot done is high from this cycle, counting the first cycle out of reset as cycle 1. The
+  // boot run waits one cycle for the compare registers, which fill in three cycles here.
+  localparam BOOT_CYCLES = RUN_CYCLES + 3;
 
   // Sequencer state of the lead cycle, for the two cases that must meet it
   localparam [2:0] LEAD_STATE = 3'd2;
@@ -161,6 +162,7 @@ module tb_stc_triple;
   endfunction
 
   // Planted fault
+  logic core_outvote = 1'b0;
   int fault_kind = FAULT_NONE;
   logic [RDD_CORE_W-1:0] fault_core = '0;
   int fault_group = 0;
@@ -257,6 +259,15 @@ module tb_stc_triple;
       cmp_vote_core_q = named_chk ? RDD_CORE_CHK : RDD_CORE_THIRD;
     end else begin
       cmp_vote_q = RDD_VOTE_EQUAL;
+    end
+
+    // A difference from the cores themselves, the checker outvoted in the ACK group
+    if (core_outvote) begin
+      cmp_mismatch_q[RDD_GRP_ACK] = 1'b1;
+      if (cmp_vote_q == RDD_VOTE_EQUAL) begin
+        cmp_vote_q = RDD_VOTE_TRAIL;
+        cmp_vote_core_q = RDD_CORE_CHK;
+      end
     end
   end
 
@@ -686,6 +697,36 @@ module tb_stc_triple;
       @(negedge clk);
       if (stc_st_active) fail("self-test ran beside a rollback start");
       err_rollback_start = 0;
+      wait_runs(runs_before + 1, RUN_CYCLES + 20);
+      expect_results();
+    end
+
+    // An outvote reported in the lead cycle is left to rdd_err, which starts a resynchronization
+    $display("an outvote reported in the lead cycle takes the start back");
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      int runs_before;
+      runs_before = runs;
+      apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
+      @(posedge rbk_halted);
+      @(posedge clk);
+      #1;
+      core_outvote = 1;
+      #1;
+      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE) fail("outvote missed the lead cycle");
+      if (stc_st_active) fail("an outvote in the lead cycle was hidden from the classification");
+      @(posedge clk);
+      #1;
+      core_outvote   = 0;
+      err_mask_valid = 1;
+      err_mask_core  = RDD_CORE_CHK;
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_active) fail("self-test ran beside the resynchronization of an outvote");
+      end
+      err_mask_valid = 0;
       wait_runs(runs_before + 1, RUN_CYCLES + 20);
       expect_results();
     end
