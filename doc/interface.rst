@@ -1410,6 +1410,14 @@ A step that is detected and named sets its bit: the checker's steps in
 and never reach the fault outputs. A requested self-test never runs during a
 rollback or resynchronization, so no core is masked while it runs.
 
+A vote event reported up to and including the cycle in which a requested
+self-test would start, before its first injection, is classified as usual,
+and the self-test starts after the recovery that the event causes. From the
+first injection until the test ends, vote events are not classified. In the
+triple build the boot self-test starts one cycle later than in the dual
+build, because the compare registers fill from the held main copy for three
+cycles after reset release.
+
 Registers of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
