@@ -120,7 +120,11 @@ after its interval matched and the target passed it, and the ordering rules
 (line hold, fence, special requests alone at the target). It checks that
 responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
-are answered from the log.
+are answered from the log. From T+3 of an uncorrectable classification no new
+core request may start. Released stores that the fabric port had already
+queued may still go out, so the model accepts up to two of them (the AW queue
+depth) from T+3 on, each from an interval that the target had passed before
+T+3, and fails a third.
 
 The model follows the interface on two drop rules that are easy to misread.
 A close drops a checkpoint only when the kept pending checkpoints
@@ -977,7 +981,8 @@ and none may start from S to the resume.
        cores wrong alike (main core outvoted): rollback in both
    * - ``resync_drain``, ``resync_restore``
      - the third core corrupted while the outvoted checker drains (rollback)
-       and after every halt acknowledge (uncorrectable)
+       and after every halt acknowledge (uncorrectable, with at most the two
+       queued released stores sent after it)
    * - ``outvote_no_target``, ``outvote_escalate``
      - an outvote before the first complete checkpoint, and repeated
        outvotes of the checker up to ``ESC_COUNT``: uncorrectable, the

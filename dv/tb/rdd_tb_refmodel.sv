@@ -262,6 +262,10 @@ module rdd_tb_refmodel
   bit target_valid = 0;
   bit uncorr_state = 0;
   longint unsigned uncorr_cycle = 0;
+
+  // Released stores still sent from the fabric port's AW queue after uncorrectable
+  localparam int unsigned FAB_AW_QUEUE_DEPTH = 2;
+  int unsigned late_releases = 0;
   logic [1:0] previous_recovered;
   logic [1:0] previous_uncorr;
   bit expect_uncorr_external = 0;
@@ -536,6 +540,7 @@ module rdd_tb_refmodel
     discarding = 0;
     compares_stopped = 0;
     uncorr_state = 0;
+    late_releases = 0;
     first_record_class = -1;
     first_record_source = -1;
     stores.delete();
@@ -1851,7 +1856,16 @@ module rdd_tb_refmodel
     end
     releases++;
     if (verbose) $display("model, cycle %0d: release 0x%0h", cycle, fab_awaddr);
-    if (stopped()) fail("store released after the pair was declared uncorrectable");
+    if (stopped()) begin
+      late_releases++;
+      if (late_releases > FAB_AW_QUEUE_DEPTH)
+        fail($sformatf("store to 0x%0h is release %0d after the pair was declared uncorrectable",
+                       fab_awaddr, late_releases));
+      else if (ivl.exists(stores[index].interval) &&
+               ivl[stores[index].interval].passed_cycle >= uncorr_cycle)
+        fail($sformatf("store to 0x%0h released after uncorrectable from an interval passed since",
+                       fab_awaddr));
+    end
     if (!ivl.exists(
             stores[index].interval
         ) || ivl[stores[index].interval].result != RESULT_MATCH ||
@@ -2586,8 +2600,10 @@ module rdd_tb_refmodel
           fail($sformatf("new core read to 0x%0h presented during a rollback", fab_araddr));
         else read_presented();
       end
+      // A released store already in the AW queue at uncorrectable is still sent
       if (fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
-          ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) || stopped()))
+          ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) ||
+           (stopped() && (fab_awid != RDD_FAB_ID_STORE || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
       prev_fab_arvalid = fab_arvalid;
       prev_fab_arready = fab_arready;
