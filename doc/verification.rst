@@ -1005,6 +1005,17 @@ and none may start from S to the resume.
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
        figure, all in the triple build
 
+A flipped ``rready`` or ``bready`` of a core changes what the block pops
+from its response FIFOs, so that core takes a different response stream from
+the one its model asked for until its restore. The testbench marks a core
+whose response readies it flips, and that core's model then counts wrong
+response data, a misplaced RLAST and an unasked beat instead of failing on
+them, up to its next resume with restore writes. Everything the block does is
+still checked by the reference model (the classification, the rollback, the
+restored state against Spike and the final state), and a wrong response to a
+core that was not corrupted still fails. What a corrupted core reads between
+its corrupted ready and its restore is not checked.
+
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
 Every test prints ``stagger_slip`` and ``third_stagger_slip``. The outvote

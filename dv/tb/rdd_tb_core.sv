@@ -14,6 +14,11 @@
 //   irq_changes  changes seen on the irq lines
 //   icache_misses      instruction cache misses
 //   wrong_path_fills   lines filled by the wrong path of a corrupted record
+//   outputs_corrupted  set by the testbench when it flips this core's response readies, so
+//                      a wrong response (data, RLAST or an unasked beat) is counted instead
+//                      of failed until the next restore
+//   tolerated_responses
+//                      responses counted that way
 // The model never prints TEST PASSED or TEST FAILED.
 //
 // Plusargs: +trace=FILE (final registers from FILE with .trace replaced by .regs, or
@@ -279,6 +284,8 @@ module rdd_tb_core #(
   longint unsigned busy_cycles;
   int irq_changes;
   logic [RDD_IRQ_W-1:0] irq_q;
+  bit outputs_corrupted;
+  int tolerated_responses;
 
   core_state_t state;
   int delay;
@@ -386,6 +393,16 @@ module rdd_tb_core #(
   function automatic void fail(string what);
     errors++;
     $error("rdd_tb_core(%s): %s", NAME, what);
+  endfunction
+
+  // A core whose own readies were flipped takes a different response stream until its restore
+  function automatic void wrong_response(string what);
+    if (!outputs_corrupted) begin
+      fail(what);
+      return;
+    end
+    tolerated_responses++;
+    $display("rdd_tb_core(%s): after its corrupted output, %s", NAME, what);
   endfunction
 
   function automatic logic [63:0] next_random();
@@ -944,10 +961,10 @@ module rdd_tb_core #(
     logic [63:0] word = 64'(rdata >> (64 * int'(fill_addr[3])));
     if (rid != ID_FILL) fail($sformatf("line fill answered with ID %0d", rid));
     if (fill_beat == int'(fill_addr[5:4]) && word !== fill_data)
-      fail($sformatf(
+      wrong_response($sformatf(
            "line fill read %h at %h, the store before it wrote %h", word, fill_addr, fill_data));
     fill_beat++;
-    if (rlast != (fill_beat == 4)) fail("line fill RLAST out of place");
+    if (rlast != (fill_beat == 4)) wrong_response("line fill RLAST out of place");
     if (rlast) fill_state = ACC_IDLE;
   endtask
 
@@ -956,14 +973,14 @@ module rdd_tb_core #(
     logic [63:0] raw = 64'(rdata);
     if (rid != ID_FILL) fail($sformatf("probe fill answered with ID %0d", rid));
     if (probe_beat == 0 && (!probe_data.exists(key) || raw !== probe_data[key]))
-      fail($sformatf(
+      wrong_response($sformatf(
            "probe load %0d read %h, its store wrote %h",
            key,
            raw,
            probe_data.exists(key) ? probe_data[key] : 64'hx
            ));
     probe_beat++;
-    if (rlast != (probe_beat == 4)) fail("probe fill RLAST out of place");
+    if (rlast != (probe_beat == 4)) wrong_response("probe fill RLAST out of place");
     if (rlast) probe_state = PROBE_DONE;
   endtask
 
@@ -980,6 +997,8 @@ module rdd_tb_core #(
     stall_cycles = 0;
     busy_cycles = 0;
     irq_changes = 0;
+    outputs_corrupted = 0;
+    tolerated_responses = 0;
     irq_q = '0;
     delay = 0;
     excl_forced = 0;
@@ -1109,7 +1128,7 @@ module rdd_tb_core #(
       return;
     end
     if (state != RUN || acc_index < 0 || acc_state == ACC_DONE) begin
-      if (state == RUN) fail($sformatf("R beat with ID %0d and no read outstanding", rid));
+      if (state == RUN) wrong_response($sformatf("R beat with ID %0d and no read outstanding", rid));
       return;
     end
     rec = trace[acc_index];
@@ -1119,11 +1138,11 @@ module rdd_tb_core #(
       if (acc_beat == int'(rec.acc_addr[5:4])) begin
         raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
         if (raw !== rec.acc_raw)
-          fail($sformatf(
+          wrong_response($sformatf(
                "load at %h read %h from the fabric, trace has %h", rec.acc_addr, raw, rec.acc_raw));
       end
       acc_beat++;
-      if (rlast != (acc_beat == 4)) fail("line fill RLAST out of place");
+      if (rlast != (acc_beat == 4)) wrong_response("line fill RLAST out of place");
       if (rlast) begin
         tag_valid[rec.acc_addr[RDD_LINE_LSB+:6]] = 1;
         tag_line[rec.acc_addr[RDD_LINE_LSB+:6]] = rec.acc_addr[RDD_PADDR_W-1:RDD_LINE_LSB];
@@ -1132,12 +1151,12 @@ module rdd_tb_core #(
       return;
     end
     raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
-    if (!rlast) fail("single-beat read without RLAST");
+    if (!rlast) wrong_response("single-beat read without RLAST");
     case (rec.acc)
       ACC_DEVICE, ACC_AMO: begin
         acc_result = extend(raw, rec.acc_size);
         if (raw !== rec.acc_raw)
-          fail($sformatf(
+          wrong_response($sformatf(
                "%s at %h returned %h, trace has %h",
                rec.acc == ACC_AMO ? "atomic" : "device read",
                rec.acc_addr,
@@ -1148,7 +1167,7 @@ module rdd_tb_core #(
       ACC_LR: begin
         acc_result = rec.value;
         if (raw !== rec.acc_raw)
-          fail($sformatf(
+          wrong_response($sformatf(
                "exclusive load at %h read %h, trace has %h", rec.acc_addr, raw, rec.acc_raw));
       end
       default: fail($sformatf("R beat for a store-only access at %h", rec.acc_addr));
@@ -1162,14 +1181,14 @@ module rdd_tb_core #(
   task automatic take_b();
     trace_rec_t rec;
     if (state != RUN || acc_index < 0 || acc_state == ACC_DONE) begin
-      if (state == RUN) fail($sformatf("B with ID %0d and no write outstanding", bid));
+      if (state == RUN) wrong_response($sformatf("B with ID %0d and no write outstanding", bid));
       return;
     end
     rec = trace[acc_index];
     if (rec.acc == ACC_SC) begin
       acc_result = (bresp == RESP_EXOKAY) ? 64'd0 : 64'd1;
       if (acc_result != rec.acc_raw)
-        fail($sformatf(
+        wrong_response($sformatf(
              "exclusive store at %h %s, trace says it %s",
              rec.acc_addr,
              acc_result == 0 ? "succeeded" : "failed",
@@ -1398,6 +1417,7 @@ module rdd_tb_core #(
              "resume without restore at %h, but the last retired PC is %h", resume_pc, last_pc));
     end else begin
       rollbacks++;
+      outputs_corrupted = 0;
       done <= 0;
       if (restored[RDD_PC_ENTRY] !== resume_pc)
         fail($sformatf("restored PC %h differs from resume_pc %h", restored[RDD_PC_ENTRY], resume_pc

@@ -2399,13 +2399,33 @@ module tb_top;
     endcase
   endfunction
 
+  function automatic int responses_tolerated(int core);
+    case (core)
+      MAIN: return g_core[MAIN].u_core.tolerated_responses;
+      CHK: return g_core[CHK].u_core.tolerated_responses;
+      default: return g_core[THIRD].u_core.tolerated_responses;
+    endcase
+  endfunction
+
+  // A flipped response ready changes the stream that core takes until its restore
+  function automatic void mark_responses_changed(int core);
+    case (core)
+      MAIN: g_core[MAIN].u_core.outputs_corrupted = 1;
+      CHK: g_core[CHK].u_core.outputs_corrupted = 1;
+      default: g_core[THIRD].u_core.outputs_corrupted = 1;
+    endcase
+  endfunction
+
   // Flip one group of a core for the current cycle, by a value where the group has a payload
   function automatic void flip_group(int core, int group, int unsigned value);
     case (group)
       RDD_GRP_AR: flip[core].araddr = RDD_PADDR_W'(value) << 6;
       RDD_GRP_AW: flip[core].awaddr = RDD_PADDR_W'(value) << 3;
       RDD_GRP_W: flip[core].wdata = RDD_AXI_DATA_W'(value);
-      RDD_GRP_RESP: flip[core].rready = 1;
+      RDD_GRP_RESP: begin
+        flip[core].rready = 1;
+        mark_responses_changed(core);
+      end
       RDD_GRP_RET: flip[core].ret_valid = model_out[core].ret_valid;
       RDD_GRP_ACK: flip[core].halt_ack = 1;
       default: flip[core].inv_ready = 1;
@@ -2540,6 +2560,9 @@ module tb_top;
                        u_model.last_retire_to_halt));
     end
     check_restore_against_log();
+    if (group == RDD_GRP_RESP && !signature)
+      $display("outvote: %0d wrong responses taken by the corrupted core before its restore",
+               responses_tolerated(core));
     if (core != MAIN && cores_masked == 0) fail("CORES never showed the outvoted core masked");
     if (core != MAIN && u_model.last_reexecuted != 0)
       fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
