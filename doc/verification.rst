@@ -995,8 +995,11 @@ and none may start from S to the resume.
        waits at the fabric port behind buffered stores. The read goes out
        once after the resume
    * - ``resync_selftest``
-     - review row T4: one resynchronization, then the checker outvoted
-       during a requested self-test's halt, with the same length
+     - review row T4: the checker outvoted on the signature of the last
+       interval still pending when a requested self-test halts the cores.
+       The resynchronization starts in the self-test's wait, every halt
+       acknowledge is in before the resynchronization close is compared in
+       S+6, ``main_resume`` comes in S+62 and the self-test runs after it
    * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
      - outvotes in the interval after a device read, just before fences so
        a close meets the outvote, and beside a write error
@@ -1078,10 +1081,19 @@ on the triple RTL.
 
 The store-watermark close in the cycle of an outvote has no triple
 test, for the reason the dual build gives under Limits, and the reduced triple
-build has no suite. ``resync_selftest`` flips the checker's halt acknowledge
-in the cycle the third core's acknowledge arrives. The specification leaves
-the start of the self-test's injection to the design, and an outvote that
-falls into it is not classified, so the test reports that case as missed.
+build has no suite.
+
+In ``resync_selftest`` every interval is 32 instructions long, so the
+testbench knows the closing instruction of the next interval from the
+model's newest close. It flips the checker's value of the instruction before
+it and writes the self-test request so that the halt rises at most four
+cycles after that close. The core models acknowledge halt as early as they
+can (``+halt_ack_max=1``). A pending interval is compared at most four cycles
+after the halt, and the third core's acknowledge is seen six cycles after the
+halt at the earliest, so the acknowledges can all be in before the
+resynchronization close is compared in S+6 but never before the outvote
+itself. The test reports a miss when the halt wait ends after S+5, and it
+checks ``main_resume`` against the later of S+6 and the end of that wait.
 
 Limits
 ------

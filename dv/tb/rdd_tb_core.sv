@@ -26,7 +26,8 @@
 // +corrupt_kind=value|store|pc|axi, +synthetic=1 with +synthetic_count=N, and with
 // +burst_pairs=N (N > 0), +burst_body=M and +burst_even the fence-burst stream of rdd_tb_pkg.
 // +icache=1 turns on the instruction cache model with +icache_miss=N cycles a miss (20), and
-// +icache_keep=main|chk makes that core ignore dc_inv for it.
+// +icache_keep=main|chk makes that core ignore dc_inv for it. +halt_ack_max=N draws the halt
+// acknowledge delay from 1 to N cycles instead of 1 to 40.
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
@@ -265,6 +266,7 @@ module rdd_tb_core #(
   bit corrupt_fired[$];
   string corrupt_kind;
   longint unsigned seed;
+  int halt_delay_max;
 
   // Architectural state as retired, and as the trace has it at the current position
   logic [63:0] arch[RDD_ENTRIES];
@@ -634,6 +636,8 @@ module rdd_tb_core #(
     if (!$value$plusargs("icache_miss=%d", icache_miss)) icache_miss = 20;
     if (!$value$plusargs("icache_keep=%s", who)) who = "";
     icache_keep = (who == NAME);
+    if (!$value$plusargs("halt_ack_max=%d", halt_delay_max) || halt_delay_max < 1)
+      halt_delay_max = HALT_DELAY_MAX;
 
     if (!$value$plusargs("corrupt=%s", who)) who = "";
     corrupt_me = (who == NAME);
@@ -1394,7 +1398,7 @@ module rdd_tb_core #(
     state = HALTED;
     fetch_wait = 0;
     if (wrong_path) fill_wrong_path();
-    delay = 1 + int'(draw[3][7:0]) % HALT_DELAY_MAX;
+    delay = 1 + int'(draw[3][7:0]) % halt_delay_max;
     restore_seen = 0;
     acc_state = ACC_IDLE;
     acc_index = -1;

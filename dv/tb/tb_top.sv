@@ -2801,41 +2801,117 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Checker outvoted while a requested self-test holds the cores
+  // Instructions that the main core has retired by the end of this cycle
+  function automatic longint unsigned main_retired_now();
+    longint unsigned count;
+    count = retired_count[MAIN];
+    if (core_in[MAIN].ret_ready)
+      for (int lane = 0; lane < 2; lane++)
+      if (model_out[MAIN].ret_valid[lane] &&
+          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
+          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
+        count++;
+    return count;
+  endfunction
+
+  // Review row T4: the checker outvoted on the signature of the last interval still pending
+  // when a requested self-test halts the cores, so every halt acknowledge is in before the
+  // resynchronization close is compared
   task automatic test_resync_selftest();
-    longint unsigned at;
-    if (!$value$plusargs("at=%d", at)) at = 700;
+    longint unsigned closing;
+    longint unsigned now;
+    longint unsigned request;
+    longint unsigned resync_start;
+    longint unsigned resume;
+    longint unsigned wait_end;
+    longint unsigned schedule;
+    bit armed;
+    bit reached;
     start();
+    wait_until_recoverable();
+    wait_cycles(3000);
 
-    // A resynchronization outside the self-test first, for its length
-    corrupt_at[CHK].push_back(at);
-    wait_recovered(1);
-    wait_cycles(500);
-    apb_write(RDD_REG_CTRL, 32'h1);
+    // With the shortest interval length every close is a length close, so the closing
+    // instruction follows from the model's newest close. The model takes main records two
+    // cycles late, so it is trusted only while that close is well behind.
+    apb_write(RDD_REG_FAULT, 32'hF);
+    armed = 0;
+    request = 0;
+    while (request == 0 && !(&core_done)) begin
+      @(negedge clk);
+      now = main_retired_now();
+      if (!armed && u_model.ivl.exists(u_model.open_id - 1)) begin
+        closing = u_model.ivl[u_model.open_id-1].insns + u_model.cfg_ivl_len;
+        if (closing >= now + 8 && closing <= now + 20) begin
+          corrupt_at[CHK].push_back(closing - 1);
+          armed = 1;
+        end
+      end
 
-    // Every halt acknowledge is in when the checker drops its own. The self-test may start its
-    // injection as early as that, and then the vote is not classified.
-    while (!(core_in[THIRD].halt && model_out[THIRD].halt_ack) && !(&core_done)) @(negedge clk);
-    if (&core_done) begin
-      fail("the requested self-test never halted the cores");
+      // The halt rises three cycles after the access phase. An interval that closes within
+      // the next four cycles is still pending at the halt, and the later it closes the
+      // earlier the acknowledges are in relative to S.
+      if (armed && now + 4 >= closing) begin
+        request = cycle + 2;
+        apb_write(RDD_REG_CTRL, 32'h1);
+      end
+    end
+    if (request == 0) begin
+      fail("the program ended before the self-test request");
       return;
     end
-    flip[CHK].halt_ack = 1;
-    @(negedge clk);
-    flip[CHK].halt_ack = 0;
-    wait_cycles(8);
-    if (u_model.resyncs < 2) begin
-      missed("the outvote fell into the self-test's injection and was not classified");
+
+    while (u_model.resyncs == 0 && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    if (u_model.resyncs == 0) begin
+      fail("the checker's signature was never outvoted");
+      return;
+    end
+    resync_start = u_model.resync_start;
+    reached = resync_start > u_model.last_halt_rise && u_model.last_halt_rise > request &&
+        g_core[MAIN].u_core.selftests == 0;
+    if (!reached) begin
+      missed($sformatf("resynchronization start %0d, the self-test's halt %0d",
+                       resync_start, u_model.last_halt_rise));
       wait_program_end();
       return;
     end
-    wait_recovered(2);
-    if (u_model.uncorr_state) fail("an outvote during the self-test was declared uncorrectable");
-    if (u_model.resync_length_first < 0) fail("no resynchronization length was measured");
+    while (u_model.halt_wait_end() == 64'hFFFF_FFFF_FFFF_FFFF && !(&core_done)) @(negedge clk);
+    wait_end = u_model.halt_wait_end();
+    $display("resync_selftest: request %0d, closing instruction %0d, halt %0d, S %0d, E S+%0d",
+             request, closing, u_model.last_halt_rise, resync_start, wait_end - resync_start);
+    if (wait_end > resync_start + u_model.RESYNC_COMPARE - 1)
+      missed($sformatf("the halt wait ended in S+%0d, not before the close's compare",
+                       wait_end - resync_start));
+
+    // The schedule runs from the later of the close's compare in S+6 and E
+    schedule = resync_start + u_model.RESYNC_COMPARE;
+    if (wait_end > schedule) schedule = wait_end;
+    while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    resume = cycle;
+    if (u_model.uncorr_state) begin
+      fail("an outvote during the self-test's wait was declared uncorrectable");
+      return;
+    end
+    if (resume != schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE)
+      fail($sformatf("main_resume in S+%0d, the schedule gives S+%0d", resume - resync_start,
+                     schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE - resync_start));
+    if (g_core[MAIN].u_core.selftests != 0) fail("the self-test ran before the resynchronization");
     check_restore_against_log();
+
+    // The self-test runs after the resume
+    while (g_core[MAIN].u_core.selftests == 0 && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (g_core[MAIN].u_core.selftests == 0) fail("the requested self-test never ran");
+    apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result");
+    apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "self-test vote result");
+    apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
     wait_program_end();
     check_final();
-    expect_counts(0, 2);
+    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 || u_fcu.last_rise(2) > longint'(request))
+      fail("fault outputs other than one recovered fault after the request");
+    expect_counts(0, 1);
+    expect_first(RDD_CLS_RECOVERED, RDD_SRC_SIG, CHK);
     expect_releases();
   endtask
 
