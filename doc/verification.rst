@@ -1036,13 +1036,24 @@ the read of ``CNT_RESYNC``, which was not yet mapped, with no stagger slip on
 either trailing core. The outvote of the main core, and the two trailing cores
 corrupted alike or apart, rolled back to the right target and ended on Spike's
 state, with a rollback length of 55 against the interface's 56 and, for no
-majority, a first record without its core field. Once the triple RTL was in place, the whole ``top3`` suite ran on it
-(main at commit c49555c with this testbench merged in): 44 of the 49 tests
-passed and 5 failed, each listed in ``dv/known_failures.txt``. Two are design
-faults (the boot self-test misses the checker's AR group, and a released
-store's AW is presented in T+3 of an uncorrectable classification), and
-three are limits of the testbench (``resync_selftest``, ``vote_main_resp``,
-below). The figures over these runs:
+majority, a first record without its core field.
+
+Once the triple RTL was in place, the whole ``top3`` suite ran on it with
+``RDD_JOBS=2 dv/run_tests.sh build/t3 'top3/.*'`` (main at commit a22a1bf
+with this testbench merged in). All 49 tests stopped in cycle 221, in the
+boot self-test, on ``a_test_latency`` in ``dv/checkers/rdd_sig_chk.sv``. That
+checker adds the core count to ``RDD_SIG_TEST_LAT`` a second time, so in the
+triple build it expects the signature self-test compare one cycle later than
+``rdd_defs.vh`` gives it. The run says nothing about the testbench checks,
+and no test is listed for it in ``dv/known_failures.txt``.
+
+We then ran the same 49 lines on the same commit with a local copy of that
+checker whose latency is ``RDD_SIG_TEST_LAT``, as it was at c49555c. The copy
+is not part of the project. In that run 46 tests passed and 3 failed, each
+listed in ``dv/known_failures.txt``. The boot self-test still misses the
+checker's AR group (``selftest``, ``selftest_device``), and in
+``vote_main_resp`` the checker stops on the wrong load data that the main
+core's flipped ``rready`` gives every core. The figures over that run:
 
 .. list-table::
    :header-rows: 1
@@ -1074,10 +1085,11 @@ below). The figures over these runs:
      - under 3
      - 2.34
 
-The one ``resync_length`` of 107 and the 623 re-executed instructions printed
-by ``resync_selftest`` are the model's wrong prediction listed for that test,
-not measurements of a resynchronization. The whole ``make test`` was not run
-on the triple RTL.
+In ``resync_selftest`` the outvote was classified one cycle after the
+self-test's halt rose, the halt wait ended in S+4 and ``main_resume`` came in
+S+62. ``resync_restore`` passed with the model's rule for released stores
+already queued at an uncorrectable classification. The whole ``make test``
+was not run on the triple RTL.
 
 The store-watermark close in the cycle of an outvote has no triple
 test, for the reason the dual build gives under Limits, and the reduced triple
