@@ -2831,10 +2831,12 @@ module tb_top;
     wait_until_recoverable();
     wait_cycles(3000);
 
+    // Boot latent status cleared
+    apb_write(RDD_REG_FAULT, 32'hF);
+
     // With the shortest interval length every close is a length close, so the closing
     // instruction follows from the model's newest close. The model takes main records two
     // cycles late, so it is trusted only while that close is well behind.
-    apb_write(RDD_REG_FAULT, 32'hF);
     armed = 0;
     request = 0;
     while (request == 0 && !(&core_done)) begin
