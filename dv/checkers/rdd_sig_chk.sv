@@ -53,8 +53,8 @@ module rdd_sig_chk (
   input wire [RDD_SIG_W-1:0] chk_sig;
   input wire [RDD_SIG_W-1:0] third_sig;
 
-  // The triple build's test compare comes one cycle after the dual build's
-  localparam LAT = RDD_SIG_TEST_LAT + RDD_CORES - 2;
+  // Test compare latency, one cycle longer in the triple build
+  localparam LAT = RDD_SIG_TEST_LAT;
 
   // Cycles from the close in r2 to its compare
   localparam CMP_LAT = RDD_CORES;

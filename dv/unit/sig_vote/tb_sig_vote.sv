@@ -297,8 +297,8 @@ module tb_sig_vote;
         queue[1].push_back('{cycle + 2, sig, tag_prev, sig_dirty});
       if (fold(2, third_rec, rec_dirty[2], close_prev2, sig, sig_dirty))
         queue[2].push_back('{cycle + 1, sig, tag_prev2, sig_dirty});
-      // One cycle after the dual build's test latency
-      if (sig_test) test_queue.push_back('{cycle + RDD_SIG_TEST_LAT + 1, sig_test_core});
+      // Test latency of the triple build
+      if (sig_test) test_queue.push_back('{cycle + RDD_SIG_TEST_LAT, sig_test_core});
     end
 
     main_rec_prev = main_rec;

@@ -1,4 +1,4 @@
-# Redondo-DCLS 1.0
+# Redondo-DCLS
 
 Redondo-DCLS is a dual-core lockstep and rollback subsystem for a pair of
 two-wide RV64 cores. The checker core runs exactly two cycles behind the main
@@ -6,6 +6,10 @@ core. Every output is compared before anything reaches the fabric, stores wait
 in a verified-store buffer until both cores' CRC-64 signatures of their
 interval match, and a transient fault is recovered by rolling both cores back
 to the last verified checkpoint in a fixed number of cycles, without reset.
+A triple-core build adds a third core three cycles behind the main core and
+turns every compare into a two-out-of-three vote, so an outvoted trailing
+core is resynchronized instead of rolled back. The dual build is release 1.0,
+and the triple build is in progress (below).
 
 ```
             main core                         checker core
@@ -30,6 +34,11 @@ to the last verified checkpoint in a fixed number of cycles, without reset.
          +--------+
 ```
 
+In the triple build `rdd_stg` also carries the third core's port group
+(`third_`, bundle three cycles behind the main core), `rdd_cmp` and `rdd_sig`
+vote over three copies, and `rdd_err`, `rdd_ivl` and `rdd_rbk` run the
+resynchronization.
+
 ## Features
 
 - Exact two-cycle stagger for every core-side input, checked in every test
@@ -45,6 +54,13 @@ to the last verified checkpoint in a fixed number of cycles, without reset.
 - Fixed-length rollback without reset, error classification with escalation,
   self-test at reset release and on request, APB4 registers with lock
   (`sw/rdd_regs.h`).
+- Triple-core build (`rtl/triple.f`, reduced `rtl/triple_reduced.f`), from
+  the same sources: third core exactly three cycles behind the main core,
+  per-group and signature votes, resynchronization of an outvoted trailing
+  core in a fixed 62 cycles with no retired instruction executed again,
+  rollback when the main core is outvoted or no two cores agree, and the
+  registers `CNT_RESYNC`, `CORES` and `ST_VOTE`. Its closure (proofs beyond
+  the stagger, protocol model, coverage bars, mutants, layout) is not done.
 
 The port-level specification is `doc/interface.rst`. The units and their
 connections are described in `doc/microarchitecture.rst`.
@@ -100,6 +116,36 @@ minutes, with 72 tests passed, 0 failed and the coverage check passed. Later com
 `make gls` ran on commit c3a4692, whose `rtl/` is the same as the release's.
 `make pnr` ran unit by unit on the units whose RTL changed since their last
 layout, as far as the time allowed (below).
+
+## Since release 1.0
+
+Work after the release went first to the layout of every unit and to the
+RTL faults that stood in its way, then to the triple-core build.
+
+- `rdd_ivl` no longer passes the signature compare through to `rdd_err` in
+  one cycle. It gives `rdd_err` the standing target and the target that a
+  match of its oldest pending interval would make, both from registers, and
+  `rdd_err` applies the match itself (microarchitecture, Match first). Every
+  output of `rdd_ivl` is now a register, the SDC's special arrival for the
+  signature-compare inputs is gone, and `unit/err` drives the match-first
+  inputs. ivl and err now route clean (layout table).
+- `rdd_rpl` answers a replayed request that meets its entry's response in
+  the same cycle, and `rdd_stg` asks the log whatever its fill, so a
+  replayed request never waits on `rpl_full` (release review row 3.8,
+  `unit/rpl_wait`, `unit/rpl`, `unit/stg`).
+- The escalation window ran from the latest rollback instead of the one
+  that opened it (row 4.1, `unit/err`).
+- `rdd_cps_pool` lost its checker-only `hold_overflow` output and the SDC its
+  false path. `rdd_rcm` counts free slots in runs of 16 columns in the
+  column-OR cycle, which removed the release's -1.8 ps path.
+- The triple build: specification (`doc/interface.rst`, Triple build), RTL in
+  every unit that it touches, its unit tests (`cmp_vote`, `sig_vote`,
+  `stg_triple`, `stc_triple`, `resync`), the reference model's triple mode,
+  a third trace-replay core and the `top3` suite of 49 top-level tests, and
+  the stagger proof of the reduced triple build. Two faults that only the
+  top level showed were fixed in `rdd_stc`: the boot self-test injected into
+  the compare before its registers had filled, and a vote reported in a
+  requested self-test's start cycle was lost.
 
 ## Measured results
 
@@ -164,23 +210,30 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 | unit | RTL laid out | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|---|
-| ivl | release | routed, setup missed (below) | -72.9 (5 endpoints) / +209.8 | +86.7 / +37.2 |
-| err | release | routed | +626.6 / +1003.9 | +84.9 / +37.4 |
-| stc | release | routed | +131.8 / +304.1 | +78.5 / +35.3 |
-| cmp | unchanged, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
-| rbk | unchanged, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
-| sig | unchanged | detailed routing, fourth pass when the release was cut (3,776, 818 and 686 violations after the first three) | +0.05 slow after global routing | not measured |
-| rpl | unchanged | global routing, then stopped in detailed routing to free memory | +168.5 slow after global routing | not measured |
-| rcm | release, changed since (below) | global routing, then stopped in detailed routing to free memory | -1.8 slow after global routing (`u_free.unref_q` to `u_free.bank_unref_q`) | not measured |
-| vsb (reduced) | unchanged | detailed routing, second pass (4,615 violations after the first) when the release was cut | not measured | not measured |
-| cps (reduced) | unchanged | not run | | |
-| cps_pool (4 macros) | earlier run, since changed only by the removal of the checker-only `hold_overflow` output | detailed routing, stopped for time in the second pass | +0.11 slow after global routing, on that `hold_overflow` output | not measured |
-| stg | changed in the release (ready term, `fabric_idle`) | not run on the release RTL | +66.3 slow after global routing of the earlier RTL | not measured |
+| ivl | 18cce02 | routed | +201.9 / +809.6 | +83.9 / +36.6 |
+| err | 6a329f0 | routed | +545.7 / +977.8 | +78.7 / +35.7 |
+| stc | release, earlier run | routed | +131.8 / +304.1 | +78.5 / +35.3 |
+| cmp | release, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
+| rbk | release, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
+| rcm | a8a1277 | RCM_STAGE | RCM_SETUP | RCM_HOLD |
+| rpl | 18cce02 | RPL_STAGE | RPL_SETUP | RPL_HOLD |
+| cps_pool (4 macros) | 18cce02 | POOL_STAGE | POOL_SETUP | POOL_HOLD |
+| sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
+| vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
+| cps (reduced) | 368073a | first attempt stopped for time in the second detailed-routing pass (3,759 violations after the first) | +508.5 slow after global routing | not measured |
+| stg | 18cce02 | stopped for time during placement | +66.3 slow after global routing of an RTL before the release | not measured |
 
-err and stc were laid out at commit c3a4692 and ivl at commit 92edf0e (the run
-before it missed by 78.9 ps). Both ivl and err have changed since (the
-match-first selection moved into err), and neither has been laid out again
-(known issues).
+The rows of ivl and err show the feed-through fix routed. Units whose
+sources changed after the commit laid out changed only in logic that the
+triple build adds behind generates on the core count. For err, rbk, stc
+and cmp a Yosys equivalence run of the dual build against the earlier source
+showed this once (not part of any make target). For sig that run did not
+finish, and stg was not checked. Layouts
+of the triple build's units are not run. sig's second attempt ran at 28%
+utilization and 0.45 placement density (`syn/config.mk`) and vsb's at 30%
+and 0.48. The vsb failure is a recovery check of the synchronized reset,
+which a unit laid out alone takes as an input with the 40% input budget,
+into `u_rel.vsb_wr_err_addr[24]` through three levels of placement buffers.
 
 The test programs' commit logs come from Spike, taken from the PyPI package
 `spike`, which ships a Spike binary. They are generated by
@@ -189,51 +242,43 @@ nor the simulator.
 
 ## Known issues
 
-- The triple build is not complete. `rdd_err`, `rdd_ivl` and `rdd_rbk`
-  carry its classification, resynchronization close and schedule behind
-  generates on the core count, and the dual build elaborates their release
-  logic. In this tree `rdd_top` ties their vote and third-core inputs to the
-  dual values, so the triple build runs only in `unit/resync`, against
-  models of `rdd_cmp`, `rdd_sig`, `rdd_stg` and the pool. There every
-  resynchronization takes 62 cycles, counted as the interface says, and a
-  rollback of the three cores 56. No top-level test, proof, coverage run or
-  layout covers the triple build yet. That the dual build of the three units
-  kept its logic was checked once with Yosys (`equiv_make`, `equiv_simple`
-  and `equiv_induct`, 5 steps) against their sources before the triple build,
-  on the full configuration; the check is not part of any make target.
-
-- `make pnr` is not complete. Of the twelve layout runs, ivl, err and stc
-  were laid out on the release RTL and routed, ivl with a setup miss (next item), and cmp and rbk keep their
-  earlier routed results. sig, rpl and rcm reached global routing on
-  unchanged RTL: sig at only +0.05 ps at the slow corner, so its CRC update
-  may need a pipeline change once routed, and rcm at -1.8 ps on an internal
-  path of its free-slot logic. That path, a 96-input count per bank, is now
-  split over the column-OR cycle, and the slot choice selects on
-  `ivl_alloc_r2` last (microarchitecture document, Free-slot supply).
-  Synthesis of `rdd_rcm` alone before placement gives at least +1,378.6 ps
-  on both stages of the counts (+1,065.8 ps and +1,114.3 ps on the release
-  RTL's free and unreferenced counts) and +140.7 ps worst slack
-  (-51.5 ps on the release RTL, on the port-budget path from `ivl_entry_r2`
-  to `rcm_slot_r2`). The changed rcm has not been laid out. Detailed
-  routing of a 24,000 to 31,000-cell unit needs up to 9 GB and more than an
-  hour here, so at most two could route at once beside the release runs.
-  rpl and rcm were stopped to keep memory for sig. stg, whose RTL changed in the release, was not laid out on
-  it, and cps at reduced size was not run. The paths between units are timed
+- The triple build is not complete. Its RTL, specification, unit tests and
+  the `top3` suite are in, and TOP3_RESULT The closure work is not done: no
+  proof of the triple build but the third core's stagger, no rumur model of
+  the resynchronization, no coverage bar or cover points of its own (its
+  tests run under `make coverage` with the rest), no mutant rows drawn on its
+  logic, no `make synth` of the triple build and no layout of its units. It
+  has no release number.
+- The `top3` suite checks fabric requests as blocked from the
+  resynchronization start, one cycle later than the interface's T+2.
+  `outvote_at_close` and `resync_selftest` compare the restored state with
+  Spike only after the last recovery and at the end. The store-watermark
+  close in the cycle of an outvote is not reached, for the same reason as in
+  the dual build (a full-build interval does not reach 32 buffered stores
+  before the halt), and there is no suite for the reduced triple build.
+- A mismatch of the dual build whose classification cycle is the start cycle
+  of a requested self-test, before its first injection, is not classified,
+  recorded or graded. The triple build classifies such a vote and starts the
+  self-test after the recovery (interface, Self-test of the triple build).
+  The dual build keeps its released behaviour. Its pending intervals are
+  still compared after the test, so a diverged core is caught there.
+- In the triple build `rdd_stc` drops a requested self-test's start when an
+  output vote is reported in that cycle, which puts the registered
+  `cmp_mismatch_q` through `rdd_stc` into `stc_st_active` and on into
+  `rdd_err`, `rdd_stg` and `rdd_ivl` in the same cycle. This path is not
+  timed in any layout.
+- `make pnr` is not complete (layout table). sig did not converge in
+  detailed routing in two attempts (686 violations after three passes at the
+  release, 3,378 after the first pass of the second at lower density, then
+  stopped for time). vsb at reduced size fails a reset recovery check by
+  75.9 ps after global routing, on the synchronized reset that a unit laid
+  out alone takes with the 40% input budget, and its detailed routing was
+  stopped. cps at reduced size was stopped in its second detailed-routing
+  pass, and stg in placement, for time. Detailed routing of a 24,000 to
+  31,000-cell unit needs up to 9 GB and more than an hour here, and three to
+  five ran at once beside the simulations. The paths between units are timed
   only through the SDC's port budgets (40% of the period on each side), and
   the block as a whole only by `make synth` before placement.
-- `rdd_ivl` missed setup at the slow corner by 72.9 ps on five endpoints
-  when laid out alone at the release. The match-first rule (review row 3.3)
-  made a path that entered `rdd_ivl` (`sig_cmp_*`, `err_freeze`), passed the
-  target update and left for `rdd_err` in the same cycle. `rdd_ivl` now gives
-  `rdd_err` the standing target and the target a match of its oldest pending
-  interval would make, both from registers, and `rdd_err` applies the match
-  itself (microarchitecture, Match first), so every output of `rdd_ivl` is a
-  register and the SDC no longer gives the signature-compare inputs a special
-  arrival. Synthesized alone with the stock ORFS flow at commit 3866ad9
-  and timed with the port budgets of the SDC, ivl has no input-to-output
-  path and a worst setup slack of +395.3 ps at the slow corner before
-  placement, and err +648.0 ps. Neither has been laid out again, so no placed
-  figure shows the fix yet.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
