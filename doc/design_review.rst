@@ -343,8 +343,8 @@ Review of the triple-core build plan
 
 The plan of the triple build was reviewed the same way before its RTL was
 written, from the requirements, the released architecture and the plan. The
-tests named here are planned top-level tests of the triple build, none of
-which is written yet.
+tests named here are top-level tests of the triple build (``top3``) and unit
+tests, with their state on the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +367,10 @@ which is written yet.
        record. When the newest main record carries the continued flag, the
        sequence is a rollback to the target as it stands, counted as a
        rollback.
-     - ``top3/resync_split_instr`` (planned), on the trap and on a CSR
-       instruction, checking ``CNT_ROLLBACK`` and the restored state
+     - ``top3/resync_split`` (an outvote between the records of one
+       instruction on a synthetic stream, passes) and ``unit/resync`` (the
+       continued-record fallback). A trap and a CSR instruction of a
+       committed program are not reached
    * - T2
      - A compared device read waits at the fabric port for older store
        responses when the checker is outvoted. Unsent core requests were not
@@ -379,9 +381,10 @@ which is written yet.
      - From the resynchronization start the fabric port behaves as after a
        recoverable mismatch: no new core request goes out and unsent core
        requests are dropped at the halt.
-     - ``top3/resync_device_read`` and ``top3/resync_atomic`` (planned),
-       with the model checking that each special request reaches the fabric
-       once
+     - ``top3/resync_device`` (a compared device read held at the fabric
+       port when the checker is outvoted, the model checks that it reaches
+       the fabric once, passes) and ``unit/stg_triple`` (the drop at the
+       halt). An atomic is not tested
    * - T3
      - With the third core one cycle behind the main core, a two-cycle
        supply droop gives the main core and that core the same wrong sum.
@@ -394,11 +397,12 @@ which is written yet.
        trailing cores alike, which outvotes the main core and rolls back. The
        vote counts from the third core's cycle, and core requests reach the
        fabric one cycle later.
-     - ``top3/two_trailing_alike`` (planned, checker and third core
-       corrupted alike must roll back), the stagger checker on the third
-       core's tap in every ``top3`` test (planned), and the planned proof
-       that no fabric request leaves from a cycle whose group does not have
-       the main core in its majority
+     - ``top3/droop_chk_third`` and ``top3/droop_chk_third_sig`` (checker
+       and third core corrupted alike roll back, pass), the third core's
+       stagger check in every ``top3`` test, and the proof
+       ``rdd_stg_stagger_triple``. The proof that no fabric request leaves
+       from a cycle whose group does not have the main core in its majority
+       is not written
    * - T4
      - A core is outvoted while a requested self-test has already halted
        the cores, so every halt acknowledge is in. The restore then waits for
@@ -409,5 +413,6 @@ which is written yet.
      - The schedule starts at the later of the close's compare (S+6) and the
        end of the halt wait, and the length is counted from the start less
        the acknowledgement wait beyond S+6. It is 62 cycles every time.
-     - ``top3/resync_selftest_halt`` and ``top3/resync_late_ack`` (planned),
-       both measuring a length of exactly 62
+     - ``unit/resync`` (62 cycles with the acknowledges already in and with
+       late ones) and ``top3/resync_selftest``, which fails on the current
+       tree and is a listed known failure (not triaged)
