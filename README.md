@@ -72,13 +72,13 @@ with the rtl-flow machine image.
 
 | command | what it does |
 |---|---|
-| `make test` | builds and runs every unit and top-level test, prints `N passed, N failed` |
+| `make test` | builds and runs every unit test and the top-level tests of the full, reduced and triple builds (`top/`, `reduced/`, `top3/`), prints `N passed, N failed` |
 | `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, dual and triple-core |
 | `make elab` | Yosys reads the whole design, dual and triple-core, and checks for latches, loops and undriven or multiply driven nets |
 | `make lint-triple`, `make elab-triple` | the triple-core part of `make lint` (`rtl/triple.f`, `rtl/triple_reduced.f`) and of `make elab` (full triple-core build) alone |
 | `make measure` | runs the measurement tests and prints the target figures |
-| `make formal` | SymbiYosys proofs on the reduced build |
+| `make formal` | SymbiYosys proofs on the reduced builds |
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
 | `make coverage` | reruns every test with line, expression and user coverage and checks lines, branches, expression terms and cover points |
 | `make model` | runs the rumur protocol models, installing rumur from Debian where it is missing (outside CI) |
@@ -91,9 +91,9 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
 
 ## Release 1.0
 
-This is release 1.0. It contains every feature above, in the full build that
-goes on the chip and the reduced build that the proofs and the slot-pool tests
-use. Before the release the RTL was read unit by unit for data corruption and
+Release 1.0 contains every feature above but the triple build, in the full
+build that goes on the chip and the reduced build that the proofs and the
+slot-pool tests use. Before the release the RTL was read unit by unit for data corruption and
 hangs, and the specification was completed where it had left an outcome open.
 Seven faults were fixed, each with a test that failed before the fix
 (`doc/design_review.rst`, release review rows 3.1 to 3.7). The main ones are
@@ -137,7 +137,8 @@ RTL faults that stood in its way, then to the triple-core build.
   that opened it (row 4.1, `unit/err`).
 - `rdd_cps_pool` lost its checker-only `hold_overflow` output and the SDC its
   false path. `rdd_rcm` counts free slots in runs of 16 columns in the
-  column-OR cycle, which removed the release's -1.8 ps path.
+  column-OR cycle. After global routing rcm is at +39.3 ps where the release
+  RTL had -1.8 ps.
 - The triple build: specification (`doc/interface.rst`, Triple build), RTL in
   every unit that it touches, its unit tests (`cmp_vote`, `sig_vote`,
   `stg_triple`, `stc_triple`, `resync`), the reference model's triple mode,
@@ -150,44 +151,62 @@ RTL faults that stood in its way, then to the triple-core build.
 ## Measured results
 
 Figures from `make measure`, which runs the compare, signature, stall and
-program tests of the full build and collects the figures they print.
+program tests of the full dual build (`top/`) and the outvote, two-core,
+stall and program tests of the triple build (`top3/`) and collects the
+figures they print. The dual figures are those of release 1.0. The triple
+figures are those printed by the `top3` tests of one `make test` run on
+commit 3d5cf75, which `make measure` collects the same way.
 
-| target | requirement | measured by `make measure` | runs |
+| target | requirement | dual build | triple build |
 |---|---|---|---|
-| stagger slip | zero in every test | 0 | 42 |
-| output mismatch to fault outputs | exactly 3 cycles | 3 in every compare group | 8 |
-| last checker retire to rollback start (main halt) | exactly 4 cycles | 4 | 8 |
-| rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time | 33 |
-| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.09% | 1 |
+| stagger slip | zero in every test | 0 in 42 runs | 0 for the checker and the third core in 48 runs |
+| output difference to fault outputs | exactly 3 cycles | 3 in every compare group (8 runs) | 3 (20 runs, every core and group) |
+| last trailing-core retire to rollback or resynchronization start (main halt) | exactly 4 cycles | 4 (8 runs) | 4 (4 runs) |
+| rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time (33 runs) | 56 every time (12 runs) |
+| resynchronization length, counted as the interface says | fixed, at most 80 | | 62 every time (37 runs) |
+| instructions executed again by a resynchronization | none | | 0 (35 runs) |
+| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.09% | 2.30% (1 run) |
 
-The runs column counts every top-level test log of the release's `make test`
-that prints the figure, which `make measure` collects with its own 19 runs.
+At the release `make test` ran 20 unit tests, 42 full-build and 12
+reduced-build top-level tests: 72 passed and 2 were listed known failures.
+`make coverage` measured 100% of the RTL's lines (1,950), branches (741) and
+expression terms (2,353) after 3 line, 5 branch and 35 term exclusions, each
+with its reason in `dv/coverage/exclusions.txt` (99.3%, 99.3% and 93.9%
+before them), and every cover point of the test plan but one waived as
+unreachable was hit. `make model` checked the two rumur protocol models
+(`ivl_msg` 12,362,344 states in 49 s, `ivl_cycle` 577,703 states in 124 s, no
+error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
+from before the release fixes without a failure, and 162 runs with 3 seeds
+on the release commit, none failed (`doc/verification.rst`).
 
-`make test` runs 20 unit tests, 42 full-build and 12 reduced-build top-level
-tests: 72 pass and 2 are listed known failures (`top/merged`, below, and
-`unit/rpl_wait`, which passes since the fix of release review row 3.8). `make coverage` measures 100% of the RTL's lines (1,950), branches
-(741) and expression terms (2,353) after 3 line, 5 branch and 35 term
-exclusions, each with its reason in `dv/coverage/exclusions.txt` (99.3%, 99.3%
-and 93.9% before them), and every cover point of the test plan but one waived
-as unreachable is hit. `make formal` proves eight properties on the reduced
-build, all of them unbounded by k-induction, and reaches five covers
-(`doc/formal.rst`). `make mutants` kills 29 of 32 deliberate test bugs, and
-the other three are equivalent (below). `make model` checks the two rumur
-protocol models (`ivl_msg` 12,362,344 states in 49 s, `ivl_cycle` 577,703
-states in 124 s, no error). `make sweep` (outside CI) reruns the top-level
-lines with new seeds and fault points. With 50 seeds it ran 2,500 runs without a failure on the RTL from
-before the release fixes, and with 3 seeds on the release commit it ran 162 runs: 151 passed, 3 were the known `top/merged`, and 8 missed their tuned case, none failed
-(`doc/verification.rst`).
+On the current tree `.ci/run` ran on a clean clone of commit 59e52ca with an
+empty HOME (with layout runs alongside). `make test` runs 25 unit tests, 42
+full-build, 12 reduced-build and 49 triple-build top-level tests: 125 pass
+and 3 are listed known failures (`top/merged`, `top3/vote_main_resp` and
+`top3/resync_selftest`, below). `make formal` proves nine properties, all unbounded by
+k-induction, among them the third core's stagger on the reduced triple
+build, and reaches five covers (`doc/formal.rst`). `make mutants` kills 29 of
+the 32 deliberate test bugs of `dv/mutants/mutants.tsv`, one is proved
+equivalent by a bounded miter (`dv/mutants/equiv`) and two are waived on a
+written argument (`dv/mutants/waived.txt`). `make coverage` measures 98.9% of
+the RTL's lines (2,240 of 2,265), 98.2% of its branches (874 of 890) and
+99.3% of its expression terms (2,807 of 2,826) after the exclusions of
+`dv/coverage/exclusions.txt` (98.3%, 97.7% and 94.2% before them), above the
+90% bar for the RTL as a whole, and every cover point but the one waived is
+hit. `.ci/run` took 47 minutes. `make model` and `make sweep` were not run
+again.
 
-`make synth` (outside CI) synthesizes the full-size block with the stock ORFS
-flow on ASAP7 and times the netlist with OpenSTA against `syn/constraints.sdc`
-at 450 MHz (2,220 ps). Before placement nothing fails:
+`make synth` (outside CI) synthesizes the full-size dual block with the
+stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
+`syn/constraints.sdc` at 450 MHz (2,220 ps). It ran on commit 18cce02, whose
+dual-build RTL is that of this tree (later commits touch only the triple
+build's logic in `rdd_stc`). Before placement nothing fails:
 
 | figure | measured by `make synth` |
 |---|---|
-| cells | 218,899 (4 fakeram7_128x64, 2 fakeregfile_64x64) |
-| area | 32,755.8 um2 |
-| setup at the slow corner | worst slack +148.7 ps, no failing endpoint of 38,194 |
+| cells | 218,534 (4 fakeram7_128x64, 2 fakeregfile_64x64) |
+| area | 32,645.8 um2 |
+| setup at the slow corner | worst slack +148.7 ps (input to output), +795.5 ps register to register, no failing endpoint of 38,062 |
 | hold at the fast corner | worst slack +20.2 ps, no failing endpoint |
 
 `make gls` runs `program_copysum` on that netlist, which passes, and checks in
@@ -215,9 +234,9 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | stc | release, earlier run | routed | +131.8 / +304.1 | +78.5 / +35.3 |
 | cmp | release, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
 | rbk | release, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
-| rcm | a8a1277 | RCM_STAGE | RCM_SETUP | RCM_HOLD |
-| rpl | 18cce02 | RPL_STAGE | RPL_SETUP | RPL_HOLD |
-| cps_pool (4 macros) | 18cce02 | POOL_STAGE | POOL_SETUP | POOL_HOLD |
+| rcm | a8a1277 | stopped for time in the first detailed-routing pass (1,866 violations at 30%) | +39.3 slow after global routing (-1.8 at the release) | not measured |
+| rpl | 18cce02 | in detailed routing, not finished when these figures were taken | +159.6 slow after global routing | not measured |
+| cps_pool (4 macros) | 18cce02 | stopped for time in global routing | +223.8 slow after clock tree synthesis | not measured |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
 | cps (reduced) | 368073a | first attempt stopped for time in the second detailed-routing pass (3,759 violations after the first) | +508.5 slow after global routing | not measured |
@@ -242,13 +261,17 @@ nor the simulator.
 
 ## Known issues
 
-- The triple build is not complete. Its RTL, specification, unit tests and
-  the `top3` suite are in, and TOP3_RESULT The closure work is not done: no
-  proof of the triple build but the third core's stagger, no rumur model of
-  the resynchronization, no coverage bar or cover points of its own (its
-  tests run under `make coverage` with the rest), no mutant rows drawn on its
-  logic, no `make synth` of the triple build and no layout of its units. It
-  has no release number.
+- The triple build is not complete. Its RTL, specification, unit tests and the
+  `top3` suite are in, and the suite passes 47 of its 49 tests. The other two
+  are listed known failures: `vote_main_resp`, where the testbench's core
+  models stop on the changed response stream before the rollback, and
+  `resync_selftest`, which is not triaged and may be a fault of the design
+  (`dv/known_failures.txt`). The closure work is not done: no proof of the
+  triple build but the third core's stagger, no rumur model of the
+  resynchronization, no coverage bar or cover points of its own (its tests run
+  under `make coverage` with the rest), no mutant rows drawn on its logic, no
+  `make synth` of the triple build and no layout of its units. It has no
+  release number.
 - The `top3` suite checks fabric requests as blocked from the
   resynchronization start, one cycle later than the interface's T+2.
   `outvote_at_close` and `resync_selftest` compare the restored state with
@@ -267,18 +290,26 @@ nor the simulator.
   `cmp_mismatch_q` through `rdd_stc` into `stc_st_active` and on into
   `rdd_err`, `rdd_stg` and `rdd_ivl` in the same cycle. This path is not
   timed in any layout.
-- `make pnr` is not complete (layout table). sig did not converge in
-  detailed routing in two attempts (686 violations after three passes at the
-  release, 3,378 after the first pass of the second at lower density, then
-  stopped for time). vsb at reduced size fails a reset recovery check by
-  75.9 ps after global routing, on the synchronized reset that a unit laid
-  out alone takes with the 40% input budget, and its detailed routing was
-  stopped. cps at reduced size was stopped in its second detailed-routing
-  pass, and stg in placement, for time. Detailed routing of a 24,000 to
-  31,000-cell unit needs up to 9 GB and more than an hour here, and three to
-  five ran at once beside the simulations. The paths between units are timed
-  only through the SDC's port budgets (40% of the period on each side), and
-  the block as a whole only by `make synth` before placement.
+- `make pnr` is not complete (layout table). sig has not converged in detailed
+  routing: the release attempt had 686 violations after three passes, and the
+  second, at lower density, had 3,378 after its first pass and was stopped for
+  time in its second. vsb at reduced size fails a reset recovery check by 75.9
+  ps after global routing, on the synchronized reset that a unit laid out
+  alone takes with the 40% input budget, and its detailed routing was stopped.
+  cps at reduced size was stopped in its second detailed-routing pass, rcm in
+  its first pass, cps_pool in global routing and stg in placement, all for
+  time, and rpl had not finished detailed routing when these figures were
+  taken. Detailed
+  routing of a 24,000 to 31,000-cell unit needs up to 9 GB and more than an
+  hour here, and three to five ran at once beside the simulations. The paths
+  between units are timed only through the SDC's port budgets (40% of the
+  period on each side), and the block as a whole only by `make synth` before
+  placement.
+- `make coverage` passes on the RTL as a whole, but `rdd_cmp` alone is at
+  68.3% of its lines and 57.6% of its branches, where it was at 100% at the
+  release. The triple build's vote logic is new there, and whether the
+  `top3` and triple unit runs are counted for it was not checked. The
+  triple build has no coverage bar of its own yet.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
