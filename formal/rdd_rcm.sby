@@ -14,12 +14,13 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top rdd_rcm_formal rdd_ram_sp.v rdd_rcm_matrix.v rdd_rcm_free.v rdd_rcm_ffs.v rdd_rcm_queue.v rdd_rcm_pick.v rdd_rcm_grant.v rdd_rcm.v rdd_secded_enc.v rdd_secded_dec.v rdd_cps_maps.v rdd_cps_bank.v rdd_cps_pool.v rdd_cps.v rdd_rcm_formal.sv
+read_slang -I . --top rdd_rcm_formal rdd_rst_stage.v rdd_ram_sp.v rdd_rcm_matrix.v rdd_rcm_free.v rdd_rcm_ffs.v rdd_rcm_queue.v rdd_rcm_pick.v rdd_rcm_grant.v rdd_rcm.v rdd_secded_enc.v rdd_secded_dec.v rdd_cps_maps.v rdd_cps_bank.v rdd_cps_pool.v rdd_cps.v rdd_rcm_formal.sv
 prep -top rdd_rcm_formal
 flatten
 memory_map
 
 [files]
+../rtl/lib/rdd_rst_stage.v
 ../rtl/include/rdd_defs.vh
 ../rtl/include/reduced/rdd_cfg.vh
 ../rtl/lib/rdd_ram_sp.v

@@ -7,12 +7,13 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -I . --top rdd_rpl_formal rdd_rpl.v rdd_rpl_formal.sv
+read_slang -I . --top rdd_rpl_formal rdd_rst_stage.v rdd_rpl.v rdd_rpl_formal.sv
 prep -top rdd_rpl_formal
 flatten
 memory_map
 
 [files]
+../rtl/lib/rdd_rst_stage.v
 ../rtl/include/rdd_defs.vh
 ../rtl/include/reduced/rdd_cfg.vh
 ../rtl/rpl/rdd_rpl.v

@@ -14,12 +14,13 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -D RDD_FORMAL_CLEAN --top rdd_stg_formal rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
+read_slang -I . -D RDD_FORMAL_CLEAN --top rdd_stg_formal rdd_rst_stage.v rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
 prep -top rdd_stg_formal
 flatten
 memory_map
 
 [files]
+../rtl/lib/rdd_rst_stage.v
 ../rtl/include/rdd_defs.vh
 ../rtl/include/reduced/rdd_cfg.vh
 ../rtl/lib/rdd_fifo.v

@@ -14,12 +14,13 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -I . --top rdd_vsb_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_formal.sv
+read_slang -I . --top rdd_vsb_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_formal.sv
 prep -top rdd_vsb_formal
 flatten
 memory_map
 
 [files]
+../rtl/lib/rdd_rst_stage.v
 ../rtl/include/rdd_defs.vh
 ../rtl/include/reduced/rdd_cfg.vh
 ../rtl/lib/rdd_ram_1r1w.v

@@ -17,13 +17,14 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-~data: read_slang -I . --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
-data: read_slang -I . -D RDD_FORMAL_DATA --top rdd_vsb_merge_formal rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
+~data: read_slang -I . --top rdd_vsb_merge_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
+data: read_slang -I . -D RDD_FORMAL_DATA --top rdd_vsb_merge_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_merge_formal.sv
 prep -top rdd_vsb_merge_formal
 flatten
 memory_map
 
 [files]
+../rtl/lib/rdd_rst_stage.v
 ../rtl/include/rdd_defs.vh
 ../rtl/include/reduced/rdd_cfg.vh
 ../rtl/lib/rdd_ram_1r1w.v

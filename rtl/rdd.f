@@ -1,4 +1,5 @@
 rtl/lib/rdd_rst_sync.v
+rtl/lib/rdd_rst_stage.v
 rtl/lib/rdd_fifo.v
 rtl/lib/rdd_ram_sp.v
 rtl/lib/rdd_ram_1r1w.v

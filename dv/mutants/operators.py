@@ -139,11 +139,54 @@ def check(table_path):
     return stale == 0
 
 
+def nearest(name, number, old):
+    """The line of name whose text is old, nearest to number, or None."""
+    lines = open(name).read().split("\n")
+    hits = [i + 1 for i, text in enumerate(lines) if text.strip() == old.strip()]
+    return min(hits, key=lambda n: abs(n - number)) if hits else None
+
+
+def follow(table_path, exclusions_path):
+    """Moves each stale row of the mutant table and of the coverage exclusions to the
+    nearest line that still holds its text. Rows whose text is gone are printed and kept."""
+    lost = 0
+    out = []
+    for text in open(table_path).read().split("\n"):
+        row = text.split("\t")
+        if len(row) == 7 and not text.startswith("#") and row[0] != "id":
+            found = nearest(row[1], int(row[2]), row[3])
+            if found is None:
+                print("%s: %s has no line '%s'" % (row[0], row[1], row[3]))
+                lost += 1
+            else:
+                row[2] = str(found)
+            text = "\t".join(row)
+        out.append(text)
+    open(table_path, "w").write("\n".join(out))
+    head = re.compile(r"^(line|branch|expr) (\S+):(\d+)( .*?)? \| (.*) \| ([^|]*)$")
+    out = []
+    for text in open(exclusions_path).read().split("\n"):
+        match = head.match(text)
+        if match:
+            kind, path, number, point, quoted, reason = match.groups()
+            found = nearest(path, int(number), quoted)
+            if found is None:
+                print("%s: %s has no line '%s'" % (exclusions_path, path, quoted))
+                lost += 1
+            else:
+                text = "%s %s:%d%s | %s | %s" % (kind, path, found, point or "", quoted, reason)
+        out.append(text)
+    open(exclusions_path, "w").write("\n".join(out))
+    return lost == 0
+
+
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
         candidates(sys.argv[2])
     elif sys.argv[1] == "table":
         table(sys.argv[2])
+    elif sys.argv[1] == "follow":
+        sys.exit(0 if follow(sys.argv[2], sys.argv[3]) else 1)
     elif sys.argv[1] == "check":
         sys.exit(0 if check(sys.argv[2]) else 1)
     elif sys.argv[1] == "apply":

@@ -35,6 +35,15 @@ module rdd_cmp (
   output wire [1:0] cmp_vote_q;
   output wire [RDD_CORE_W-1:0] cmp_vote_core_q;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_cmp_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_cmp_rst_n)
+  );
+
   // Group fields of the compare vector
   function integer group_lsb;
     input integer group;
@@ -113,8 +122,8 @@ module rdd_cmp (
   // copies are loaded from it until that copy has filled.
   wire primed = prime_q[RDD_CORES-1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_cmp_rst_n) begin
+    if (!rdd_cmp_rst_n) begin
       main_q <= {RDD_CMP_W{1'b0}};
       chk_q <= {RDD_CMP_W{1'b0}};
       mismatch_q <= {RDD_CMP_GROUPS{1'b0}};
@@ -206,8 +215,8 @@ module rdd_cmp (
 
       assign mismatch_d = out_chk | out_third | out_main | split;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge rdd_cmp_rst_n) begin
+        if (!rdd_cmp_rst_n) begin
           third_q <= {RDD_CMP_W{1'b0}};
           main_out_q <= {RDD_CMP_GROUPS{1'b0}};
           vote_q <= RDD_VOTE_EQUAL;

@@ -53,6 +53,15 @@ module rdd_cps (
   output wire [1:0] cps_rd_sbe;
   output wire [1:0] cps_rd_dbe;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_cps_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_cps_rst_n)
+  );
+
   // r2 record fields
   reg [1:0] rdd_cps_valid_r2;
   reg [2*RDD_XLEN-1:0] rdd_cps_value_r2;
@@ -78,8 +87,8 @@ module rdd_cps (
   assign rec0_r1 = stg_main_rec_r1[0+:RDD_REC_W];
   assign rec1_r1 = stg_main_rec_r1[RDD_REC_W+:RDD_REC_W];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_cps_rst_n) begin
+    if (!rdd_cps_rst_n) begin
       rdd_cps_valid_r2 <= 2'b00;
     end else begin
       rdd_cps_valid_r2 <= {rec1_r1[RDD_REC_VALID_BIT], rec0_r1[RDD_REC_VALID_BIT]};
@@ -106,7 +115,7 @@ module rdd_cps (
 
   rdd_cps_maps u_maps (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_cps_rst_n),
       .alloc_r2(ivl_alloc_r2),
       .entry_r2(ivl_entry_r2),
       .slot_r2(rcm_slot_r2),
@@ -133,7 +142,7 @@ module rdd_cps (
 
   rdd_cps_pool u_pool (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_cps_rst_n),
       .wr_valid_r2(ivl_alloc_r2),
       .wr_slot_r2(rcm_slot_r2),
       .wr_data_r2(rdd_cps_value_r2),

@@ -146,6 +146,15 @@ module rdd_err (
   output wire [1:0] fault_latent;
   output wire fault_irq;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_err_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_err_rst_n)
+  );
+
   wire [3:0] rdd_err_set;
   wire rdd_err_evt_valid_q;
   wire rdd_err_evt_first_q;
@@ -160,7 +169,7 @@ module rdd_err (
 
   rdd_err_class u_class (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_err_rst_n),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_vote_q(cmp_vote_q),
       .cmp_vote_core_q(cmp_vote_core_q),
@@ -220,7 +229,7 @@ module rdd_err (
 
   rdd_err_log u_log (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_err_rst_n),
       .rdd_err_evt_valid_q(rdd_err_evt_valid_q),
       .rdd_err_evt_first_q(rdd_err_evt_first_q),
       .rdd_err_evt_info_q(rdd_err_evt_info_q),
@@ -249,7 +258,7 @@ module rdd_err (
 
   rdd_err_fault u_fault (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_err_rst_n),
       .rdd_err_set(rdd_err_set),
       .stc_fault_clear(stc_fault_clear),
       .cfg_irq_en(cfg_irq_en),

@@ -110,6 +110,15 @@ module rdd_ivl (
   output wire ivl_resync_rollback;
   output wire ivl_tag_room;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_ivl_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_ivl_rst_n)
+  );
+
   wire rdd_ivl_close_valid_r1;
   wire [RDD_TAG_W-1:0] rdd_ivl_close_tag_r1;
   wire rdd_ivl_close_bnd_r1;
@@ -124,7 +133,7 @@ module rdd_ivl (
 
   rdd_ivl_close u_close (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_ivl_rst_n),
       .stg_main_rec_r1(stg_main_rec_r1),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_idle_close(cfg_idle_close),
@@ -159,7 +168,7 @@ module rdd_ivl (
 
   rdd_ivl_track u_track (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_ivl_rst_n),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),

@@ -104,6 +104,15 @@ module rdd_rbk (
   output wire rbk_restore_timeout;
   output wire rbk_done;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_rbk_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_rbk_rst_n)
+  );
+
   // Cycles from err_rollback_start to rbk_resume without a halt wait, which
   // happens when both cores were already halted: 56 in the full build, 12 in
   // the reduced one.
@@ -301,8 +310,8 @@ module rdd_rbk (
       wire settled_now = settled_q | ((rdd_rbk_state_q == ST_HALT) & settled);
       assign rdd_rbk_window_next = (rdd_rbk_state_next == ST_HALT) & ~settled_now;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge rdd_rbk_rst_n) begin
+        if (!rdd_rbk_rst_n) begin
           third_seen_q <= 1'b0;
           third_owed_q <= 1'b0;
           main_seen_old2_q <= 1'b0;
@@ -338,8 +347,8 @@ module rdd_rbk (
   endgenerate
 
   // Sequencer state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rbk_rst_n) begin
+    if (!rdd_rbk_rst_n) begin
       rdd_rbk_state_q <= ST_BOOT;
       rdd_rbk_test_q  <= 1'b0;
       rdd_rbk_step_q  <= {STEP_W{1'b0}};
@@ -351,8 +360,8 @@ module rdd_rbk (
   end
 
   // Acknowledge tracking
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rbk_rst_n) begin
+    if (!rdd_rbk_rst_n) begin
       rdd_rbk_main_seen_q <= 1'b0;
       rdd_rbk_chk_seen_q <= 1'b0;
       rdd_rbk_main_seen_old_q <= 1'b0;
@@ -389,8 +398,8 @@ module rdd_rbk (
   end
 
   // Step outputs and status
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rbk_rst_n) begin
+    if (!rdd_rbk_rst_n) begin
       rdd_rbk_halt_q <= 1'b1;
       rdd_rbk_discard_q <= 1'b0;
       rdd_rbk_dc_inv_q <= 1'b0;
@@ -426,8 +435,8 @@ module rdd_rbk (
   end
 
   // Resume PC, the last restore read carries it in lane 1
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rbk_rst_n) begin
+    if (!rdd_rbk_rst_n) begin
       rdd_rbk_resume_pc_q <= {RDD_XLEN{1'b0}};
     end else if ((rdd_rbk_state_q == ST_RESTORE) & cps_rd_valid & (cps_rd_pair == PAIR_LAST[RDD_PAIR_W-1:0])) begin
       rdd_rbk_resume_pc_q <= cps_rd_value[2*RDD_XLEN-1:RDD_XLEN];

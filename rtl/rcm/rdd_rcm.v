@@ -53,6 +53,15 @@ module rdd_rcm (
   output reg rcm_slot_ok;
   output wire rcm_short;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_rcm_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_rcm_rst_n)
+  );
+
   // Entry parity of a retiring destination, from the entry numbering
   function lane_parity;
     input [1:0] dst_class;
@@ -138,7 +147,7 @@ module rdd_rcm (
 
   rdd_rcm_matrix u_matrix (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_rcm_rst_n),
       .push_valid(rdd_rcm_push),
       .push_row(rdd_rcm_push_row),
       .new_valid_r3(rdd_rcm_new_valid_r3),
@@ -160,7 +169,7 @@ module rdd_rcm (
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_free (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_rcm_rst_n),
       .ckpt_rows(rdd_rcm_ckpt_rows),
       .live_row(rdd_rcm_live_row),
       .alloc_row(rdd_rcm_alloc_row),
@@ -175,7 +184,7 @@ module rdd_rcm (
     for (bank_idx = 0; bank_idx < RDD_BANKS; bank_idx = bank_idx + 1) begin : g_bank
       rdd_rcm_ffs u_ffs (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rdd_rcm_rst_n),
           .free_bank(rdd_rcm_free_q[bank_idx*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]),
           .alloc_bank(rdd_rcm_alloc_row[bank_idx*RDD_BANK_SLOTS+:RDD_BANK_SLOTS]),
           .queue_room(rdd_rcm_queue_cnt[bank_idx*QCNT_W+:QCNT_W] < QUEUE_DEPTH[QCNT_W-1:0]),
@@ -187,7 +196,7 @@ module rdd_rcm (
           .DEPTH(QUEUE_DEPTH)
       ) u_queue (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rdd_rcm_rst_n),
           .push(rdd_rcm_push[bank_idx]),
           .push_row(rdd_rcm_push_row[bank_idx*RDD_ROW_W+:RDD_ROW_W]),
           .pop_cnt(rdd_rcm_pop_cnt[bank_idx*2+:2]),
@@ -313,8 +322,8 @@ module rdd_rcm (
       {{(SUM_W - QCNT_W) {1'b0}}, rdd_rcm_queue_cnt[3*QCNT_W+:QCNT_W]};
 
   // Registered state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rcm_rst_n) begin
+    if (!rdd_rcm_rst_n) begin
       rcm_slot_ok <= 1'b0;
       rdd_rcm_granted_prev2_q <= 1'b0;
       rdd_rcm_backlog_q <= {(RDD_BANKS * 2) {1'b0}};

@@ -56,6 +56,15 @@ module rdd_rpl (
   output reg rpl_head_excl;
   output reg rpl_mismatch;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_rpl_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_rpl_rst_n)
+  );
+
   // Log entries
   reg [RDD_RPL_REQ_W-1:0] rdd_rpl_req_q[0:N-1];
   reg [RDD_RPL_RESP_W-1:0] rdd_rpl_resp_q[0:N-1];
@@ -90,8 +99,8 @@ module rdd_rpl (
        rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] |
        rdd_rpl_rec1_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL]);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rpl_rst_n) begin
+    if (!rdd_rpl_rst_n) begin
       rdd_rpl_logged_r2 <= 2'b00;
       rdd_rpl_target_tag_q <= {RDD_TAG_W{1'b0}};
     end else begin
@@ -214,8 +223,8 @@ module rdd_rpl (
 
   wire [PTR_W-1:0] rdd_rpl_ptr_next = rbk_rewind ? rdd_rpl_head_next : rdd_rpl_ptr_run;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rpl_rst_n) begin
+    if (!rdd_rpl_rst_n) begin
       rdd_rpl_head_q <= {PTR_W{1'b0}};
       rdd_rpl_ret_q  <= {PTR_W{1'b0}};
       rdd_rpl_ptr_q  <= {PTR_W{1'b0}};
@@ -254,8 +263,8 @@ module rdd_rpl (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rpl_rst_n) begin
+    if (!rdd_rpl_rst_n) begin
       rdd_rpl_complete_q <= {N{1'b0}};
       rdd_rpl_retired_q  <= {N{1'b0}};
     end else begin
@@ -295,8 +304,8 @@ module rdd_rpl (
   wire [IDX_W-1:0] rdd_rpl_ptr_run_idx = rdd_rpl_ptr_run[IDX_W-1:0];
 
   // Answer and status registers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_rpl_rst_n) begin
+    if (!rdd_rpl_rst_n) begin
       rpl_ans_valid <= 1'b0;
       rpl_ans_match <= 1'b0;
       rpl_ans_resp <= {RDD_RPL_RESP_W{1'b0}};

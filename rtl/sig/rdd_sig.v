@@ -47,6 +47,15 @@ module rdd_sig (
   output wire [1:0] sig_cmp_vote;
   output wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_sig_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_sig_rst_n)
+  );
+
   // Self-test record
   // Every path takes this record in lane 0. One copy has one bit inverted (the checker's in the
   // dual build, the named core's in the triple build), so a working path always reports that
@@ -75,8 +84,8 @@ module rdd_sig (
 
   // Main record stage r2
   // The self-test record replaces the port register contents. The cores are halted then.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_sig_rst_n) begin
+    if (!rdd_sig_rst_n) begin
       rdd_sig_main_valid_r2 <= 2'b00;
     end else if (rdd_sig_test_r1) begin
       rdd_sig_main_valid_r2 <= 2'b01;
@@ -107,8 +116,8 @@ module rdd_sig (
 
   // Close and self-test pipeline
   // A discard drops every close that has not yet reached the compare outputs.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_sig_rst_n) begin
+    if (!rdd_sig_rst_n) begin
       rdd_sig_test_r1 <= 1'b0;
       rdd_sig_test_r2 <= 1'b0;
       rdd_sig_test_r3 <= 1'b0;
@@ -136,7 +145,7 @@ module rdd_sig (
   // Accumulators
   rdd_sig_acc u_main_acc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_sig_rst_n),
       .rec(rdd_sig_main_rec_r2),
       .close(ivl_close_r2),
       .save(rdd_sig_test_r1),
@@ -147,7 +156,7 @@ module rdd_sig (
 
   rdd_sig_acc u_chk_acc (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_sig_rst_n),
       .rec(rdd_sig_chk_rec),
       .close(rdd_sig_close_r3),
       .save(rdd_sig_test_r2),
@@ -187,8 +196,8 @@ module rdd_sig (
       // Third close stage and the hold to T+2 of the third core
       // The main and checker signatures are compared one cycle early, which keeps the mismatch
       // path into rdd_ivl and rdd_err as short as the dual build's.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge rdd_sig_rst_n) begin
+        if (!rdd_sig_rst_n) begin
           rdd_sig_test_core_r1 <= RDD_CORE_MAIN;
           rdd_sig_test_core_r2 <= RDD_CORE_MAIN;
           rdd_sig_test_core_r3 <= RDD_CORE_MAIN;
@@ -219,7 +228,7 @@ module rdd_sig (
 
       rdd_sig_acc u_third_acc (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rdd_sig_rst_n),
           .rec(rdd_sig_third_rec),
           .close(rdd_sig_close_r4),
           .save(rdd_sig_test_r3),

@@ -131,6 +131,15 @@ module rdd_stc (
   output wire stc_st_end;
   output wire [3:0] stc_fault_clear;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_stc_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_stc_rst_n)
+  );
+
   wire rdd_stc_lock;
   wire rdd_stc_st_request;
   wire rdd_stc_st_busy;
@@ -180,7 +189,7 @@ module rdd_stc (
 
   rdd_stc_regs u_regs (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stc_rst_n),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -221,7 +230,7 @@ module rdd_stc (
 
   rdd_stc_test u_test (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stc_rst_n),
       .st_request(rdd_stc_st_request),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),

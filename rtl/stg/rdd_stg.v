@@ -596,6 +596,15 @@ module rdd_stg (
   input wire err_resync_start;
   input wire stc_st_active;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_stg_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_stg_rst_n)
+  );
+
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
   localparam W_REQ_W = RDD_CMP_W_W - 1;
@@ -605,7 +614,7 @@ module rdd_stg (
   // Retirement records
   rdd_stg_ret u_main_ret (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .ret_valid(main_ret_valid),
       .ret_pc(main_ret_pc),
       .ret_dst_class(main_ret_dst_class),
@@ -622,7 +631,7 @@ module rdd_stg (
 
   rdd_stg_ret u_chk_ret (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .ret_valid(chk_ret_valid),
       .ret_pc(chk_ret_pc),
       .ret_dst_class(chk_ret_dst_class),
@@ -644,8 +653,8 @@ module rdd_stg (
   reg chk_restore_ack_q;
   reg [RDD_IRQ_W-1:0] irq_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_stg_rst_n) begin
+    if (!rdd_stg_rst_n) begin
       main_halt_ack_q <= 1'b0;
       chk_halt_ack_q <= 1'b0;
       main_restore_ack_q <= 1'b0;
@@ -674,7 +683,7 @@ module rdd_stg (
 `ifdef RDD_TRIPLE
       rdd_stg_ret u_third_ret (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(rdd_stg_rst_n),
           .ret_valid(third_ret_valid),
           .ret_pc(third_ret_pc),
           .ret_dst_class(third_ret_dst_class),
@@ -689,8 +698,8 @@ module rdd_stg (
           .rec_r1(stg_third_rec_r1)
       );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge rdd_stg_rst_n) begin
+        if (!rdd_stg_rst_n) begin
           third_halt_ack_q <= 1'b0;
           third_restore_ack_q <= 1'b0;
         end else begin
@@ -801,7 +810,7 @@ module rdd_stg (
 
   rdd_stg_hold u_hold (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .flush(flush),
       .main_arvalid(main_arvalid),
       .main_arready(main_arready),
@@ -887,7 +896,7 @@ module rdd_stg (
 
   rdd_stg_issue u_issue (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .ar_in_valid(ar_held_valid),
       .ar_in_req(ar_held_req),
       .aw_in_valid(aw_held_valid),
@@ -967,7 +976,7 @@ module rdd_stg (
 
   rdd_stg_fabric u_fabric (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .core_ar_valid(core_ar_valid),
       .core_ar_req(core_ar_req),
       .core_ar_ready(core_ar_ready),
@@ -1061,7 +1070,7 @@ module rdd_stg (
 
   rdd_stg_bundle u_bundle (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_stg_rst_n),
       .ret_ready_d(ret_ready_d),
       .arready_d(arready_d),
       .awready_d(awready_d),

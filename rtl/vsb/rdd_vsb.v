@@ -73,6 +73,15 @@ module rdd_vsb (
   output wire vsb_wr_err_valid;
   output wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
 
+  // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
+  wire rdd_vsb_rst_n;
+
+  rdd_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(rdd_vsb_rst_n)
+  );
+
   // Record decode in r1
   wire [RDD_REC_W-1:0] rdd_vsb_rec0_r1 = stg_main_rec_r1[0+:RDD_REC_W];
   wire [RDD_REC_W-1:0] rdd_vsb_rec1_r1 = stg_main_rec_r1[RDD_REC_W+:RDD_REC_W];
@@ -103,8 +112,8 @@ module rdd_vsb (
   reg [1:0] rdd_vsb_dev_r2;
   reg [RDD_TAG_W-1:0] rdd_vsb_target_tag_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_vsb_rst_n) begin
+    if (!rdd_vsb_rst_n) begin
       rdd_vsb_store_r2 <= 2'b00;
       rdd_vsb_fence_r2 <= 2'b00;
       rdd_vsb_target_tag_q <= {RDD_TAG_W{1'b0}};
@@ -186,7 +195,7 @@ module rdd_vsb (
       .STAGE_DEPTH(STAGE_DEPTH)
   ) u_tail (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_vsb_rst_n),
       .rdd_vsb_keep_r2(rdd_vsb_keep_r2),
       .rdd_vsb_gran_r2(rdd_vsb_gran_r2),
       .rdd_vsb_tag_r2(ivl_lane_tag_r2),
@@ -210,7 +219,7 @@ module rdd_vsb (
 
   rdd_vsb_entries u_entries (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_vsb_rst_n),
       .rdd_vsb_keep_r2(rdd_vsb_keep_r2),
       .rdd_vsb_alloc_r2(rdd_vsb_alloc_r2),
       .rdd_vsb_idx_r2(rdd_vsb_idx_r2),
@@ -252,7 +261,7 @@ module rdd_vsb (
 
   rdd_vsb_rel u_rel (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rdd_vsb_rst_n),
       .err_uncorr(err_uncorr),
       .rdd_vsb_tail_q(rdd_vsb_tail_q),
       .rdd_vsb_rel_q(rdd_vsb_rel_q),
@@ -325,8 +334,8 @@ module rdd_vsb (
   reg rdd_vsb_drained_q;
   reg rdd_vsb_space_ok_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge rdd_vsb_rst_n) begin
+    if (!rdd_vsb_rst_n) begin
       rdd_vsb_fence_count_q <= {PTR_W{1'b0}};
       rdd_vsb_fence_hold_q <= 1'b0;
       rdd_vsb_drained_q <= 1'b1;

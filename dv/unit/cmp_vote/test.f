@@ -1,6 +1,7 @@
 +define+RDD_TRIPLE
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/cmp/files.f
 dv/checkers/rdd_cmp_chk.sv
 dv/unit/cmp_vote/tb_cmp_vote.sv

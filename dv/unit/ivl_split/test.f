@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/ivl/files.f
 dv/checkers/rdd_ivl_chk.sv
 dv/unit/ivl_split/tb_ivl_split.sv

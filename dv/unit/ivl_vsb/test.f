@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/ivl/files.f
 rtl/macros/sim/fakeregfile_64x64.v
 rtl/lib/rdd_ram_1r1w.v

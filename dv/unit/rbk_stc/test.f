@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/rbk/files.f
 -f rtl/err/files.f
 rtl/stc/rdd_stc_test.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 rtl/lib/rdd_ram_sp.v
 -f rtl/macros/sim/files.f
 -f rtl/rcm/files.f

@@ -1,6 +1,7 @@
 +define+RDD_TRIPLE
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/ivl/files.f
 -f rtl/err/files.f
 -f rtl/rbk/files.f

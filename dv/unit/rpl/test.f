@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/rpl/files.f
 dv/checkers/rdd_rpl_chk.sv
 dv/checkers/rdd_rpl_props.sv

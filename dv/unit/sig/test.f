@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 -f rtl/sig/files.f
 dv/checkers/rdd_sig_chk.sv
 dv/unit/sig/tb_sig.sv

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 rtl/lib/rdd_fifo.v
 -f rtl/stg/files.f
 -f rtl/cmp/files.f

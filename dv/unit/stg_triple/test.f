@@ -1,6 +1,7 @@
 +define+RDD_TRIPLE
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 rtl/lib/rdd_fifo.v
 -f rtl/stg/files.f
 dv/checkers/rdd_stg_chk.sv

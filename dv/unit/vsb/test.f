@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/include/full
+rtl/lib/rdd_rst_stage.v
 rtl/macros/sim/fakeregfile_64x64.v
 rtl/lib/rdd_ram_1r1w.v
 -f rtl/vsb/files.f
