@@ -7,7 +7,9 @@ CI). ``ivl_msg.m`` looks at the protocol as messages between ``rdd_ivl``,
 ``rdd_rcm``, ``rdd_vsb``, ``rdd_rpl`` and ``rdd_rbk``. ``ivl_cycle.m`` steps the
 ``rdd_ivl`` pipeline one clock at a time, with the slot and store state it
 drives. Both run at the smallest size at which requests still collide: two
-pending intervals, three checkpoint rows and three-bit tags.
+pending intervals, three checkpoint rows and three-bit tags. The message model
+has a triple variant, ``ivl_triple``, for the votes and the resynchronization
+of the triple build.
 
 The decisions listed under `Decisions`_ were made while writing the models. The
 RTL follows them and the unit testbench (``dv/unit/ivl``) checks them.
@@ -189,6 +191,153 @@ A scratch copy with the compare two cycles after the close had explored 3.7
 million states after 8.5 minutes without finishing, well past the five-minute
 limit, so the model keeps the one-cycle compare.
 
+Triple message model
+--------------------
+
+The triple build's votes and resynchronization are checked in the message
+model itself. ``model/Makefile`` copies ``ivl_msg.m`` with the constant
+``TRIPLE`` set and runs the copy as ``ivl_triple``. With ``TRIPLE`` clear none
+of the new rules fire and the new variables keep their start values, so the
+dual model reaches the same 12,362,344 states as before.
+
+In the triple variant ``rdd_sig`` sends each compare as a ``VOTE`` message
+that carries the three-way outcome of the interval: equal, checker outvoted,
+third core outvoted, main core outvoted or no majority. An output-vote rule
+stands for ``rdd_cmp``. Once a target exists it can fire in any step before
+the halt, with any outcome but equal. ``rdd_err`` is folded into the receive
+of ``VOTE`` and into that rule, and classifies as the interface specification
+does:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - outcome and state
+     - action in the model
+   * - a trailing core outvoted, no recovery running
+     - resynchronization starts and masks that core. On a signature vote the
+       interval matches first and the target moves
+   * - main core outvoted or no majority, no recovery running
+     - rollback, compares stop (the freeze of the dual model)
+   * - a difference between the two voting cores during a resynchronization
+     - compares stop, and the restore takes the target as it stands
+   * - any outcome during a rollback or after that difference
+     - after-effect, no action
+
+While a core is masked, the two others are compared as a pair. An outcome
+that names only the masked core counts as equal and any other as no
+majority.
+
+Records still retire after the start until the halt, with at most one close,
+as behind a mismatch in the dual model. The halt step makes the
+resynchronization close when the open interval holds a record and no close
+when it is empty. The records carry no flags, so the halt step also chooses
+whether the newest record was continued. If it was, no close is made and the
+target ends wherever the remaining compares leave it. Compares go on while the
+cores are halted, with the mask. The restore waits until every closed interval
+has been compared, which stands for the later of S+D and E. It then discards
+and restores as a rollback does and clears the mask.
+
+The model takes an output vote and a signature compare of one cycle as two
+events, in either order. With the compare taken first, every combination ends
+with the target that the cycle table gives for the cycle, because the
+signature vote alone decides whether the interval matches and the match is
+applied before the classification. For example, the third core outvoted in
+the W group and the checker outvoted on the signature of interval k give no
+majority in one cycle, and the pair rolls back to k. In the model the compare
+matches k and starts a resynchronization of the checker, and the output vote,
+now a difference between the main and third cores, turns it into a rollback
+to k. Counters and records are not modelled, so the two orders differ only in
+what would be counted.
+
+The triple variant checks these properties:
+
+* No store is released from an interval that lay after the target when the
+  main core lost a vote, on an output or a signature. The ghost that marks
+  these intervals compares the three copies pairwise without the masked core,
+  so it is written apart from the cycle table that the classification uses.
+* The restore of a resynchronization that met no difference between the
+  voting cores finds no interval pending. Without the continued flag its
+  target is the newest close, with no record retired after it. This covers
+  the resynchronization close and the case with no close.
+* No interval that the restore of a resynchronization discards has matched,
+  so the target is where the matches before a difference left it.
+* A core is masked only while a resynchronization runs.
+* The drain cannot deadlock. rumur's stuck check runs, and every step taken
+  while the cores are halted must lower a weighted count of the compares and
+  messages still outstanding (the dual model checks the same count). The
+  drain therefore has no loop and always reaches the restore.
+* A two-way compare in the triple variant is an error, like a ``VOTE`` in the
+  dual model and every other message that a state does not expect.
+
+It leaves out the following:
+
+* Victims and boundary records, and with them special requests and the replay
+  log. Scratch variants with victims (23.4 million states) or with boundary
+  records (10.2 million states) ran for 17 and 11 minutes on two threads of
+  the loaded machine. Without victims, intervals merge only when a close finds
+  the list full, and a resynchronization never meets a dropped checkpoint
+  alone at the head. The case with no close relies on the newest checkpoint
+  being kept while the open interval is empty, which only the dual model
+  checks.
+* Uncorrectable outcomes: a vote with no target, a difference after the last
+  halt acknowledge (the output-vote rule stops at the halt), escalation, the
+  repeated-target rule and self-test.
+* Counters, records and cycle counts. The halt is one step and stands for E.
+* The triple build's longer compare path. The closes keep the dual model's
+  bounds (three waiting for a compare, one after a vote event), where the
+  triple build has up to four pending intervals and records from up to six
+  main cycles between the last record of the outvoted interval and the halt.
+  The resynchronization close is made outside these bounds, so up to four
+  closes can wait for a compare.
+* Outcomes that cannot change the result. A compare carries no difference
+  while compares are stopped, and while a core is masked it does not offer
+  main core outvoted or no majority, which would act like the other trailing
+  core.
+* Instructions. The continued flag is a choice at the halt, so the rule that
+  no close falls inside an instruction stays with the cycle model.
+
+The model found no counterexample against the specification, and needed no
+new decision. To be sure that the checks can fail, we ran uncommitted scratch
+copies, each with one change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - change
+     - check that failed
+     - states
+   * - no resynchronization close
+     - target short of the last retired record
+     - 179
+   * - restore without waiting for the drain
+     - interval still pending after the drain
+     - 680
+   * - every outcome taken as equal while a core is masked
+     - store released from an interval the main core lost
+     - 3,188
+   * - no majority starts a resynchronization
+     - interval still pending after the drain
+     - 2,366
+   * - compares still applied after a difference between the voting cores
+     - store released from an interval the main core lost
+     - 1,526
+   * - no compare while the cores are halted for a resynchronization
+     - stuck state
+     - 162
+
+Further scratch copies, each with a failing assertion in one branch, showed
+that the model reaches the continued-flag case, the case with no close, a
+resynchronization close that merges, a match on which only the masked core
+differs, a difference with the third core masked, a difference after the
+continued-flag case, and a restore that discards pending intervals.
+
+A liveness property (from every state a state with no recovery running) was
+tried first. In a scratch run its proof took longer than the exploration
+(290 s against 240 s on two threads), so the drain is checked with the count
+of outstanding work instead.
+
 Decisions
 ---------
 
@@ -308,7 +457,7 @@ Results
 -------
 
 Figures from one ``make model`` run on the current models, on a machine
-whose other jobs kept the load average near 15 on eight cores.
+whose other jobs kept the load average between 26 and 45 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -321,18 +470,23 @@ whose other jobs kept the load average near 15 on eight cores.
    * - ``ivl_msg.m``
      - 12,362,344
      - 38,224,787
-     - 60 s
+     - 177 s
+     - no error, no stuck state
+   * - ``ivl_triple`` (``ivl_msg.m`` with ``TRIPLE``)
+     - 3,044,325
+     - 10,199,776
+     - 61 s
      - no error, no stuck state
    * - ``ivl_cycle.m``
      - 577,703
      - 1,614,185
-     - 113 s, most of it the liveness proof
+     - 181 s, about 60 s of it the liveness proof
      - no error, liveness holds
 
 Each model must finish within the 300 s that ``model/Makefile`` allows. Earlier
 runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for the previous
-``ivl_cycle.m`` (0.53 million states), depending on machine load, so the cycle
-model has little margin on a loaded machine. In a scratch run, the
+``ivl_cycle.m`` (0.53 million states), depending on machine load, so both
+models have little margin on a loaded machine. In a scratch run, the
 continued-flag rules and the tag room alone gave 543,859 states, and letting a
 read start while an instruction is open added the rest.
 

@@ -3,11 +3,12 @@ BUILD ?= ../build/model
 RUMUR ?= rumur
 CC ?= cc
 CFLAGS ?= -O2 -mcx16
-MODELS := ivl_msg ivl_cycle
+MODELS := ivl_msg ivl_triple ivl_cycle
 
-# The message model must never get stuck. The cycle model always has a clock
+# The message models must never get stuck. The cycle model always has a clock
 # step, so it checks progress with a liveness property instead.
 DEADLOCK_ivl_msg := stuck
+DEADLOCK_ivl_triple := stuck
 DEADLOCK_ivl_cycle := off
 
 .PHONY: all clean $(MODELS)
@@ -17,6 +18,15 @@ all: $(MODELS)
 $(BUILD)/%.c: %.m
 	@mkdir -p $(BUILD)
 	$(RUMUR) --deadlock-detection $(DEADLOCK_$*) --output $@ $<
+
+# The triple model is the message model with TRIPLE set
+$(BUILD)/ivl_triple.m: ivl_msg.m
+	@mkdir -p $(BUILD)
+	sed 's/^  TRIPLE: false;$$/  TRIPLE: true;/' $< > $@
+	@grep -q '^  TRIPLE: true;$$' $@ || { echo "ivl_triple: no TRIPLE constant in $<" >&2; exit 1; }
+
+$(BUILD)/ivl_triple.c: $(BUILD)/ivl_triple.m
+	$(RUMUR) --deadlock-detection $(DEADLOCK_ivl_triple) --output $@ $<
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread

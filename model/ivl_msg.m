@@ -1,7 +1,13 @@
 -- Message model of the interval, release, victimization and rollback protocol
--- between rdd_ivl, rdd_rcm, rdd_vsb, rdd_rpl and rdd_rbk.
+-- between rdd_ivl, rdd_rcm, rdd_vsb, rdd_rpl and rdd_rbk, and of the triple
+-- build's votes and resynchronization.
 
 const
+  -- model/Makefile builds ivl_triple from this file with TRIPLE set. The
+  -- triple variant has no victims and no boundary records, which keeps it
+  -- inside the five minutes.
+  TRIPLE: false;
+
   PENDING: 2;
   CKPTS: 3;
   TAGS: 8;
@@ -19,17 +25,34 @@ const
   M_CMP_OK: 7;
   M_CMP_BAD: 8;
   M_LOG: 9;
+  M_VOTE: 10;
+
+  DRAIN_MAX: 5 * (PENDING + 2) + 7 * QLEN;
+
+  -- vote outcomes, a trailing core outvoted by its core number
+  V_EQ: 0;
+  V_CHK: 1;
+  V_THIRD: 2;
+  V_MAIN: 3;
+  V_NONE: 4;
+
+  CORE_NONE: 0;
+  CORE_CHK: 1;
+  CORE_THIRD: 2;
 
 type
   ckpt_t: 0..CKPTS-1;
   tag_t: 0..TAGS-1;
-  kind_t: 0..9;
+  kind_t: 0..10;
+  vote_t: 0..4;
+  core_t: 0..2;
 
   msg_t: record
     kind: kind_t;
     tag: tag_t;
     ckpt: ckpt_t;
     reuse: boolean;
+    vote: vote_t;
   end;
 
   chan_t: record
@@ -87,19 +110,33 @@ var
   wait_special: boolean;
   special_tag: tag_t;
 
+  -- triple build: recovery kind and the masked core
+  resync: boolean;
+  resync_cont: boolean;
+  mask_core: core_t;
+
   -- ghost: compare result of each tag since it was last closed
   matched: array[tag_t] of boolean;
 
+  -- ghost: after the target when the main core lost a vote
+  voted_bad: array[tag_t] of boolean;
+
 -- channels
 
-procedure send(var c: chan_t; k: kind_t; t: tag_t; ck: ckpt_t; r: boolean);
+procedure send_vote(var c: chan_t; k: kind_t; t: tag_t; ck: ckpt_t; r: boolean; v: vote_t);
 begin
   assert c.n < QLEN "channel overflow";
   c.q[c.n].kind := k;
   c.q[c.n].tag := t;
   c.q[c.n].ckpt := ck;
   c.q[c.n].reuse := r;
+  c.q[c.n].vote := v;
   c.n := c.n + 1;
+end;
+
+procedure send(var c: chan_t; k: kind_t; t: tag_t; ck: ckpt_t; r: boolean);
+begin
+  send_vote(c, k, t, ck, r, V_EQ);
 end;
 
 procedure pop_msg(var c: chan_t);
@@ -113,6 +150,29 @@ begin
   endfor;
   undefine c.q[QLEN-1];
   c.n := c.n - 1;
+end;
+
+-- Outstanding work of the drain, weighted so that every step while halted
+-- lowers it. With no stuck state this means the drain always finishes.
+function drain_work(): 0..DRAIN_MAX;
+var w: 0..DRAIN_MAX;
+begin
+  w := 5 * sig_n;
+  for i: 0..QLEN-1 do
+    if i < to_ivl.n then
+      if to_ivl.q[i].kind = M_FREED then w := w + 1; else w := w + 4; endif;
+    endif;
+    if i < to_rcm.n then w := w + 2; endif;
+    if i < to_rel.n then w := w + 1; endif;
+  endfor;
+  return w;
+end;
+
+procedure drain_step(before: 0..DRAIN_MAX);
+begin
+  if halted then
+    assert drain_work() < before "drain step without progress";
+  endif;
 end;
 
 function pend_count(): 0..PENDING;
@@ -201,6 +261,7 @@ begin
   sig_n := sig_n + 1;
   open_tag := (open_tag + 1) % TAGS;
   open_rec := false;
+  voted_bad[open_tag] := false;
   if bad_seen then late := late + 1; endif;
 end;
 
@@ -216,7 +277,7 @@ end;
 ruleset kind: 0..2 do
 rule "retire"
   !halted & !wait_special & to_rel.n < QLEN & to_rcm.n + 2 <= QLEN & (kind != 2 | close_room())
-  & (kind != 1 | vsb_n + to_rel.n < VSB)
+  & (kind != 1 | vsb_n + to_rel.n < VSB) & (kind != 2 | !TRIPLE)
 ==>
 begin
   if kind = 1 then
@@ -248,19 +309,28 @@ begin
   wait_special := false;
 end;
 
--- rdd_sig compares the oldest closed interval
-ruleset ok: boolean do
+-- rdd_sig compares the oldest closed interval. The dual build sees only
+-- V_EQ (match) and V_MAIN (mismatch). A compare that a freeze will ignore
+-- carries no difference, since its outcome cannot matter, and while a core
+-- is masked V_MAIN and V_NONE would act exactly as the other trailing core.
+ruleset vote: vote_t do
 rule "compare"
-  sig_n > 0 & to_ivl.n = 0 & (ok | tgt_valid)
+  sig_n > 0 & to_ivl.n = 0 & (vote = V_EQ | tgt_valid)
+  & (TRIPLE | vote = V_EQ | vote = V_MAIN) & !(TRIPLE & frozen & vote != V_EQ)
+  & (mask_core = CORE_NONE | vote = V_EQ | vote = V_CHK | vote = V_THIRD)
 ==>
+var before: 0..DRAIN_MAX;
 begin
-  if ok then
+  before := drain_work();
+  if TRIPLE then
+    send_vote(to_ivl, M_VOTE, sig_q[0], 0, false, vote);
+  elsif vote = V_EQ then
     matched[sig_q[0]] := true;
     send(to_ivl, M_CMP_OK, sig_q[0], 0, false);
   else
     send(to_ivl, M_CMP_BAD, sig_q[0], 0, false);
-    bad_seen := true;
   endif;
+  if vote != V_EQ then bad_seen := true; endif;
   for i: 0..PENDING do
     if i + 1 < sig_n then
       sig_q[i] := sig_q[i+1];
@@ -270,6 +340,7 @@ begin
   endfor;
   undefine sig_q[PENDING+1];
   sig_n := sig_n - 1;
+  drain_step(before);
 end;
 endruleset;
 
@@ -280,7 +351,7 @@ begin
   for i: 0..QLEN-1 do
     if i < c.n then
       if c.q[i].kind = M_STORE | c.q[i].kind = M_COMMIT | c.q[i].kind = M_CMP_OK
-         | c.q[i].kind = M_CMP_BAD | c.q[i].kind = M_LOG then
+         | c.q[i].kind = M_CMP_BAD | c.q[i].kind = M_LOG | c.q[i].kind = M_VOTE then
         c.q[i].tag := (c.q[i].tag + TAGS - d) % TAGS;
       endif;
     endif;
@@ -315,6 +386,90 @@ begin
     for t: tag_t do
       matched[t] := old[(t + d) % TAGS];
     endfor;
+    old := voted_bad;
+    for t: tag_t do
+      voted_bad[t] := old[(t + d) % TAGS];
+    endfor;
+  endif;
+end;
+
+-- a match pops the oldest interval and moves the target to its checkpoint
+procedure ivl_match(t: tag_t);
+var e: pend_t;
+begin
+  if t = pend[0].tag then
+    e := pend[0];
+    shift_down();
+    if e.has_ckpt then
+      if tgt_valid then
+        send(to_rcm, M_FREE, 0, tgt_ckpt, false);
+      endif;
+      tgt_valid := true;
+      tgt_ckpt := e.ckpt;
+      tgt_tag := e.tag;
+      tgt_bnd := e.bnd;
+      send(to_rel, M_COMMIT, e.tag, 0, false);
+      renorm();
+    endif;
+  endif;
+end;
+
+-- rdd_err: the cycle outcome with the masked core left out
+function voting(v: vote_t): vote_t;
+begin
+  if mask_core = CORE_NONE then
+    return v;
+  elsif v = V_EQ | v = mask_core then
+    return V_EQ;
+  else
+    return V_NONE;
+  endif;
+end;
+
+-- ghost, from the pairwise compares: is the main copy equal to another voting copy
+function main_in_majority(v: vote_t): boolean;
+var
+  same_chk: boolean;
+  same_third: boolean;
+begin
+  same_chk := v = V_EQ | v = V_THIRD;
+  same_third := v = V_EQ | v = V_CHK;
+  if mask_core = CORE_CHK then
+    return same_third;
+  elsif mask_core = CORE_THIRD then
+    return same_chk;
+  else
+    return same_chk | same_third;
+  endif;
+end;
+
+-- ghost: every interval after the target is suspect
+procedure mark_after_target();
+begin
+  for t: tag_t do
+    if tag_dist(tgt_tag, t) >= 1 & tag_dist(tgt_tag, t) <= tag_dist(tgt_tag, open_tag) then
+      voted_bad[t] := true;
+    endif;
+  endfor;
+end;
+
+-- rdd_err classification of a vote event
+procedure classify(v: vote_t);
+begin
+  assert v != V_EQ "no event classified";
+  bad_seen := true;
+  if !rbk_busy then
+    rbk_busy := true;
+    if v = V_CHK | v = V_THIRD then
+      resync := true;
+      mask_core := v;
+    else
+      frozen := true;
+    endif;
+  elsif resync & !frozen then
+    -- only two cores vote, so this is a difference between them
+    assert v = V_NONE "outvote while a core is masked";
+    frozen := true;
   endif;
 end;
 
@@ -325,32 +480,40 @@ rule "ivl receive"
 ==>
 var
   m: msg_t;
-  e: pend_t;
+  v: vote_t;
+  before: 0..DRAIN_MAX;
 begin
+  before := drain_work();
   m := to_ivl.q[0];
   pop_msg(to_ivl);
   switch m.kind
   case M_CMP_OK, M_CMP_BAD:
+    if TRIPLE then error "two-way compare in the triple build"; endif;
     if !frozen then
       if !pend[0].used then error "compare with no pending interval"; endif;
       if tag_dist(m.tag, pend[0].tag) >= PENDING + 2 then error "compare outside the oldest interval"; endif;
       if m.kind = M_CMP_BAD then
         frozen := true;
         rbk_busy := true;
-      elsif m.tag = pend[0].tag then
-        e := pend[0];
-        shift_down();
-        if e.has_ckpt then
-          if tgt_valid then
-            send(to_rcm, M_FREE, 0, tgt_ckpt, false);
-          endif;
-          tgt_valid := true;
-          tgt_ckpt := e.ckpt;
-          tgt_tag := e.tag;
-          tgt_bnd := e.bnd;
-          send(to_rel, M_COMMIT, e.tag, 0, false);
-          renorm();
-        endif;
+      else
+        ivl_match(m.tag);
+      endif;
+    endif;
+  case M_VOTE:
+    if !TRIPLE then error "three-way compare in the dual build"; endif;
+    if !main_in_majority(m.vote) then mark_after_target(); endif;
+    if !frozen then
+      if !pend[0].used then error "compare with no pending interval"; endif;
+      if tag_dist(m.tag, pend[0].tag) >= PENDING + 2 then error "compare outside the oldest interval"; endif;
+      v := voting(m.vote);
+
+      -- match first, then classify
+      if v = V_EQ | v = V_CHK | v = V_THIRD then
+        matched[m.tag] := true;
+        ivl_match(m.tag);
+      endif;
+      if v != V_EQ then
+        classify(v);
       endif;
     endif;
   case M_FREED:
@@ -360,11 +523,24 @@ begin
   else
     error "unexpected message at rdd_ivl";
   endswitch;
+  drain_step(before);
 end;
+
+-- rdd_cmp output vote of one cycle, any group. After the last halt
+-- acknowledge a difference is uncorrectable, which the model leaves out.
+ruleset vote: V_CHK..V_NONE do
+rule "output vote"
+  TRIPLE & tgt_valid & !halted & voting(vote) != V_EQ & (!rbk_busy | (resync & !frozen))
+==>
+begin
+  if !main_in_majority(vote) then mark_after_target(); endif;
+  classify(voting(vote));
+end;
+endruleset;
 
 -- rdd_ivl victimization while the pool is short (any time, the pool is not modelled)
 rule "victimize"
-  !victim_wait & !halted & pend[0].used & pend[0].has_ckpt & to_rcm.n < QLEN
+  !TRIPLE & !victim_wait & !halted & pend[0].used & pend[0].has_ckpt & to_rcm.n < QLEN
   & !(!pend[1].used & !open_rec)
 ==>
 begin
@@ -384,8 +560,11 @@ end;
 rule "rcm receive"
   to_rcm.n > 0 & to_ivl.n < QLEN
 ==>
-var m: msg_t;
+var
+  m: msg_t;
+  before: 0..DRAIN_MAX;
 begin
+  before := drain_work();
   m := to_rcm.q[0];
   pop_msg(to_rcm);
   switch m.kind
@@ -402,6 +581,7 @@ begin
   else
     error "unexpected message at rdd_rcm";
   endswitch;
+  drain_step(before);
 end;
 
 -- rdd_vsb and rdd_rpl receive the same record and commit stream
@@ -411,7 +591,9 @@ rule "vsb and rpl receive"
 ==>
 var
   m: msg_t;
+  before: 0..DRAIN_MAX;
 begin
+  before := drain_work();
   m := to_rel.q[0];
   pop_msg(to_rel);
   switch m.kind
@@ -429,6 +611,7 @@ begin
     while vsb_n > 0 & tag_dist(vsb_commit, vsb_tag[0]) >= 1
           & tag_dist(vsb_commit, vsb_tag[0]) <= tag_dist(vsb_commit, m.tag) do
       assert matched[vsb_tag[0]] "store released before its interval matched";
+      assert !voted_bad[vsb_tag[0]] "store released from an interval the main core lost";
       for i: 0..VSB-1 do
         if i + 1 < vsb_n then
           vsb_tag[i] := vsb_tag[i+1];
@@ -455,21 +638,30 @@ begin
   else
     error "unexpected message at rdd_vsb or rdd_rpl";
   endswitch;
+  drain_step(before);
 end;
 
 -- rdd_rbk: halt, wait for the pipeline to settle, discard, resume
 
+-- A resynchronization makes its close with the halt. The records carry no
+-- flags here, so the newest record is taken as continued or not at the halt.
+-- Continued means no close, and the target stays where the drain leaves it.
+ruleset cont: boolean do
 rule "rbk halt"
-  rbk_busy & !halted
+  rbk_busy & !halted & (!resync | to_rcm.n + 2 <= QLEN)
+  & (!cont | (resync & !frozen & open_rec))
 ==>
 begin
   halted := true;
+  if cont then
+    resync_cont := true;
+  elsif resync & !frozen & open_rec then
+    ivl_close(false);
+  endif;
 end;
+endruleset;
 
-rule "rbk discard"
-  halted & to_ivl.n = 0 & to_rcm.n = 0 & to_rel.n < QLEN
-  & !victim_wait
-==>
+procedure rbk_restore();
 begin
   for i: 0..PENDING-1 do
     if pend[i].used & pend[i].has_ckpt then
@@ -492,6 +684,37 @@ begin
   halted := false;
   wait_special := false;
   undefine special_tag;
+  resync := false;
+  resync_cont := false;
+  mask_core := CORE_NONE;
+  for t: tag_t do voted_bad[t] := false; endfor;
+end;
+
+rule "rbk discard"
+  halted & !resync & to_ivl.n = 0 & to_rcm.n = 0 & to_rel.n < QLEN
+  & !victim_wait
+==>
+begin
+  rbk_restore();
+end;
+
+-- the restore of a resynchronization waits for the compare of its close
+rule "rbk restore after resynchronization"
+  halted & resync & sig_n = 0 & to_ivl.n = 0 & to_rcm.n = 0 & to_rel.n < QLEN
+  & !victim_wait
+==>
+begin
+  if !frozen then
+    assert pend_count() = 0 "interval still pending after the drain";
+    if !resync_cont then
+      assert !open_rec & tgt_tag = (open_tag + TAGS - 1) % TAGS
+        "resynchronization target short of the last retired record";
+    endif;
+  endif;
+  for i: 0..PENDING-1 do
+    assert !(pend[i].used & matched[pend[i].tag]) "matched interval discarded";
+  endfor;
+  rbk_restore();
 end;
 
 startstate
@@ -526,8 +749,15 @@ begin
   halted := false;
   wait_special := false;
   undefine special_tag;
+  resync := false;
+  resync_cont := false;
+  mask_core := CORE_NONE;
   for t: tag_t do matched[t] := false; endfor;
+  for t: tag_t do voted_bad[t] := false; endfor;
 end;
 
 invariant "row state differs between rdd_ivl and rdd_rcm"
   (to_rcm.n = 0) -> forall k: ckpt_t do row_valid[k] = ckpt_in_use(k) endforall;
+
+invariant "mask outside a resynchronization"
+  (mask_core != CORE_NONE) = resync;
