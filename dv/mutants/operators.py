@@ -4,6 +4,7 @@
 import glob
 import os
 import re
+import subprocess
 import sys
 
 # Fixed operator list: pattern, replacement, name
@@ -63,14 +64,29 @@ def existing_rows(table):
     return rows
 
 
-def candidates(table):
+def changed_lines(since):
+    """Lines of each unit file added or changed since the commit, from git diff."""
+    changed = {}
+    for unit, name in unit_files():
+        diff = subprocess.run(["git", "diff", "-U0", since, "--", name], capture_output=True,
+                              text=True, check=True).stdout
+        for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+            first, count = int(m.group(1)), int(m.group(2) or 1)
+            changed.setdefault(name, set()).update(range(first, first + count))
+    return changed
+
+
+def candidates(table, since=None):
     taken = {(r[1], r[2]) for r in existing_rows(table)}
+    changed = changed_lines(since) if since else None
     for unit, name in unit_files():
         lines = open(name).read().split("\n")
         singles = one_bit_names(lines)
         for number, text in enumerate(lines, 1):
             # Reset lines are left out because every test dies on them
             if SKIP.match(text) or "rst_n" in text or not applicable(text) or (name, str(number)) in taken:
+                continue
+            if changed is not None and number not in changed.get(name, ()):
                 continue
             m = re.match(r"\s*assign\s+(\w+)\s*=", text)
             control = CONTROL.search(text) or (m and m.group(1) in singles)
@@ -182,7 +198,7 @@ def follow(table_path, exclusions_path):
 
 if __name__ == "__main__":
     if sys.argv[1] == "candidates":
-        candidates(sys.argv[2])
+        candidates(sys.argv[2], sys.argv[3] if len(sys.argv) > 3 else None)
     elif sys.argv[1] == "table":
         table(sys.argv[2])
     elif sys.argv[1] == "follow":
