@@ -14,6 +14,13 @@ module tb_ivl;
   reg rst_n = 1'b0;
   always #5 clk = ~clk;
 
+  // The unit leaves reset one clock after rst_n rises
+  reg unit_rst_n = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // DUT inputs
   reg [2*RDD_REC_W-1:0] rec_r1;
   reg [10:0] cfg_ivl_len;
@@ -726,7 +733,7 @@ module tb_ivl;
     int n;
     l0 = blank();
     l1 = blank();
-    if (!rst_n || cycle < resume_at || wait_special) return;
+    if (!unit_rst_n || cycle < resume_at || wait_special) return;
     if (hold_cycles > 0 || pause_cycles > 0 || !slot_ok || !space_ok || main_halt) return;
     n = $urandom_range(0, lanes_max);
     if (random_on && $urandom_range(0, 9) < 3) n = 0;
@@ -861,7 +868,7 @@ module tb_ivl;
     end else pick_lanes(l0, l1);
     rec_r1 = {pack(l1), pack(l0)};
 
-    if (rst_n) begin
+    if (unit_rst_n) begin
       model_step(l0, l1, kind);
       if (kind != RDD_CLOSE_NONE) begin
         cmp_t c;

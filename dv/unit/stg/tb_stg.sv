@@ -12,6 +12,13 @@ module tb_stg;
   always #5 clk = ~clk;
   always @(posedge clk) now <= now + 1;
 
+  // The unit leaves reset one clock after rst_n rises
+  logic unit_rst_n = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // DUT ports
   logic [1:0] main_ret_valid, chk_ret_valid;
   logic [127:0] main_ret_pc, chk_ret_pc, main_ret_value, chk_ret_value;
@@ -760,8 +767,8 @@ module tb_stg;
     return rec;
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       since_reset <= 2'd0;
     end else begin
       if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;

@@ -91,6 +91,13 @@ module tb_vsb;
 
   always #1 clk = ~clk;
 
+  // The unit leaves reset one clock after rst_n rises
+  logic unit_rst_n = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // Model state
   entry_t buffer[$];
   bit tail_open;
@@ -358,7 +365,7 @@ module tb_vsb;
     r1 = stg_main_rec_r1;
     discard_now = rbk_discard;
 
-    if (rst_n) begin
+    if (unit_rst_n) begin
       // Lookup over the buffer and pipeline
       exp_hit = model_lookup(stg_lookup_line, r1);
       if (vsb_lookup_hit !== exp_hit)
@@ -502,11 +509,12 @@ module tb_vsb;
     // Reset sequencing
     if (reset_left > 0) begin
       reset_left--;
-      if (reset_left != 0) return;
-      rst_n <= 1'b1;
-      first_access = 1;
+      if (reset_left == 0) rst_n <= 1'b1;
+      return;
     end else if (!rst_n) begin
       return;
+    end else if (!unit_rst_n) begin
+      first_access = 1;
     end
 
     if (!draining && !directed && $urandom_range(999) == 0) new_phase();
