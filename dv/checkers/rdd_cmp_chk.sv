@@ -248,9 +248,18 @@ module rdd_cmp_chk (
         cmp_main_out_q == cmp_mismatch_q && cmp_vote_q inside {Equal, Split});
   end
 
+  // The unit's reset stage can power up low in a two-state simulator, and then no reset edge
+  // reaches the flops before the first clock, so the check starts at the second edge.
+  logic clocked = 1'b0;
+  always_ff @(posedge clk) clocked <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> cmp_mismatch_q == '0 && cmp_vote_q == Equal);
+  assert property (@(posedge clk) clocked && !rst_n |-> cmp_mismatch_q == '0 && cmp_vote_q == Equal);
 
 endmodule
 
-bind rdd_cmp rdd_cmp_chk u_rdd_cmp_chk (.*);
+bind rdd_cmp rdd_cmp_chk u_rdd_cmp_chk (
+    .*,
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_cmp_rst_n)
+);

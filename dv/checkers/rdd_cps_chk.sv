@@ -91,7 +91,8 @@ endmodule
 
 bind rdd_cps rdd_cps_chk u_rdd_cps_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_cps_rst_n),
     .ivl_alloc_r2(ivl_alloc_r2),
     .ivl_entry_r2(ivl_entry_r2),
     .rcm_slot_r2(rcm_slot_r2),

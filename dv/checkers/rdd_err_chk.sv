@@ -127,7 +127,8 @@ endmodule
 
 bind rdd_err rdd_err_chk u_err_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_err_rst_n),
     .rbk_busy(rbk_busy),
     .ivl_target_id(ivl_target_id),
     .ivl_head_valid(ivl_head_valid),

@@ -253,7 +253,8 @@ endmodule
 
 bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_ivl_rst_n),
     .stg_main_rec_r1(stg_main_rec_r1),
     .sig_cmp_valid(sig_cmp_valid),
     .sig_cmp_mismatch(sig_cmp_mismatch),

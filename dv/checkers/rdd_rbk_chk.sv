@@ -145,7 +145,8 @@ endmodule
 
 bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_rbk_rst_n),
     .err_rollback_start(err_rollback_start),
     .err_resync_start(err_resync_start),
     .err_uncorr(err_uncorr),

@@ -87,7 +87,8 @@ endmodule
 
 bind rdd_rbk rdd_rbk_props u_rdd_rbk_props (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_rbk_rst_n),
     .start(rdd_rbk_enter_halt),
     .abort(err_uncorr | (rdd_rbk_state_next == 3'd7)),
     .rbk_resume(rbk_resume),

@@ -159,7 +159,8 @@ bind rdd_rcm rdd_rcm_chk #(
     .QCNT_W(QCNT_W)
 ) u_rdd_rcm_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_rcm_rst_n),
     .ivl_alloc_r2(ivl_alloc_r2),
     .ivl_entry_r2(ivl_entry_r2),
     .rcm_slot_r2(rcm_slot_r2),

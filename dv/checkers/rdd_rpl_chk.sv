@@ -172,7 +172,8 @@ endmodule
 
 bind rdd_rpl rdd_rpl_chk u_rdd_rpl_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_rpl_rst_n),
     .stg_rpl_req_valid(stg_rpl_req_valid),
     .stg_rpl_issue(stg_rpl_issue),
     .stg_rpl_resp_valid(stg_rpl_resp_valid),

@@ -212,7 +212,8 @@ endmodule
 
 bind rdd_sig rdd_sig_chk u_rdd_sig_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_sig_rst_n),
     .stg_main_rec_r1(stg_main_rec_r1),
     .stg_chk_rec_r1(stg_chk_rec_r1),
     .stg_third_rec_r1(stg_third_rec_r1),

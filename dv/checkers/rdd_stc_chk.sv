@@ -469,7 +469,8 @@ endmodule
 
 bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_stc_rst_n),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),

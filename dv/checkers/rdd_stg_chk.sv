@@ -462,14 +462,19 @@ module rdd_stg_chk (
   else $error("rdd_stg: fabric B and log answer pushed in one cycle");
 
   // No transfer accepted in reset
+  // The unit's reset stage can power up low in a two-state simulator, and then no reset edge
+  // reaches the flops before the first clock, so the check starts at the second edge.
+  logic clocked = 1'b0;
+  always_ff @(posedge clk) clocked <= 1'b1;
+
   a_reset_readies :
-  assert property (@(posedge clk) !rst_n |-> !(main_ret_ready || main_arready || main_awready ||
+  assert property (@(posedge clk) clocked && !rst_n |-> !(main_ret_ready || main_arready || main_awready ||
                                                main_wready || chk_ret_ready || chk_arready ||
                                                chk_awready || chk_wready || fab_rready ||
                                                fab_bready || fab_inv_ready || stg_rel_ready));
 `ifdef RDD_TRIPLE
   a_reset_third_readies :
-  assert property (@(posedge clk) !rst_n |-> !(third_ret_ready || third_arready ||
+  assert property (@(posedge clk) clocked && !rst_n |-> !(third_ret_ready || third_arready ||
                                                third_awready || third_wready));
 `endif
 
@@ -477,6 +482,8 @@ endmodule
 
 bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .*,
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_stg_rst_n),
     .rq_push(u_issue.u_read_queue.push),
     .rq_pop(u_issue.u_read_queue.pop),
     .rq_full(u_issue.u_read_queue.full),

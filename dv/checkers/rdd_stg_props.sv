@@ -273,7 +273,8 @@ bind rdd_stg rdd_stg_props #(
               RDD_IRQ_W + 1 + 1 + 1 + 2 + 4 + 10 + 2 * RDD_XLEN + 1 + RDD_XLEN + 1)
 ) u_rdd_stg_props (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_stg_rst_n),
     .main_bundle({
       main_ret_ready, main_awready, main_wready, main_arready, main_bvalid, main_bid, main_bresp,
       main_rvalid, main_rid, main_rdata, main_rresp, main_rlast, main_inv_valid, main_inv_addr,

@@ -162,7 +162,8 @@ endmodule
 
 bind rdd_vsb rdd_vsb_chk u_rdd_vsb_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_vsb_rst_n),
     .rbk_discard(rbk_discard),
     .err_uncorr(err_uncorr),
     .vsb_rel_valid(vsb_rel_valid),

@@ -473,7 +473,8 @@ endmodule
 
 bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
     .clk(clk),
-    .rst_n(rst_n),
+    // Port reset too, because the stage flop can power up high in simulation
+    .rst_n(rst_n && rdd_vsb_rst_n),
     .stg_main_rec_r1(stg_main_rec_r1),
     .ivl_lane_tag_r2(ivl_lane_tag_r2),
     .ivl_close_r2(ivl_close_r2),

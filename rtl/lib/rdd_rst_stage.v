@@ -1,7 +1,4 @@
-// Unit reset stage: one flop that drives a unit's reset tree. It asserts
-// asynchronously with rst_in_n and deasserts on the first clock edge after
-// rst_in_n rises, so every unit leaves reset in the same cycle, one clock
-// after the top-level synchronizer.
+// Unit reset stage: asynchronous assertion, release one clock after rst_in_n rises
 module rdd_rst_stage (
     clk,
     rst_in_n,

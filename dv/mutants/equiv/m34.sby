@@ -7,12 +7,13 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -I . --top m34_miter rdd_stg_hold.v rdd_stg_hold_m34.v rdd_cmp.v m34_miter.sv
+read_slang -I . --top m34_miter rdd_rst_stage.v rdd_stg_hold.v rdd_stg_hold_m34.v rdd_cmp.v m34_miter.sv
 prep -top m34_miter
 flatten
 memory_map
 
 [files]
+../../../rtl/lib/rdd_rst_stage.v
 ../../../rtl/include/rdd_defs.vh
 ../../../rtl/include/full/rdd_cfg.vh
 ../../../rtl/stg/rdd_stg_hold.v
