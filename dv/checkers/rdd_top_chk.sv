@@ -16,10 +16,13 @@ module rdd_top_chk (
     ivl_target_ckpt,
     ivl_head_recoverable,
     ivl_head_ckpt,
-    cps_ckpt_complete
+    cps_ckpt_complete,
+    unit_rst_n
 );
 
   `include "rdd_defs.vh"
+
+  localparam UNITS = 11;
 
   input wire clk;
   input wire rst_n;
@@ -38,6 +41,7 @@ module rdd_top_chk (
   input wire ivl_head_recoverable;
   input wire [RDD_CKPT_W-1:0] ivl_head_ckpt;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
+  input wire [UNITS-1:0] unit_rst_n;
 
   // rdd_stg waits one cycle for a log answer and then sends the request to the
   // fabric, so it must never ask about an entry whose response is still out.
@@ -78,6 +82,32 @@ module rdd_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_target_recoverable == (ivl_target_valid && cps_ckpt_complete[ivl_target_ckpt]));
 
+  // Unit reset stages
+  // Every unit leaves reset in the same cycle, one clock after the synchronizer, and enters it
+  // with the synchronizer. The stage flops can power up high in simulation, so the first edge
+  // is not checked.
+  reg clocked = 1'b0;
+  reg rst_n_q;
+
+  always @(posedge clk) begin
+    clocked <= 1'b1;
+    rst_n_q <= rst_n;
+  end
+
+  a_unit_resets_equal :
+  assert property (@(posedge clk) disable iff (!clocked) unit_rst_n == {UNITS{unit_rst_n[0]}})
+  else $error("rdd_top: unit resets differ (%b)", unit_rst_n);
+
+  a_unit_reset_one_late :
+  assert property (@(posedge clk) disable iff (!clocked) unit_rst_n[0] == (rst_n && rst_n_q))
+  else
+    $error(
+        "rdd_top: unit reset %b, synchronized reset %b now and %b a cycle ago",
+        unit_rst_n[0],
+        rst_n,
+        rst_n_q
+    );
+
 endmodule
 
 bind rdd_top rdd_top_chk u_rdd_top_chk (
@@ -97,5 +127,18 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .ivl_target_ckpt(ivl_target_ckpt),
     .ivl_head_recoverable(ivl_head_recoverable),
     .ivl_head_ckpt(u_ivl.u_track.rdd_ivl_pend_ckpt_q[RDD_CKPT_W-1:0]),
-    .cps_ckpt_complete(cps_ckpt_complete)
+    .cps_ckpt_complete(cps_ckpt_complete),
+    .unit_rst_n({
+      u_stc.rdd_stc_rst_n,
+      u_err.rdd_err_rst_n,
+      u_rbk.rdd_rbk_rst_n,
+      u_rpl.rdd_rpl_rst_n,
+      u_vsb.rdd_vsb_rst_n,
+      u_cps.rdd_cps_rst_n,
+      u_rcm.rdd_rcm_rst_n,
+      u_ivl.rdd_ivl_rst_n,
+      u_sig.rdd_sig_rst_n,
+      u_cmp.rdd_cmp_rst_n,
+      u_stg.rdd_stg_rst_n
+    })
 );

@@ -697,6 +697,7 @@ module rdd_top (
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
 
+  // Reset synchronizer, feeds only the unit reset stages
   rdd_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
