@@ -47,12 +47,16 @@ module rdd_vsb_merge_formal (
   localparam [1:0] ENT_VERIFIED = 2'd2;
   localparam [1:0] ENT_SENT = 2'd3;
 
-  // Reset in the first cycle only
+  // Reset in the first two cycles
+  // The unit's port is released after the first cycle and its reset stage holds the unit for
+  // one more, so the unit and the models here leave reset together.
+  reg  port_reset_done = 1'b0;
   reg  reset_done = 1'b0;
   wire rst_n = reset_done;
 
   always @(posedge clk) begin
-    reset_done <= 1'b1;
+    port_reset_done <= 1'b1;
+    reset_done <= port_reset_done;
   end
 
   // Watched byte lane, fixed from the reset cycle on
@@ -91,7 +95,7 @@ module rdd_vsb_merge_formal (
 
   rdd_vsb u_vsb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(port_reset_done),
       .stg_main_rec_r1(rec_r1),
       .ivl_lane_tag_r2(lane_tag_r2),
       .ivl_close_r2(close_r2),
@@ -599,6 +603,11 @@ module rdd_vsb_merge_formal (
         end
       end
     end
+  end
+
+  // The unit leaves reset together with the models
+  always @(*) begin
+    `RDD_CONTROL(u_vsb.rdd_vsb_rst_n == reset_done);
   end
 
   always @(*) begin : invariants
