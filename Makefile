@@ -77,7 +77,8 @@ model:
 	@command -v rumur >/dev/null || { echo "make model: rumur still not found" >&2; exit 1; }
 	$(MAKE) -C model
 
-# ASAP7 synthesis and timing, layout unit by unit, and the gate-level checks (outside CI)
+# ASAP7 synthesis and timing (RDD_SIZE=triple for the triple build), layout unit by unit, and
+# the gate-level checks (outside CI)
 synth:
 	syn/synth.sh $(BUILD_DIR)/syn
 

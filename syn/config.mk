@@ -1,5 +1,6 @@
 # OpenROAD-flow-scripts configuration of the block and its units on ASAP7
-# RDD_SIZE selects the build (full or reduced), RDD_TOP the module to run.
+# RDD_SIZE selects the build by its list rtl/$(RDD_SIZE).f (full, reduced, triple or
+# triple_reduced), RDD_TOP the module to run.
 RDD_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
 RDD_SIZE ?= full
 RDD_TOP ?= rdd_top
@@ -10,12 +11,13 @@ export DESIGN_NICKNAME = rdd_$(RDD_SIZE)
 export FLOW_VARIANT = $(RDD_TOP)
 export WORK_HOME ?= $(RDD_ROOT)/build/syn/orfs
 
-# Sources from the .f lists, nested lists expanded
-RDD_SOURCES := $(shell cd $(RDD_ROOT) && flist() { while read -r opt name; do \
-  case "$$opt" in (-f) flist < "$$name" ;; (+incdir+*|'') ;; (*) echo "$(RDD_ROOT)/$$opt" ;; esac; \
+# Sources, include folders and defines from the .f lists, nested lists expanded
+RDD_LIST := $(shell cd $(RDD_ROOT) && flist() { while read -r opt name; do \
+  case "$$opt" in (-f) flist < "$$name" ;; ('') ;; (*) echo "$$opt" ;; esac; \
   done; }; flist < rtl/$(RDD_SIZE).f)
-export VERILOG_FILES = $(RDD_SOURCES)
-export VERILOG_INCLUDE_DIRS = $(RDD_ROOT)/rtl/include $(RDD_ROOT)/rtl/include/$(RDD_SIZE)
+export VERILOG_FILES = $(addprefix $(RDD_ROOT)/,$(filter-out +%,$(RDD_LIST)))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(RDD_ROOT)/%,$(filter +incdir+%,$(RDD_LIST)))
+export VERILOG_DEFINES = $(patsubst +define+%,-D%,$(filter +define+%,$(RDD_LIST)))
 export SDC_FILE = $(RDD_ROOT)/syn/constraints.sdc
 
 # Synthesis

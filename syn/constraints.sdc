@@ -29,8 +29,12 @@ set_load 3.9 [all_outputs]
 
 # Reset input
 # At the top rst_n only reaches the asynchronous inputs of the reset
-# synchronizer, so it has no synchronous path to time. A unit laid out on its
-# own gets the synchronized reset on rst_n, which is timed like any input.
+# synchronizer, so it has no path to time and is cut. A unit laid out on its
+# own gets the synchronized reset on rst_n, and there it only reaches the
+# asynchronous pin of the unit's reset stage flop. That one recovery and
+# removal check is timed against the input budget like any input, so no false
+# path is set there. The unit's own reset tree starts at the stage flop and has
+# a whole cycle.
 if {[llength [get_cells -quiet u_rst_sync*]]} {
   set_false_path -from [get_ports rst_n]
 }

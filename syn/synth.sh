@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# make synth: full-size synthesis on ASAP7, then setup at WC and hold at BC
+# make synth: synthesis of one build on ASAP7 (RDD_SIZE, full or triple), then setup at WC and hold at BC
 set -euo pipefail
 
 : "${FLOW_HOME:?must name the OpenROAD-flow-scripts flow directory}"

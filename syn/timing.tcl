@@ -9,8 +9,8 @@ read_verilog $::env(RDD_NETLIST)
 link_design $::env(RDD_TOP)
 read_sdc $::env(RDD_SDC)
 
-# Before placement the synchronized reset is one unbuffered net, so only data
-# pins are timed here. Recovery and removal are checked in the layout flow.
+# Before placement every unit's reset is one unbuffered net, so only data pins
+# are timed here. Recovery and removal are checked in the layout flow.
 set sta_recovery_removal_checks_enabled 0
 
 # Path groups, reported separately
