@@ -21,9 +21,18 @@ Clock and reset
 ---------------
 
 The block has one clock, ``clk``, and one active-low asynchronous reset,
-``rst_n``. Reset is asserted asynchronously and released through a
-synchronizer, so the first active cycle is the third rising edge after
-``rst_n`` rises. While the block is in reset every ready it drives is low
+``rst_n``. Reset is asserted asynchronously and released through a two-flop
+synchronizer and one more register in every unit, so the first active cycle
+is the fourth rising edge after ``rst_n`` rises. Reset release in this
+document means that cycle, and every figure counted from reset release counts
+from it.
+
+This is a change from release 1.0, whose first active cycle was the third
+rising edge. The extra register gives each unit a reset tree of its own, so
+that no reset net spans more than one unit and its timing can be closed unit
+by unit. All units leave reset in the same cycle.
+
+While the block is in reset every ready it drives is low
 (retirement ready, the core AXI readies, ``fab_bready``, ``fab_rready``,
 ``fab_inv_ready`` and ``pready``), every valid it drives is low, and ``halt``
 is high to both cores. No port accepts a transfer in reset.

@@ -348,6 +348,43 @@ test waits for the recovery it starts, as for an outvote reported while the
 test waits for its halt. The dual build keeps the released behaviour, in
 which a mismatch reported in the lead cycle is not classified.
 
+Reset
+-----
+
+``rdd_top`` brings ``rst_n`` through one synchronizer (``rdd_rst_sync``, two
+flops with asynchronous clear) to ``rst_sync_n``, and that net goes only to
+the ``rst_n`` ports of the eleven unit tops. Each unit top holds one reset
+stage (``rdd_rst_stage``), a single flop that clears asynchronously with
+``rst_sync_n`` and sets on the first clock edge after it rises. Its output,
+``rdd_<unit>_rst_n`` (``rdd_stg_rst_n``, ``rdd_vsb_rst_n`` and so on), resets
+every flop of the unit, submodules included. Nothing else in a unit looks at
+its ``rst_n`` port.
+
+Every unit has the same single stage, so all units leave reset in the same
+cycle, one clock after ``rst_sync_n`` rises and on the fourth rising edge
+after ``rst_n`` rises. That matters because units count cycles from reset
+release on both sides of a crossing. For example ``rdd_cmp`` fills its held
+main copy while ``rdd_stc`` waits to inject for the boot self-test, and the
+two would disagree if one unit started a cycle before the other. Assertion
+is asynchronous all the way, so a unit is in reset as soon as ``rst_n`` falls.
+
+We added the stage for layout. Before it, ``rst_sync_n`` went to every flop
+of the block. A unit laid out alone takes that net as an input with the
+SDC's 40% input budget and still has to buffer it out to all its flops, and
+``rdd_vsb`` failed its recovery check by 75.9 ps that way. Now a unit's
+``rst_n`` port reaches one flop, and its reset tree starts at a register
+inside the unit with a whole cycle for recovery and removal.
+
+``make elab`` checks the structure: the synchronizer output reaches only the
+eleven stage flops, and every other flop with an asynchronous reset takes it
+from a stage. The bound checker of ``rdd_top`` asserts in every top-level
+test that the eleven unit resets are equal in every cycle and follow
+``rst_sync_n`` by exactly one clock. The unit checkers are bound to the
+unit's own reset, gated with its port reset. In a two-state simulator a
+stage flop can power up low, and then its unit sees no reset edge and keeps
+its power-up values until the first clock edge, so checks of reset values
+start at the second edge of a run.
+
 Inter-unit signals
 ------------------
 
