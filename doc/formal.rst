@@ -100,6 +100,17 @@ at a load average near 15, which is why ``formal/run.sh`` allows 30 minutes
 a task. Earlier runs of the other tasks varied by up to four times with the
 load of the machine (the slot proof took 312 s at a load average near 30).
 
+Every unit top now holds a reset stage, so a unit leaves reset one clock
+after its ``rst_n`` port. The two store buffer harnesses release the port one
+cycle before their own models and assert that the unit's reset rises with
+them, which the induction needs. The other harnesses still release everything
+after the first cycle, and their units simply start one cycle after the
+models. Every task was run again for this change, one task at a time with
+``sby`` at a load average of 25 to 40 rather than through ``make formal``,
+and every task passed. Each cover is now reached one step later than before.
+The cover steps in the table are from that run and the times from the run
+above.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 30 14 14 16 8
@@ -115,7 +126,7 @@ load of the machine (the slot proof took 312 s at a load average near 30).
        prefetch queue, no slot is both free and referenced, no slot leaks
      - smtbmc bitwuzla
      - unbounded (k = 7)
-     - slot reuse, step 13
+     - slot reuse, step 14
      - 84 s, 14 s
    * - ``rdd_stg_stagger``
      - every ``chk_`` output equals the ``main_`` output of two cycles
@@ -137,14 +148,14 @@ load of the machine (the slot proof took 312 s at a load average near 30).
        compare clean, and the fabric master's two input rules hold
      - smtbmc bitwuzla
      - unbounded (k = 5)
-     - held read sent, step 10
+     - held read sent, step 11
      - 13 s, 8 s
    * - ``rdd_vsb``
      - releases are verified, in order and exactly once, and a verified
        store at the head goes out
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - index wrap, step 28
+     - index wrap, step 29
      - 39 s, 76 s
    * - ``rdd_vsb_merge``
      - stores merge as the specification allows, and releases are verified,
@@ -152,7 +163,7 @@ load of the machine (the slot proof took 312 s at a load average near 30).
        device flag
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - merge released and overwritten byte released, both step 11
+     - merge released and overwritten byte released, both step 12
      - 121 s, 12 s
    * - ``rdd_vsb_merge`` ``data``
      - every enabled byte of a release holds the last value that a store
@@ -181,14 +192,14 @@ task. The covers are these:
 
 - ``rdd_rcm`` hands out a slot that it has handed out before, so the slot was
   freed and queued again in between. A freed slot joins the back of its
-  bank's prefetch queue, which is why this takes 13 cycles from reset.
+  bank's prefetch queue, which is why this takes 14 cycles from reset.
 - ``rdd_vsb`` releases its ninth store, whose buffer index wraps to the first
   entry again, while a younger store is still buffered behind it. The buffer
   keeps room for six stores in flight, so its occupancy stays low and the
-  ninth release comes only at cycle 28.
+  ninth release comes only at cycle 29.
 - ``rdd_vsb_merge`` releases an entry that took a merge, and one in which a
   later store overwrote a byte of an earlier one. One trace reaches both at
-  step 11: both lanes store to one granule in one cycle, lane 1 merges into
+  step 12: both lanes store to one granule in one cycle, lane 1 merges into
   the entry that lane 0 opens and rewrites one of its bytes, the interval
   closes after lane 1, and the commit and release follow.
 - ``rdd_stg_clean`` holds a read because ``vsb_lookup_hit`` reports a
