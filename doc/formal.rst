@@ -107,7 +107,9 @@ them, which the induction needs. The other harnesses still release everything
 after the first cycle, and their units simply start one cycle after the
 models. Every task was run again for this change, one task at a time with
 ``sby`` at a load average of 25 to 40 rather than through ``make formal``,
-and every task passed. Each cover is now reached one step later than before.
+and every task passed. The data task took 1,200 s there, and a first attempt
+at a load average near 50 hit the 30-minute limit. Each cover is now reached
+one step later than before.
 The cover steps in the table are from that run and the times from the run
 above.
 
