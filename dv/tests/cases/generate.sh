@@ -11,11 +11,19 @@ cflags=(-march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O2
   -ffreestanding -fno-builtin -nostdlib -nostartfiles -I "$here/src"
   -T "$here/src/link.ld" -Wl,--no-warn-rwx-segments)
 
-for prog in copysum sort list lock mmio; do
+for prog in copysum sort list lock mmio reduced; do
   src=$here/src/$prog.c
   [ -f "$src" ] || src=$here/src/$prog.S
+
+  # The reduced builds' program brings its own start, because boot.S writes every entry
+  boot=("$here/src/boot.S")
+  mode=()
+  if [ "$prog" = reduced ]; then
+    boot=()
+    mode=(--reduced)
+  fi
   elf=$build/$prog.elf
-  riscv64-unknown-elf-gcc "${cflags[@]}" -o "$elf" "$here/src/boot.S" "$src"
+  riscv64-unknown-elf-gcc "${cflags[@]}" -o "$elf" "${boot[@]}" "$src"
   riscv64-unknown-elf-objdump -d "$elf" >"$build/$prog.dis"
 
   # RAM as linked, plus a page of device scratch registers; the CLINT is built in
@@ -24,5 +32,5 @@ for prog in copysum sort list lock mmio; do
 
   sym() { riscv64-unknown-elf-nm "$elf" | awk -v s="$1" '$3 == s { print $1 }'; }
   python3 "$here/convert.py" "$build/$prog.spike" "$elf" "$here/$prog" \
-    --start "$(sym _start)" --halt "$(sym _halt)"
+    --start "$(sym _start)" --halt "$(sym _halt)" "${mode[@]}"
 done
