@@ -206,6 +206,7 @@ top_suite() {
 top_suite top dv/top/test.f dv/top/tests.txt
 top_suite reduced dv/top/test_reduced.f dv/top/tests_reduced.txt
 top_suite top3 dv/top/test_triple.f dv/top/tests_triple.txt
+top_suite reduced3 dv/top/test_triple_reduced.f dv/top/tests_triple_reduced.txt
 
 if [ $((pass + fail + known + miss)) = 0 ]; then
   echo "no test ran"

@@ -235,6 +235,13 @@ module rdd_tb_refmodel
   int unsigned full_at_match = 0;
   int unsigned lead_untargeted = 0;
 
+  // Finished restores, store-watermark closes and those of them that count in the cycle a
+  // compare is classified
+  int unsigned restores = 0;
+  int unsigned store_closes = 0;
+  int unsigned store_close_coincidences = 0;
+  bit store_close_now;
+
   // Pauses inside an instruction that met a held-read or idle condition
   int unsigned split_held_pauses = 0;
   int unsigned split_idle_pauses = 0;
@@ -292,6 +299,16 @@ module rdd_tb_refmodel
   int resync_length_first = -1;
   longint last_reexecuted = -1;
   longint unsigned retired_at_halt = 0;
+
+  // A vote event blocks new core requests from its T+2, but the model classifies it one cycle
+  // later, so the core requests new at the fabric port are kept for a cycle
+  longint unsigned vote_block_cycle = NEVER;
+  int unsigned vote_blocks = 0;
+  int unsigned vote_blocks_waiting = 0;
+  bit core_ar_new_q;
+  bit core_aw_new_q;
+  logic [RDD_PADDR_W-1:0] core_ar_addr_q;
+  logic [RDD_PADDR_W-1:0] core_aw_addr_q;
 
   // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
   // of each write's access phase, because each applies at its own lag.
@@ -581,6 +598,9 @@ module rdd_tb_refmodel
     map_ids.delete();
     referenced = '{0, 0};
     stop_cycle = NEVER;
+    vote_block_cycle = NEVER;
+    core_ar_new_q = 0;
+    core_aw_new_q = 0;
     read_queue.delete();
     main_r_waiting = 0;
     ivl_len_writes.delete();
@@ -935,16 +955,20 @@ module rdd_tb_refmodel
     int position;
     int count;
     bit close_here;
+    bit by_store;
     position = RDD_CLOSE_NONE;
+    store_close_now = 0;
     apply_setting(ivl_len_writes, cfg_ivl_len, main_cycle);
     count = valid[1] ? 2 : (valid[0] ? 1 : 0);
     for (int lane = 0; lane < count; lane++) begin
       apply_main(rec[lane], main_cycle);
       close_here = 0;
+      by_store = 0;
       if (rec[lane].flags[RDD_FLAG_BOUNDARY]) begin
         close_here = 1;
       end else if (!rec[lane].flags[RDD_FLAG_CONT]) begin
         close_here = close_due || open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES;
+        by_store = !close_due && open_insns < cfg_ivl_len && open_entries >= RDD_VSB_CLOSE_STORES;
       end else if (open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES) begin
         close_due = 1;
       end
@@ -957,6 +981,8 @@ module rdd_tb_refmodel
       if (close_here) begin
         close_main(0, main_cycle + 1);
         position = (lane == 0) ? RDD_CLOSE_L0 : RDD_CLOSE_L1;
+        store_close_now = by_store;
+        if (by_store) store_closes++;
       end
     end
     return position;
@@ -1102,6 +1128,14 @@ module rdd_tb_refmodel
     return vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL;
   endfunction
 
+  // New core requests are blocked from T+2 of every classified vote event. A head read that
+  // no store holds in T+2 shows that the block was needed.
+  function automatic void note_vote_block(longint unsigned when);
+    vote_block_cycle = when;
+    vote_blocks++;
+    if (head_read(when) >= 0 && !read_held(when)) vote_blocks_waiting++;
+  endfunction
+
   // The mask holds for events classified from S to the main core's resume
   function automatic int mask_at(longint unsigned when);
     if (masked == NO_CORE || when < resync_start || when > mask_until) return NO_CORE;
@@ -1212,6 +1246,7 @@ module rdd_tb_refmodel
       return;
     end
     core = (outcome == RDD_VOTE_SPLIT) ? 3 : named;
+    note_vote_block(when);
     if (uncorr_state) begin
       mismatches++;
       return;
@@ -1610,6 +1645,7 @@ module rdd_tb_refmodel
              ));
       last_restore_insns = ivl[actual].insns;
       last_restore_boundary = ivl[actual].boundary;
+      restores++;
       if (core_in[MAIN].resume_excl) excl_resumes++;
       if (core_in[MAIN].resume_excl !== (replay_log.size() > 0 && replay_log[0].kind == RDD_RPL_EXCL))
         fail($sformatf(
@@ -2319,7 +2355,11 @@ module rdd_tb_refmodel
 
       // Coverage of a close that counts in the cycle a signature mismatch is classified
       if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)
+      begin
         close_coincidences++;
+        if (store_close_now && (position == RDD_CLOSE_L0 || position == RDD_CLOSE_L1))
+          store_close_coincidences++;
+      end
 
 `ifdef RDD_TRIPLE
       // Checker records of this cycle close at the position of main cycle c-2, the third
@@ -2605,6 +2645,22 @@ module rdd_tb_refmodel
           ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) ||
            (stopped() && (fab_awid != RDD_FAB_ID_STORE || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
+`ifdef RDD_TRIPLE
+      // Core requests first presented in the classification cycle of a vote event
+      if (vote_block_cycle == cycle - 1) begin
+        if (core_ar_new_q)
+          fail($sformatf("new core read to 0x%0h presented in cycle %0d, T+2 of a vote event",
+                         core_ar_addr_q, cycle - 1));
+        if (core_aw_new_q)
+          fail($sformatf("new core write to 0x%0h presented in cycle %0d, T+2 of a vote event",
+                         core_aw_addr_q, cycle - 1));
+      end
+      core_ar_new_q = fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready);
+      core_ar_addr_q = fab_araddr;
+      core_aw_new_q = fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
+          !fab_awid[RDD_FAB_ID_W-1];
+      core_aw_addr_q = fab_awaddr;
+`endif
       prev_fab_arvalid = fab_arvalid;
       prev_fab_arready = fab_arready;
       prev_fab_awvalid = fab_awvalid;
@@ -2703,5 +2759,9 @@ module rdd_tb_refmodel
         fail($sformatf("%0d buffered stores never released or acknowledged", unacked_stores()));
     end
     if (irq_delay_ok == 0) fail("interrupt lines reach the main core with no fixed delay");
+`ifdef RDD_TRIPLE
+    $display("model: %0d vote events blocked core requests from T+2, %0d with a free head read",
+             vote_blocks, vote_blocks_waiting);
+`endif
   endfunction
 endmodule

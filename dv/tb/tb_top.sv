@@ -2993,6 +2993,229 @@ module tb_top;
     expect_counts(0, 1);
     expect_releases();
   endtask
+
+  // Checker outvoted so that T+2 of each vote falls in the head cycle of a compared read of the
+  // main core (A+4, with A its third core handshake) or one or two cycles later, before the
+  // read has left. Only the vote then keeps the read from the fabric port.
+  task automatic test_outvote_at_head();
+    longint unsigned handshake;
+    int unsigned count;
+    int unsigned done;
+    if (!$value$plusargs("count=%d", count)) count = 6;
+    start();
+    wait_until_recoverable();
+    done = 0;
+    while (done < count && !(&core_done) && !u_model.uncorr_state) begin
+      handshake = 0;
+      while (handshake == 0 && !(&core_done)) begin
+        @(negedge clk);
+        if (model_out[MAIN].arvalid && core_in[MAIN].arready && model_out[MAIN].arcache[1] &&
+            !core_in[MAIN].halt)
+          handshake = cycle;
+      end
+      if (handshake == 0) break;
+
+      // The checker's acknowledge of main cycle handshake + 4 + k is voted in T, where
+      // T+2 = A+4+k
+      while (cycle < handshake + 4 + done % 3) @(negedge clk);
+      flip_group(CHK, RDD_GRP_ACK, 1);
+      @(negedge clk);
+      clear_flips(CHK);
+      done++;
+      wait_recovered(done);
+      wait_cycles(100);
+    end
+    if (done == 0) begin
+      fail("the main core issued no read after the first target");
+      return;
+    end
+    wait_program_end();
+    check_final();
+    $display("%s: %0d outvotes, %0d with a free head read in T+2", test_name, done,
+             u_model.vote_blocks_waiting);
+    if (u_model.vote_blocks_waiting == 0)
+      missed("no outvote met a head read that only the vote could hold");
+    expect_counts(0, done);
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // Every restore is compared with the commit log as it resumes, whatever the test, so a run
+  // with several recoveries checks each one. A resynchronization must also restore exactly
+  // the main core's retired count, which retired_count still holds in the resume cycle.
+  int unsigned restores_checked = 0;
+
+  always @(negedge clk)
+    if (u_model.restores != restores_checked) begin
+      restores_checked = u_model.restores;
+      check_restore_against_log();
+      if (u_model.resync && !u_model.resync_rolled &&
+          u_model.last_restore_insns != retired_count[MAIN])
+        fail($sformatf("resynchronization restored instruction %0d, the main core retired %0d",
+                       u_model.last_restore_insns, retired_count[MAIN]));
+    end
+
+  // Reduced triple build
+  function automatic bit special_record(int i);
+    return log_flags[i][RDD_FLAG_DEVICE] || log_flags[i][RDD_FLAG_ATOMIC] ||
+        log_flags[i][RDD_FLAG_EXCL];
+  endfunction
+
+  // PCs of the boundary records of fences that a run of store-watermark stores follows
+  function automatic void group_boundaries(ref logic [RDD_XLEN-1:0] pcs[$]);
+    int stores;
+    for (int i = 0; i + 1 < log_pc.size(); i++) begin
+      if (!log_flags[i][RDD_FLAG_BOUNDARY] || !log_flags[i+1][RDD_FLAG_FENCE]) continue;
+      stores = 0;
+      for (int k = i + 2; k < log_pc.size() && k < i + 2 + RDD_VSB_CLOSE_STORES; k++)
+      if (log_store[k] && !special_record(k) && !log_flags[k][RDD_FLAG_BOUNDARY]) stores++;
+      if (stores == RDD_VSB_CLOSE_STORES) pcs.push_back(log_pc[i]);
+    end
+  endfunction
+
+  // Checker boundary records chosen by PC get a flipped PC bit, which reaches only the
+  // checker's accumulator, so the interval that the record closes is outvoted
+  logic [RDD_XLEN-1:0] boundary_flips[$];
+  int unsigned boundary_flips_done = 0;
+
+  always @(negedge clk) begin
+    logic [1:0] lanes;
+    int found;
+    lanes = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      found = -1;
+      if (model_out[CHK].ret_valid[lane] && core_in[CHK].ret_ready &&
+          model_out[CHK].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
+        foreach (boundary_flips[i])
+        if (found < 0 && boundary_flips[i] == model_out[CHK].ret_pc[lane*RDD_XLEN+:RDD_XLEN])
+          found = i;
+      if (found >= 0) begin
+        lanes[lane] = 1;
+        boundary_flips.delete(found);
+        boundary_flips_done++;
+      end
+    end
+    flip[CHK].ret_pc = {{RDD_XLEN{lanes[1]}} & 64'h4, {RDD_XLEN{lanes[0]}} & 64'h4};
+  end
+
+  // A clean run that went through short-pool drops and store-watermark closes
+  task automatic test_reduced_program();
+    test_program();
+    $display("%s: %0d store-watermark closes, %0d short-pool drops", test_name,
+             u_model.store_closes, u_model.short_drops);
+    if (u_model.store_closes == 0) missed("no store-watermark close");
+    if (u_model.short_drops == 0) missed("no checkpoint dropped by a short pool");
+  endtask
+
+  // The block reset while the program runs. The core counters are sampled every cycle and
+  // latched when the reset falls, because the reset clears them.
+  bit running_main_done;
+  longint unsigned running_main_retired;
+  bit reset_main_done;
+  longint unsigned reset_main_retired;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      running_main_done <= core_done[MAIN];
+      running_main_retired <= retired_count[MAIN];
+    end
+
+  always @(negedge rst_n) begin
+    reset_main_done = running_main_done;
+    reset_main_retired = running_main_retired;
+  end
+
+  task automatic test_reset_traffic();
+    test_reset();
+    $display("%s: reset after %0d of %0d instructions", test_name, reset_main_retired,
+             log_instructions());
+    if (reset_main_done || reset_main_retired == 0)
+      missed("the block was not reset while the program ran");
+  endtask
+
+  // Outvotes of the checker from chosen points. The interval compared in the classification
+  // cycle of each one is kept, and the run must end on Spike's state with one
+  // resynchronization for each point.
+  int unsigned outvotes_dropped;
+
+  task automatic run_outvotes(int unsigned planned);
+    int unsigned seen;
+    seen = 0;
+    outvotes_dropped = 0;
+    while (!(&core_done) && !u_model.uncorr_state && cycle < timeout_cycles) begin
+      @(negedge clk);
+      if (u_model.resyncs == seen) continue;
+      seen = u_model.resyncs;
+      foreach (u_model.ivl[id])
+      if (u_model.ivl[id].result_cycle == u_model.resync_start - 1 &&
+          u_model.ivl[id].result == 1 && u_model.ivl[id].drop_kind == u_model.DROP_SHORT) begin
+        $display("%s: interval %0d, dropped in cycle %0d, outvoted in cycle %0d", test_name, id,
+                 u_model.ivl[id].drop_cycle, u_model.resync_start - 1);
+        outvotes_dropped++;
+      end
+    end
+    wait_program_end();
+    check_final();
+    $display("%s: %0d outvotes planned, %0d resynchronizations, %0d restores compared", test_name,
+             planned, u_model.resyncs, restores_checked);
+    $display("%s: %0d short-pool drops, %0d store-watermark closes, %0d in the cycle of an outvote",
+             test_name, u_model.short_drops, u_model.store_closes,
+             u_model.store_close_coincidences);
+    expect_counts(0, planned);
+    expect_first(RDD_CLS_RECOVERED, RDD_SRC_SIG, CHK);
+    expect_releases();
+  endtask
+
+  // Checker outvoted on the interval that the boundary record of a fence closes, with a group
+  // of four stores after the fence (+count groups, every +spacing-th from the third). The
+  // store-watermark close after the group counts in the cycle of the outvote when the fourth
+  // store retires on the main port four cycles after the boundary record.
+  task automatic test_outvote_at_watermark();
+    logic [RDD_XLEN-1:0] pcs[$];
+    int unsigned count;
+    int unsigned spacing;
+    int unsigned planned;
+    if (!$value$plusargs("count=%d", count)) count = 12;
+    if (!$value$plusargs("spacing=%d", spacing) || spacing == 0) spacing = 3;
+    group_boundaries(pcs);
+    planned = 0;
+    for (int g = 2; g < pcs.size() && planned < count; g += spacing) begin
+      boundary_flips.push_back(pcs[g]);
+      planned++;
+    end
+    if (planned == 0) begin
+      fail("the program has no fence before a group of store-watermark stores");
+      return;
+    end
+    start();
+    run_outvotes(planned);
+    if (boundary_flips_done != planned)
+      fail($sformatf("%0d of %0d chosen boundary records retired on the checker port",
+                     boundary_flips_done, planned));
+    if (u_model.store_close_coincidences == 0)
+      missed("no store-watermark close counted in the cycle of an outvote");
+  endtask
+
+  // Checker outvoted on the values of instructions +at, +at plus +spacing and so on (+count).
+  // A short pool drops many checkpoints here, so some outvoted interval has lost its own, its
+  // match moves no target, and the resynchronization close alone must give the restore.
+  task automatic test_dropped_resync();
+    longint unsigned at;
+    int unsigned count;
+    int unsigned spacing;
+    int unsigned planned;
+    if (!$value$plusargs("at=%d", at)) at = 300;
+    if (!$value$plusargs("count=%d", count)) count = 24;
+    if (!$value$plusargs("spacing=%d", spacing) || spacing == 0) spacing = 150;
+    planned = 0;
+    for (int i = 0; i < count && at + i * spacing < log_instructions(); i++) begin
+      corrupt_at[CHK].push_back(at + i * spacing);
+      planned++;
+    end
+    start();
+    run_outvotes(planned);
+    if (outvotes_dropped == 0) missed("no outvoted interval had lost its checkpoint");
+  endtask
 `endif
 
   initial begin
@@ -3066,6 +3289,11 @@ module tb_top;
       "outvote_after_device": test_outvote_after_device();
       "outvote_at_close": test_outvote_at_close();
       "outvote_write_error": test_outvote_write_error();
+      "outvote_at_head": test_outvote_at_head();
+      "reduced_program": test_reduced_program();
+      "reset_traffic": test_reset_traffic();
+      "outvote_at_watermark": test_outvote_at_watermark();
+      "dropped_resync": test_dropped_resync();
 `endif
       default: fail($sformatf("unknown test kind %s", kind));
     endcase
