@@ -953,9 +953,26 @@ ones are after-effects, and differences after the halt wait are
 uncorrectable. At the resume the model checks that the restore equals the
 checkpoint of the resynchronization close, so that no retired instruction
 runs again, and that the length, from S to the resume less the wait beyond
-S+6, is 62 cycles. Fabric requests are queued from the main core's handshakes
-in the third core's cycle, so a request at the fabric before its vote fails,
-and none may start from S to the resume.
+S+6, is 62 cycles.
+
+Every restore is also compared with Spike's state at the restored
+instruction count in the cycle after its resume, by one process of the
+testbench that serves every triple test. A run with several rollbacks or
+resynchronizations (``outvote_at_close``, ``resync_selftest`` and the
+``reduced3`` lines below) therefore checks each one, not only the last. For a
+resynchronization that did not become a rollback, the restored count must
+also equal the main core's retired count, which the testbench takes from its
+own count of main records at the port.
+
+Fabric requests are queued from the main core's handshakes in the third
+core's cycle, so a request at the fabric before its vote fails. Every
+classified vote event blocks new core requests from its T+2. The model
+classifies an event one cycle after its T+2, so it keeps the core read and
+the core write first presented at the fabric port in each cycle and fails the
+run when one of them was presented in the T+2 of a vote event. From T+3 the
+rollback or resynchronization keeps the port blocked up to the resume. Each
+triple run prints how many vote events it had and in how many of them a
+compared read was old enough to be the head at T+2.
 
 .. list-table:: Triple-build tests (``top3``)
    :header-rows: 1
@@ -1003,6 +1020,14 @@ and none may start from S to the resume.
    * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
      - outvotes in the interval after a device read, just before fences so
        a close meets the outvote, and beside a write error
+   * - ``outvote_at_head``
+     - six outvotes of the checker on its acknowledge, placed so that their
+       T+2 falls in turn on the head cycle A+4 of a compared read of the
+       main core (A its third core handshake) and one and two cycles later.
+       The case is a head read that no store holds in T+2, so only the vote
+       keeps it from the fabric port (a miss when no outvote meets one). It
+       fails on this tree: with T+2 at A+5 the design presents the read in
+       T+2 (``dv/known_failures.txt``)
    * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
@@ -1091,10 +1116,6 @@ S+62. ``resync_restore`` passed with the model's rule for released stores
 already queued at an uncorrectable classification. The whole ``make test``
 was not run on the triple RTL.
 
-The store-watermark close in the cycle of an outvote has no triple
-test, for the reason the dual build gives under Limits, and the reduced triple
-build has no suite.
-
 In ``resync_selftest`` every interval is 32 instructions long, so the
 testbench knows the closing instruction of the next interval from the
 model's newest close. It flips the checker's value of the instruction before
@@ -1107,6 +1128,65 @@ resynchronization close is compared in S+6 but never before the outvote
 itself. The test reports a miss when the halt wait ends after S+5, and it
 checks ``main_resume`` against the later of S+6 and the end of that wait.
 
+Reduced triple build
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_triple_reduced.f`` builds the testbench on
+``rtl/triple_reduced.f``, and ``dv/run_tests.sh`` runs
+``dv/top/tests_triple_reduced.txt`` as the ``reduced3`` suite. The reduced
+builds keep only x1 to x7 and the PC, so the committed programs cannot run
+there. Every ``reduced3`` line plays ``reduced`` instead, a program of the
+committed set that writes x1 to x7 only (``dv/tests/cases``). The restores and
+the final registers and memory are therefore checked against Spike as in the
+full build, and every rule of the model runs as in ``top3``.
+
+The reduced sizes reach two cases that the full triple build cannot. A
+store-watermark close needs only four buffer entries, so it can count in the
+cycle in which the interval before it is outvoted, and ``RESERVE`` 1 makes the
+pool short in every cycle, so most checkpoints are dropped before their
+compare. Retirement ready also falls often in the reduced builds, and the stall
+closes that follow cut most intervals to a few records (2,132 of the 2,280
+closes of ``reduced3/program``), so length closes hardly occur. The program therefore ends with 48
+groups, each a fence, four stores to four granules and 32 instructions that
+write no register. The fence's boundary record closes the interval before the
+group at a known point.
+
+.. list-table:: Reduced triple tests (``reduced3``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it checks
+   * - ``program``
+     - clean run: Spike's final registers and memory, no recovery,
+       ``CNT_RESYNC`` zero, and at least one store-watermark close and one
+       short-pool drop (each checked against the design by the close check
+       and ``CNT_VICTIM``)
+   * - ``reset``
+     - the block reset alone while the program runs (a miss unless the main
+       core had retired some but not all of it), every ready low and halt
+       high in reset, a transfer on every port in the first cycle after it,
+       and the rerun ending on Spike's state
+   * - ``watermark_at_outvote``
+     - the checker outvoted on the interval that a group's boundary record
+       closes, for 12 groups, by flipping a PC bit of that checker record.
+       The case is the store-watermark close after the group counting in the
+       classification cycle of the outvote, which needs the fourth store on
+       the main port four cycles after the boundary record. ``RESERVE`` is 0
+       here, so no drop moves the timing
+   * - ``dropped_resync``
+     - the checker outvoted on 24 instructions spread over the program, with
+       ``RESERVE`` 1. The case is an outvoted interval whose checkpoint a short
+       pool dropped before its compare, so its match moves no target and the
+       resynchronization close alone gives the restore
+
+Both outvote tests expect one resynchronization per outvote and no rollback,
+check each restore against Spike and against the main core's retired count,
+and read ``CNT_ROLLBACK``, ``CNT_RESYNC`` and the first record. The cases
+depend on the retire rates that the seed draws, so they are tuned like the
+``reduced`` streams. With the committed seeds ``watermark_at_outvote`` reaches
+its case twice in 12 outvotes and ``dropped_resync`` four times in 24.
+
 Limits
 ------
 
@@ -1117,7 +1197,8 @@ never reaches its watermark before the halt. ``close_at_mismatch`` covers the
 same collision with a boundary close instead. The reduced build (4-entry
 watermark) runs the watermark case recovered in
 ``reduced/watermark_at_mismatch`` and without a target in
-``reduced/watermark_no_target``. Likewise the
+``reduced/watermark_no_target``, and the reduced triple build runs it with an
+outvote in ``reduced3/watermark_at_outvote``. Likewise the
 target and live maps together pin at most 96 slots of a group, and a pending
 checkpoint lives only until its compare two cycles after its close, so the
 full build drops a checkpoint only behind a mismatch. ``merged`` fails when no

@@ -72,7 +72,7 @@ with the rtl-flow machine image.
 
 | command | what it does |
 |---|---|
-| `make test` | builds and runs every unit test and the top-level tests of the full, reduced and triple builds (`top/`, `reduced/`, `top3/`), prints `N passed, N failed` |
+| `make test` | builds and runs every unit test and the top-level tests of the full, reduced, triple and reduced triple builds (`top/`, `reduced/`, `top3/`, `reduced3/`), prints `N passed, N failed` |
 | `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, dual and triple-core |
 | `make elab` | Yosys reads the whole design, dual and triple-core, and checks for latches, loops and undriven or multiply driven nets |
@@ -272,13 +272,17 @@ nor the simulator.
   under `make coverage` with the rest), no mutant rows drawn on its logic, no
   `make synth` of the triple build and no layout of its units. It has no
   release number.
-- The `top3` suite checks fabric requests as blocked from the
-  resynchronization start, one cycle later than the interface's T+2.
-  `outvote_at_close` and `resync_selftest` compare the restored state with
-  Spike only after the last recovery and at the end. The store-watermark
-  close in the cycle of an outvote is not reached, for the same reason as in
-  the dual build (a full-build interval does not reach 32 buffered stores
-  before the halt), and there is no suite for the reduced triple build.
+- A vote event must block new core requests at the fabric port from its T+2
+  (interface, Triple build, Output vote). `top3/outvote_at_head` places
+  outvotes around the head cycle of a compared read, and the design presents
+  a read on `fab_arvalid` in T+2 when the read became the head in T+1. The
+  test is a listed known failure.
+- The store-watermark close in the cycle of an outvote cannot happen in the
+  full triple build, for the same reason as in the dual build (a full-build
+  interval does not reach 32 buffered stores before the halt). It runs in the
+  reduced triple build (`reduced3/watermark_at_outvote`), whose cases, like
+  those of `reduced/`, are reached with the committed seeds but not with
+  every seed.
 - A mismatch of the dual build whose classification cycle is the start cycle
   of a requested self-test, before its first injection, is not classified,
   recorded or graded. The triple build classifies such a vote and starts the
