@@ -971,8 +971,9 @@ classifies an event one cycle after its T+2, so it keeps the core read and
 the core write first presented at the fabric port in each cycle and fails the
 run when one of them was presented in the T+2 of a vote event. From T+3 the
 rollback or resynchronization keeps the port blocked up to the resume. Each
-triple run prints how many vote events it had and in how many of them a
-compared read was old enough to be the head at T+2.
+triple run prints how many vote events it had and in how many of them a head
+read that no store held was kept back in T+2, which only ``outvote_at_head``
+arranges on purpose.
 
 .. list-table:: Triple-build tests (``top3``)
    :header-rows: 1
@@ -1144,12 +1145,12 @@ The reduced sizes reach two cases that the full triple build cannot. A
 store-watermark close needs only four buffer entries, so it can count in the
 cycle in which the interval before it is outvoted, and ``RESERVE`` 1 makes the
 pool short in every cycle, so most checkpoints are dropped before their
-compare. Retirement ready also falls often in the reduced builds, and the stall
-closes that follow cut most intervals to a few records (2,132 of the 2,280
-closes of ``reduced3/program``), so length closes hardly occur. The program therefore ends with 48
-groups, each a fence, four stores to four granules and 32 instructions that
-write no register. The fence's boundary record closes the interval before the
-group at a known point.
+compare. Retirement ready also falls often in the reduced builds, and the
+stall closes that follow cut most intervals to a few records (2,132 of the
+2,280 closes of ``reduced3/program``), so length closes hardly occur. The
+program therefore ends with 48 groups, each a fence, four stores to four
+granules and 32 instructions that write no register. The fence's boundary
+record closes the interval before the group at a known point.
 
 .. list-table:: Reduced triple tests (``reduced3``)
    :header-rows: 1
@@ -1185,7 +1186,26 @@ check each restore against Spike and against the main core's retired count,
 and read ``CNT_ROLLBACK``, ``CNT_RESYNC`` and the first record. The cases
 depend on the retire rates that the seed draws, so they are tuned like the
 ``reduced`` streams. With the committed seeds ``watermark_at_outvote`` reaches
-its case twice in 12 outvotes and ``dropped_resync`` four times in 24.
+its case twice in 12 outvotes and ``dropped_resync`` seven times in 24.
+
+Both suites ran with ``RDD_JOBS=2 dv/run_tests.sh build/final
+'(top3|reduced3)/.*'`` on commit cdcbf88, whose RTL is that of 00e08e5, with
+local copies of two bound checkers that are not part of the project. On that
+RTL every triple test stops at the first clock edge on
+``a_reset_third_readies`` in ``dv/checkers/rdd_stg_chk.sv``, because the
+third core's readies are not all low at the first edge after the power-up
+reset, and past that edge on ``a_main_out_t2`` in
+``dv/checkers/rdd_cmp_chk.sv``, whose model of the compare leaves reset one
+cycle before the unit does. The first copy skips only the first edge of the
+simulation, so the first edge of a reset in mid-traffic is still checked, and
+the second follows the unit's reset one cycle late. With them 48 ``top3``
+tests passed, ``vote_main_resp`` and ``outvote_at_head`` failed as listed, and
+the four ``reduced3`` tests passed. No run had stagger slip on either trailing
+core. ``resync_length`` was 62 in 44 full-build runs and 18 in 36
+reduced-build runs, and ``rollback_length`` was 56 in 12 runs. Of the 67 vote
+events in ``top3``, three kept back a head read that no store held, by the
+vote alone. ``make test`` was not run as a whole, and neither were the dual
+builds' suites, which share the model and testbench.
 
 Limits
 ------
