@@ -14,12 +14,15 @@
 //   irq_changes  changes seen on the irq lines
 //   icache_misses      instruction cache misses
 //   wrong_path_fills   lines filled by the wrong path of a corrupted record
-//   outputs_corrupted  set by the testbench when it flips this core's response readies, so
-//                      a wrong response (data, RLAST or an unasked beat) is counted instead
-//                      of failed until the next restore
 //   tolerated_responses
-//                      responses counted that way
-// The model never prints TEST PASSED or TEST FAILED.
+//                      wrong responses counted instead of failed in the window opened by
+//                      responses_change (below)
+// The model never prints TEST PASSED or TEST FAILED. The testbench calls responses_change(lag)
+// in the cycle in which it flips the main core's response readies. The block pops the response
+// FIFOs of every core with those readies, so from that core's lag on each core may take a
+// response stream other than the one its requests asked for, up to its next resume with
+// restore writes. Wrong data, IDs, RLAST, unasked beats and early answers are then counted in
+// tolerated_responses instead of failed.
 //
 // Plusargs: +trace=FILE (final registers from FILE with .trace replaced by .regs, or
 // +regs=FILE), +seed=N, +corrupt=main|chk, +corrupt_at=N[,N...],
@@ -286,11 +289,14 @@ module rdd_tb_core #(
   longint unsigned busy_cycles;
   int irq_changes;
   logic [RDD_IRQ_W-1:0] irq_q;
-  bit outputs_corrupted;
+  bit responses_changed;
+  int changes_due;
   int tolerated_responses;
 
   core_state_t state;
   int delay;
+  bit halt_waiting;
+  int halt_waited;
   bit excl_forced;
   int store_quiet;
 
@@ -397,14 +403,19 @@ module rdd_tb_core #(
     $error("rdd_tb_core(%s): %s", NAME, what);
   endfunction
 
-  // A core whose own readies were flipped takes a different response stream until its restore
+  // Changed stream from the clock edge that ends main cycle t+1+lag, where t is the cycle of
+  // the call. The edge ending t still takes the beat that was valid before the flip.
+  function automatic void responses_change(int lag);
+    changes_due = lag + 2;
+  endfunction
+
   function automatic void wrong_response(string what);
-    if (!outputs_corrupted) begin
+    if (!responses_changed) begin
       fail(what);
       return;
     end
     tolerated_responses++;
-    $display("rdd_tb_core(%s): after its corrupted output, %s", NAME, what);
+    $display("rdd_tb_core(%s): in a changed response stream, %s", NAME, what);
   endfunction
 
   function automatic logic [63:0] next_random();
@@ -963,7 +974,7 @@ module rdd_tb_core #(
 
   task automatic fill_take_r();
     logic [63:0] word = 64'(rdata >> (64 * int'(fill_addr[3])));
-    if (rid != ID_FILL) fail($sformatf("line fill answered with ID %0d", rid));
+    if (rid != ID_FILL) wrong_response($sformatf("line fill answered with ID %0d", rid));
     if (fill_beat == int'(fill_addr[5:4]) && word !== fill_data)
       wrong_response($sformatf(
            "line fill read %h at %h, the store before it wrote %h", word, fill_addr, fill_data));
@@ -975,7 +986,7 @@ module rdd_tb_core #(
   task automatic probe_take_r();
     int key = probe_key(synthetic_done);
     logic [63:0] raw = 64'(rdata);
-    if (rid != ID_FILL) fail($sformatf("probe fill answered with ID %0d", rid));
+    if (rid != ID_FILL) wrong_response($sformatf("probe fill answered with ID %0d", rid));
     if (probe_beat == 0 && (!probe_data.exists(key) || raw !== probe_data[key]))
       wrong_response($sformatf(
            "probe load %0d read %h, its store wrote %h",
@@ -1001,10 +1012,13 @@ module rdd_tb_core #(
     stall_cycles = 0;
     busy_cycles = 0;
     irq_changes = 0;
-    outputs_corrupted = 0;
+    responses_changed = 0;
+    changes_due = 0;
     tolerated_responses = 0;
     irq_q = '0;
     delay = 0;
+    halt_waiting = 0;
+    halt_waited = 0;
     excl_forced = 0;
     store_quiet = DRAIN_LAG;
     acc_state = ACC_IDLE;
@@ -1138,7 +1152,7 @@ module rdd_tb_core #(
     rec = trace[acc_index];
     offset = int'(rec.acc_addr[3:0]);
     if (rec.acc == ACC_LOAD) begin
-      if (rid != ID_FILL) fail($sformatf("line fill answered with ID %0d", rid));
+      if (rid != ID_FILL) wrong_response($sformatf("line fill answered with ID %0d", rid));
       if (acc_beat == int'(rec.acc_addr[5:4])) begin
         raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
         if (raw !== rec.acc_raw)
@@ -1174,12 +1188,15 @@ module rdd_tb_core #(
           wrong_response($sformatf(
                "exclusive load at %h read %h, trace has %h", rec.acc_addr, raw, rec.acc_raw));
       end
-      default: fail($sformatf("R beat for a store-only access at %h", rec.acc_addr));
+      default: begin
+        wrong_response($sformatf("R beat for a store-only access at %h", rec.acc_addr));
+        return;
+      end
     endcase
     acc_got_r = 1;
     if (rec.acc != ACC_AMO || acc_got_b) acc_state = ACC_DONE;
     if (acc_state == ACC_DONE && (arvalid || awvalid || wvalid))
-      fail($sformatf("response at %h before its request was accepted", rec.acc_addr));
+      wrong_response($sformatf("response at %h before its request was accepted", rec.acc_addr));
   endtask
 
   task automatic take_b();
@@ -1394,11 +1411,15 @@ module rdd_tb_core #(
     offer_corrupt = corrupts;
   endtask
 
-  task automatic start_halt();
+  // A halt that came before the restore_ack of the last resume has already waited, and the
+  // acknowledge must still come within RDD_HALT_ACK_MAX cycles of it
+  task automatic start_halt(int waited = 0);
+    int limit = RDD_HALT_ACK_MAX - 2 - waited;
     state = HALTED;
     fetch_wait = 0;
     if (wrong_path) fill_wrong_path();
-    delay = 1 + int'(draw[3][7:0]) % halt_delay_max;
+    if (limit > halt_delay_max) limit = halt_delay_max;
+    delay = 1 + int'(draw[3][7:0]) % limit;
     restore_seen = 0;
     acc_state = ACC_IDLE;
     acc_index = -1;
@@ -1421,7 +1442,8 @@ module rdd_tb_core #(
              "resume without restore at %h, but the last retired PC is %h", resume_pc, last_pc));
     end else begin
       rollbacks++;
-      outputs_corrupted = 0;
+      responses_changed = 0;
+      changes_due = 0;
       done <= 0;
       if (restored[RDD_PC_ENTRY] !== resume_pc)
         fail($sformatf("restored PC %h differs from resume_pc %h", restored[RDD_PC_ENTRY], resume_pc
@@ -1461,6 +1483,8 @@ module rdd_tb_core #(
     end else begin
       // Random words, drawn from the cycle the core leaves its reset halt
       if (state != BOOT || !halt) foreach (draw[i]) draw[i] = next_random();
+
+      if (changes_due > 0 && --changes_due == 0) responses_changed = 1;
 
       // Retirement of the cycle that ends now
       for (int lane = 0; lane < 2; lane++) if (ret_valid[lane]) retire_lane(lane);
@@ -1529,11 +1553,18 @@ module rdd_tb_core #(
             if (delay == 0) halt_ack <= 1;
           end
         end
+        // The restore_ack of a resume is owed even when the next halt comes first
         RESUMING: begin
-          if (halt) start_halt();
-          else if (--delay == 0) begin
+          if (halt && !halt_waiting) begin
+            halt_waiting = 1;
+            halt_waited  = 0;
+          end
+          if (halt_waiting) halt_waited++;
+          if (--delay == 0) begin
             restore_ack <= 1;
-            state = RUN;
+            if (halt_waiting) start_halt(halt_waited);
+            else state = RUN;
+            halt_waiting = 0;
           end
         end
         default: state = BOOT;

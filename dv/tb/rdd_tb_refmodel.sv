@@ -224,6 +224,7 @@ module rdd_tb_refmodel
   int unsigned replay_answers = 0;
   int unsigned empty_closes = 0;
   int unsigned selftests = 0;
+  int unsigned restores = 0;
   int unsigned close_coincidences = 0;
   int unsigned dropped = 0;
   int unsigned short_drops = 0;
@@ -412,6 +413,14 @@ module rdd_tb_refmodel
   bit [RDD_ENTRIES-1:0] restored_mask;
   int dc_inv_count;
   bit selftest_requested;
+
+  // Start cycle L of a requested self-test, found after the halt that the test raised
+  bit st_halted;
+  longint unsigned st_halt_cycle;
+  longint unsigned st_start;
+  int unsigned st_start_events = 0;
+  int unsigned st_window_events = 0;
+
   bit boot_done;
   longint unsigned esc_window_start;
   int unsigned esc_window_count;
@@ -558,6 +567,8 @@ module rdd_tb_refmodel
     chk_halt_q = 1;
     third_halt_q = 1;
     selftest_requested = 0;
+    st_halted = 0;
+    st_start = NEVER;
     boot_done = 0;
     esc_window_open = 0;
     idle_run = 0;
@@ -962,6 +973,32 @@ module rdd_tb_refmodel
     return position;
   endfunction
 
+  // A requested self-test starts in L, the later of A+3 and C+2. A is the cycle in which the
+  // last core's halt_ack is first high after the test's halt, C the compare of the last interval
+  // pending at that halt.
+  function automatic void find_selftest_start();
+    longint unsigned last;
+    if (!st_halted || st_start != NEVER || !main_ack_seen || !chk_ack_seen) return;
+    last = (main_ack_cycle > chk_ack_cycle) ? main_ack_cycle : chk_ack_cycle;
+`ifdef RDD_TRIPLE
+    if (!third_ack_seen) return;
+    if (third_ack_cycle > last) last = third_ack_cycle;
+`endif
+    st_start = last + 3;
+    foreach (ivl[id])
+    if (ivl[id].count_cycle < st_halt_cycle && ivl[id].result_cycle >= st_halt_cycle &&
+        ivl[id].result_cycle + 2 > st_start)
+      st_start = ivl[id].result_cycle + 2;
+    if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
+  endfunction
+
+  // From L+1 until the test ends no difference is classified, recorded or counted
+  function automatic bit in_selftest(longint unsigned when);
+    if (!st_halted || st_start == NEVER || when <= st_start) return 0;
+    st_window_events++;
+    return 1;
+  endfunction
+
   // Last cycle of the after-effect window: the checker's acknowledge seen, and the main
   // core's seen two cycles before that
   function automatic longint unsigned halt_wait_end();
@@ -1050,21 +1087,30 @@ module rdd_tb_refmodel
     last_rollback_target = target_id;
     last_rollback_valid = 1;
     rollbacks++;
-    expect_halt = 1;
+
+    // Cores already halted for a requested self-test see no new halt edge and keep their
+    // acknowledges, and the self-test starts again after the resume
+    expect_halt = !core_in[MAIN].halt;
     expect_halt_cycle = when + 2;
     stop_cycle = when + 1;
+    st_halted = 0;
+    st_start = NEVER;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
       expect_rise_cycle[0] = when + 1;
     end
-    main_ack_seen = 0;
-    chk_ack_seen  = 0;
+    if (expect_halt) begin
+      main_ack_seen = 0;
+      chk_ack_seen  = 0;
+`ifdef RDD_TRIPLE
+      third_ack_seen = 0;
+`endif
+    end
     restore_count = 0;
     restored_mask = '0;
     dc_inv_count  = 0;
 `ifdef RDD_TRIPLE
-    third_ack_seen = 0;
     if (core == MAIN) outvotes[MAIN]++;
 `endif
   endfunction
@@ -1129,6 +1175,8 @@ module rdd_tb_refmodel
     expect_halt = !core_in[MAIN].halt;
     expect_halt_cycle = when + 2;
     stop_cycle = when + 1;
+    st_halted = 0;
+    st_start = NEVER;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1280,6 +1328,9 @@ module rdd_tb_refmodel
 
   function automatic void declare_uncorr(longint unsigned when);
     uncorr_state = 1;
+    selftest_requested = 0;
+    st_halted = 0;
+    st_start = NEVER;
     uncorr_cycle = when + 1;
     uncorr_events++;
     discarding = 1;
@@ -1393,6 +1444,8 @@ module rdd_tb_refmodel
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
+      if (in_selftest(item.when)) continue;
+      if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
       any_output = 1;
       main_chk |= item.main_chk;
@@ -1469,6 +1522,8 @@ module rdd_tb_refmodel
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
+      if (in_selftest(item.when)) continue;
+      if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
       classify(item.when, 1, item.source);
     end
@@ -1617,6 +1672,7 @@ module rdd_tb_refmodel
              ));
       retired_at_halt = total_insns;
       last_reexecuted = longint'(total_insns) - longint'(ivl[actual].insns);
+      restores++;
       rewind_to(actual);
     end
 `ifdef RDD_TRIPLE
@@ -1625,11 +1681,8 @@ module rdd_tb_refmodel
       finish_resync();
       return;
     end
-    rollback_length = int'(cycle - halt_wait_end());
-`else
-    rollback_length = int'(cycle - (main_ack_cycle > chk_ack_cycle ? main_ack_cycle :
-                                     chk_ack_cycle) - 1);
 `endif
+    rollback_length = int'(cycle - halt_wait_end());
     if (rollback_length_first < 0) rollback_length_first = rollback_length;
     else if (rollback_length != rollback_length_first)
       fail($sformatf(
@@ -2447,11 +2500,17 @@ module rdd_tb_refmodel
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
           selftests++;
+          st_halted = 1;
+          st_halt_cycle = cycle;
+          st_start = NEVER;
         end else if (!uncorr_state) begin
           fail("main halt rose with no rollback, self-test or uncorrectable fault");
         end
         main_ack_seen = 0;
         chk_ack_seen  = 0;
+`ifdef RDD_TRIPLE
+        third_ack_seen = 0;
+`endif
       end
       if (expect_halt && cycle > expect_halt_cycle) begin
         fail($sformatf("main halt did not rise in cycle %0d", expect_halt_cycle));
@@ -2471,6 +2530,7 @@ module rdd_tb_refmodel
         third_ack_cycle = cycle;
       end
 `endif
+      find_selftest_start();
       if (roll_phase == ROLL_AFTER && cycle > halt_wait_end()) roll_phase = ROLL_RESTORE;
       if (core_in[MAIN].dc_inv) dc_inv_count++;
       if (core_in[MAIN].rst_we != 2'b00 && !uncorr_state) begin
@@ -2503,6 +2563,8 @@ module rdd_tb_refmodel
                  live[RDD_PC_ENTRY]
                  ));
           selftest_requested = 0;
+          st_halted = 0;
+          st_start = NEVER;
           chk_ar_queue.delete();
           chk_aw_queue.delete();
           read_queue.delete();

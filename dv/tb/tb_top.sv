@@ -2374,10 +2374,7 @@ module tb_top;
 `endif
   endtask
 
-`ifdef RDD_TRIPLE
-  // Triple build: outvotes, resynchronization and the vote's figures
-  localparam logic [RDD_APB_ADDR_W-1:0] REG_ST_VOTE = 12'h074;
-
+  // Requested self-test and its start cycle L
   function automatic int core_lag(int core);
     return (core == MAIN) ? 0 : (core == CHK) ? 2 : 3;
   endfunction
@@ -2385,6 +2382,385 @@ module tb_top;
   function automatic int core_number(string which);
     return (which == "main") ? MAIN : (which == "third") ? THIRD : CHK;
   endfunction
+
+  // Restored state against the commit log at every resume that carried restore writes
+  bit check_each_restore = 0;
+  int unsigned restores_checked = 0;
+
+  always @(negedge clk)
+    if (check_each_restore && u_model.restores != restores_checked) begin
+      restores_checked = u_model.restores;
+      check_restore_against_log();
+    end
+
+  // Instructions that the main core has retired by the end of this cycle
+  function automatic longint unsigned main_retired_now();
+    longint unsigned count;
+    count = retired_count[MAIN];
+    if (core_in[MAIN].ret_ready)
+      for (int lane = 0; lane < 2; lane++)
+      if (model_out[MAIN].ret_valid[lane] &&
+          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
+          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
+        count++;
+    return count;
+  endfunction
+
+  localparam int SELFTEST_TRIES = 24;
+
+  // Changes one core's signature of an interval that closes in one of the last two main cycles
+  // before a requested self-test's halt, so its compare is classified with the cores halted,
+  // before the test starts.
+  //
+  // Every close is a length close at the shortest interval length, so the closing instruction
+  // follows from the model's newest close. Each try requests a self-test once the open interval
+  // is lead instructions short of it. When the main core retires that instruction in main cycle
+  // x, the trailing copies are flipped at their ports in x plus their lag, and only if x is H-2
+  // or H-1 and the model, which has then taken the main records up to x-1, has made no close
+  // since its newest one. Otherwise the self-test runs, the lead moves toward the window and we
+  // try again. The main core itself is corrupted only in the triple build, as the two trailing
+  // cores changed alike, which outvotes it the same way. In the dual build the compare cannot
+  // tell the two cores apart, so the checker's copy is changed.
+  task automatic corrupt_before_selftest(input int core, output bit armed,
+                                         output longint retired_at, output longint unsigned halt,
+                                         output longint unsigned first_access);
+    longint unsigned closing;
+    longint unsigned access;
+    longint unsigned count;
+    logic [RDD_XLEN-1:0] closing_pc;
+    int closing_lane;
+    int newest;
+    int lead;
+    int unsigned tries;
+    int targets[$];
+    string note;
+    if (core != MAIN) targets.push_back(core);
+    else if (RDD_CORES == 2) targets.push_back(CHK);
+    else targets = '{CHK, THIRD};
+    lead = 4;
+    armed = 0;
+    first_access = 0;
+    retired_at = -1;
+    halt = 0;
+    for (tries = 0; tries < SELFTEST_TRIES && !armed && !(&core_done); tries++) begin
+      closing = 0;
+      while (closing == 0 && !(&core_done)) begin
+        @(negedge clk);
+        if (u_model.ivl.exists(u_model.open_id - 1)) begin
+          closing = u_model.ivl[u_model.open_id-1].insns + u_model.cfg_ivl_len;
+          if (closing < main_retired_now() + 8 || closing > main_retired_now() + 20) closing = 0;
+        end
+      end
+      newest = u_model.open_id;
+      while (main_retired_now() + lead < closing && !(&core_done)) @(negedge clk);
+      access = cycle + 2;
+      if (first_access == 0) first_access = access;
+      retired_at = -1;
+      closing_lane = 0;
+      closing_pc = '0;
+      fork
+        apb_write(RDD_REG_CTRL, 32'h1);
+        begin
+          while (!core_in[MAIN].halt) begin
+            if (retired_at < 0 && main_retired_now() >= closing) begin
+              retired_at = cycle;
+              count = retired_count[MAIN];
+              for (int lane = 0; lane < 2; lane++)
+              if (!model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
+                  !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY] &&
+                  model_out[MAIN].ret_valid[lane] && ++count == closing) begin
+                closing_lane = lane;
+                closing_pc = model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
+              end
+            end
+            @(negedge clk);
+          end
+          halt = cycle;
+        end
+      join
+      if (retired_at >= 0 && retired_at + 2 >= halt) begin
+        foreach (targets[i]) begin
+          while (cycle < retired_at + core_lag(targets[i])) @(negedge clk);
+          if (i == 0 && u_model.open_id != newest) break;
+
+          // After the stimulus process of this edge, which rewrites the value flips
+          #0.2;
+          if (model_out[targets[i]].ret_pc[closing_lane*RDD_XLEN+:RDD_XLEN] === closing_pc &&
+              model_out[targets[i]].ret_valid[closing_lane]) begin
+            flip[targets[i]].ret_value[closing_lane*RDD_XLEN] = 1'b1;
+            armed = 1;
+          end
+        end
+      end
+      if (retired_at < 0) note = "not retired";
+      else if (armed) note = $sformatf("retired in %0d, corrupted", retired_at);
+      else note = $sformatf("retired in %0d", retired_at);
+      $display("self-test try %0d: access %0d, halt %0d, closing instruction %0d %s", tries, access,
+               halt, closing, note);
+      if (!armed) begin
+        if (retired_at < 0) lead = (lead > 1) ? lead - 1 : 1;
+        else if (retired_at + 2 < halt) lead++;
+        while (g_core[MAIN].u_core.selftests <= tries && !u_model.uncorr_state && !(&core_done))
+          @(negedge clk);
+      end
+    end
+    if (!armed)
+      missed($sformatf(
+             "no closing instruction retired in the two cycles before the halt in %0d tries", tries
+             ));
+  endtask
+
+  task automatic wait_recoveries(int unsigned count, longint unsigned limit = 400000);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (u_model.rollbacks + u_model.resyncs < count || u_model.roll_phase != 0) begin
+      @(negedge clk);
+      if (u_model.uncorr_state || &core_done) return;
+      if (cycle - start_cycle > limit) begin
+        fail("recovery did not complete");
+        return;
+      end
+    end
+  endtask
+
+  // The self-test that a recovery deferred runs after the resume and passes
+  task automatic expect_selftest_after(int unsigned earlier);
+    while (g_core[MAIN].u_core.selftests == earlier && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (g_core[MAIN].u_core.selftests == earlier) begin
+      fail("the requested self-test never ran");
+      return;
+    end
+    apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result");
+`ifdef RDD_TRIPLE
+    apb_expect(12'h074, 32'hFFFF, 32'hFFFF, "self-test vote result");
+`endif
+  endtask
+
+  // Counters and records against the model
+  task automatic expect_model_counts();
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, u_model.rollbacks, "rollback count");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, u_model.mismatches, "mismatch count");
+    apb_expect(RDD_REG_CNT_AFTER, 32'hFFFF_FFFF, u_model.after_events, "after-effect count");
+`ifdef RDD_TRIPLE
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, u_model.resyncs, "resynchronization count");
+`endif
+  endtask
+
+  // Output of a halted core in one group, changed for the current cycle. Payload groups are
+  // compared only with their valid, so the valid is flipped.
+  function automatic void flip_halted(int core, int group);
+    case (group)
+      RDD_GRP_AR: flip[core].arvalid = 1;
+      RDD_GRP_AW: flip[core].awvalid = 1;
+      RDD_GRP_W: flip[core].wvalid = 1;
+      RDD_GRP_RESP: flip[core].rready = 1;
+      RDD_GRP_RET: flip[core].ret_valid = 2'b01;
+      RDD_GRP_ACK: flip[core].halt_ack = 1;
+      default: flip[core].inv_ready = 1;
+    endcase
+  endfunction
+
+  function automatic void flip_halted_clear(int core);
+    flip[core].arvalid = 0;
+    flip[core].awvalid = 0;
+    flip[core].wvalid = 0;
+    flip[core].rready = 0;
+    flip[core].ret_valid = '0;
+    flip[core].halt_ack = 0;
+    flip[core].inv_ready = 0;
+  endfunction
+
+  // A difference in each compare group (+group=-1, the default) of one core (+core), each
+  // reported in the start cycle L of its own requested self-test. Every one is classified
+  // under the ordinary rules, its recovery runs, and the self-test runs after it. With +late
+  // each is reported in L+1 instead, where the test has started, so it is not classified and
+  // fails the test's first step.
+  task automatic test_selftest_start();
+    string which;
+    int core;
+    int group;
+    bit late;
+    int unsigned done_groups;
+    int unsigned earlier;
+    longint unsigned acked;
+    longint unsigned start_cycle;
+    longint unsigned flip_cycle;
+    longint unsigned target_insns;
+    logic [31:0] info;
+    logic [31:0] latent_before;
+    int unsigned latent_rises;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    if (!$value$plusargs("group=%d", group)) group = -1;
+    late = $test$plusargs("late");
+    if (core >= RDD_CORES) begin
+      fail("no third core in this build");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    wait_cycles(2000);
+    apb_write(RDD_REG_FAULT, 32'hF);
+    apb_read(RDD_REG_CNT_LATENT, latent_before);
+    latent_rises = u_fcu.rise_count(2);
+    check_each_restore = 1;
+    done_groups = 0;
+    target_insns = 0;
+    for (int g = 0; g < RDD_CMP_GROUPS && !(&core_done); g++) begin
+      if (group >= 0 && g != group) continue;
+
+      // A target past the previous rollback's, so no rollback repeats it
+      while (!(&core_done) && !(u_model.target_valid &&
+                                u_model.ivl[u_model.target_id].insns > target_insns + 64))
+        @(negedge clk);
+      target_insns = u_model.ivl[u_model.target_id].insns;
+      earlier = g_core[MAIN].u_core.selftests;
+      apb_write(RDD_REG_CTRL, 32'h1);
+      while (!core_in[MAIN].halt) @(negedge clk);
+      while (!core_out[MAIN].halt_ack) @(negedge clk);
+
+      // The core models acknowledge at their own lag, so the last one in LAG cycles, and no
+      // interval is pending that late, so L is three cycles after that
+      acked = cycle;
+      start_cycle = acked + LAG + 3;
+      flip_cycle = start_cycle - 2 - LAG + core_lag(core) + (late ? 1 : 0);
+      while (cycle < flip_cycle) @(negedge clk);
+      flip_halted(core, g);
+      @(negedge clk);
+      flip_halted_clear(core);
+
+      // The model takes the cycle's outcome one cycle after it is classified
+      while (cycle < start_cycle + 3) @(negedge clk);
+      if (late) begin
+        if (u_model.st_window_events != done_groups + 1) begin
+          missed($sformatf("group %0d: L is %0d in the model, the testbench aimed at %0d", g,
+                           u_model.st_start, start_cycle));
+          wait_program_end();
+          return;
+        end
+        done_groups++;
+        while (g_core[MAIN].u_core.selftests == earlier && !(&core_done)) @(negedge clk);
+        if (u_model.rollbacks + u_model.resyncs != 0)
+          fail($sformatf("a difference reported in L+1 started a recovery (group %0d)", g));
+        apb_expect(RDD_REG_STATUS, 32'h600, 32'h200, "STATUS after a self-test that missed");
+        apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17E, "self-test result with L+1 disturbed");
+`ifdef RDD_TRIPLE
+        apb_expect(12'h074, 32'hFFFF, 32'hFFFF, "self-test vote result with L+1 disturbed");
+`endif
+        apb_expect(RDD_REG_FAULT, 32'hF, 32'h4, "fault status after a self-test miss");
+        apb_expect(RDD_REG_LAST_INFO, 32'h1F0F, {19'd0, 5'(RDD_SRC_SELFTEST), 4'd0, RDD_CLS_LATENT},
+                   "latest record after a self-test miss");
+        apb_write(RDD_REG_FAULT, 32'h4);
+        continue;
+      end
+      if (u_model.st_start_events != done_groups + 1) begin
+        missed($sformatf("group %0d: L is %0d in the model, the testbench aimed at %0d", g,
+                         u_model.st_start, start_cycle));
+        wait_program_end();
+        return;
+      end
+      wait_recoveries(done_groups + 1);
+      if (u_model.uncorr_state) begin
+        fail($sformatf("the difference in group %0d was declared uncorrectable", g));
+        return;
+      end
+      done_groups++;
+      apb_read(RDD_REG_LAST_INFO, info);
+      $display("self-test start: group %0d, L %0d, record 0x%08h", g, start_cycle, info);
+      expect_selftest_after(earlier);
+      apb_write(RDD_REG_FAULT, 32'h1);
+    end
+    if (done_groups == 0) begin
+      fail("no self-test request was made");
+      return;
+    end
+    wait_program_end();
+    check_final();
+    expect_model_counts();
+    if (late) begin
+      if (u_fcu.rise_count(2) != latent_rises + done_groups || u_fcu.rise_count(0) != 0 ||
+          u_fcu.rise_count(1) != 0)
+        fail($sformatf("latent output rose %0d times for %0d self-test misses, recovered %0d times",
+                       u_fcu.rise_count(2) - latent_rises, done_groups, u_fcu.rise_count(0)));
+      apb_expect(RDD_REG_CNT_LATENT, 32'hFFFF_FFFF, latent_before + done_groups, "latent count");
+      return;
+    end
+    if (u_model.st_window_events != 0)
+      fail($sformatf("%0d differences left unclassified after L", u_model.st_window_events));
+    if (u_fcu.rise_count(0) != done_groups || u_fcu.rise_count(1) != 0)
+      fail($sformatf("recovered output rose %0d times, uncorrectable %0d times, for %0d groups",
+                     u_fcu.rise_count(0), u_fcu.rise_count(1), done_groups));
+    if (restores_checked != done_groups)
+      fail($sformatf("%0d restores checked against the commit log, expected %0d",
+                     restores_checked, done_groups));
+    if (u_model.first_record_class != RDD_CLS_RECOVERED ||
+        u_model.first_record_source != ((group >= 0) ? group : 0))
+      fail("the model's first record is not the first group's recovery");
+    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(u_model.first_record_core), 11'd0,
+               5'(u_model.first_record_source), 4'd0, 4'(u_model.first_record_class)},
+               "first error record");
+  endtask
+
+  // One core's signature compare of the last interval closed before a requested self-test's
+  // halt, classified while the test waits for its start
+  task automatic test_selftest_start_sig();
+    string which;
+    int core;
+    int unsigned earlier;
+    longint unsigned first_access;
+    longint unsigned halt;
+    longint retired_at;
+    bit armed;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    if (core >= RDD_CORES) begin
+      fail("no third core in this build");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    wait_cycles(3000);
+    apb_write(RDD_REG_FAULT, 32'hF);
+    check_each_restore = 1;
+    corrupt_before_selftest(core, armed, retired_at, halt, first_access);
+    if (!armed) begin
+      wait_program_end();
+      return;
+    end
+    earlier = g_core[MAIN].u_core.selftests;
+    wait_recoveries(1);
+    if (u_model.uncorr_state) begin
+      fail("the signature difference was declared uncorrectable");
+      return;
+    end
+
+    // The interval closed in main cycle x is compared in T+2, with T the voting core's x+LAG
+    if (u_model.last_rollback_start != retired_at + LAG + 3)
+      missed($sformatf("recovery start %0d, closing record in %0d, the self-test's halt %0d",
+                       u_model.last_rollback_start, retired_at, halt));
+    $display("self-test start: closing record %0d, halt %0d, recovery start %0d", retired_at, halt,
+             u_model.last_rollback_start);
+    expect_selftest_after(earlier);
+    wait_program_end();
+    check_final();
+    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 ||
+        u_fcu.last_rise(2) > longint'(first_access))
+      fail("fault outputs other than one recovered fault after the first request");
+    if (restores_checked != 1)
+      fail($sformatf("%0d restores checked against the commit log, expected 1", restores_checked));
+    expect_model_counts();
+    if (u_model.first_record_class != RDD_CLS_RECOVERED ||
+        u_model.first_record_source != RDD_SRC_SIG)
+      fail("the model's first record is not the signature recovery");
+    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(u_model.first_record_core), 11'd0,
+               5'(RDD_SRC_SIG), 4'd0, 4'(RDD_CLS_RECOVERED)}, "first error record");
+  endtask
+
+`ifdef RDD_TRIPLE
+  // Triple build: outvotes, resynchronization and the vote's figures
+  localparam logic [RDD_APB_ADDR_W-1:0] REG_ST_VOTE = 12'h074;
 
   // A core can show a difference in the group in this cycle
   function automatic bit group_live(int core, int group);
@@ -2407,13 +2783,13 @@ module tb_top;
     endcase
   endfunction
 
-  // A flipped response ready changes the stream that core takes until its restore
+  // The main core's response readies pop the FIFOs of all three cores, so a flipped one
+  // changes every core's stream from its lag on. A trailing core's readies are only voted.
   function automatic void mark_responses_changed(int core);
-    case (core)
-      MAIN: g_core[MAIN].u_core.outputs_corrupted = 1;
-      CHK: g_core[CHK].u_core.outputs_corrupted = 1;
-      default: g_core[THIRD].u_core.outputs_corrupted = 1;
-    endcase
+    if (core != MAIN) return;
+    g_core[MAIN].u_core.responses_change(core_lag(MAIN));
+    g_core[CHK].u_core.responses_change(core_lag(CHK));
+    g_core[THIRD].u_core.responses_change(core_lag(THIRD));
   endfunction
 
   // Flip one group of a core for the current cycle, by a value where the group has a payload
@@ -2456,7 +2832,7 @@ module tb_top;
     start_cycle = cycle;
     while (u_model.rollbacks + u_model.resyncs < count || u_model.roll_phase != 0) begin
       @(negedge clk);
-      if (u_model.uncorr_state) return;
+      if (u_model.uncorr_state || &core_done) return;
       if (cycle - start_cycle > limit) begin
         fail("recovery did not complete");
         return;
@@ -2561,8 +2937,8 @@ module tb_top;
     end
     check_restore_against_log();
     if (group == RDD_GRP_RESP && !signature)
-      $display("outvote: %0d wrong responses taken by the corrupted core before its restore",
-               responses_tolerated(core));
+      $display("outvote: %0d, %0d and %0d wrong responses taken before the restore",
+               responses_tolerated(MAIN), responses_tolerated(CHK), responses_tolerated(THIRD));
     if (core != MAIN && cores_masked == 0) fail("CORES never showed the outvoted core masked");
     if (core != MAIN && u_model.last_reexecuted != 0)
       fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
@@ -2801,89 +3177,55 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Instructions that the main core has retired by the end of this cycle
-  function automatic longint unsigned main_retired_now();
-    longint unsigned count;
-    count = retired_count[MAIN];
-    if (core_in[MAIN].ret_ready)
-      for (int lane = 0; lane < 2; lane++)
-      if (model_out[MAIN].ret_valid[lane] &&
-          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
-          !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
-        count++;
-    return count;
-  endfunction
-
-  // Review row T4: the checker outvoted on the signature of the last interval still pending
-  // when a requested self-test halts the cores, so every halt acknowledge is in before the
-  // resynchronization close is compared
+  // Review row T4: the checker outvoted on the signature of an interval that closes in one of
+  // the last two main cycles before a requested self-test's halt. The vote is classified with
+  // all three cores halted, before the self-test's first injection, and every halt acknowledge
+  // is in before the resynchronization close is compared.
   task automatic test_resync_selftest();
-    longint unsigned closing;
-    longint unsigned now;
-    longint unsigned request;
+    longint unsigned first_access;
+    longint unsigned halt;
+    longint retired_at;
     longint unsigned resync_start;
     longint unsigned resume;
     longint unsigned wait_end;
     longint unsigned schedule;
+    int unsigned earlier_selftests;
     bit armed;
-    bit reached;
     start();
     wait_until_recoverable();
     wait_cycles(3000);
 
     // Boot latent status cleared
     apb_write(RDD_REG_FAULT, 32'hF);
+    check_each_restore = 1;
 
-    // With the shortest interval length every close is a length close, so the closing
-    // instruction follows from the model's newest close. The model takes main records two
-    // cycles late, so it is trusted only while that close is well behind.
-    armed = 0;
-    request = 0;
-    while (request == 0 && !(&core_done)) begin
-      @(negedge clk);
-      now = main_retired_now();
-      if (!armed && u_model.ivl.exists(u_model.open_id - 1)) begin
-        closing = u_model.ivl[u_model.open_id-1].insns + u_model.cfg_ivl_len;
-        if (closing >= now + 8 && closing <= now + 20) begin
-          corrupt_at[CHK].push_back(closing - 1);
-          armed = 1;
-        end
-      end
-
-      // The halt rises three cycles after the access phase. An interval that closes within
-      // the next four cycles is still pending at the halt, and the later it closes the
-      // earlier the acknowledges are in relative to S.
-      if (armed && now + 4 >= closing) begin
-        request = cycle + 2;
-        apb_write(RDD_REG_CTRL, 32'h1);
-      end
-    end
-    if (request == 0) begin
-      fail("the program ended before the self-test request");
+    corrupt_before_selftest(CHK, armed, retired_at, halt, first_access);
+    if (!armed) begin
+      wait_program_end();
       return;
     end
+    earlier_selftests = g_core[MAIN].u_core.selftests;
 
+    // The interval closed by the record of main cycle x is compared in x+5, so S is x+6
     while (u_model.resyncs == 0 && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (u_model.resyncs == 0) begin
       fail("the checker's signature was never outvoted");
       return;
     end
     resync_start = u_model.resync_start;
-    reached = resync_start > u_model.last_halt_rise && u_model.last_halt_rise > request &&
-        g_core[MAIN].u_core.selftests == 0;
-    if (!reached) begin
-      missed($sformatf("resynchronization start %0d, the self-test's halt %0d",
-                       resync_start, u_model.last_halt_rise));
+    if (resync_start != retired_at + 6 || (halt != retired_at + 1 && halt != retired_at + 2)) begin
+      missed($sformatf("resynchronization start %0d, closing record in %0d, halt %0d",
+                       resync_start, retired_at, halt));
       wait_program_end();
       return;
     end
     while (u_model.halt_wait_end() == 64'hFFFF_FFFF_FFFF_FFFF && !(&core_done)) @(negedge clk);
     wait_end = u_model.halt_wait_end();
-    $display("resync_selftest: request %0d, closing instruction %0d, halt %0d, S %0d, E S+%0d",
-             request, closing, u_model.last_halt_rise, resync_start, wait_end - resync_start);
+    $display("resync_selftest: halt %0d, S %0d, E S+%0d", halt, resync_start,
+             wait_end - resync_start);
     if (wait_end > resync_start + u_model.RESYNC_COMPARE - 1)
-      missed($sformatf("the halt wait ended in S+%0d, not before the close's compare",
-                       wait_end - resync_start));
+      fail($sformatf("the halt wait ended in S+%0d, after the close's compare",
+                     wait_end - resync_start));
 
     // The schedule runs from the later of the close's compare in S+6 and E
     schedule = resync_start + u_model.RESYNC_COMPARE;
@@ -2897,23 +3239,71 @@ module tb_top;
     if (resume != schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE)
       fail($sformatf("main_resume in S+%0d, the schedule gives S+%0d", resume - resync_start,
                      schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE - resync_start));
-    if (g_core[MAIN].u_core.selftests != 0) fail("the self-test ran before the resynchronization");
-    check_restore_against_log();
+    if (g_core[MAIN].u_core.selftests != earlier_selftests)
+      fail("the self-test ran before the resynchronization");
 
     // The self-test runs after the resume
-    while (g_core[MAIN].u_core.selftests == 0 && !u_model.uncorr_state && !(&core_done))
+    while (g_core[MAIN].u_core.selftests == earlier_selftests && !u_model.uncorr_state &&
+           !(&core_done))
       @(negedge clk);
-    if (g_core[MAIN].u_core.selftests == 0) fail("the requested self-test never ran");
+    if (g_core[MAIN].u_core.selftests == earlier_selftests)
+      fail("the requested self-test never ran");
     apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the self-test");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result");
     apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "self-test vote result");
     apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
     wait_program_end();
     check_final();
-    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 || u_fcu.last_rise(2) > longint'(request))
-      fail("fault outputs other than one recovered fault after the request");
+    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 ||
+        u_fcu.last_rise(2) > longint'(first_access))
+      fail("fault outputs other than one recovered fault after the first request");
+    if (restores_checked != 1)
+      fail($sformatf("%0d restores checked against the commit log, expected 1", restores_checked));
     expect_counts(0, 1);
     expect_first(RDD_CLS_RECOVERED, RDD_SRC_SIG, CHK);
+    expect_releases();
+  endtask
+
+  // Checker outvoted in its acknowledge group +after cycles after a requested self-test's
+  // main_resume, so the resynchronization halts the cores before their restore_ack of that resume
+  task automatic test_resync_after_selftest();
+    longint unsigned after;
+    longint unsigned resume;
+    longint unsigned when;
+    if (!$value$plusargs("after=%d", after)) after = 2;
+    start();
+    wait_until_recoverable();
+    wait_cycles(3000);
+    apb_write(RDD_REG_FAULT, 32'hF);
+    check_each_restore = 1;
+    apb_write(RDD_REG_CTRL, 32'h1);
+    while (!core_in[MAIN].resume && !(&core_done)) @(negedge clk);
+    if (!core_in[MAIN].resume) begin
+      fail("the requested self-test never resumed the cores");
+      return;
+    end
+    resume = cycle;
+    wait_cycles(int'(after));
+    corrupt_group(CHK, RDD_GRP_ACK, when);
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("an outvote right after a self-test was declared uncorrectable");
+      return;
+    end
+    $display("resync_after_selftest: self-test resume %0d, checker flipped in %0d, S %0d",
+             resume, when, u_model.resync_start);
+    if (u_model.resync_start != when + LAG - core_lag(CHK) + 3)
+      fail($sformatf("resynchronization start %0d, the vote of cycle %0d gives %0d",
+                     u_model.resync_start, when + LAG - core_lag(CHK),
+                     when + LAG - core_lag(CHK) + 3));
+    if (g_core[MAIN].u_core.rollbacks != 1)
+      fail("the main core model saw no resume with restore writes");
+    wait_program_end();
+    check_final();
+    if (restores_checked != 1)
+      fail($sformatf("%0d restores checked against the commit log, expected 1", restores_checked));
+    expect_counts(0, 1);
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
     expect_releases();
   endtask
 
@@ -3054,6 +3444,8 @@ module tb_top;
       "watermark_at_mismatch": test_watermark_at_mismatch();
       "hidden_state": test_hidden_state(0);
       "hidden_state_broken": test_hidden_state(1);
+      "selftest_start": test_selftest_start();
+      "selftest_start_sig": test_selftest_start_sig();
 `ifdef RDD_TRIPLE
       "outvote": test_outvote();
       "two_cores": test_two_cores();
@@ -3063,6 +3455,7 @@ module tb_top;
       "resync_split": test_resync_split();
       "resync_device": test_resync_device();
       "resync_selftest": test_resync_selftest();
+      "resync_after_selftest": test_resync_after_selftest();
       "outvote_after_device": test_outvote_after_device();
       "outvote_at_close": test_outvote_at_close();
       "outvote_write_error": test_outvote_write_error();
