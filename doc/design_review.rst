@@ -414,5 +414,7 @@ tests, with their state on the current tree.
        end of the halt wait, and the length is counted from the start less
        the acknowledgement wait beyond S+6. It is 62 cycles every time.
      - ``unit/resync`` (62 cycles with the acknowledges already in and with
-       late ones) and ``top3/resync_selftest``, which fails on the current
-       tree and is a listed known failure (not triaged)
+       late ones), ``top3/resync_selftest`` (the outvote classified with all
+       three cores halted for a requested self-test, every acknowledge in
+       before S+6, resume in S+62) and ``top3/st_start_cmp`` (the outvote
+       classified in the self-test's start cycle)

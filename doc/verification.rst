@@ -140,6 +140,16 @@ from the first interval would have allowed. Each count has a reduced-build
 test that fails when it stays zero, and each outcome is checked through
 ``CNT_VICTIM`` and the release and close checks.
 
+For a requested self-test the model takes the halt that the test raises,
+waits until every core's ``halt_ack`` is high and computes the start cycle L
+as the interface gives it (the later of three cycles after the last
+acknowledge and two after the last pending compare). It classifies every
+difference reported up to and including L, and drops those reported from L+1
+until the test's resume without counting them. A recovery classified while
+the cores are already halted for the test raises no new halt edge, keeps the
+acknowledges already seen, and moves L to the test's next halt after the
+resume. An uncorrectable classification drops the request.
+
 The model only checks that ``st_drained`` never claims an old store has
 drained. Its exact latency (three cycles at the main port, five at the
 checker's) is asserted in every top-level run of ``make test`` by
@@ -283,6 +293,22 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - self-test request mid-run, once with a device read outstanding
      - resume with the live PC and no restore writes, results kept out of the
        fault outputs, the abandoned device read answered from the log
+   * - ``st_start_cmp``
+     - seven self-test requests, each with a checker output of one compare
+       group changed while the cores are halted, so its T+2 is the test's
+       start cycle L
+     - each classified as the model predicts (recovered, a rollback with the
+       acknowledges already in), then the self-test runs after the resume and
+       passes. Restore against Spike after every rollback, counters and the
+       first record
+   * - ``st_start_sig``
+     - the checker's last interval before a self-test's halt corrupted, so
+       its compare comes while the test waits (no compare can fall in L)
+     - rollback before the test starts, the test after the resume
+   * - ``st_start_late``
+     - as ``st_start_cmp``, one cycle later (L+1)
+     - not classified, not counted, the test's first step fails (``ST_RESULT``
+       0x17E, a latent record with source 11)
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -995,11 +1021,21 @@ and none may start from S to the resume.
        waits at the fabric port behind buffered stores. The read goes out
        once after the resume
    * - ``resync_selftest``
-     - review row T4: the checker outvoted on the signature of the last
-       interval still pending when a requested self-test halts the cores.
-       The resynchronization starts in the self-test's wait, every halt
-       acknowledge is in before the resynchronization close is compared in
-       S+6, ``main_resume`` comes in S+62 and the self-test runs after it
+     - review row T4: the checker outvoted on the signature of an interval
+       that closes in one of the last two main cycles before a requested
+       self-test's halt. The vote is classified with all three cores halted,
+       every halt acknowledge is in before the resynchronization close is
+       compared in S+6, ``main_resume`` comes in S+62 and the self-test runs
+       after it
+   * - ``resync_after_selftest``
+     - the checker outvoted two cycles after a requested self-test's resume,
+       so the halt reaches the cores before their ``restore_ack`` of that
+       resume, which each core still owes
+   * - ``st_start_cmp``, ``st_start_cmp_third``, ``st_start_cmp_main``,
+       ``st_start_sig_main``, ``st_start_late``
+     - the dual build's tests of a requested self-test's start cycle L, for
+       the checker, the third core and the main core. A trailing core
+       outvoted in L is resynchronized with its S in L+1
    * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
      - outvotes in the interval after a device read, just before fences so
        a close meets the outvote, and beside a write error
@@ -1008,16 +1044,19 @@ and none may start from S to the resume.
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
        figure, all in the triple build
 
-A flipped ``rready`` or ``bready`` of a core changes what the block pops
-from its response FIFOs, so that core takes a different response stream from
-the one its model asked for until its restore. The testbench marks a core
-whose response readies it flips, and that core's model then counts wrong
-response data, a misplaced RLAST and an unasked beat instead of failing on
-them, up to its next resume with restore writes. Everything the block does is
-still checked by the reference model (the classification, the rollback, the
-restored state against Spike and the final state), and a wrong response to a
-core that was not corrupted still fails. What a corrupted core reads between
-its corrupted ready and its restore is not checked.
+The main core's ``rready`` and ``bready`` pop the response FIFOs of all
+three cores, so flipping one of them changes the response stream of every
+core, each from its own lag on (the main core's in the next cycle, the
+checker's two and the third core's three cycles later). A trailing core's
+readies are only voted and change nothing. When the testbench flips the main
+core's ready it tells each core model when its stream changes, and from then
+up to that core's next resume with restore writes the model counts wrong data,
+IDs, RLAST, unasked beats and answers ahead of their request instead of
+failing on them. Everything the block does is still checked by the reference
+model (the classification, the rollback, the restored state against Spike
+and the final state), and a wrong response outside that window still fails.
+What the cores read inside the window is not checked. In ``vote_main_resp``
+each of the three cores takes three wrong responses before its restore.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
@@ -1097,15 +1136,31 @@ build has no suite.
 
 In ``resync_selftest`` every interval is 32 instructions long, so the
 testbench knows the closing instruction of the next interval from the
-model's newest close. It flips the checker's value of the instruction before
-it and writes the self-test request so that the halt rises at most four
-cycles after that close. The core models acknowledge halt as early as they
-can (``+halt_ack_max=1``). A pending interval is compared at most four cycles
-after the halt, and the third core's acknowledge is seen six cycles after the
-halt at the earliest, so the acknowledges can all be in before the
-resynchronization close is compared in S+6 but never before the outvote
-itself. The test reports a miss when the halt wait ends after S+5, and it
-checks ``main_resume`` against the later of S+6 and the end of that wait.
+model's newest close. It writes a self-test request a few instructions before
+that close. When the main core retires the closing instruction in main cycle
+x, one of the two cycles before the halt H, the testbench flips the checker's
+copy of that record at its port in x+2, once the model has taken the main
+records up to x-1 and made no close since its newest one. Otherwise the
+self-test runs, the request moves by one instruction toward the window and
+the test tries again, up to 24 times. The compare then falls in H+2 or H+3,
+after the third core's halt in H+3, and S in H+4 or H+5. The core models
+acknowledge halt as early as they can (``+halt_ack_max=1``), so the last
+acknowledge is seen in H+6, S+1 or S+2. The test reports a miss when the
+start is not x+6, fails when the halt wait ends after S+5, checks
+``main_resume`` against the later of S+6 and the end of that wait, and checks
+the restored state against Spike at every recovery. ``st_start_sig`` and
+``st_start_sig_main`` place their signature difference the same way. The
+main core's difference of ``st_start_sig_main`` is made as the two trailing
+copies changed alike, which outvotes the main core in the same way.
+
+A core model owes the ``restore_ack`` of a resume even when the next halt
+reaches it first, and then acknowledges that halt within the contract's 64
+cycles. Before, a model halted between a resume and its ``restore_ack`` never
+pulsed it, and the block rightly declared a restore acknowledge timeout
+(source 15) 64 cycles after that resume. This was the uncorrectable fault of
+the earlier ``resync_selftest``, whose outvote could come just after the
+self-test's resume. ``resync_after_selftest`` places that case on purpose and
+fails with the old core model.
 
 Limits
 ------

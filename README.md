@@ -262,11 +262,7 @@ nor the simulator.
 ## Known issues
 
 - The triple build is not complete. Its RTL, specification, unit tests and the
-  `top3` suite are in, and the suite passes 47 of its 49 tests. The other two
-  are listed known failures: `vote_main_resp`, where the testbench's core
-  models stop on the changed response stream before the rollback, and
-  `resync_selftest`, which is not triaged and may be a fault of the design
-  (`dv/known_failures.txt`). The closure work is not done: no proof of the
+  `top3` suite are in. The closure work is not done: no proof of the
   triple build but the third core's stagger, no rumur model of the
   resynchronization, no coverage bar or cover points of its own (its tests run
   under `make coverage` with the rest), no mutant rows drawn on its logic, no
@@ -274,17 +270,17 @@ nor the simulator.
   release number.
 - The `top3` suite checks fabric requests as blocked from the
   resynchronization start, one cycle later than the interface's T+2.
-  `outvote_at_close` and `resync_selftest` compare the restored state with
-  Spike only after the last recovery and at the end. The store-watermark
+  `outvote_at_close` compares the restored state with Spike only after the
+  last recovery and at the end. The store-watermark
   close in the cycle of an outvote is not reached, for the same reason as in
   the dual build (a full-build interval does not reach 32 buffered stores
   before the halt), and there is no suite for the reduced triple build.
 - A mismatch of the dual build whose classification cycle is the start cycle
-  of a requested self-test, before its first injection, is not classified,
-  recorded or graded. The triple build classifies such a vote and starts the
-  self-test after the recovery (interface, Self-test of the triple build).
-  The dual build keeps its released behaviour. Its pending intervals are
-  still compared after the test, so a diverged core is caught there.
+  L of a requested self-test is not classified, recorded or graded by the
+  RTL. The interface now requires it to be classified in both builds, and
+  `top/st_start_cmp` fails until the RTL does so (`dv/known_failures.txt`).
+  Until then the pending intervals are still compared after the test, so a
+  diverged core is caught there.
 - In the triple build `rdd_stc` drops a requested self-test's start when an
   output vote is reported in that cycle, which puts the registered
   `cmp_mismatch_q` through `rdd_stc` into `stc_st_active` and on into
