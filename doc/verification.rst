@@ -1162,6 +1162,16 @@ the earlier ``resync_selftest``, whose outvote could come just after the
 self-test's resume. ``resync_after_selftest`` places that case on purpose and
 fails with the old core model.
 
+With these changes the lines
+``top/(program_copysum|selftest.*|st_.*|fault_in_rollback|after_effect|cmp_resp|cmp_ack|repeat_target|sig_chk|sig_main)``
+and
+``top3/(program_copysum|vote_.*|resync.*|selftest.*|st_.*|outvote_.*|after_device_.*|split_.*|droop_.*)``
+ran with ``RDD_JOBS=2 dv/run_tests.sh``, with the bound checkers taking each
+unit's reset from its own reset stage. 61 passed, and ``top/st_start_cmp``
+failed as listed in ``dv/known_failures.txt``, because the dual build's RTL
+still drops a difference reported in L. The other lines of ``make test`` were
+not run.
+
 Limits
 ------
 
