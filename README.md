@@ -271,11 +271,7 @@ nor the simulator.
 ## Known issues
 
 - The triple build is not complete. Its RTL, specification, unit tests and the
-  `top3` suite are in, and the suite passes 47 of its 49 tests. The other two
-  are listed known failures: `vote_main_resp`, where the testbench's core
-  models stop on the changed response stream before the rollback, and
-  `resync_selftest`, which is not triaged and may be a fault of the design
-  (`dv/known_failures.txt`). The closure work is not done: no proof of the
+  `top3` suite are in. The closure work is not done: no proof of the
   triple build but the third core's stagger, no rumur model of the
   resynchronization, no coverage bar or cover points of its own (its tests run
   under `make coverage` with the rest), no mutant rows drawn on its logic, no
@@ -293,11 +289,11 @@ nor the simulator.
   those of `reduced/`, are reached with the committed seeds but not with
   every seed.
 - A mismatch of the dual build whose classification cycle is the start cycle
-  of a requested self-test, before its first injection, is not classified,
-  recorded or graded. The triple build classifies such a vote and starts the
-  self-test after the recovery (interface, Self-test of the triple build).
-  The dual build keeps its released behaviour. Its pending intervals are
-  still compared after the test, so a diverged core is caught there.
+  L of a requested self-test is not classified, recorded or graded by the
+  RTL. The interface now requires it to be classified in both builds, and
+  `top/st_start_cmp` fails until the RTL does so (`dv/known_failures.txt`).
+  Until then the pending intervals are still compared after the test, so a
+  diverged core is caught there.
 - In the triple build `rdd_stc` drops a requested self-test's start when an
   output vote is reported in that cycle, which puts the registered
   `cmp_mismatch_q` through `rdd_stc` into `stc_st_active` and on into
