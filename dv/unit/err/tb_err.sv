@@ -134,14 +134,21 @@ module tb_err;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // The unit leaves reset one clock after rst_n rises, through its own reset stage
+  logic unit_rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // Sequencer stand-in: busy from the cycle after the start for busy_len
   // cycles, the window for window_len of them, the discard in the cycle after
   // the window and done in the last one
   int busy_len;
   int window_len;
   int rollback_age;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       rollback_age <= 0;
       rbk_busy <= 1'b0;
       rbk_window <= 1'b0;
@@ -160,8 +167,8 @@ module tb_err;
   end
 
   // Interval controller stand-in: compares count again from the discard on
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ivl_discarded <= 1'b0;
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) ivl_discarded <= 1'b0;
     else if (rbk_discard) ivl_discarded <= 1'b1;
     else if (!err_freeze) ivl_discarded <= 1'b0;
   end
@@ -362,7 +369,7 @@ module tb_err;
 
   // Compare every cycle, then step the model
   always @(posedge clk) begin
-    if (!rst_n) model_reset();
+    if (!unit_rst_n) model_reset();
     else begin
       if (err_rollback_start !== m_start)
         mismatch("err_rollback_start", err_rollback_start, m_start);
@@ -430,7 +437,7 @@ module tb_err;
     ivl_head_valid = 0;
     tick(2);
     rst_n = 1;
-    tick(1);
+    tick(2);
   endtask
 
   // One cycle of compare mismatch flags, as rdd_cmp registers them in T+2
@@ -827,6 +834,7 @@ module tb_err;
     expect_eq("reset clears rails", fault_recovered, RDD_RAIL_OFF);
     tick(2);
     rst_n = 1;
+    tick(1);
     // a mismatch in the first cycle after reset
     ivl_target_id = 8'h61;
     cmp_pulse(RDD_GRP_AR);
@@ -938,9 +946,9 @@ module tb_err;
   int seen_uncorr;
   int seen_after;
   always @(posedge clk) begin
-    if (rst_n && err_rollback_start) seen_starts++;
-    if (rst_n && dut.u_class.rdd_err_unc_evt && !err_uncorr) seen_uncorr++;
-    if (rst_n && dut.u_class.rdd_err_mm_after) seen_after++;
+    if (unit_rst_n && err_rollback_start) seen_starts++;
+    if (unit_rst_n && dut.u_class.rdd_err_unc_evt && !err_uncorr) seen_uncorr++;
+    if (unit_rst_n && dut.u_class.rdd_err_mm_after) seen_after++;
   end
 
   task automatic test_random(input int cycles);

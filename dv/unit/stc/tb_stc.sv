@@ -21,6 +21,13 @@ module tb_stc;
   always #5 clk = ~clk;
   initial #1 rst_n = 1'b0;
 
+  // The unit leaves reset one clock after rst_n rises, through its own reset stage
+  logic unit_rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // APB host
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -146,9 +153,9 @@ module tb_stc;
   logic [RDD_CMP_GROUPS-1:0] inject_d2;
   logic [7:0] sig_history;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
     logic [RDD_CMP_GROUPS-1:0] group_bit;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       inject_d1 <= '0;
       inject_d2 <= '0;
       cmp_mismatch_q <= '0;
@@ -179,8 +186,8 @@ module tb_stc;
   // Rollback sequencer model: halt acknowledged a few cycles after the request
   int halt_delay = 5;
   int halt_count = 0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       halt_count <= 0;
       rbk_halted <= 1'b0;
     end else begin
@@ -205,11 +212,16 @@ module tb_stc;
   logic boot_done_prev;
   logic [3:0] fault_clear_prev;
 
+  // Outputs are checked from the second edge in reset, because at power-up the reset tree
+  // only takes effect at the first clock edge.
+  bit reset_edge_seen = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test || stc_st_halt ||
-          stc_boot_done || stc_st_miss || stc_st_end)
+    if (!unit_rst_n) begin
+      if (reset_edge_seen && (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test ||
+          stc_st_halt || stc_boot_done || stc_st_miss || stc_st_end))
         fail("output active in reset");
+      reset_edge_seen = 1;
       run_open = 0;
       inject_prev = '0;
       halt_prev = 0;
@@ -404,6 +416,7 @@ module tb_stc;
     model_reset();
     @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
   endtask
 
   task automatic wait_runs(input int count, input int limit);
@@ -482,13 +495,16 @@ module tb_stc;
     for (int i = 0; i < 7; i++) err_cnt[i] = $urandom;
     model_reset();
 
-    // First access while reset ends: setup in reset, access in the first cycle, one wait state
-    repeat (3) @(negedge clk);
+    // First access while reset ends: setup in reset, access in the first cycle, one wait state.
+    // rst_n rises a clock ahead, so that the unit leaves reset where the setup phase ends.
+    repeat (2) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
     psel   = 1'b1;
     paddr  = RDD_REG_ID;
     pwrite = 1'b0;
     @(posedge clk);
-    rst_n <= 1'b1;
     @(negedge clk);
     penable = 1'b1;
     #1;

@@ -39,6 +39,13 @@ module tb_stc_triple;
   always #5 clk = ~clk;
   initial #1 rst_n = 1'b0;
 
+  // The unit leaves reset one clock after rst_n rises, through its own reset stage
+  logic unit_rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // APB host
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -175,8 +182,8 @@ module tb_stc_triple;
   logic [RDD_CMP_GROUPS-1:0] inject_hist[3];
   logic [RDD_CORE_W-1:0] inject_core_hist[3];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       foreach (inject_hist[i]) begin
         inject_hist[i] <= '0;
         inject_core_hist[i] <= '0;
@@ -278,8 +285,8 @@ module tb_stc_triple;
   logic [SIG_LAT+1:0] sig_hist;
   logic [RDD_CORE_W-1:0] sig_core_hist[SIG_LAT+2];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       sig_hist <= '0;
       foreach (sig_core_hist[i]) sig_core_hist[i] <= '0;
     end else begin
@@ -328,8 +335,8 @@ module tb_stc_triple;
   // Halt acknowledged a few cycles after the request
   int halt_delay = 4;
   int halt_count = 0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       halt_count <= 0;
       rbk_halted <= 1'b0;
     end else begin
@@ -354,11 +361,16 @@ module tb_stc_triple;
   logic boot_done_prev = 0;
   logic [RDD_CORE_W-1:0] core_order[3] = '{RDD_CORE_CHK, RDD_CORE_THIRD, RDD_CORE_MAIN};
 
+  // Outputs are checked from the second edge in reset, because at power-up the reset tree
+  // only takes effect at the first clock edge.
+  bit reset_edge_seen = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test || stc_st_halt ||
-          stc_boot_done || stc_st_miss || stc_st_end)
+    if (!unit_rst_n) begin
+      if (reset_edge_seen && (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test ||
+          stc_st_halt || stc_boot_done || stc_st_miss || stc_st_end))
         fail("output active in reset");
+      reset_edge_seen = 1;
       run_open = 0;
       active_prev = 0;
       boot_done_prev = 0;
