@@ -743,15 +743,43 @@ Self-test
 ---------
 
 Self-test runs after reset release, with both cores held in halt, and on
-request through ``CTRL``. A requested self-test halts the pair, waits for both
-halt acknowledges and for every pending interval to resolve, and then runs the
-same sequence as at boot. A rollback that starts while a requested self-test
-waits runs to its resume first, and the self-test starts after it. It forces a
-difference into each compare group and into the signature path, checks that
-each appears in exactly the expected cycle, and keeps the results out of the
-fault outputs. The triple build does this for each core's copy (see Triple
-build). A miss is a latent fault. A requested self-test ends with a
-resume pulse carrying the live PC and no restore writes.
+request through ``CTRL``. It forces a difference into each compare group and
+into the signature path, one step at a time, checks that each appears in
+exactly the expected cycle and that nothing else is detected while the step
+runs, and keeps the results out of the fault outputs. The triple build does
+this for each core's copy (see Triple build). A miss is a latent fault. The
+order of the steps and the length of the test are left to the design, so a
+testbench waits for ``STATUS`` bit 9.
+
+A requested self-test halts the pair, waits for every halt acknowledge and
+for every pending interval to resolve, and then runs the same sequence as at
+boot. It ends with a resume pulse carrying the live PC and no restore writes.
+Its start cycle L is the later of A+3 and C+2, where A is the cycle in which
+the last of the cores' ``halt_ack`` is first high at its port after the
+self-test's halt, and C is the compare cycle of the last interval pending at
+that halt. A halt acknowledge counts only as under Rollback. For example, if
+no interval is pending and the checker acknowledges last, in cycle 3060, then
+L is 3063. A signature compare never falls in L, because no interval is
+pending then.
+
+Every difference reported up to and including L is classified under the
+ordinary rules (Errors and fault outputs), recorded and counted. For an
+output difference that is the case when its T+2 is L or earlier. A rollback
+that it starts (in L+1) or that starts earlier while the self-test waits runs
+to its resume first. Halt is then raised again, and the self-test starts by
+the rule above. A difference that makes the pair uncorrectable drops the
+request, as a request made while the pair is uncorrectable is dropped.
+
+Otherwise the test runs, and from L+1 until it ends, differences are not
+classified and reach neither the fault outputs nor the records and counters.
+A difference that a step does not expect makes that step fail instead, which
+is a self-test miss. One reported in L+1 fails the first step, the checker's
+AR step (``ST_RESULT`` bit 0).
+
+This is a change from release 1.0 in the dual build. There a difference
+reported in L was neither classified nor graded, so it was lost. Now it is
+classified as above, and the self-test starts after the recovery. A
+requested self-test also ends one cycle later than in release 1.0.
 
 Registers
 ---------
@@ -773,9 +801,11 @@ A read sees every earlier write, including one whose access phase is in the
 cycle right before the read's setup phase. A self-test request made during a
 self-test runs after it, and one made while the pair is uncorrectable is
 dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
-phase and covers the wait for the halt as well as the test itself. A dropped
-request never shows in it. Bit 0 falls two cycles after bit 2 rises, when the
-halt is raised. The boot self-test takes about 36 cycles from reset release.
+phase and covers the wait for the halt as well as the test itself. A request
+made while the pair is uncorrectable never shows in it, and one dropped
+later (Self-test) stops showing when it is dropped. Bit 0 falls two cycles
+after bit 2 rises, when the halt is raised. The boot self-test takes about
+36 cycles from reset release.
 
 A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
 access phase, like a write to any other register, so the bit and its fault
@@ -1189,9 +1219,10 @@ Where events meet in one cycle or overlap:
   later before E, is an after-effect of that rollback. No resynchronization
   starts during a rollback.
 - An outvote reported while a requested self-test waits for its halt or for
-  pending intervals starts its recovery, which runs to its resume, and the
-  self-test starts after it, as with a rollback in the dual build. While the
-  self-test injects differences, votes are not classified.
+  pending intervals, or in its start cycle L, starts its recovery, which runs
+  to its resume, and the self-test starts after it, as with a rollback in the
+  dual build (Self-test). From L+1 until the test ends, votes are not
+  classified.
 - After the pair is uncorrectable, further vote events are still counted and
   recorded, and start nothing.
 
@@ -1399,9 +1430,7 @@ exactly the expected cycle. A difference in core c's copy of group g must
 give, in its cycle, a vote in which group g alone differs, with the main core
 outvoted for c = 0 and core c outvoted for c = 1 or 2, and no other vote event
 while that step runs. A flipped test record in core c's accumulator must give
-a signature compare with the same outcome for c. The order of the steps and
-the length of the test are left to the design, so a testbench waits for
-``STATUS`` bit 9.
+a signature compare with the same outcome for c.
 
 A step that is detected and named sets its bit: the checker's steps in
 ``ST_RESULT`` as in the dual build, the main core's and the third core's in
@@ -1410,13 +1439,14 @@ A step that is detected and named sets its bit: the checker's steps in
 and never reach the fault outputs. A requested self-test never runs during a
 rollback or resynchronization, so no core is masked while it runs.
 
-A vote event reported up to and including the cycle in which a requested
-self-test would start, before its first injection, is classified as usual,
-and the self-test starts after the recovery that the event causes. From the
-first injection until the test ends, vote events are not classified. In the
-triple build the boot self-test starts one cycle later than in the dual
-build, because the compare registers fill from the held main copy for three
-cycles after reset release.
+A requested self-test starts in cycle L by the rule of the dual build, with
+the third core's ``halt_ack`` among those awaited. A vote event reported up
+to and including L is classified as usual, and the self-test starts after
+the recovery that the event causes, so a resynchronization that it starts
+has its S in L+1. From L+1 until the test ends, vote events are not
+classified. In the triple build the boot self-test starts one cycle later
+than in the dual build, because the compare registers fill from the held
+main copy for three cycles after reset release.
 
 Registers of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
