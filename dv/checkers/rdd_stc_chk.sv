@@ -40,6 +40,8 @@ module rdd_stc_chk (
     err_mask_valid,
     err_mask_core,
     err_cnt_resync,
+    err_rollback_start,
+    err_uncorr,
     st_done,
     st_cmp_detect,
     st_sig_detect,
@@ -92,6 +94,8 @@ module rdd_stc_chk (
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
   input wire [31:0] err_cnt_resync;
+  input wire err_rollback_start;
+  input wire err_uncorr;
   input wire st_done;
   input wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   input wire st_sig_detect;
@@ -208,15 +212,29 @@ module rdd_stc_chk (
 
   wire inject_any = (stc_cmp_inject != '0);
 
-  a_first_inject :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  // A requested start is given back in its lead cycle, the first with the mask up, exactly when
+  // rdd_err has just started a recovery or found the pair uncorrectable. The boot run always goes on.
+  wire give_back = stc_boot_done && (err_rollback_start || err_mask_valid || err_uncorr);
+
+  a_lead_given_back :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       stc_st_active
-  ) |=> (stc_cmp_inject == GROUP_FIRST && stc_cmp_inject_core == RDD_CORE_CHK));
+  ) && give_back) |=> (!stc_st_active && stc_cmp_inject == '0 && !stc_st_end));
+
+  a_lead_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      stc_st_active
+  ) && !give_back) |=> stc_st_active);
+
+  a_first_inject :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      stc_st_active
+  ) && !give_back) |=> (stc_cmp_inject == GROUP_FIRST && stc_cmp_inject_core == RDD_CORE_CHK));
 
   a_run_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       stc_st_active
-  ) |-> ##RUN_CYCLES stc_st_end);
+  ) && !give_back) |-> ##RUN_CYCLES stc_st_end);
 
   a_inject_step :
   assert property (@(posedge clk) disable iff (!rst_n) inject_any |-> ##CMP_STEP (inject_any || stc_sig_test));
@@ -294,7 +312,8 @@ module rdd_stc_chk (
   // We grade every step again from the detector outputs. A step runs from its injection or
   // signature test to the next one or to the end pulse, and it passes when every cycle shows
   // exactly what its injection gives two cycles on (or the signature compare RDD_SIG_TEST_LAT
-  // cycles on) and nothing else. The miss pulse and the result vectors must agree.
+  // cycles on) and nothing else. The lead cycle, the first with the mask up, belongs to the
+  // first step. The miss pulse and the result vectors must agree.
   logic [RDD_CMP_GROUPS-1:0] inject_d1;
   logic [RDD_CMP_GROUPS-1:0] inject_d2;
   logic [RDD_CORE_W-1:0] inject_core_d1;
@@ -306,21 +325,26 @@ module rdd_stc_chk (
   int step_group;
   logic [RDD_CORE_W-1:0] step_core;
   logic active_prev;
+  logic lead_q;
   logic graded;
   logic miss_seen;
   logic [RDD_CMP_GROUPS-1:0] grade_cmp[RDD_CORES];
   logic grade_sig[RDD_CORES];
 
-  wire step_start = inject_any || stc_sig_test;
-  wire cmp_now = inject_any || (!stc_sig_test && step_cmp);
+  wire lead_now = stc_st_active && !active_prev;
+  wire step_start = (inject_any && !lead_q) || stc_sig_test;
 
   // Expected detector outputs of this cycle
   logic [1:0] expect_vote;
   logic [RDD_CMP_GROUPS-1:0] expect_main_out;
   logic expect_sig;
   logic [RDD_CORE_W-1:0] expect_sig_core;
-  logic cycle_ok;
+  logic out_ok;
+  logic sig_ok;
+  wire cycle_ok = out_ok && sig_ok;
 
+  // Every cycle of a run checks both detectors: the output compare shows exactly the
+  // injection of two cycles before, and a signature compare comes only where a test asks for it
   always_comb begin
     expect_main_out = '0;
     expect_vote = RDD_VOTE_EQUAL;
@@ -330,24 +354,23 @@ module rdd_stc_chk (
     end
     expect_sig = sig_pipe[RDD_SIG_TEST_LAT-1];
     expect_sig_core = sig_core_pipe[RDD_SIG_TEST_LAT-1];
-    if (cmp_now) begin
-      cycle_ok = (cmp_mismatch_q == inject_d2);
+    out_ok = (cmp_mismatch_q == inject_d2);
+    if (RDD_CORES == 3) begin
+      out_ok = out_ok && cmp_vote_q == expect_vote && cmp_main_out_q == expect_main_out &&
+          (expect_vote != RDD_VOTE_TRAIL || cmp_vote_core_q == inject_core_d2);
+    end
+    if (expect_sig) begin
+      sig_ok = sig_cmp_valid && sig_cmp_test;
       if (RDD_CORES == 3) begin
-        cycle_ok = cycle_ok && cmp_vote_q == expect_vote && cmp_main_out_q == expect_main_out &&
-            (expect_vote != RDD_VOTE_TRAIL || cmp_vote_core_q == inject_core_d2);
-      end
-    end else if (expect_sig) begin
-      cycle_ok = sig_cmp_valid && sig_cmp_test;
-      if (RDD_CORES == 3) begin
-        cycle_ok = cycle_ok && sig_cmp_mismatch == (expect_sig_core == RDD_CORE_MAIN) &&
+        sig_ok = sig_ok && sig_cmp_mismatch == (expect_sig_core == RDD_CORE_MAIN) &&
             sig_cmp_vote == ((expect_sig_core == RDD_CORE_MAIN) ? RDD_VOTE_MAIN :
             RDD_VOTE_TRAIL) &&
             (expect_sig_core == RDD_CORE_MAIN || sig_cmp_vote_core == expect_sig_core);
       end else begin
-        cycle_ok = cycle_ok && sig_cmp_mismatch;
+        sig_ok = sig_ok && sig_cmp_mismatch;
       end
     end else begin
-      cycle_ok = !(sig_cmp_valid && sig_cmp_test);
+      sig_ok = !sig_cmp_valid;
     end
   end
 
@@ -364,6 +387,7 @@ module rdd_stc_chk (
       step_group <= 0;
       step_core <= '0;
       active_prev <= 1'b0;
+      lead_q <= 1'b0;
       graded <= 1'b0;
       miss_seen <= 1'b0;
       foreach (grade_cmp[i]) begin
@@ -380,7 +404,7 @@ module rdd_stc_chk (
       for (int i = 1; i < RDD_SIG_TEST_LAT; i++) sig_core_pipe[i] <= sig_core_pipe[i-1];
       active_prev <= stc_st_active;
 
-      if (stc_st_active && !active_prev) begin
+      if (lead_now) begin
         foreach (grade_cmp[i]) begin
           grade_cmp[i] <= '0;
           grade_sig[i] <= 1'b0;
@@ -399,7 +423,9 @@ module rdd_stc_chk (
         step_cmp  <= 1'b0;
         step_core <= stc_sig_test_core;
       end
-      step_ok   <= (step_start || step_ok) && cycle_ok;
+      step_ok <= (lead_now || step_start || step_ok) && cycle_ok;
+      if (lead_now) lead_q <= 1'b1;
+      else if (inject_any || !stc_st_active) lead_q <= 1'b0;
       graded    <= stc_st_end;
       miss_seen <= stc_st_miss;
     end
@@ -457,8 +483,9 @@ module rdd_stc_chk (
     assert property (@(posedge clk) disable iff (!rst_n) (write_done && triple_offset) |-> pslverr);
 
     a_no_test_masked :
-    assert property (@(posedge clk) disable iff (!rst_n) (stc_st_active && stc_boot_done) |->
-        !err_mask_valid);
+    assert property (@(posedge clk) disable iff (!rst_n) (stc_st_active && $past(
+        stc_st_active
+    ) && stc_boot_done) |-> !err_mask_valid);
   end else begin : g_dual
     a_triple_undefined :
     assert property (@(posedge clk) disable iff (!rst_n) (psel && penable && pready &&
@@ -508,6 +535,8 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .err_mask_valid(err_mask_valid),
     .err_mask_core(err_mask_core),
     .err_cnt_resync(err_cnt_resync),
+    .err_rollback_start(err_rollback_start),
+    .err_uncorr(err_uncorr),
     .st_done(rdd_stc_st_done),
     .st_cmp_detect(rdd_stc_cmp_detect),
     .st_sig_detect(rdd_stc_sig_detect),

@@ -159,9 +159,18 @@ module rdd_err_class (
   wire rdd_err_resync_evt;
   wire rdd_err_conv_evt;
 
+  // Self-test gate
+  // rdd_stc gives a requested start back in its lead cycle, the first one under the mask, when
+  // we have just started a recovery or the pair is uncorrectable. We look at the same registers,
+  // so whatever the cores report in that cycle is classified as well.
+  reg rdd_err_st_prev_q;
+  wire rdd_err_st_given_back = stc_st_active & ~rdd_err_st_prev_q &
+      (rdd_err_start_q | err_mask_valid | rdd_err_uncorr_q);
+  wire rdd_err_st_masked = stc_st_active & ~rdd_err_st_given_back;
+
   // Compare detections, ignored while self-test drives them
   wire rdd_err_cmp_hit = |cmp_mismatch_q;
-  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~stc_st_active;
+  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked;
 
   // Match of the oldest pending interval, taken under the same terms as in
   // rdd_ivl. Our freeze stops its compares only until the rollback's discard.
@@ -425,7 +434,9 @@ module rdd_err_class (
       rdd_err_freeze_q <= 1'b0;
       rdd_err_last_valid_q <= 1'b0;
       rdd_err_last_id_q <= {RDD_TARGET_ID_W{1'b0}};
+      rdd_err_st_prev_q <= 1'b0;
     end else begin
+      rdd_err_st_prev_q <= stc_st_active;
       rdd_err_start_q <= rdd_err_rec_evt;
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
       rdd_err_freeze_q <= rdd_err_rollback_evt | rdd_err_unc_evt | rdd_err_uncorr_q |

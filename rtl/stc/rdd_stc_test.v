@@ -6,6 +6,9 @@
 // raises one latent-fault pulse when the test ends. The triple build repeats each group step and
 // the signature step for the checker's, the third core's and the main core's copy in turn, and
 // every step also checks that the vote names the core that got the difference.
+// A requested test spends its start cycle unmasked, so rdd_err classifies whatever the cores
+// report there. In the lead cycle after it we read rdd_err's registered outcome and give the
+// start back if it began a recovery or found the pair uncorrectable.
 module rdd_stc_test (
     clk,
     rst_n,
@@ -93,6 +96,7 @@ module rdd_stc_test (
   localparam [2:0] ST_CMP = 3'd3;
   localparam [2:0] ST_SIG = 3'd4;
   localparam [2:0] ST_FINISH = 3'd5;
+  localparam [2:0] ST_START = 3'd6;
 
   // Each group gets four cycles: inject, quiet, flag, quiet
   localparam SLOT_W = 2;
@@ -126,7 +130,6 @@ module rdd_stc_test (
   wire rdd_stc_vote_prior_seen;
   wire rdd_stc_masked;
   wire rdd_stc_cmp_primed;
-  wire rdd_stc_lead_vote;
 
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_bit = {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1} << rdd_stc_group_q;
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_group_next_bit = rdd_stc_group_bit << 1;
@@ -134,24 +137,27 @@ module rdd_stc_test (
   wire rdd_stc_ready = rbk_halted & ~rbk_busy & ~err_rollback_start & rdd_stc_pending_zero &
       ~rdd_stc_masked;
 
-  // Rollback beside a test start
-  // rbk_busy is registered after the start pulse, so we look at the pulse
-  // itself. A recovered mismatch classified in the cycle we take rdd_stc_ready
-  // starts its rollback in the lead cycle. We give the start back and wait for
-  // the rollback to resume, and the mask drops in that same cycle so the
-  // rollback never sees the test. A resynchronization start is given back the
-  // same way.
-  wire rdd_stc_lead_abort = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q &
-      (err_rollback_start | rdd_stc_masked | rdd_stc_lead_vote);
-  assign stc_st_active = rdd_stc_active_q & ~rdd_stc_lead_abort;
+  // Hand-back of a requested start
+  // rdd_err answers a detection one cycle later, and rbk_busy follows the start pulse by one
+  // more, so we look at the pulse and the mask. A recovery started in the start cycle came from
+  // the cycle before it, and one started in the lead cycle came from the start cycle. Either way
+  // we wait for it to resume. An uncorrectable pair drops the request instead.
+  wire rdd_stc_give_back = err_rollback_start | rdd_stc_masked;
+  wire rdd_stc_requested_lead = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q;
+  wire rdd_stc_enter_lead = ((rdd_stc_state_q == ST_IDLE) & rdd_stc_boot_q & rdd_stc_cmp_primed) |
+      ((rdd_stc_state_q == ST_START) & ~rdd_stc_give_back & ~err_uncorr);
+  assign stc_st_active = rdd_stc_active_q;
 
   // Cycle checks
+  // Outside its flag cycle a step expects quiet detectors, so a difference from the cores while
+  // the mask is up fails the step it falls in. The lead cycle counts with the first step.
   wire [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_expect = (rdd_stc_slot_q == SLOT_FLAG) ?
       rdd_stc_group_bit : {RDD_CMP_GROUPS{1'b0}};
-  wire rdd_stc_cmp_hit = (cmp_mismatch_q == rdd_stc_cmp_expect) & rdd_stc_cmp_vote_hit;
-  wire rdd_stc_sig_any = sig_cmp_valid & sig_cmp_test;
-  wire rdd_stc_sig_hit = (rdd_stc_sig_cnt_q == SIG_FLAG) ?
-      (rdd_stc_sig_any & rdd_stc_sig_flag_ok) : ~rdd_stc_sig_any;
+  wire rdd_stc_out_hit = (cmp_mismatch_q == rdd_stc_cmp_expect) & rdd_stc_cmp_vote_hit;
+  wire rdd_stc_cmp_hit = rdd_stc_out_hit & ~sig_cmp_valid;
+  wire rdd_stc_sig_hit = ((rdd_stc_sig_cnt_q == SIG_FLAG) ?
+      (sig_cmp_valid & sig_cmp_test & rdd_stc_sig_flag_ok) : ~sig_cmp_valid) & rdd_stc_out_hit;
+  wire rdd_stc_step_first = (rdd_stc_group_q == {GROUP_W{1'b0}}) & rdd_stc_core_chk;
   wire rdd_stc_all_seen = (&rdd_stc_cmp_seen_q) & rdd_stc_sig_seen_q & rdd_stc_vote_seen;
 
   assign st_busy = (rdd_stc_state_q != ST_IDLE) | rdd_stc_request_q | rdd_stc_boot_q;
@@ -186,15 +192,18 @@ module rdd_stc_test (
       if (st_request) begin
         rdd_stc_request_q <= 1'b1;
       end
+      if (rdd_stc_enter_lead) begin
+        rdd_stc_state_q <= ST_LEAD;
+        rdd_stc_active_q <= 1'b1;
+        rdd_stc_group_q <= {GROUP_W{1'b0}};
+        rdd_stc_slot_q <= {SLOT_W{1'b0}};
+        rdd_stc_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
+        rdd_stc_sig_seen_q <= 1'b0;
+      end
 
       case (rdd_stc_state_q)
         ST_IDLE: begin
-          if (rdd_stc_boot_q) begin
-            if (rdd_stc_cmp_primed) begin
-              rdd_stc_state_q  <= ST_LEAD;
-              rdd_stc_active_q <= 1'b1;
-            end
-          end else if (rdd_stc_request_q) begin
+          if (!rdd_stc_boot_q && rdd_stc_request_q) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
             if (!err_uncorr) begin
@@ -209,29 +218,40 @@ module rdd_stc_test (
             rdd_stc_state_q <= ST_IDLE;
             stc_st_halt <= 1'b0;
           end else if (rdd_stc_ready) begin
-            rdd_stc_state_q  <= ST_LEAD;
-            rdd_stc_active_q <= 1'b1;
+            rdd_stc_state_q <= ST_START;
+          end
+        end
+
+        // Start cycle, still unmasked
+        ST_START: begin
+          if (err_uncorr) begin
+            rdd_stc_state_q <= ST_IDLE;
+            stc_st_halt <= 1'b0;
+          end else if (rdd_stc_give_back) begin
+            rdd_stc_state_q <= ST_WAIT;
           end
         end
 
         // One quiet cycle with the mask up before the first injection
         ST_LEAD: begin
-          if (rdd_stc_lead_abort) begin
+          if (rdd_stc_requested_lead & err_uncorr) begin
+            rdd_stc_state_q <= ST_IDLE;
+            rdd_stc_active_q <= 1'b0;
+            stc_st_halt <= 1'b0;
+          end else if (rdd_stc_requested_lead & rdd_stc_give_back) begin
             rdd_stc_state_q  <= ST_WAIT;
             rdd_stc_active_q <= 1'b0;
           end else begin
             rdd_stc_state_q <= ST_CMP;
-            rdd_stc_group_q <= {GROUP_W{1'b0}};
-            rdd_stc_slot_q <= {SLOT_W{1'b0}};
-            rdd_stc_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
-            rdd_stc_sig_seen_q <= 1'b0;
+            rdd_stc_ok_q <= rdd_stc_cmp_hit;
             stc_cmp_inject <= {{(RDD_CMP_GROUPS - 1) {1'b0}}, 1'b1};
           end
         end
 
         ST_CMP: begin
           rdd_stc_slot_q <= rdd_stc_slot_q + 1'b1;
-          rdd_stc_ok_q   <= ((rdd_stc_slot_q == {SLOT_W{1'b0}}) | rdd_stc_ok_q) & rdd_stc_cmp_hit;
+          rdd_stc_ok_q <= (((rdd_stc_slot_q == {SLOT_W{1'b0}}) & ~rdd_stc_step_first) |
+                           rdd_stc_ok_q) & rdd_stc_cmp_hit;
           if (rdd_stc_slot_q == SLOT_LAST) begin
             if (rdd_stc_core_chk) begin
               rdd_stc_cmp_seen_q <= rdd_stc_cmp_seen_q |
@@ -301,7 +321,6 @@ module rdd_stc_test (
       reg [RDD_CMP_GROUPS-1:0] main_cmp_detect_q;
       reg main_sig_detect_q;
 
-      wire start = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_lead_abort;
       wire cmp_slot_end = (rdd_stc_state_q == ST_CMP) & (rdd_stc_slot_q == SLOT_LAST);
       wire sig_slot_end = (rdd_stc_state_q == ST_SIG) & (rdd_stc_sig_cnt_q == SIG_LAST);
       wire core_main = (core_q == RDD_CORE_MAIN);
@@ -334,11 +353,6 @@ module rdd_stc_test (
           main_sig_seen_q;
       assign rdd_stc_masked = err_mask_valid;
       assign rdd_stc_cmp_primed = primed_q;
-
-      // An output vote reported in the lead cycle comes from the cores, because the first
-      // injection is still to be made. We give the start back so that rdd_err classifies it.
-      // No signature compare can arrive here, since nothing was pending when we started.
-      assign rdd_stc_lead_vote = |cmp_mismatch_q;
       assign stc_cmp_inject_core = core_q;
       assign stc_sig_test_core = core_q;
       assign st_third_cmp_detect = third_cmp_detect_q;
@@ -370,7 +384,7 @@ module rdd_stc_test (
           main_cmp_detect_q <= {RDD_CMP_GROUPS{1'b0}};
           main_sig_detect_q <= 1'b0;
         end else begin
-          if (start) begin
+          if (rdd_stc_enter_lead) begin
             core_q <= RDD_CORE_CHK;
             third_cmp_seen_q <= {RDD_CMP_GROUPS{1'b0}};
             third_sig_seen_q <= 1'b0;
@@ -410,7 +424,6 @@ module rdd_stc_test (
       assign rdd_stc_vote_seen = 1'b1;
       assign rdd_stc_masked = 1'b0;
       assign rdd_stc_cmp_primed = 1'b1;
-      assign rdd_stc_lead_vote = 1'b0;
       assign stc_cmp_inject_core = RDD_CORE_CHK;
       assign stc_sig_test_core = RDD_CORE_CHK;
       assign st_third_cmp_detect = {RDD_CMP_GROUPS{1'b0}};

@@ -183,6 +183,7 @@ module tb_err;
 
   bit m_start;
   bit m_uncorr;
+  bit m_st_prev;
   bit m_freeze;
   bit [3:0] m_status;
   bit m_irq;
@@ -211,6 +212,7 @@ module tb_err;
   task automatic model_reset();
     m_start = 0;
     m_uncorr = 0;
+    m_st_prev = 0;
     m_freeze = 0;
     m_status = 0;
     m_irq = 0;
@@ -234,7 +236,7 @@ module tb_err;
   int seen_match_first;
 
   task automatic model_step();
-    bit mm, in_window, in_rollback, repeat_hit, esc_open, escalate;
+    bit mm, st_masked, in_window, in_rollback, repeat_hit, esc_open, escalate;
     bit other_unc, rec, unc, after, dbe, sbe, latent;
     bit match, moved, target_recoverable;
     int new_count, det_src, det_tag, lane, target_tag;
@@ -271,8 +273,10 @@ module tb_err;
     target_id = match ? ivl_head_id : ivl_target_id;
 
     // classification of this cycle
-    mm = ((|cmp_mismatch_q) || (sig_cmp_valid && sig_cmp_mismatch && !sig_cmp_test)) &&
-        !stc_st_active;
+    // The first self-test cycle is given back, and so classified, when a recovery has just
+    // started or the pair is uncorrectable
+    st_masked = stc_st_active && !(!m_st_prev && (m_start || m_uncorr));
+    mm = ((|cmp_mismatch_q) || (sig_cmp_valid && sig_cmp_mismatch && !sig_cmp_test)) && !st_masked;
     if (mm && match) seen_match_first++;
     det_src = RDD_SRC_SIG;
     det_tag = sig_cmp_tag;
@@ -363,6 +367,7 @@ module tb_err;
     m_freeze = rec || unc || m_uncorr || (m_freeze && !rbk_done);
     m_uncorr = m_uncorr || unc;
     m_start = rec;
+    m_st_prev = stc_st_active;
     m_status = status_next;
     m_irq = |(status_next & cfg_irq_en);
   endtask
@@ -824,6 +829,87 @@ module tb_err;
     expect_eq("miss not first", err_first_info, 0);
   endtask
 
+  // Start and lead cycles of a requested self-test. A difference in the start cycle, while
+  // stc_st_active is still low, is classified like any other. When it starts a rollback or finds
+  // no target, rdd_stc gives the start back in the lead cycle, and a difference reported there is
+  // classified too. Without either, the lead cycle is masked.
+  task automatic lead_difference(input int source);
+    if (source == RDD_SRC_SIG) begin
+      sig_cmp_valid = 1;
+      sig_cmp_mismatch = 1;
+      sig_cmp_test = 0;
+      sig_cmp_tag = 2;
+    end else begin
+      cmp_mismatch_q = 1 << source;
+    end
+  endtask
+
+  task automatic test_lead_hand_back();
+    int sources[RDD_CMP_GROUPS+1];
+    int next_group;
+    int tag;
+    for (int i = 0; i < RDD_CMP_GROUPS; i++) sources[i] = i;
+    sources[RDD_CMP_GROUPS] = RDD_SRC_SIG;
+
+    foreach (sources[i]) begin
+      // recovered in the start cycle, after-effect in the given-back lead cycle
+      do_reset();
+      ivl_target_recoverable = 1;
+      ivl_target_id = 8'h30 + 8'(i);
+      next_group = (i + 1) % RDD_CMP_GROUPS;
+      tag = (sources[i] == RDD_SRC_SIG) ? 2 : 5;
+      lead_difference(sources[i]);
+      tick(1);
+      quiet();
+      expect_eq("start-cycle difference recovered", err_rollback_start, 1);
+      stc_st_active  = 1;
+      cmp_mismatch_q = 1 << next_group;
+      tick(1);
+      quiet();
+      stc_st_active = 0;
+      expect_eq("start-cycle recovered rail", fault_recovered, RDD_RAIL_ON);
+      tick(2);
+      expect_eq("start-cycle record", err_first_info, info(RDD_CLS_RECOVERED, 5'(sources[i]), tag));
+      expect_eq("lead-cycle record", err_last_info, info(RDD_CLS_AFTER, 5'(next_group), 5));
+      expect_eq("start and lead mismatches counted", err_cnt[C_MISMATCH], 2);
+      expect_eq("start-cycle rollback counted", err_cnt[C_ROLLBACK], 1);
+      expect_eq("lead-cycle after-effect counted", err_cnt[C_AFTER], 1);
+      wait_rollback_end();
+
+      // uncorrectable in the start cycle, and the lead cycle still counted
+      do_reset();
+      ivl_target_recoverable = 0;
+      lead_difference(sources[i]);
+      tick(1);
+      quiet();
+      expect_eq("start-cycle difference uncorrectable", err_uncorr, 1);
+      stc_st_active  = 1;
+      cmp_mismatch_q = 1 << next_group;
+      tick(1);
+      quiet();
+      stc_st_active = 0;
+      tick(2);
+      expect_eq("start-cycle uncorrectable record", err_first_info, info(
+                RDD_CLS_UNCORR, RDD_SRC_NO_TARGET, tag));
+      expect_eq("lead-cycle uncorrectable record", err_last_info, info(
+                RDD_CLS_UNCORR, 5'(next_group), 5));
+      expect_eq("uncorrectable start and lead counted", err_cnt[C_MISMATCH], 2);
+      ivl_target_recoverable = 1;
+    end
+
+    // a lead cycle with nothing to give back stays masked
+    do_reset();
+    tick(2);
+    stc_st_active  = 1;
+    cmp_mismatch_q = 1 << RDD_GRP_W;
+    tick(1);
+    quiet();
+    tick(3);
+    stc_st_active = 0;
+    expect_eq("masked lead cycle", err_cnt[C_MISMATCH], 0);
+    expect_eq("masked lead cycle, no start", fault_recovered, RDD_RAIL_OFF);
+  endtask
+
   task automatic test_reset_mid_rollback();
     ivl_target_id = 8'h61;
     cmp_pulse(RDD_GRP_AR);
@@ -1066,6 +1152,7 @@ module tb_err;
     test_write_error();
     do_reset();
     test_self_test_masking();
+    test_lead_hand_back();
     do_reset();
     test_reset_mid_rollback();
     do_reset();

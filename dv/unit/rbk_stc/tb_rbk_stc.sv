@@ -1,5 +1,6 @@
 // rdd_rbk, rdd_err and the self-test sequencer together: a rollback start that
-// meets the start of a requested self-test
+// meets the start of a requested self-test, and differences reported in its start cycle.
+// unit/rbk_stc_triple runs the same bench in the triple build.
 `timescale 1ns / 1ps
 
 module tb_rbk_stc;
@@ -15,14 +16,21 @@ module tb_rbk_stc;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Stimulus
+  // A fault is a difference in fault_core's copy of the flagged groups, or a signature compare
+  // outside the self-test in which fault_core's accumulator differs
   logic st_request;
   logic [RDD_CMP_GROUPS-1:0] fault_flags;
+  logic [RDD_CORE_W-1:0] fault_core;
+  logic sig_fault;
+  logic target_ok;
 
   // Acknowledges as rdd_stg registers them at the ports
   logic main_halt_ack_q;
   logic chk_halt_ack_q;
+  logic third_halt_ack_q;
   logic main_restore_ack_q;
   logic chk_restore_ack_q;
+  logic third_restore_ack_q;
 
   // Sequencer
   wire rbk_halt_req;
@@ -48,6 +56,11 @@ module tb_rbk_stc;
 
   // Error unit
   wire err_rollback_start;
+  wire err_resync_start;
+  wire [RDD_CORE_W-1:0] err_resync_core;
+  wire err_mask_valid;
+  wire [RDD_CORE_W-1:0] err_mask_core;
+  wire [31:0] err_cnt_resync;
   wire err_uncorr;
   wire err_freeze;
   wire [3:0] err_fault_status;
@@ -69,7 +82,9 @@ module tb_rbk_stc;
 
   // Self-test sequencer
   wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   wire stc_sig_test;
+  wire [RDD_CORE_W-1:0] stc_sig_test_core;
   wire stc_st_active;
   wire stc_st_halt;
   wire stc_boot_done;
@@ -81,41 +96,96 @@ module tb_rbk_stc;
   wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   wire st_sig_detect;
 
-  // Compare flags: the fault pulses and the injections, each two cycles late as rdd_cmp gives them
+  // Compare flags and votes: the fault pulses and the injections, each two cycles late as
+  // rdd_cmp gives them. One core's copy differs, so the vote names it, and the dual build
+  // reports every difference as no majority.
   logic [RDD_CMP_GROUPS-1:0] inject_d1;
   logic [RDD_CMP_GROUPS-1:0] inject_d2;
+  logic [RDD_CORE_W-1:0] inject_core_d1;
+  logic [RDD_CORE_W-1:0] inject_core_d2;
   logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  logic [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
+  logic [1:0] cmp_vote_q;
+  logic [RDD_CORE_W-1:0] cmp_vote_core_q;
 
-  // Signature self-test answer, RDD_SIG_TEST_LAT cycles after the request
+  // Signature self-test answer, RDD_SIG_TEST_LAT cycles after the request, and the fault compare
   logic [RDD_SIG_TEST_LAT-1:0] sig_test_pipe;
-  wire sig_cmp_valid = sig_test_pipe[RDD_SIG_TEST_LAT-1];
+  logic [RDD_CORE_W-1:0] sig_core_pipe[RDD_SIG_TEST_LAT];
+  wire sig_test_valid = sig_test_pipe[RDD_SIG_TEST_LAT-1];
+  wire sig_cmp_valid = sig_test_valid | sig_fault;
+  wire sig_cmp_test = sig_test_valid;
+  wire [RDD_CORE_W-1:0] sig_core = sig_test_valid ? sig_core_pipe[RDD_SIG_TEST_LAT-1] : fault_core;
+  logic sig_cmp_mismatch;
+  logic [1:0] sig_cmp_vote;
+  logic [RDD_CORE_W-1:0] sig_cmp_vote_core;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_d1 <= '0;
       inject_d2 <= '0;
+      inject_core_d1 <= '0;
+      inject_core_d2 <= '0;
       sig_test_pipe <= '0;
+      foreach (sig_core_pipe[i]) sig_core_pipe[i] <= '0;
     end else begin
       inject_d1 <= stc_cmp_inject;
       inject_d2 <= inject_d1;
+      inject_core_d1 <= stc_cmp_inject_core;
+      inject_core_d2 <= inject_core_d1;
       sig_test_pipe <= {sig_test_pipe[RDD_SIG_TEST_LAT-2:0], stc_sig_test};
+      sig_core_pipe[0] <= stc_sig_test_core;
+      for (int i = 1; i < RDD_SIG_TEST_LAT; i++) sig_core_pipe[i] <= sig_core_pipe[i-1];
     end
   end
 
-  assign cmp_mismatch_q = inject_d2 | fault_flags;
+  always @* begin
+    logic [RDD_CORE_W-1:0] core;
+    cmp_mismatch_q = inject_d2 | fault_flags;
+    core = (inject_d2 != '0) ? inject_core_d2 : fault_core;
+    cmp_main_out_q = '0;
+    cmp_vote_q = RDD_VOTE_EQUAL;
+    cmp_vote_core_q = RDD_CORE_MAIN;
+    if (cmp_mismatch_q != '0) begin
+      if (RDD_CORES != 3) begin
+        cmp_vote_q = RDD_VOTE_SPLIT;
+        cmp_main_out_q = cmp_mismatch_q;
+      end else if (core == RDD_CORE_MAIN) begin
+        cmp_vote_q = RDD_VOTE_MAIN;
+        cmp_main_out_q = cmp_mismatch_q;
+      end else begin
+        cmp_vote_q = RDD_VOTE_TRAIL;
+        cmp_vote_core_q = core;
+      end
+    end
+
+    // An outvoted trailing accumulator still leaves a matching interval
+    sig_cmp_mismatch = sig_cmp_valid && (RDD_CORES != 3 || sig_core == RDD_CORE_MAIN);
+    sig_cmp_vote = RDD_VOTE_EQUAL;
+    sig_cmp_vote_core = RDD_CORE_MAIN;
+    if (sig_cmp_valid) begin
+      if (RDD_CORES != 3) begin
+        sig_cmp_vote = RDD_VOTE_SPLIT;
+      end else if (sig_core == RDD_CORE_MAIN) begin
+        sig_cmp_vote = RDD_VOTE_MAIN;
+      end else begin
+        sig_cmp_vote = RDD_VOTE_TRAIL;
+        sig_cmp_vote_core = sig_core;
+      end
+    end
+  end
 
   rdd_rbk u_rbk (
       .clk(clk),
       .rst_n(rst_n),
       .err_rollback_start(err_rollback_start),
-      .err_resync_start(1'b0),
+      .err_resync_start(err_resync_start),
       .err_uncorr(err_uncorr),
       .stg_main_halt_ack_q(main_halt_ack_q),
       .stg_chk_halt_ack_q(chk_halt_ack_q),
-      .stg_third_halt_ack_q(1'b0),
+      .stg_third_halt_ack_q(third_halt_ack_q),
       .stg_main_restore_ack_q(main_restore_ack_q),
       .stg_chk_restore_ack_q(chk_restore_ack_q),
-      .stg_third_restore_ack_q(1'b0),
+      .stg_third_restore_ack_q(third_restore_ack_q),
       .ivl_target_valid(1'b1),
       .cps_wr_idle(1'b1),
       .cps_live_pc(64'h8000_1000),
@@ -151,11 +221,15 @@ module tb_rbk_stc;
       .clk(clk),
       .rst_n(rst_n),
       .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
-      .sig_cmp_mismatch(sig_cmp_valid),
-      .sig_cmp_test(sig_cmp_valid),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
       .sig_cmp_tag('0),
-      .ivl_target_recoverable(1'b1),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
+      .ivl_target_recoverable(target_ok),
       .ivl_target_tag(4'd3),
       .ivl_target_id(8'd9),
       .ivl_head_valid(1'b0),
@@ -164,6 +238,7 @@ module tb_rbk_stc;
       .ivl_head_id(8'd9),
       .ivl_head_advance(1'b0),
       .ivl_discarded(1'b0),
+      .ivl_resync_rollback(1'b0),
       .ivl_victim_evt(1'b0),
       .ivl_close_evt(1'b0),
       .rbk_discard(rbk_discard),
@@ -173,6 +248,7 @@ module tb_rbk_stc;
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
       .rbk_done(rbk_done),
+      .rbk_resume(rbk_resume),
       .cps_rd_valid(cps_rd_valid),
       .cps_rd_pair(cps_rd_pair),
       .cps_rd_sbe(2'b00),
@@ -189,6 +265,10 @@ module tb_rbk_stc;
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .err_freeze(err_freeze),
+      .err_resync_start(err_resync_start),
+      .err_resync_core(err_resync_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
       .err_first_addr(err_first_addr),
@@ -201,6 +281,7 @@ module tb_rbk_stc;
       .err_cnt_wrerr(err_cnt_wrerr),
       .err_cnt_victim(err_cnt_victim),
       .err_cnt_close(err_cnt_close),
+      .err_cnt_resync(err_cnt_resync),
       .fault_recovered(fault_recovered),
       .fault_uncorr(fault_uncorr),
       .fault_latent(fault_latent),
@@ -212,24 +293,24 @@ module tb_rbk_stc;
       .rst_n(rst_n),
       .st_request(st_request),
       .cmp_mismatch_q(cmp_mismatch_q),
-      .cmp_main_out_q({RDD_CMP_GROUPS{1'b0}}),
-      .cmp_vote_q(RDD_VOTE_EQUAL),
-      .cmp_vote_core_q(RDD_CORE_MAIN),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q),
       .sig_cmp_valid(sig_cmp_valid),
-      .sig_cmp_mismatch(sig_cmp_valid),
-      .sig_cmp_test(sig_cmp_valid),
-      .sig_cmp_vote(RDD_VOTE_EQUAL),
-      .sig_cmp_vote_core(RDD_CORE_MAIN),
+      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_test(sig_cmp_test),
+      .sig_cmp_vote(sig_cmp_vote),
+      .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
-      .err_mask_valid(1'b0),
+      .err_mask_valid(err_mask_valid),
       .stc_cmp_inject(stc_cmp_inject),
-      .stc_cmp_inject_core(),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
-      .stc_sig_test_core(),
+      .stc_sig_test_core(stc_sig_test_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
@@ -263,16 +344,19 @@ module tb_rbk_stc;
     end
   end
 
-  // Core models: halt reaches the main core through the bundle and the checker
-  // two cycles later. Each holds its acknowledge from the cycle after it sees
-  // halt until halt falls, and pulses its restore acknowledge two cycles after
-  // its resume.
+  // Core models: halt reaches the main core through the bundle, the checker
+  // two cycles later and the third core three. Each holds its acknowledge from
+  // the cycle after it sees halt until halt falls, and pulses its restore
+  // acknowledge two cycles after its resume. The third core exists only in the
+  // triple build.
   logic [3:0] halt_line;
   logic [3:0] resume_line;
   logic main_ack;
   logic chk_ack;
+  logic third_ack;
   logic [2:0] main_restore_pipe;
   logic [2:0] chk_restore_pipe;
+  logic [2:0] third_restore_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,24 +364,43 @@ module tb_rbk_stc;
       resume_line <= '0;
       main_ack <= 1'b0;
       chk_ack <= 1'b0;
+      third_ack <= 1'b0;
       main_restore_pipe <= '0;
       chk_restore_pipe <= '0;
+      third_restore_pipe <= '0;
       main_halt_ack_q <= 1'b0;
       chk_halt_ack_q <= 1'b0;
+      third_halt_ack_q <= 1'b0;
       main_restore_ack_q <= 1'b0;
       chk_restore_ack_q <= 1'b0;
+      third_restore_ack_q <= 1'b0;
     end else begin
       halt_line <= {halt_line[2:0], rbk_halt_req};
       resume_line <= {resume_line[2:0], rbk_resume};
       main_ack <= halt_line[0];
       chk_ack <= halt_line[2];
+      third_ack <= (RDD_CORES == 3) && halt_line[3];
       main_restore_pipe <= {main_restore_pipe[1:0], resume_line[0]};
       chk_restore_pipe <= {chk_restore_pipe[1:0], resume_line[2]};
+      third_restore_pipe <= {third_restore_pipe[1:0], (RDD_CORES == 3) && resume_line[3]};
       main_halt_ack_q <= main_ack;
       chk_halt_ack_q <= chk_ack;
+      third_halt_ack_q <= third_ack;
       main_restore_ack_q <= main_restore_pipe[1];
       chk_restore_ack_q <= chk_restore_pipe[1];
+      third_restore_ack_q <= third_restore_pipe[1];
     end
+  end
+
+  // Start cycle of a requested self-test: three cycles after the last core's halt
+  // acknowledge is first high at its port, as the interface gives it (no interval is
+  // pending here). acks_cycle is that cycle while halt is requested, or -1.
+  wire acks_in = main_ack && chk_ack && (RDD_CORES != 3 || third_ack);
+  int  acks_cycle = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n || !rbk_halt_req) acks_cycle <= -1;
+    else if (acks_in && acks_cycle < 0) acks_cycle <= cycle;
   end
 
   // Helpers
@@ -305,6 +408,10 @@ module tb_rbk_stc;
   task automatic fail(input string what);
     errors++;
     $display("TEST FAILED: cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic expect_eq(input string what, input longint got, input longint want);
+    if (got != want) fail($sformatf("%s is %0h, expected %0h", what, got, want));
   endtask
 
   task automatic wait_cycles(input int n);
@@ -315,6 +422,9 @@ module tb_rbk_stc;
     rst_n = 1'b0;
     st_request = 1'b0;
     fault_flags = '0;
+    fault_core = RDD_CORE_CHK;
+    sig_fault = 1'b0;
+    target_ok = 1'b1;
     wait_cycles(3);
     rst_n = 1'b1;
     while (!stc_boot_done) @(negedge clk);
@@ -327,16 +437,22 @@ module tb_rbk_stc;
     fault_flags = '0;
   endtask
 
-  // The test and a rollback never run together
-  int overlaps;
-  int last_resume;
+  // The test and a rollback never run together. The one exception is a requested test's lead
+  // cycle, the first with stc_st_active, which can meet a rollback start classified in the start
+  // cycle before it. The test must then give way in the next cycle, which the count catches.
+  int   overlaps;
+  int   last_resume;
+  logic active_prev = 1'b0;
   always @(negedge clk) begin
-    if (rst_n && stc_st_active && (rbk_busy || err_rollback_start)) overlaps++;
+    if (rst_n && stc_st_active && active_prev && (rbk_busy || err_rollback_start || err_mask_valid))
+      overlaps++;
     if (rst_n && rbk_resume) last_resume = cycle;
+    active_prev = rst_n && stc_st_active;
   end
 
-  // A self-test request, and `offset` cycles later an output mismatch. When
-  // the mismatch is recovered, either a second mismatch follows after the
+  // A self-test request, and `offset` cycles later an output mismatch. A mismatch
+  // reported up to the test's start cycle must be recovered, and one reported later
+  // is masked. When it is recovered, either a second mismatch follows after the
   // discard, while both cores are still halted for the restore, and must be
   // uncorrectable, or the rollback runs to its end and the waiting test must
   // run after its resume.
@@ -344,6 +460,7 @@ module tb_rbk_stc;
     int guard;
     bit recovered;
     bit waiting;
+    bit expect_recovered;
     int test_start;
     int busy_start;
     int resume_cycle;
@@ -357,6 +474,8 @@ module tb_rbk_stc;
     @(negedge clk);
     st_request = 1'b0;
     wait_cycles(offset);
+    expect_recovered = (acks_cycle < 0) || (cycle <= acks_cycle + 3);
+    fault_core = RDD_CORE_MAIN;
     pulse_fault();
 
     // watch the start of each sequence
@@ -366,7 +485,7 @@ module tb_rbk_stc;
     waiting = 1'b0;
     guard = 0;
     while (!rbk_discard && !err_uncorr && guard < 200) begin
-      if (stc_st_active && test_start < 0) test_start = cycle;
+      if (stc_cmp_inject != '0 && test_start < 0) test_start = cycle;
       if (rbk_busy && busy_start < 0) busy_start = cycle;
       if (err_rollback_start && !recovered) begin
         recovered = 1'b1;
@@ -377,8 +496,11 @@ module tb_rbk_stc;
       guard++;
     end
     raced = recovered && waiting;
+    if (recovered && !expect_recovered)
+      fail($sformatf("offset %0d: mismatch in the running test was classified", offset));
+    if (!recovered && expect_recovered)
+      fail($sformatf("offset %0d: mismatch up to the start cycle was not recovered", offset));
     if (!recovered) begin
-      // the mismatch fell inside the test and was masked, or came before the halt
       wait_cycles(150);
       if (overlaps != 0) fail($sformatf("offset %0d: self-test active during a rollback", offset));
       return;
@@ -392,7 +514,7 @@ module tb_rbk_stc;
       pulse_fault();
       wait_cycles(4);
       outcome = err_uncorr ? "uncorrectable" : "missed";
-      $display("tb_rbk_stc: offset %0d, self-test active from %0d, rollback busy from %0d, %s",
+      $display("tb_rbk_stc: offset %0d, first injection in %0d, rollback busy from %0d, %s",
                offset, test_start, busy_start, outcome);
       if (!err_uncorr) begin
         fail($sformatf(
@@ -407,19 +529,19 @@ module tb_rbk_stc;
     done_seen = 0;
     test_done_seen = 0;
     resume_cycle = -1;
-    for (int i = 0; i < 150; i++) begin
+    for (int i = 0; i < 150 * RDD_CORES; i++) begin
       done_seen |= rbk_done;
       test_done_seen |= stc_st_end;
       if (rbk_done && resume_cycle < 0) resume_cycle = last_resume;
-      if (stc_st_active && test_start < 0) test_start = cycle;
+      if (stc_cmp_inject != '0 && test_start < 0) test_start = cycle;
       @(negedge clk);
     end
     if (!err_uncorr && !done_seen) fail($sformatf("offset %0d: rollback never ended", offset));
     if (test_start >= 0 && !test_done_seen)
       fail($sformatf("offset %0d: self-test never ended", offset));
     if (!second_fault) begin
-      $display("tb_rbk_stc: offset %0d, rollback resume in %0d, self-test active from %0d%s",
-               offset, resume_cycle, test_start, waiting ? ", test was waiting" : "");
+      $display("tb_rbk_stc: offset %0d, rollback resume in %0d, first injection in %0d%s", offset,
+               resume_cycle, test_start, waiting ? ", test was waiting" : "");
       if (test_start < 0)
         fail($sformatf("offset %0d: self-test never ran after the rollback", offset));
       else if (test_start <= resume_cycle)
@@ -436,6 +558,130 @@ module tb_rbk_stc;
       fail($sformatf("offset %0d: self-test active in %0d cycles of a rollback", offset, overlaps));
   endtask
 
+  // Record word of a classified difference
+  function automatic logic [31:0] record(input logic [3:0] cls, input int source,
+                                         input logic [RDD_CORE_W-1:0] core);
+    logic [1:0] field;
+    logic [3:0] tag;
+    field = 2'd0;
+    if (RDD_CORES == 3) field = (core == RDD_CORE_MAIN) ? 2'd0 : 2'(core);
+    tag = (source == RDD_SRC_SIG) ? 4'd0 : 4'd3;
+    return {6'd0, field, 4'd0, tag, 3'd0, 5'(source), 4'd0, cls};
+  endfunction
+
+  // A difference in `source` (a compare group, or RDD_SRC_SIG for a signature compare outside
+  // the test) in `core`'s copy, reported in the start cycle L of a requested self-test. It is
+  // classified, recorded and counted. A checker or third core outvoted alone starts a
+  // resynchronization, anything else a rollback, or with no target the pair is uncorrectable
+  // and the request is dropped. With `lead_too` a second difference follows in L+1, which the
+  // given-back lead cycle must classify as an after-effect of the rollback.
+  task automatic run_lead(input int source, input logic [RDD_CORE_W-1:0] core, input bit lead_too);
+    int lead;
+    int first_lead;
+    int second;
+    int injection;
+    int active_rise;
+    int guard;
+    bit resync;
+    bit recovered;
+    logic [31:0] first;
+    string name;
+
+    do_reset();
+    target_ok = !(source == RDD_GRP_W && lead_too);
+    resync = (RDD_CORES == 3) && (core != RDD_CORE_MAIN) && target_ok;
+    second = (source == RDD_SRC_SIG) ? RDD_GRP_AR : (source + 1) % RDD_CMP_GROUPS;
+    name = $sformatf("source %0d, core %0d", source, core);
+    if (lead_too) name = {name, ", lead too"};
+    if (!target_ok) name = {name, ", no target"};
+    overlaps   = 0;
+    st_request = 1'b1;
+    @(negedge clk);
+    st_request = 1'b0;
+    while (acks_cycle < 0) @(negedge clk);
+    lead = acks_cycle + 3;
+    first_lead = lead;
+    while (cycle < lead) @(negedge clk);
+    if (stc_st_active || stc_cmp_inject != '0)
+      fail({name, ": self-test under way in its start cycle"});
+
+    // the difference, reported in L
+    fault_core = core;
+    if (source == RDD_SRC_SIG) sig_fault = 1'b1;
+    else fault_flags = RDD_CMP_GROUPS'(1) << source;
+    @(negedge clk);
+    sig_fault   = 1'b0;
+    fault_flags = '0;
+    if (lead_too) begin
+      fault_flags = RDD_CMP_GROUPS'(1) << second;
+      @(negedge clk);
+      fault_flags = '0;
+    end else begin
+      @(negedge clk);
+    end
+
+    // classified in L, recorded and counted two cycles later
+    recovered = target_ok;
+    first = record(recovered ? RDD_CLS_RECOVERED : RDD_CLS_UNCORR,
+                   target_ok ? source : RDD_SRC_NO_TARGET, core);
+    wait_cycles(2);
+    expect_eq({name, ": first record"}, err_first_info, first);
+    expect_eq({name, ": mismatches counted"}, err_cnt_mismatch, 1 + 32'(lead_too));
+    expect_eq({name, ": rollbacks counted"}, err_cnt_rollback, 32'(recovered && !resync));
+    expect_eq({name, ": resynchronizations counted"}, err_cnt_resync, 32'(resync));
+    expect_eq({name, ": after-effects counted"}, err_cnt_after, 32'(lead_too && recovered));
+    expect_eq({name, ": recovered rail"}, fault_recovered, recovered ? RDD_RAIL_ON : RDD_RAIL_OFF);
+    expect_eq({name, ": uncorrectable rail"}, fault_uncorr, recovered ? RDD_RAIL_OFF : RDD_RAIL_ON);
+    if (lead_too)
+      expect_eq({name, ": lead-cycle record"}, err_last_info, record(
+                recovered ? RDD_CLS_AFTER : RDD_CLS_UNCORR,
+                second,
+                (RDD_CORES == 3) ? core : RDD_CORE_MAIN
+                ));
+
+    if (!recovered) begin
+      // the request is dropped and the pair stays halted
+      wait_cycles(40);
+      if (st_busy || stc_cmp_inject != '0) fail({name, ": request kept after the pair failed"});
+      $display("tb_rbk_stc: %s: uncorrectable in L %0d, request dropped", name, first_lead);
+      return;
+    end
+
+    // the recovery resumes, halt rises again, and the test starts by the same rule
+    guard = 0;
+    while (!rbk_resume && guard < 300) begin
+      if (stc_cmp_inject != '0) fail({name, ": injection before the recovery resumed"});
+      @(negedge clk);
+      guard++;
+    end
+    @(negedge clk);
+    while (acks_cycle < 0 && guard < 400) begin
+      if (stc_cmp_inject != '0) fail({name, ": injection before the halt after the recovery"});
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 300) begin
+      fail({name, ": no recovery resumed"});
+      return;
+    end
+    lead = acks_cycle + 3;
+    active_rise = -1;
+    injection = -1;
+    while (!stc_st_end && cycle < lead + 300) begin
+      if (stc_st_active && active_rise < 0) active_rise = cycle;
+      if (stc_cmp_inject != '0 && injection < 0) injection = cycle;
+      @(negedge clk);
+    end
+    expect_eq({name, ": mask up in L+1 of the restarted test"}, active_rise, lead + 1);
+    expect_eq({name, ": first injection of the restarted test"}, injection, lead + 2);
+    wait_cycles(2);
+    if (!st_done || !st_pass) fail({name, ": self-test after the recovery did not pass"});
+    expect_eq({name, ": nothing counted by the self-test"}, err_cnt_mismatch, 1 + 32'(lead_too));
+    if (overlaps != 0) fail({name, ": self-test active beside its recovery"});
+    $display("tb_rbk_stc: %s: %0s in L %0d, test restarted with L %0d", name,
+             resync ? "resynchronization" : "rollback", first_lead, lead);
+  endtask
+
   initial begin
     bit raced;
     int races;
@@ -446,13 +692,24 @@ module tb_rbk_stc;
       run_offset(offset, 1'b0, raced);
     end
     if (races == 0) fail("no offset started a rollback while the halted pair waited for the test");
+
+    // every group and the signature path, in every core's copy
+    for (int core = 0; core < RDD_CORES; core++) begin
+      for (int source = 0; source < RDD_CMP_GROUPS; source++)
+      run_lead(source, RDD_CORE_W'((core + 1) % RDD_CORES), 1'b0);
+      run_lead(RDD_SRC_SIG, RDD_CORE_W'((core + 1) % RDD_CORES), 1'b0);
+    end
+    run_lead(RDD_GRP_AR, RDD_CORE_MAIN, 1'b1);
+    run_lead(RDD_SRC_SIG, RDD_CORE_MAIN, 1'b1);
+    run_lead(RDD_GRP_W, RDD_CORE_CHK, 1'b1);
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 
   initial begin
-    #200000;
+    #400000;
     $display("TEST FAILED: timeout");
     $finish;
   end

@@ -55,11 +55,13 @@ module tb_stc;
   logic [RDD_PADDR_W-1:0] err_last_addr = '0;
   logic [31:0] err_cnt[7];
 
-  // Detector models
+  // Detector models, and differences from the cores themselves
   logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   logic sig_cmp_valid;
   logic sig_cmp_mismatch;
   logic sig_cmp_test;
+  logic [RDD_CMP_GROUPS-1:0] core_flags = '0;
+  logic stray_sig = 1'b0;
 
   wire [10:0] cfg_ivl_len;
   wire [7:0] cfg_reserve;
@@ -89,12 +91,12 @@ module tb_stc;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_mismatch_q(cmp_mismatch_q | core_flags),
       .cmp_main_out_q({RDD_CMP_GROUPS{1'b0}}),
       .cmp_vote_q(RDD_VOTE_EQUAL),
       .cmp_vote_core_q(RDD_CORE_MAIN),
-      .sig_cmp_valid(sig_cmp_valid),
-      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_valid(sig_cmp_valid | stray_sig),
+      .sig_cmp_mismatch(sig_cmp_mismatch | stray_sig),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_vote(RDD_VOTE_EQUAL),
       .sig_cmp_vote_core(RDD_CORE_MAIN),
@@ -198,6 +200,8 @@ module tb_stc;
 
   // Self-test monitor
   int runs = 0;
+  int given_back = 0;
+  int run_cycles = 0;
   int misses = 0;
   int fault_clears = 0;
   logic [3:0] last_clear;
@@ -229,6 +233,15 @@ module tb_stc;
       boot_done_prev = 0;
       fault_clear_prev = '0;
     end else begin
+      // A requested start given back in its lead cycle drops the mask after that one cycle,
+      // without an injection
+      if (!stc_st_active && active_prev && !stc_st_end) begin
+        if (!run_open || run_boot || run_cycles != 1 || injects.size() != 0 || sig_tests != 0)
+          fail("self-test stopped after its lead cycle");
+        run_open = 0;
+        given_back++;
+      end
+      run_cycles = stc_st_active ? run_cycles + 1 : 0;
       if (stc_st_active && !active_prev) begin
         if (run_open) fail("self-test started twice");
         run_open = 1;
@@ -708,6 +721,98 @@ module tb_stc;
     if (!stc_st_active) fail("self-test did not start once ready");
     wait_runs(runs + 1, 100);
     expect_result(RESULT_ALL, 0);
+
+    // Start and lead cycles of a requested self-test. rdd_err answers a difference of the start
+    // cycle in the lead cycle, and a rollback start or an uncorrectable pair there gives the start
+    // back. A rollback started in the start cycle itself keeps the mask down.
+    for (int outcome = 0; outcome < 3; outcome++) begin
+      int runs_before;
+      int back_before;
+      runs_before = runs;
+      back_before = given_back;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      @(posedge rbk_halted);
+      @(posedge clk);
+      #1;
+      if (u_dut.u_test.rdd_stc_state_q != 3'd6) fail("start cycle missed");
+      if (stc_st_active) fail("mask up in the start cycle");
+      core_flags = RDD_CMP_GROUPS'(1) << (2 * outcome);
+      if (outcome == 0) err_rollback_start = 1;
+      @(posedge clk);
+      #1;
+      core_flags = '0;
+      if (outcome == 0) begin
+        err_rollback_start = 0;
+        rbk_busy = 1;
+        if (stc_st_active) fail("mask up beside a rollback started in the start cycle");
+      end else begin
+        if (!stc_st_active) fail("lead cycle missing");
+        if (outcome == 1) err_rollback_start = 1;
+        else err_uncorr = 1;
+        @(posedge clk);
+        #1;
+        if (stc_st_active) fail("lead cycle kept its start");
+        if (outcome == 1) begin
+          err_rollback_start = 0;
+          rbk_busy = 1;
+        end
+      end
+      repeat (15) begin
+        @(negedge clk);
+        if (stc_st_active || stc_cmp_inject != 0) fail("self-test ran beside a recovery");
+      end
+      if (given_back != back_before + (outcome != 0)) fail("given-back lead cycle miscounted");
+      if (outcome == 2) begin
+        read_value(RDD_REG_STATUS, status);
+        if (status[2] || stc_st_halt) fail("request kept after the pair turned uncorrectable");
+        err_uncorr = 0;
+        requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+      end else begin
+        rbk_busy = 0;
+        wait_runs(runs_before + 1, 100);
+        expect_result(RESULT_ALL, 0);
+      end
+    end
+
+    // A difference in the lead cycle of a test that goes on fails the first step. One beside the
+    // signature step, or a signature compare outside the test beside a group step, fails that step.
+    for (int which = 0; which < 3; which++) begin
+      int runs_before;
+      logic [31:0] result;
+      runs_before = runs;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      case (which)
+        0: begin
+          @(posedge rbk_halted);
+          repeat (2) @(posedge clk);
+          #1;
+          if (u_dut.u_test.rdd_stc_state_q != 3'd2) fail("lead cycle missed");
+          core_flags = 7'h40;
+          @(posedge clk);
+          #1;
+          core_flags = '0;
+          result = RESULT_ALL & ~32'h1;
+        end
+        1: begin
+          while (!stc_sig_test) @(negedge clk);
+          @(negedge clk);
+          core_flags = 7'h01;
+          @(negedge clk);
+          core_flags = '0;
+          result = RESULT_ALL & ~32'h100;
+        end
+        default: begin
+          while (stc_cmp_inject != 7'h08) @(negedge clk);
+          @(negedge clk);
+          stray_sig = 1;
+          @(negedge clk);
+          stray_sig = 0;
+          result = RESULT_ALL & ~32'h8;
+        end
+      endcase
+      wait_runs(runs_before + 1, 100);
+      expect_result(result, 1);
+    end
 
     // Lock
     write_expect(RDD_REG_CTRL, 32'h2, 0);

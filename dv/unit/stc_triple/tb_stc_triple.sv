@@ -28,8 +28,9 @@ module tb_stc_triple;
   // boot run waits one cycle for the compare registers, which fill in three cycles here.
   localparam BOOT_CYCLES = RUN_CYCLES + 3;
 
-  // Sequencer state of the lead cycle, for the two cases that must meet it
+  // Sequencer states of the start and lead cycles, for the cases that must meet them
   localparam [2:0] LEAD_STATE = 3'd2;
+  localparam [2:0] START_STATE = 3'd6;
 
   localparam [31:0] RESULT_ALL = 32'h0000_017F;
   localparam [31:0] VOTE_ALL = 32'h0000_FFFF;
@@ -60,6 +61,7 @@ module tb_stc_triple;
 
   // Status sources
   logic rbk_halted = 1'b0;
+  logic rbk_busy = 1'b0;
   logic err_rollback_start = 1'b0;
   logic err_uncorr = 1'b0;
   logic err_mask_valid = 1'b0;
@@ -120,7 +122,7 @@ module tb_stc_triple;
       .sig_cmp_vote_core(sig_cmp_vote_core),
       .ivl_target_recoverable(1'b1),
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
-      .rbk_busy(1'b0),
+      .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
@@ -168,8 +170,10 @@ module tb_stc_triple;
     return (core == RDD_CORE_CHK) ? RDD_CORE_THIRD : RDD_CORE_CHK;
   endfunction
 
-  // Planted fault
+  // Planted fault, and differences from the cores themselves: the checker outvoted in the ACK
+  // group, or a signature compare outside the self-test
   logic core_outvote = 1'b0;
+  logic stray_sig = 1'b0;
   int fault_kind = FAULT_NONE;
   logic [RDD_CORE_W-1:0] fault_core = '0;
   int fault_group = 0;
@@ -330,6 +334,13 @@ module tb_stc_triple;
         sig_cmp_mismatch = 1;
       end
     end
+    if (stray_sig) begin
+      sig_cmp_valid = 1;
+      sig_cmp_test = 0;
+      sig_cmp_mismatch = 1;
+      sig_cmp_vote = RDD_VOTE_MAIN;
+      sig_cmp_vote_core = RDD_CORE_MAIN;
+    end
   end
 
   // Halt acknowledged a few cycles after the request
@@ -351,6 +362,7 @@ module tb_stc_triple;
   // turn, then one signature test every SIG_SLOT cycles in the same core order, and the end
   // pulse.
   int runs = 0;
+  int given_back = 0;
   int misses = 0;
   int cycle = 0;
   int since_reset = 0;
@@ -386,6 +398,13 @@ module tb_stc_triple;
         if (run_open) fail("self-test started twice");
         run_open = 1;
         cycle = 0;
+      end
+
+      // A requested start given back in its lead cycle drops the mask after that one cycle,
+      // without an injection
+      if (run_open && cycle == 1 && !stc_st_active) begin
+        run_open = 0;
+        given_back++;
       end
       inject_expect = '0;
       inject_core_expect = '0;
@@ -668,8 +687,8 @@ module tb_stc_triple;
       expect_results();
     end
 
-    // A resynchronization that starts in the lead cycle takes the start back
-    $display("a resynchronization that starts in the lead cycle takes the start back");
+    // A resynchronization that rdd_err starts in the start cycle keeps the mask down
+    $display("a resynchronization started in the start cycle keeps the test back");
     begin
       logic [31:0] rdata;
       bit err;
@@ -681,8 +700,8 @@ module tb_stc_triple;
       @(posedge clk);
       #1;
       err_mask_valid = 1;
-      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE)
-        fail("resynchronization start missed the lead cycle");
+      if (u_dut.u_test.rdd_stc_state_q != START_STATE)
+        fail("resynchronization start missed the start cycle");
       repeat (20) begin
         @(negedge clk);
         if (stc_st_active) fail("self-test ran beside a resynchronization start");
@@ -692,8 +711,8 @@ module tb_stc_triple;
       expect_results();
     end
 
-    // A rollback start in the lead cycle does the same
-    $display("a rollback start in the lead cycle does the same");
+    // A rollback start in the start cycle does the same
+    $display("a rollback started in the start cycle does the same");
     begin
       logic [31:0] rdata;
       bit err;
@@ -705,7 +724,8 @@ module tb_stc_triple;
       @(posedge clk);
       #1;
       err_rollback_start = 1;
-      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE) fail("rollback start missed the lead cycle");
+      if (u_dut.u_test.rdd_stc_state_q != START_STATE)
+        fail("rollback start missed the start cycle");
       @(negedge clk);
       if (stc_st_active) fail("self-test ran beside a rollback start");
       err_rollback_start = 0;
@@ -713,8 +733,70 @@ module tb_stc_triple;
       expect_results();
     end
 
-    // An outvote reported in the lead cycle is left to rdd_err, which starts a resynchronization
-    $display("an outvote reported in the lead cycle takes the start back");
+    // An outvote reported in the start cycle is classified by rdd_err, which answers in the lead
+    // cycle with a resynchronization start (the mask), a rollback start or an uncorrectable pair.
+    // The lead cycle then gives the start back: the mask falls after it, with no injection, and
+    // the test runs after the recovery. An uncorrectable pair drops the request.
+    for (int outcome = 0; outcome < 3; outcome++) begin
+      logic [31:0] rdata;
+      logic [31:0] status;
+      bit err;
+      int waits;
+      int runs_before;
+      int back_before;
+      $display("an outvote reported in the start cycle, answered with outcome %0d", outcome);
+      runs_before = runs;
+      back_before = given_back;
+      apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
+      @(posedge rbk_halted);
+      @(posedge clk);
+      #1;
+      core_outvote = 1;
+      #1;
+      if (u_dut.u_test.rdd_stc_state_q != START_STATE) fail("outvote missed the start cycle");
+      if (stc_st_active) fail("an outvote in the start cycle was hidden from the classification");
+      @(posedge clk);
+      #1;
+      core_outvote = 0;
+      case (outcome)
+        0: begin
+          err_mask_valid = 1;
+          err_mask_core  = RDD_CORE_CHK;
+        end
+        1: err_rollback_start = 1;
+        default: err_uncorr = 1;
+      endcase
+      #1;
+      if (!stc_st_active || u_dut.u_test.rdd_stc_state_q != LEAD_STATE)
+        fail("lead cycle missing after the start cycle");
+      @(posedge clk);
+      #1;
+      rbk_busy = err_rollback_start;
+      err_rollback_start = 0;
+      if (stc_st_active) fail("lead cycle kept its start beside a recovery");
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_active || stc_cmp_inject != '0)
+          fail("self-test ran beside the recovery of an outvote");
+      end
+      if (given_back != back_before + 1) fail("given-back lead cycle not seen");
+      if (outcome == 2) begin
+        if (stc_st_halt) fail("halt kept for a request dropped by an uncorrectable pair");
+        apb(0, RDD_REG_STATUS, 0, status, err, waits);
+        if (status[2]) fail("dropped request still shown in STATUS");
+        err_uncorr = 0;
+        requested_test(FAULT_NONE, RDD_CORE_CHK, 0);
+      end else begin
+        err_mask_valid = 0;
+        rbk_busy = 0;
+        wait_runs(runs_before + 1, RUN_CYCLES + 20);
+        expect_results();
+      end
+    end
+
+    // A vote event reported in the lead cycle of a test that goes on is not classified, and
+    // fails the first step, the checker's AR step
+    $display("a vote event in the lead cycle fails the first step");
     begin
       logic [31:0] rdata;
       bit err;
@@ -724,23 +806,48 @@ module tb_stc_triple;
       apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
       @(posedge rbk_halted);
       @(posedge clk);
-      #1;
-      core_outvote = 1;
-      #1;
-      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE) fail("outvote missed the lead cycle");
-      if (stc_st_active) fail("an outvote in the lead cycle was hidden from the classification");
       @(posedge clk);
       #1;
-      core_outvote   = 0;
-      err_mask_valid = 1;
-      err_mask_core  = RDD_CORE_CHK;
-      repeat (20) begin
-        @(negedge clk);
-        if (stc_st_active) fail("self-test ran beside the resynchronization of an outvote");
-      end
-      err_mask_valid = 0;
+      if (u_dut.u_test.rdd_stc_state_q != LEAD_STATE) fail("vote event missed the lead cycle");
+      core_outvote = 1;
+      @(posedge clk);
+      #1;
+      core_outvote = 0;
       wait_runs(runs_before + 1, RUN_CYCLES + 20);
-      expect_results();
+      if (!last_miss) fail("vote event in the lead cycle did not fail the self-test");
+      read_expect(RDD_REG_ST_RESULT, RESULT_ALL & ~32'h1);
+      read_expect(RDD_REG_ST_VOTE, VOTE_ALL);
+      planted++;
+    end
+
+    // A vote event during the checker's signature step fails that step, and a signature compare
+    // outside the test during the third core's AR step fails that one
+    $display("differences beside a signature step and a compare step fail them");
+    for (int which = 0; which < 2; which++) begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      int runs_before;
+      runs_before = runs;
+      apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
+      if (which == 0) begin
+        while (!(stc_sig_test && stc_sig_test_core == RDD_CORE_CHK)) @(negedge clk);
+        @(negedge clk);
+        core_outvote = 1;
+        @(negedge clk);
+        core_outvote = 0;
+      end else begin
+        while (!(stc_cmp_inject == 7'h1 && stc_cmp_inject_core == RDD_CORE_THIRD)) @(negedge clk);
+        @(negedge clk);
+        stray_sig = 1;
+        @(negedge clk);
+        stray_sig = 0;
+      end
+      wait_runs(runs_before + 1, RUN_CYCLES + 20);
+      if (!last_miss) fail("difference beside a step did not fail the self-test");
+      read_expect(RDD_REG_ST_RESULT, (which == 0) ? (RESULT_ALL & ~32'h100) : RESULT_ALL);
+      read_expect(RDD_REG_ST_VOTE, (which == 0) ? VOTE_ALL : (VOTE_ALL & ~32'h100));
+      planted++;
     end
 
     // Boot self-test with a fault, then reset in the middle of a run
