@@ -295,8 +295,12 @@ an injection two cycles later) and nothing in the other three. A signature
 step lasts ``RDD_SIG_TEST_LAT`` + 2 cycles. ``stc_sig_test`` is high in the
 first, and exactly one self-test compare (``sig_cmp_valid`` and
 ``sig_cmp_test``) must arrive ``RDD_SIG_TEST_LAT`` cycles later, with none
-in the other cycles. The dual build steps through the seven groups and then
-makes one signature step, all on the checker's copy, as in the release.
+in the other cycles. Every step watches both detectors, so an output flag in
+a signature step or any signature compare in a group step fails it too, and
+the lead cycle is graded with the first step. So a difference from the cores
+while the mask is up is never lost. It is not classified, but it shows as a
+self-test miss. The dual build steps through the seven groups and then makes
+one signature step, all on the checker's copy.
 
 The triple build makes each group step three times in a row, on the
 checker's, the third core's and the main core's copy (``stc_cmp_inject_core``
@@ -335,18 +339,46 @@ The triple build starts its boot run one cycle later than the dual build,
 because ``rdd_cmp`` loads its compare registers from the held main copy for
 three cycles after reset and would drop an injection made in the third.
 A requested self-test adds the wait for the halt acknowledges and the pending
-intervals ahead of the lead cycle.
+intervals, and one start cycle, ahead of the lead cycle.
 
-A requested self-test starts only when the cores are halted, no rollback
-runs, no rollback start is in flight, no interval is pending and, in the
-triple build, no core is masked. A rollback start or a mask that appears in
-the lead cycle sends the sequencer back to wait with ``stc_st_active`` held
-low, so neither a rollback nor a resynchronization ever sees a test running.
-In the triple build an output vote reported in the lead cycle does the same.
-It cannot come from an injection yet, so ``rdd_err`` classifies it and the
-test waits for the recovery it starts, as for an outvote reported while the
-test waits for its halt. The dual build keeps the released behaviour, in
-which a mismatch reported in the lead cycle is not classified.
+Starting a requested test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A requested self-test waits (``ST_WAIT``) until the cores are halted, no
+rollback runs, no rollback start is in flight, no interval is pending and, in
+the triple build, no core is masked. The sequencer then spends one start
+cycle (``ST_START``, the interface's L) with ``stc_st_active`` still low, so
+``rdd_err``, ``rdd_ivl`` and ``rdd_stg`` treat whatever the cores report
+there like any other cycle. In the lead cycle after it (``ST_LEAD``, L+1)
+``stc_st_active`` is up, and the sequencer reads what ``rdd_err`` made of
+the start cycle from its registered outputs. When ``err_rollback_start`` or
+``err_mask_valid`` is high, it drops ``stc_st_active`` again and goes back
+to wait, and when ``err_uncorr`` is high it drops the request. Otherwise the
+first injection follows in L+2. The start cycle does the same check for a
+recovery started from the cycle before it, so in that case the mask never
+rises.
+
+For example, the checker acknowledges halt last in cycle 3060 and
+``rdd_rbk`` raises ``rbk_halted`` in 3062, so 3063 is the start cycle. An
+output difference driven by the checker in 3061 is flagged in 3063 and
+classified there. ``err_rollback_start`` is high in 3064, the lead cycle
+gives the start back, and ``stc_st_active`` is low again from 3065. The
+rollback runs with the cores already halted, resumes, and the self-test
+halts the pair again and starts by the same rule.
+
+In that lead cycle the mask meets the start of the recovery. ``rdd_err``
+must not lose what the cores report there, because it is the recovery's
+first cycle. It registers ``stc_st_active`` and keeps classifying in the
+first cycle of the mask when its own ``rdd_err_start_q``, mask or
+uncorrectable flag is set, which are the same registers that make
+``rdd_stc`` give the start back. ``rdd_ivl`` and ``rdd_stg`` see the mask
+for that one cycle. That is harmless, because the cores are halted, no
+interval is pending and the rollback's freeze already quiets ``rdd_ivl``.
+
+Every signal that ``rdd_stc`` sends about the test is a register, so no path
+runs from the compare flags through ``rdd_stc`` into ``rdd_err`` in one
+cycle. Release 1.0 raised the mask in the start cycle itself, so the dual
+build did not classify a difference reported there.
 
 Inter-unit signals
 ------------------
@@ -645,8 +677,8 @@ Inter-unit signals
      - rbk, err, sig, rpl
      - reg
      - self-test halt request, masking, end and miss; boot self-test done.
-       ``stc_st_active`` is also gated by ``err_rollback_start`` in the
-       test's first cycle, so it never masks a rollback that starts there
+       ``rdd_err`` ignores ``stc_st_active`` in its first cycle when it has
+       just started a recovery (see Starting a requested test)
 
 Triple build
 ------------

@@ -326,14 +326,24 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        instruction retired since the first rollback's target. In the
        same-cycle case the first record carries the matched interval's tag,
        and a mismatch beside the first match after reset is recovered
-   * - ``unit/rbk_stc``
-     - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models. A
-       self-test request and an output mismatch 0 to 15 cycles later, then
-       either a second mismatch after the discard or nothing more
-     - every recovered rollback makes the second mismatch uncorrectable. The
-       self-test is never active while a rollback runs, and without the second
-       mismatch it runs and passes after the rollback's resume. At least one
-       offset must start the rollback while the halted pair waits for the test
+   * - ``unit/rbk_stc``, ``unit/rbk_stc_triple``
+     - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models, in the
+       dual and the triple build. A self-test request and an output mismatch
+       0 to 15 cycles later, then either a second mismatch after the discard
+       or nothing more. Then a difference in every compare group and in a
+       signature compare, in each trailing core's and the main core's copy,
+       reported in the start cycle L that the interface gives (three cycles
+       after the last halt acknowledge), once followed by a second difference
+       in L+1, and once with no target
+     - a mismatch reported up to L is recovered and a later one is masked,
+       every recovered rollback makes the second mismatch uncorrectable, and
+       the self-test never runs beside a rollback but passes after its
+       resume. At least one offset must start the rollback while the halted
+       pair waits for the test. A difference in L is recorded with its source
+       and core and counted, starts a rollback or a resynchronization (the
+       L+1 difference is an after-effect), or without a target makes the pair
+       uncorrectable and drops the request. After a recovery the test starts
+       by the same rule, and nothing it injects is counted
    * - ``unit/resync``
      - triple build: ``rdd_ivl``, ``rdd_err`` and ``rdd_rbk`` with models of
        three staggered restore ports, the pool reads and the signature

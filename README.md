@@ -147,6 +147,15 @@ RTL faults that stood in its way, then to the triple-core build.
   top level showed were fixed in `rdd_stc`: the boot self-test injected into
   the compare before its registers had filled, and a vote reported in a
   requested self-test's start cycle was lost.
+- A requested self-test's start cycle is now unmasked in both builds, so a
+  difference reported there is classified, recorded and counted in the dual
+  build too, where release 1.0 lost it, and the self-test runs after the
+  recovery (interface, Self-test). `rdd_stc` raises `stc_st_active` from a
+  register in the lead cycle after it and gives the start back there from
+  `rdd_err`'s registered outcome, so the compare flags no longer pass through
+  `rdd_stc` into `rdd_err`, `rdd_stg` and `rdd_ivl` in one cycle
+  (`unit/rbk_stc`, `unit/rbk_stc_triple`, `unit/err`, `unit/stc`,
+  `unit/stc_triple`).
 
 ## Measured results
 
@@ -244,9 +253,10 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 The rows of ivl and err show the feed-through fix routed. Units whose
 sources changed after the commit laid out changed only in logic that the
-triple build adds behind generates on the core count. For err, rbk, stc
+triple build adds behind generates on the core count, except err and stc,
+whose start-cycle change came later (Known issues). For err, rbk, stc
 and cmp a Yosys equivalence run of the dual build against the earlier source
-showed this once (not part of any make target). For sig that run did not
+showed this once, before that change (not part of any make target). For sig that run did not
 finish, and stg was not checked. Layouts
 of the triple build's units are not run. sig's second attempt ran at 28%
 utilization and 0.45 placement density (`syn/config.mk`) and vsb's at 30%
@@ -279,17 +289,9 @@ nor the simulator.
   close in the cycle of an outvote is not reached, for the same reason as in
   the dual build (a full-build interval does not reach 32 buffered stores
   before the halt), and there is no suite for the reduced triple build.
-- A mismatch of the dual build whose classification cycle is the start cycle
-  of a requested self-test, before its first injection, is not classified,
-  recorded or graded. The triple build classifies such a vote and starts the
-  self-test after the recovery (interface, Self-test of the triple build).
-  The dual build keeps its released behaviour. Its pending intervals are
-  still compared after the test, so a diverged core is caught there.
-- In the triple build `rdd_stc` drops a requested self-test's start when an
-  output vote is reported in that cycle, which puts the registered
-  `cmp_mismatch_q` through `rdd_stc` into `stc_st_active` and on into
-  `rdd_err`, `rdd_stg` and `rdd_ivl` in the same cycle. This path is not
-  timed in any layout.
+- `rdd_stc` and `rdd_err` changed in logic of both builds after their last
+  layout (the start cycle of a requested self-test, under Since release
+  1.0), and neither has been laid out again.
 - `make pnr` is not complete (layout table). sig has not converged in detailed
   routing: the release attempt had 686 violations after three passes, and the
   second, at lower density, had 3,378 after its first pass and was stopped for
