@@ -722,6 +722,22 @@ module tb_stc;
     wait_runs(runs + 1, 100);
     expect_result(RESULT_ALL, 0);
 
+    // With the halt acknowledged, the start cycle is the second after the last compare C, which
+    // is the last cycle that counts a pending interval
+    ivl_pending_cnt = 1;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    @(posedge rbk_halted);
+    repeat (4) @(negedge clk);
+    @(negedge clk);
+    ivl_pending_cnt = 0;
+    @(negedge clk);
+    if (u_dut.u_test.rdd_stc_state_q != 3'd6 || stc_st_active)
+      fail("start cycle not two cycles after the last compare");
+    @(negedge clk);
+    if (!stc_st_active) fail("lead cycle not after the start cycle");
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+
     // Start and lead cycles of a requested self-test. rdd_err answers a difference of the start
     // cycle in the lead cycle, and a rollback start or an uncorrectable pair there gives the start
     // back. A rollback started in the start cycle itself keeps the mask down.
