@@ -21,6 +21,13 @@ module tb_stc;
   always #5 clk = ~clk;
   initial #1 rst_n = 1'b0;
 
+  // The unit leaves reset one clock after rst_n rises, through its own reset stage
+  logic unit_rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // APB host
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -48,11 +55,13 @@ module tb_stc;
   logic [RDD_PADDR_W-1:0] err_last_addr = '0;
   logic [31:0] err_cnt[7];
 
-  // Detector models
+  // Detector models, and differences from the cores themselves
   logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   logic sig_cmp_valid;
   logic sig_cmp_mismatch;
   logic sig_cmp_test;
+  logic [RDD_CMP_GROUPS-1:0] core_flags = '0;
+  logic stray_sig = 1'b0;
 
   wire [10:0] cfg_ivl_len;
   wire [7:0] cfg_reserve;
@@ -82,12 +91,12 @@ module tb_stc;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_mismatch_q(cmp_mismatch_q | core_flags),
       .cmp_main_out_q({RDD_CMP_GROUPS{1'b0}}),
       .cmp_vote_q(RDD_VOTE_EQUAL),
       .cmp_vote_core_q(RDD_CORE_MAIN),
-      .sig_cmp_valid(sig_cmp_valid),
-      .sig_cmp_mismatch(sig_cmp_mismatch),
+      .sig_cmp_valid(sig_cmp_valid | stray_sig),
+      .sig_cmp_mismatch(sig_cmp_mismatch | stray_sig),
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_vote(RDD_VOTE_EQUAL),
       .sig_cmp_vote_core(RDD_CORE_MAIN),
@@ -146,9 +155,9 @@ module tb_stc;
   logic [RDD_CMP_GROUPS-1:0] inject_d2;
   logic [7:0] sig_history;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
     logic [RDD_CMP_GROUPS-1:0] group_bit;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       inject_d1 <= '0;
       inject_d2 <= '0;
       cmp_mismatch_q <= '0;
@@ -179,8 +188,8 @@ module tb_stc;
   // Rollback sequencer model: halt acknowledged a few cycles after the request
   int halt_delay = 5;
   int halt_count = 0;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       halt_count <= 0;
       rbk_halted <= 1'b0;
     end else begin
@@ -191,6 +200,8 @@ module tb_stc;
 
   // Self-test monitor
   int runs = 0;
+  int given_back = 0;
+  int run_cycles = 0;
   int misses = 0;
   int fault_clears = 0;
   logic [3:0] last_clear;
@@ -205,11 +216,16 @@ module tb_stc;
   logic boot_done_prev;
   logic [3:0] fault_clear_prev;
 
+  // Outputs are checked from the second edge in reset, because at power-up the reset tree
+  // only takes effect at the first clock edge.
+  bit reset_edge_seen = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      if (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test || stc_st_halt ||
-          stc_boot_done || stc_st_miss || stc_st_end)
+    if (!unit_rst_n) begin
+      if (reset_edge_seen && (pready || stc_st_active || stc_cmp_inject != 0 || stc_sig_test ||
+          stc_st_halt || stc_boot_done || stc_st_miss || stc_st_end))
         fail("output active in reset");
+      reset_edge_seen = 1;
       run_open = 0;
       inject_prev = '0;
       halt_prev = 0;
@@ -217,6 +233,15 @@ module tb_stc;
       boot_done_prev = 0;
       fault_clear_prev = '0;
     end else begin
+      // A requested start given back in its lead cycle drops the mask after that one cycle,
+      // without an injection
+      if (!stc_st_active && active_prev && !stc_st_end) begin
+        if (!run_open || run_boot || run_cycles != 1 || injects.size() != 0 || sig_tests != 0)
+          fail("self-test stopped after its lead cycle");
+        run_open = 0;
+        given_back++;
+      end
+      run_cycles = stc_st_active ? run_cycles + 1 : 0;
       if (stc_st_active && !active_prev) begin
         if (run_open) fail("self-test started twice");
         run_open = 1;
@@ -404,6 +429,7 @@ module tb_stc;
     model_reset();
     @(posedge clk);
     rst_n <= 1'b1;
+    @(posedge clk);
   endtask
 
   task automatic wait_runs(input int count, input int limit);
@@ -482,13 +508,16 @@ module tb_stc;
     for (int i = 0; i < 7; i++) err_cnt[i] = $urandom;
     model_reset();
 
-    // First access while reset ends: setup in reset, access in the first cycle, one wait state
-    repeat (3) @(negedge clk);
+    // First access while reset ends: setup in reset, access in the first cycle, one wait state.
+    // rst_n rises a clock ahead, so that the unit leaves reset where the setup phase ends.
+    repeat (2) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
     psel   = 1'b1;
     paddr  = RDD_REG_ID;
     pwrite = 1'b0;
     @(posedge clk);
-    rst_n <= 1'b1;
     @(negedge clk);
     penable = 1'b1;
     #1;
@@ -692,6 +721,114 @@ module tb_stc;
     if (!stc_st_active) fail("self-test did not start once ready");
     wait_runs(runs + 1, 100);
     expect_result(RESULT_ALL, 0);
+
+    // With the halt acknowledged, the start cycle is the second after the last compare C, which
+    // is the last cycle that counts a pending interval
+    ivl_pending_cnt = 1;
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    @(posedge rbk_halted);
+    repeat (4) @(negedge clk);
+    @(negedge clk);
+    ivl_pending_cnt = 0;
+    @(negedge clk);
+    if (u_dut.u_test.rdd_stc_state_q != 3'd6 || stc_st_active)
+      fail("start cycle not two cycles after the last compare");
+    @(negedge clk);
+    if (!stc_st_active) fail("lead cycle not after the start cycle");
+    wait_runs(runs + 1, 100);
+    expect_result(RESULT_ALL, 0);
+
+    // Start and lead cycles of a requested self-test. rdd_err answers a difference of the start
+    // cycle in the lead cycle, and a rollback start or an uncorrectable pair there gives the start
+    // back. A rollback started in the start cycle itself keeps the mask down.
+    for (int outcome = 0; outcome < 3; outcome++) begin
+      int runs_before;
+      int back_before;
+      runs_before = runs;
+      back_before = given_back;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      @(posedge rbk_halted);
+      @(posedge clk);
+      #1;
+      if (u_dut.u_test.rdd_stc_state_q != 3'd6) fail("start cycle missed");
+      if (stc_st_active) fail("mask up in the start cycle");
+      core_flags = RDD_CMP_GROUPS'(1) << (2 * outcome);
+      if (outcome == 0) err_rollback_start = 1;
+      @(posedge clk);
+      #1;
+      core_flags = '0;
+      if (outcome == 0) begin
+        err_rollback_start = 0;
+        rbk_busy = 1;
+        if (stc_st_active) fail("mask up beside a rollback started in the start cycle");
+      end else begin
+        if (!stc_st_active) fail("lead cycle missing");
+        if (outcome == 1) err_rollback_start = 1;
+        else err_uncorr = 1;
+        @(posedge clk);
+        #1;
+        if (stc_st_active) fail("lead cycle kept its start");
+        if (outcome == 1) begin
+          err_rollback_start = 0;
+          rbk_busy = 1;
+        end
+      end
+      repeat (15) begin
+        @(negedge clk);
+        if (stc_st_active || stc_cmp_inject != 0) fail("self-test ran beside a recovery");
+      end
+      if (given_back != back_before + (outcome != 0)) fail("given-back lead cycle miscounted");
+      if (outcome == 2) begin
+        read_value(RDD_REG_STATUS, status);
+        if (status[2] || stc_st_halt) fail("request kept after the pair turned uncorrectable");
+        err_uncorr = 0;
+        requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+      end else begin
+        rbk_busy = 0;
+        wait_runs(runs_before + 1, 100);
+        expect_result(RESULT_ALL, 0);
+      end
+    end
+
+    // A difference in the lead cycle of a test that goes on fails the first step. One beside the
+    // signature step, or a signature compare outside the test beside a group step, fails that step.
+    for (int which = 0; which < 3; which++) begin
+      int runs_before;
+      logic [31:0] result;
+      runs_before = runs;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      case (which)
+        0: begin
+          @(posedge rbk_halted);
+          repeat (2) @(posedge clk);
+          #1;
+          if (u_dut.u_test.rdd_stc_state_q != 3'd2) fail("lead cycle missed");
+          core_flags = 7'h40;
+          @(posedge clk);
+          #1;
+          core_flags = '0;
+          result = RESULT_ALL & ~32'h1;
+        end
+        1: begin
+          while (!stc_sig_test) @(negedge clk);
+          @(negedge clk);
+          core_flags = 7'h01;
+          @(negedge clk);
+          core_flags = '0;
+          result = RESULT_ALL & ~32'h100;
+        end
+        default: begin
+          while (stc_cmp_inject != 7'h08) @(negedge clk);
+          @(negedge clk);
+          stray_sig = 1;
+          @(negedge clk);
+          stray_sig = 0;
+          result = RESULT_ALL & ~32'h8;
+        end
+      endcase
+      wait_runs(runs_before + 1, 100);
+      expect_result(result, 1);
+    end
 
     // Lock
     write_expect(RDD_REG_CTRL, 32'h2, 0);
