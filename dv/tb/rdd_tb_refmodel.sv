@@ -236,9 +236,8 @@ module rdd_tb_refmodel
   int unsigned full_at_match = 0;
   int unsigned lead_untargeted = 0;
 
-  // Finished restores, store-watermark closes and those of them that count in the cycle a
+  // Store-watermark closes and those of them that count in the cycle a
   // compare is classified
-  int unsigned restores = 0;
   int unsigned store_closes = 0;
   int unsigned store_close_coincidences = 0;
   bit store_close_now;
@@ -1708,7 +1707,6 @@ module rdd_tb_refmodel
              ));
       retired_at_halt = total_insns;
       last_reexecuted = longint'(total_insns) - longint'(ivl[actual].insns);
-      restores++;
       rewind_to(actual);
     end
 `ifdef RDD_TRIPLE

@@ -3433,11 +3433,11 @@ module tb_top;
   // Every restore is compared with the commit log as it resumes, whatever the test, so a run
   // with several recoveries checks each one. A resynchronization must also restore exactly
   // the main core's retired count, which retired_count still holds in the resume cycle.
-  int unsigned restores_checked = 0;
+  int unsigned restores_compared = 0;
 
   always @(negedge clk)
-    if (u_model.restores != restores_checked) begin
-      restores_checked = u_model.restores;
+    if (u_model.restores != restores_compared) begin
+      restores_compared = u_model.restores;
       check_restore_against_log();
       if (u_model.resync && !u_model.resync_rolled &&
           u_model.last_restore_insns != retired_count[MAIN])
