@@ -5,6 +5,9 @@ module tb_cmp_vote;
   `include "rdd_defs.vh"
 
   localparam W = RDD_CMP_W;
+
+  // The unit leaves reset one clock after its rst_n rises
+  localparam RESET_STAGE = 1;
   localparam G = RDD_CMP_GROUPS;
   localparam int GroupLsb[G] = '{
       RDD_CMP_AR_LSB,
@@ -214,7 +217,7 @@ module tb_cmp_vote;
     c.main = main_vec;
     c.chk = chk_vec;
     c.third = third_vec;
-    c.primed = since_reset >= RDD_CORES;
+    c.primed = since_reset >= RESET_STAGE + RDD_CORES;
     c.mask_valid = mask_valid;
     c.mask_core = mask_core;
     for (int g = 0; g < G; g++) flips[GroupLsb[g]] = inject[g];
