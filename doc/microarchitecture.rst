@@ -39,14 +39,39 @@ and the pool holding registers in ``r2`` and reports the replaced slots in
 live row and clears the replaced ones. ``rdd_vsb`` and ``rdd_rpl`` take their
 records from ``stg_main_rec_r1`` and the tags from ``ivl_lane_tag_r2``.
 
-The checker's records go only to ``rdd_sig``. The main accumulator folds the
-record in ``r2`` with ``ivl_close_r2``. The checker's record of the same
+The checker's records go only to ``rdd_sig``. The main accumulator takes its
+data terms from ``stg_main_rec_r1`` and folds them in ``r2`` with
+``ivl_close_r2``. The checker's record of the same
 retirement is on the checker port in ``t+2`` (called T in the timing targets),
 is in ``stg_chk_rec_r1`` in ``T+1``, and is folded in ``T+1`` with the close
 decision delayed by one more register. Both final signatures are registers in
 ``T+2``. The compare is combinational in ``T+2`` and ``rdd_err`` registers the
 result, so ``err_rollback_start`` is high in ``T+3`` and the main core's halt
 rises in ``T+4``.
+
+Signature accumulators
+----------------------
+
+Each accumulator (``rdd_sig_acc``) is a set of XOR trees, one per signature
+bit, each over one row of the CRC matrix. A record bit with j bits after it
+adds column j of the matrix, and state bit k has exactly the effect of record
+bit 191+k. We use that in lane 0: the state is XORed onto the top 64 bits of
+the lane-0 record, and one tree per bit covers record and state together, so
+lane 0 needs no state-advance matrix. Lane 1 keeps its own data term and the
+advance of the lane-0 result, because that data term is shared with the
+lane-1 restart after a lane-0 close. Per signature bit there are a 255-column
+tree for each lane and one 64-column tree for the advance.
+
+The main records are in the port register one cycle before their close
+decision, so the main accumulator computes its terms there (the lane-0 term
+of bits [190:0], the raw top 64 bits of lane 0 and the lane-1 term) and
+registers those 194 bits in ``r2`` instead of both records. The checker's and
+the third core's accumulators have no such spare cycle and fold their records
+in the cycle they leave the port register.
+
+The trees are written as one reduction per row. Synthesis already merges the
+pair and quad terms that rows have in common, so sharing them by hand gains
+nothing.
 
 Match first
 -----------
@@ -558,7 +583,8 @@ Inter-unit signals
      - sig
      - err
      - comb, T+2
-     - triple build: the signature vote of the compare, beside ``sig_cmp_*``
+     - triple build: the signature vote of the compare, beside ``sig_cmp_*``,
+       formed from three registered differences and the mask
    * - ``err_resync_start``, ``err_resync_core``
      - err
      - rbk, ivl, stg
@@ -674,9 +700,18 @@ later than in the dual build, at stage 5.
 The third core's records are registered at the port into
 ``stg_third_rec_r1`` and go only to ``rdd_sig``. Its accumulator folds them in
 T+1 with the close decision delayed by two more registers than the main
-accumulator's. The main signature is held two cycles and the checker's one,
-so all three final signatures are registers in T+2 and are voted there. A
-marked close of a main record in cycle t therefore counts in t+1 and is voted
+accumulator's. The main and checker signatures are registers in T+1, but the
+third core's signature only forms in T+1, as the next value of its
+accumulator. The third accumulator compares it there with the other two, so
+the three pairwise differences (main and checker, main and third core,
+checker and third core) are registers in T+2 and only the mask and the vote
+lie between them and ``sig_cmp_*``. A two-lane close makes the signature
+``A^255 * after0 ^ data1``, where ``after0`` is the lane-0 result, ``data1`` the
+lane-1 term and ``A^255`` the advance by one record. For that case the
+accumulator compares ``after0`` with ``A^-255 * (data1 ^ sig)``, with ``sig``
+the main or the checker signature. That takes the advance tree off the lane-0
+path, so the compares add only their own XOR and OR trees to the CRC update.
+A marked close of a main record in cycle t counts in t+1 and is voted
 in t+5 (T+2 with T = t+3), one cycle later than in the dual build.
 
 Votes
@@ -688,7 +723,10 @@ among the voting cores, and ``cmp_main_out_q[g]`` when the main core is not in
 its majority (main outvoted or no majority). ``cmp_vote_q`` gives the cycle
 outcome over the groups and ``cmp_vote_core_q`` the core it names when it is
 ``RDD_VOTE_TRAIL``. ``rdd_sig`` gives the same two fields for its compare.
-``rdd_err`` joins the two outcomes with the cycle table of the interface,
+Both units vote with ``rdd_vote3``, which takes three pairwise differences and
+the mask and gives the outcome and the named core. ``rdd_cmp`` has one per
+group and decodes the group outcomes into its flags, and ``rdd_sig`` has one
+for its compare. ``rdd_err`` joins the two outcomes with the cycle table of the interface,
 counting the signature as one more group.
 
 The mask reaches ``rdd_cmp`` and ``rdd_sig`` as ``err_mask_valid`` and
@@ -696,7 +734,7 @@ The mask reaches ``rdd_cmp`` and ``rdd_sig`` as ``err_mask_valid`` and
 ``rbk_resume``. ``rdd_cmp`` applies it between its compare registers and its
 vote register, so a vote registered in cycle x is masked when the mask was
 high in x-1, that is from S+1 to the cycle of ``main_resume``. ``rdd_sig``
-applies it in its compare in T+2. The vote that ``rdd_err`` classifies in S
+applies it in its vote in T+2. The vote that ``rdd_err`` classifies in S
 itself was made without the mask, so ``rdd_err`` reads it with the masked core
 left out: an outcome that is equal, or that names only the masked core, is no
 event, and every other outcome is a difference between the voting cores (no

@@ -3,6 +3,7 @@ rtl/lib/rdd_rst_stage.v
 rtl/lib/rdd_fifo.v
 rtl/lib/rdd_ram_sp.v
 rtl/lib/rdd_ram_1r1w.v
+rtl/lib/rdd_vote3.v
 -f rtl/stg/files.f
 -f rtl/cmp/files.f
 -f rtl/sig/files.f

@@ -150,6 +150,19 @@ module rdd_sig_chk (
       rbk_discard |=> (main_acc == RDD_CRC_SEED && chk_acc == RDD_CRC_SEED &&
       third_acc == RDD_CRC_SEED));
 
+  // Final signatures in the compare cycle
+  // The triple build compares the main and checker signatures as they stood one cycle earlier.
+  reg [RDD_SIG_W-1:0] main_sig_held;
+  reg [RDD_SIG_W-1:0] chk_sig_held;
+
+  always @(posedge clk) begin
+    main_sig_held <= main_sig;
+    chk_sig_held  <= chk_sig;
+  end
+
+  wire [RDD_SIG_W-1:0] vote_main_sig = (RDD_CORES == 3) ? main_sig_held : main_sig;
+  wire [RDD_SIG_W-1:0] vote_chk_sig = (RDD_CORES == 3) ? chk_sig_held : chk_sig;
+
   // Vote of the three final signatures, leaving out the core masked in the same cycle
   reg [1:0] expect_vote;
   reg [RDD_CORE_W-1:0] expect_core;
@@ -160,22 +173,22 @@ module rdd_sig_chk (
     if (!sig_cmp_valid) begin
       expect_vote = RDD_VOTE_EQUAL;
     end else if (RDD_CORES == 2) begin
-      expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+      expect_vote = (vote_main_sig == vote_chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
     end else if (err_mask_valid && err_mask_core == RDD_CORE_MAIN) begin
-      expect_vote = (chk_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+      expect_vote = (vote_chk_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
     end else if (err_mask_valid && err_mask_core == RDD_CORE_CHK) begin
-      expect_vote = (main_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+      expect_vote = (vote_main_sig == third_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
     end else if (err_mask_valid && err_mask_core == RDD_CORE_THIRD) begin
-      expect_vote = (main_sig == chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
-    end else if (main_sig == chk_sig && chk_sig == third_sig) begin
+      expect_vote = (vote_main_sig == vote_chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
+    end else if (vote_main_sig == vote_chk_sig && vote_chk_sig == third_sig) begin
       expect_vote = RDD_VOTE_EQUAL;
-    end else if (main_sig == chk_sig) begin
+    end else if (vote_main_sig == vote_chk_sig) begin
       expect_vote = RDD_VOTE_TRAIL;
       expect_core = RDD_CORE_THIRD;
-    end else if (main_sig == third_sig) begin
+    end else if (vote_main_sig == third_sig) begin
       expect_vote = RDD_VOTE_TRAIL;
       expect_core = RDD_CORE_CHK;
-    end else if (chk_sig == third_sig) begin
+    end else if (vote_chk_sig == third_sig) begin
       expect_vote = RDD_VOTE_MAIN;
     end else begin
       expect_vote = RDD_VOTE_SPLIT;
@@ -233,8 +246,8 @@ bind rdd_sig rdd_sig_chk u_rdd_sig_chk (
     .chk_acc(u_chk_acc.rdd_sig_acc_q),
 `ifdef RDD_TRIPLE
     .third_acc(g_vote.u_third_acc.rdd_sig_acc_q),
-    .main_sig(g_vote.rdd_sig_main_sig_r5),
-    .chk_sig(g_vote.rdd_sig_chk_sig_r5),
+    .main_sig(rdd_sig_main_sig_r4),
+    .chk_sig(rdd_sig_chk_sig_r4),
     .third_sig(g_vote.rdd_sig_third_sig_r5)
 `else
     .third_acc(64'hFFFF_FFFF_FFFF_FFFF),

@@ -156,36 +156,40 @@ module rdd_cmp (
       wire [RDD_CMP_W-1:0] third_d = primed ?
           (stg_cmp_third ^ (inject_mask & {RDD_CMP_W{inject_third}})) : stg_cmp_main_h2;
 
-      // Main against third, checker against third
+      // Group votes
       wire [RDD_CMP_GROUPS-1:0] differ_third;
       wire [RDD_CMP_GROUPS-1:0] differ_trail;
+      wire [RDD_CMP_GROUPS-1:0] out_chk;
+      wire [RDD_CMP_GROUPS-1:0] out_third;
+      wire [RDD_CMP_GROUPS-1:0] out_main;
+      wire [RDD_CMP_GROUPS-1:0] split;
 
       genvar g;
       for (g = 0; g < RDD_CMP_GROUPS; g = g + 1) begin : g_group
         localparam LSB = group_lsb(g);
         localparam WIDTH = group_width(g);
 
+        wire [1:0] group_vote;
+        wire [RDD_CORE_W-1:0] group_core;
+
         assign differ_third[g] = main_q[LSB+:WIDTH] != third_q[LSB+:WIDTH];
         assign differ_trail[g] = chk_q[LSB+:WIDTH] != third_q[LSB+:WIDTH];
+
+        rdd_vote3 u_vote (
+            .differ_main_chk(differ[g]),
+            .differ_main_third(differ_third[g]),
+            .differ_chk_third(differ_trail[g]),
+            .mask_valid(err_mask_valid),
+            .mask_core(err_mask_core),
+            .vote(group_vote),
+            .vote_core(group_core)
+        );
+
+        assign out_chk[g] = (group_vote == RDD_VOTE_TRAIL) & (group_core == RDD_CORE_CHK);
+        assign out_third[g] = (group_vote == RDD_VOTE_TRAIL) & (group_core == RDD_CORE_THIRD);
+        assign out_main[g] = group_vote == RDD_VOTE_MAIN;
+        assign split[g] = group_vote == RDD_VOTE_SPLIT;
       end
-
-      // Group vote
-      // A masked core leaves a pair, whose difference has no majority.
-      wire mask_main = err_mask_valid & (err_mask_core == RDD_CORE_MAIN);
-      wire mask_chk = err_mask_valid & (err_mask_core == RDD_CORE_CHK);
-      wire mask_third = err_mask_valid & (err_mask_core == RDD_CORE_THIRD);
-      wire masked = mask_main | mask_chk | mask_third;
-
-      wire [RDD_CMP_GROUPS-1:0] pair_differ = ({RDD_CMP_GROUPS{mask_main}} & differ_trail) |
-                                              ({RDD_CMP_GROUPS{mask_chk}} & differ_third) |
-                                              ({RDD_CMP_GROUPS{mask_third}} & differ);
-
-      wire [RDD_CMP_GROUPS-1:0] out_chk = {RDD_CMP_GROUPS{~masked}} & differ & ~differ_third;
-      wire [RDD_CMP_GROUPS-1:0] out_third = {RDD_CMP_GROUPS{~masked}} & ~differ & differ_third;
-      wire [RDD_CMP_GROUPS-1:0] out_main = {RDD_CMP_GROUPS{~masked}} &
-                                           differ & differ_third & ~differ_trail;
-      wire [RDD_CMP_GROUPS-1:0] split = masked ? pair_differ :
-          (differ & differ_third & differ_trail);
 
       // Cycle outcome
       wire any_chk = |out_chk;

@@ -1,10 +1,11 @@
 // Retirement signatures of every core and their compare at a fixed latency.
-// The main accumulator folds its records one stage after the port register, in r2 with the close
-// decision, and the checker accumulator folds its own records one cycle later with that decision
-// delayed. The main signature is held one more cycle, so both final signatures sit in registers
-// in the same cycle, T+2 after the checker's last record of the interval, where we compare them.
-// The triple build adds a third accumulator one more cycle behind and holds the main and checker
-// signatures one more cycle, so the three meet in T+2 of the third core and are voted there.
+// The main accumulator takes its data terms from the port register and folds them in r2 with the
+// close decision, and the checker accumulator folds its own records one cycle later with that
+// decision delayed. The main signature is held one more cycle, so both final signatures sit in
+// registers in the same cycle, T+2 after the checker's last record of the interval, where we
+// compare them. The triple build adds a third accumulator one more cycle behind, compares its
+// signature with the other two as it forms in T+1, and votes the three registered differences in
+// T+2 of the third core.
 module rdd_sig (
     clk,
     rst_n,
@@ -64,8 +65,6 @@ module rdd_sig (
   localparam TEST_FLIP_BIT = RDD_REC_VALUE_LSB;
   localparam [RDD_CRC_REC_W-1:0] TEST_FLIP = {{(RDD_CRC_REC_W - 1) {1'b0}}, 1'b1} << TEST_FLIP_BIT;
 
-  reg [1:0] rdd_sig_main_valid_r2;
-  reg [2*RDD_CRC_REC_W-1:0] rdd_sig_main_data_r2;
   reg rdd_sig_test_r1;
   reg rdd_sig_test_r2;
   reg rdd_sig_test_r3;
@@ -78,37 +77,17 @@ module rdd_sig (
 
   wire [RDD_SIG_W-1:0] rdd_sig_main_sig_r3;
   wire [RDD_SIG_W-1:0] rdd_sig_chk_sig_r4;
+  wire [1:0] rdd_sig_main_differ_unused;
+  wire [1:0] rdd_sig_chk_differ_unused;
   wire [RDD_CRC_REC_W-1:0] rdd_sig_main_test;
   wire [RDD_CRC_REC_W-1:0] rdd_sig_chk_test;
   wire rdd_sig_close_valid_r3 = (rdd_sig_close_r3 != RDD_CLOSE_NONE) | rdd_sig_test_r3;
 
-  // Main record stage r2
-  // The self-test record replaces the port register contents. The cores are halted then.
-  always @(posedge clk or negedge rdd_sig_rst_n) begin
-    if (!rdd_sig_rst_n) begin
-      rdd_sig_main_valid_r2 <= 2'b00;
-    end else if (rdd_sig_test_r1) begin
-      rdd_sig_main_valid_r2 <= 2'b01;
-    end else begin
-      rdd_sig_main_valid_r2 <= {
-        stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT], stg_main_rec_r1[RDD_REC_VALID_BIT]
-      };
-    end
-  end
-
-  always @(posedge clk) begin
-    rdd_sig_main_data_r2[RDD_CRC_REC_W-1:0] <= rdd_sig_test_r1 ?
-        rdd_sig_main_test : stg_main_rec_r1[RDD_CRC_REC_W-1:0];
-    rdd_sig_main_data_r2[2*RDD_CRC_REC_W-1:RDD_CRC_REC_W] <=
-        stg_main_rec_r1[RDD_REC_W+RDD_CRC_REC_W-1:RDD_REC_W];
-  end
-
-  wire [2*RDD_REC_W-1:0] rdd_sig_main_rec_r2 = {
-    rdd_sig_main_valid_r2[1],
-    rdd_sig_main_data_r2[2*RDD_CRC_REC_W-1:RDD_CRC_REC_W],
-    rdd_sig_main_valid_r2[0],
-    rdd_sig_main_data_r2[RDD_CRC_REC_W-1:0]
-  };
+  // Main record with the test record in lane 0
+  // The self-test record replaces the port register contents and lane 1 is dropped. The cores are
+  // halted then.
+  wire [2*RDD_REC_W-1:0] rdd_sig_main_rec_r1 = rdd_sig_test_r1 ?
+      {1'b0, stg_main_rec_r1[2*RDD_REC_W-2:RDD_REC_W], 1'b1, rdd_sig_main_test} : stg_main_rec_r1;
 
   // Checker record with the test record in lane 0
   wire [2*RDD_REC_W-1:0] rdd_sig_chk_rec = rdd_sig_test_r3 ?
@@ -143,15 +122,21 @@ module rdd_sig (
   end
 
   // Accumulators
-  rdd_sig_acc u_main_acc (
+  // The main records reach the port register a cycle before their close, so the main accumulator
+  // computes its data terms there and registers them into r2.
+  rdd_sig_acc #(
+      .TERM_STAGE(1)
+  ) u_main_acc (
       .clk(clk),
       .rst_n(rdd_sig_rst_n),
-      .rec(rdd_sig_main_rec_r2),
+      .rec(rdd_sig_main_rec_r1),
       .close(ivl_close_r2),
       .save(rdd_sig_test_r1),
       .test(rdd_sig_test_r2),
       .discard(rbk_discard),
-      .sig_q(rdd_sig_main_sig_r3)
+      .compare_sig({2 * RDD_SIG_W{1'b0}}),
+      .sig_q(rdd_sig_main_sig_r3),
+      .differ_q(rdd_sig_main_differ_unused)
   );
 
   rdd_sig_acc u_chk_acc (
@@ -162,7 +147,9 @@ module rdd_sig (
       .save(rdd_sig_test_r2),
       .test(rdd_sig_test_r3),
       .discard(rbk_discard),
-      .sig_q(rdd_sig_chk_sig_r4)
+      .compare_sig({2 * RDD_SIG_W{1'b0}}),
+      .sig_q(rdd_sig_chk_sig_r4),
+      .differ_q(rdd_sig_chk_differ_unused)
   );
 
   generate
@@ -175,11 +162,11 @@ module rdd_sig (
       reg rdd_sig_test_r5;
       reg rdd_sig_valid_r5;
       reg [RDD_TAG_W-1:0] rdd_sig_tag_r5;
-      reg [RDD_SIG_W-1:0] rdd_sig_main_sig_r5;
-      reg [RDD_SIG_W-1:0] rdd_sig_chk_sig_r5;
       reg rdd_sig_differ_r5;
 
       wire [RDD_SIG_W-1:0] rdd_sig_third_sig_r5;
+      wire rdd_sig_differ_third_r5;
+      wire rdd_sig_differ_trail_r5;
 
       // Test records, flipped in the named core's copy
       assign rdd_sig_main_test = TEST_DATA ^
@@ -193,9 +180,26 @@ module rdd_sig (
           {stg_third_rec_r1[2*RDD_REC_W-1:RDD_REC_W], 1'b1, rdd_sig_third_test} :
           stg_third_rec_r1;
 
-      // Third close stage and the hold to T+2 of the third core
-      // The main and checker signatures are compared one cycle early, which keeps the mismatch
-      // path into rdd_ivl and rdd_err as short as the dual build's.
+      // Third accumulator and its compares
+      // The third core's signature only forms in T+1, so its accumulator compares it there with
+      // the main and checker signatures and registers the two differences with it. That keeps the
+      // vote path into rdd_ivl and rdd_err down to the mask and the vote.
+      rdd_sig_acc #(
+          .COMPARES(2)
+      ) u_third_acc (
+          .clk(clk),
+          .rst_n(rdd_sig_rst_n),
+          .rec(rdd_sig_third_rec),
+          .close(rdd_sig_close_r4),
+          .save(rdd_sig_test_r3),
+          .test(rdd_sig_test_r4),
+          .discard(rbk_discard),
+          .compare_sig({rdd_sig_chk_sig_r4, rdd_sig_main_sig_r4}),
+          .sig_q(rdd_sig_third_sig_r5),
+          .differ_q({rdd_sig_differ_trail_r5, rdd_sig_differ_third_r5})
+      );
+
+      // Third close stage and the main against checker difference
       always @(posedge clk or negedge rdd_sig_rst_n) begin
         if (!rdd_sig_rst_n) begin
           rdd_sig_test_core_r1 <= RDD_CORE_MAIN;
@@ -206,8 +210,6 @@ module rdd_sig (
           rdd_sig_test_r5 <= 1'b0;
           rdd_sig_valid_r5 <= 1'b0;
           rdd_sig_tag_r5 <= {RDD_TAG_W{1'b0}};
-          rdd_sig_main_sig_r5 <= {RDD_SIG_W{1'b0}};
-          rdd_sig_chk_sig_r5 <= {RDD_SIG_W{1'b0}};
           rdd_sig_differ_r5 <= 1'b0;
         end else begin
           rdd_sig_test_core_r1 <= stc_sig_test_core;
@@ -219,74 +221,33 @@ module rdd_sig (
           rdd_sig_valid_r5 <= rdd_sig_valid_r4 & ~rbk_discard;
           if (rdd_sig_valid_r4) begin
             rdd_sig_tag_r5 <= rdd_sig_tag_r4;
-            rdd_sig_main_sig_r5 <= rdd_sig_main_sig_r4;
-            rdd_sig_chk_sig_r5 <= rdd_sig_chk_sig_r4;
             rdd_sig_differ_r5 <= rdd_sig_main_sig_r4 != rdd_sig_chk_sig_r4;
           end
         end
       end
 
-      rdd_sig_acc u_third_acc (
-          .clk(clk),
-          .rst_n(rdd_sig_rst_n),
-          .rec(rdd_sig_third_rec),
-          .close(rdd_sig_close_r4),
-          .save(rdd_sig_test_r3),
-          .test(rdd_sig_test_r4),
-          .discard(rbk_discard),
-          .sig_q(rdd_sig_third_sig_r5)
+      // Vote in T+2
+      // The mask applies in the vote cycle itself.
+      wire [1:0] rdd_sig_vote;
+      wire [RDD_CORE_W-1:0] rdd_sig_vote_core;
+
+      rdd_vote3 u_vote (
+          .differ_main_chk(rdd_sig_differ_r5),
+          .differ_main_third(rdd_sig_differ_third_r5),
+          .differ_chk_third(rdd_sig_differ_trail_r5),
+          .mask_valid(err_mask_valid),
+          .mask_core(err_mask_core),
+          .vote(rdd_sig_vote),
+          .vote_core(rdd_sig_vote_core)
       );
 
-      // Vote in T+2
-      // A masked core leaves a pair, whose difference has no majority. The mask applies in the
-      // vote cycle itself.
-      wire rdd_sig_differ = rdd_sig_differ_r5;
-      wire rdd_sig_differ_third = rdd_sig_main_sig_r5 != rdd_sig_third_sig_r5;
-      wire rdd_sig_differ_trail = rdd_sig_chk_sig_r5 != rdd_sig_third_sig_r5;
-
-      wire rdd_sig_mask_main = err_mask_valid & (err_mask_core == RDD_CORE_MAIN);
-      wire rdd_sig_mask_chk = err_mask_valid & (err_mask_core == RDD_CORE_CHK);
-      wire rdd_sig_mask_third = err_mask_valid & (err_mask_core == RDD_CORE_THIRD);
-      wire rdd_sig_masked = rdd_sig_mask_main | rdd_sig_mask_chk | rdd_sig_mask_third;
-      wire rdd_sig_pair_differ = (rdd_sig_mask_main & rdd_sig_differ_trail) |
-                                 (rdd_sig_mask_chk & rdd_sig_differ_third) |
-                                 (rdd_sig_mask_third & rdd_sig_differ);
-
-      // The main core is out of the majority exactly when it differs from both other cores
-      wire rdd_sig_main_out = rdd_sig_masked ? rdd_sig_pair_differ :
-          (rdd_sig_differ & rdd_sig_differ_third);
-
-      reg [1:0] rdd_sig_vote;
-      reg [RDD_CORE_W-1:0] rdd_sig_vote_core;
-
-      always @* begin
-        rdd_sig_vote = RDD_VOTE_EQUAL;
-        rdd_sig_vote_core = RDD_CORE_MAIN;
-        if (!rdd_sig_valid_r5) begin
-          rdd_sig_vote = RDD_VOTE_EQUAL;
-        end else if (rdd_sig_masked) begin
-          rdd_sig_vote = rdd_sig_pair_differ ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
-        end else if (!rdd_sig_differ && !rdd_sig_differ_third) begin
-          rdd_sig_vote = RDD_VOTE_EQUAL;
-        end else if (!rdd_sig_differ) begin
-          rdd_sig_vote = RDD_VOTE_TRAIL;
-          rdd_sig_vote_core = RDD_CORE_THIRD;
-        end else if (!rdd_sig_differ_third) begin
-          rdd_sig_vote = RDD_VOTE_TRAIL;
-          rdd_sig_vote_core = RDD_CORE_CHK;
-        end else if (!rdd_sig_differ_trail) begin
-          rdd_sig_vote = RDD_VOTE_MAIN;
-        end else begin
-          rdd_sig_vote = RDD_VOTE_SPLIT;
-        end
-      end
-
       assign sig_cmp_valid = rdd_sig_valid_r5;
-      assign sig_cmp_mismatch = rdd_sig_valid_r5 & rdd_sig_main_out;
+      assign sig_cmp_mismatch = rdd_sig_valid_r5 &
+          ((rdd_sig_vote == RDD_VOTE_MAIN) | (rdd_sig_vote == RDD_VOTE_SPLIT));
       assign sig_cmp_test = rdd_sig_test_r5;
       assign sig_cmp_tag = rdd_sig_tag_r5;
-      assign sig_cmp_vote = rdd_sig_vote;
-      assign sig_cmp_vote_core = rdd_sig_vote_core;
+      assign sig_cmp_vote = rdd_sig_valid_r5 ? rdd_sig_vote : RDD_VOTE_EQUAL;
+      assign sig_cmp_vote_core = rdd_sig_valid_r5 ? rdd_sig_vote_core : RDD_CORE_MAIN;
     end else begin : g_pair
       assign rdd_sig_main_test = TEST_DATA;
       assign rdd_sig_chk_test = TEST_DATA ^ TEST_FLIP;

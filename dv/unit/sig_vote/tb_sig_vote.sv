@@ -77,6 +77,11 @@ module tb_sig_vote;
 
   // Model: one accumulator per core, each a queue of the signatures it closed
   int cycle = 0;
+  logic [63:0] main_sig_held;
+  logic [63:0] chk_sig_held;
+
+  // Cycles in which a signature vote is due, counted from the third core's port
+  int vote_due[$];
   logic [63:0] state[3];
   bit dirty[3];
   entry_t queue[3][$];
@@ -208,6 +213,7 @@ module tb_sig_vote;
       lag_other[k] = 0;
     end
     test_queue.delete();
+    vote_due.delete();
     main_rec_prev = '0;
     close_prev = RDD_CLOSE_NONE;
     close_prev2 = RDD_CLOSE_NONE;
@@ -219,6 +225,13 @@ module tb_sig_vote;
   task automatic check_outputs();
     bit expect_close = queue[0].size() > 0 && queue[0][0].cycle == cycle;
     bit expect_test = test_queue.size() > 0 && test_queue[0].cycle == cycle;
+    bit due = vote_due.size() > 0 && vote_due[0] == cycle;
+    bit voted = cmp_valid && !cmp_test;
+
+    // Every vote output of a close in T+2 and in no other cycle
+    if (due) void'(vote_due.pop_front());
+    if (due && !voted) fail("no signature vote in T+2 of the third core's last record");
+    if (voted && !due) fail("signature vote outside T+2 of the third core's last record");
     for (int k = 0; k < 3; k++) begin
       if (queue[k].size() > 0 && queue[k][0].cycle < cycle)
         fail($sformatf("signature of core %0d left behind", k));
@@ -240,10 +253,10 @@ module tb_sig_vote;
       vote_of(sig, mask_valid, mask_core, outcome, core);
       if (!cmp_valid || cmp_test) fail("missing signature compare");
       if (cmp_tag !== e[0].tag) fail($sformatf("tag %0d, expected %0d", cmp_tag, e[0].tag));
-      if (u_dut.g_vote.rdd_sig_main_sig_r5 !== sig[0])
-        fail($sformatf("main signature %h, model %h", u_dut.g_vote.rdd_sig_main_sig_r5, sig[0]));
-      if (u_dut.g_vote.rdd_sig_chk_sig_r5 !== sig[1])
-        fail($sformatf("checker signature %h, model %h", u_dut.g_vote.rdd_sig_chk_sig_r5, sig[1]));
+      if (main_sig_held !== sig[0])
+        fail($sformatf("main signature %h, model %h", main_sig_held, sig[0]));
+      if (chk_sig_held !== sig[1])
+        fail($sformatf("checker signature %h, model %h", chk_sig_held, sig[1]));
       if (u_dut.g_vote.rdd_sig_third_sig_r5 !== sig[2])
         fail($sformatf("third signature %h, model %h", u_dut.g_vote.rdd_sig_third_sig_r5, sig[2]));
       if (cmp_vote !== outcome || (outcome == RDD_VOTE_TRAIL && cmp_vote_core !== core))
@@ -266,7 +279,8 @@ module tb_sig_vote;
         fail($sformatf("self-test of core %0d: mismatch %0b", t.core, cmp_mismatch));
       n_test[t.core]++;
     end else begin
-      if (cmp_valid || cmp_test || cmp_mismatch || cmp_vote !== RDD_VOTE_EQUAL)
+      if (cmp_valid || cmp_test || cmp_mismatch || cmp_vote !== RDD_VOTE_EQUAL ||
+          cmp_vote_core !== RDD_CORE_MAIN)
         fail("unexpected signature compare");
     end
   endtask
@@ -333,6 +347,9 @@ module tb_sig_vote;
     if (rst_n) begin
       check_outputs();
       model_cycle();
+      // The main and checker signatures are voted one cycle after they are final
+      main_sig_held = u_dut.rdd_sig_main_sig_r4;
+      chk_sig_held  = u_dut.rdd_sig_chk_sig_r4;
     end else begin
       if (cmp_valid || cmp_test) fail("compare during reset");
       model_reset();
@@ -363,6 +380,15 @@ module tb_sig_vote;
       end
     end
     n_close[code]++;
+
+    // The record now in r1 was on the main port last cycle, and its third-core copy is on its port
+    // two cycles from now (T). An empty close decided now has the same T. Either is voted in T+2,
+    // which is the check three ticks on. A discard drops every vote not yet out.
+    if (do_discard) begin
+      while (vote_due.size() > 0 && vote_due[$] > cycle) void'(vote_due.pop_back());
+    end else if (code != RDD_CLOSE_NONE) begin
+      vote_due.push_back(cycle + 3);
+    end
 
     // Corruption of the new record, applied to each core's copy as it reaches that port
     flip = CLEAN;
