@@ -418,3 +418,118 @@ tests, with their state on the current tree.
        three cores halted for a requested self-test, every acknowledge in
        before S+6, resume in S+62) and ``top3/st_start_cmp`` (the outvote
        classified in the self-test's start cycle)
+
+Review of the triple build as it landed
+---------------------------------------
+
+The triple build's RTL, its tests and a clean CI run were read once more after
+the build first landed. Each row is a fault found there, with its fix and the
+test or run that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - 5.1
+     - In the triple build ``rdd_sig`` compared the held main, checker and
+       third signatures in its output cycle, two 64-bit compares and the
+       vote, and the result went on into ``rdd_err``'s classification and
+       ``rdd_ivl``'s target update in the same cycle.
+     - medium
+     - The third accumulator compares its next value with the main and
+       checker signatures in T+1 and registers both differences. Only the
+       shared three-way vote (``rdd_vote3``) and the mask remain in the
+       output cycle. The dual build's main against checker compare is still
+       made in the output cycle (known issues).
+     - ``unit/sig_vote`` (every vote in exactly T+2 of the third core's last
+       record), the ``top3`` vote tests with unchanged figures. A timing run
+       of the triple build is listed in the README
+   * - 5.2
+     - ``stc_st_active`` was formed from ``cmp_mismatch_q``,
+       ``err_rollback_start`` and the mask in ``rdd_stc`` and gated
+       ``rdd_err``'s classification and fed ``rdd_stg`` and ``rdd_ivl`` in
+       the same cycle.
+     - medium
+     - ``stc_st_active`` is a register. A requested self-test has a start
+       cycle L with the mask still down, and in the lead cycle L+1
+       ``rdd_stc`` gives the start back from ``rdd_err``'s registered
+       outputs, while ``rdd_err`` takes the same decision from its own
+       registers.
+     - ``unit/stc``, ``unit/stc_triple``, ``unit/rbk_stc``,
+       ``unit/rbk_stc_triple``, ``unit/err`` (all fail on the old RTL)
+   * - 5.3
+     - The dual build dropped a mismatch reported in a requested self-test's
+       start cycle. It was never classified, recorded or graded.
+     - high
+     - It is classified under the ordinary rules in both builds, and the
+       self-test runs after the recovery (a change from release 1.0).
+     - ``top/st_start_cmp`` (every group), ``top/st_start_sig``,
+       ``top/st_start_late``, ``top3/st_start_cmp``,
+       ``top3/st_start_cmp_third``, ``top3/st_start_cmp_main``,
+       ``top3/st_start_sig_main``, ``top3/st_start_late``, ``unit/rbk_stc``
+       (``top/st_start_cmp`` fails on the old RTL)
+   * - 5.4
+     - Every flop of a unit hung on the one reset synchronizer of
+       ``rdd_top``. ``rdd_vsb`` laid out alone failed its recovery check by
+       75.9 ps on that net.
+     - medium
+     - Each unit drives its reset tree from one reset stage of its own
+       (``rdd_rst_stage``), one clock after the synchronizer, so the block
+       leaves reset one cycle later than in release 1.0.
+     - ``a_unit_resets_equal`` and ``a_unit_reset_one_late`` in every
+       top-level test, the reset-net count of ``make elab``, ``top/reset``,
+       ``top3/reset``, ``reduced3/reset``
+   * - 5.5
+     - ``top3/vote_main_resp`` stopped in the testbench: every core model
+       took the main core's changed response stream and failed on it before
+       the rollback restored them.
+     - low
+     - Each core model accepts wrong responses from its own lag until its
+       next restore and checks everything after it.
+     - ``top3/vote_main_resp`` (passes, off the known-failures list)
+   * - 5.6
+     - ``top3/resync_selftest`` missed row T4's case and saw an
+       uncorrectable at the resume. The outvote came after the self-test, and
+       the core model dropped the ``restore_ack`` it owed for the self-test's
+       resume when the resynchronization halted it, so the design's
+       restore-acknowledge timeout was right.
+     - low
+     - The test places the outvote in the two cycles before the self-test's
+       halt, and the core model sends an owed ``restore_ack`` through a new
+       halt. The design was not changed.
+     - ``top3/resync_selftest`` (passes, off the list),
+       ``top3/resync_after_selftest``
+   * - 5.7
+     - The ``top3`` checks were weaker than the interface: fabric requests
+       were checked as blocked one cycle late, the restored state was
+       compared with Spike after the last recovery only, and the reduced
+       triple build had no suite.
+     - medium
+     - The model checks the block from T+2 of every classified vote event,
+       every restore is compared with Spike (and a resynchronization with
+       the main core's retired count), and the ``reduced3`` suite runs
+       ``program``, ``reset``, ``watermark_at_outvote`` and
+       ``dropped_resync``.
+     - ``top3/outvote_at_head`` found that a read that became the head of
+       the issue queue in T+1 still reaches ``fab_arvalid`` in T+2. It is a
+       listed known failure (README)
+   * - 5.8
+     - ``.ci/run`` took 33 minutes on eight cores, and every simulation ran
+       twice, once in ``make test`` and once in ``make coverage``.
+     - low
+     - Every simulation runs once in a coverage build, ``make coverage``
+       reads its data, and builds and mutant runs share job tokens.
+     - the ``.ci/run`` time in the README
+   * - 5.9
+     - ``make coverage`` counted only the dual suites, so the triple tests
+       were never read and ``rdd_cmp`` stood at 68.3% of its lines.
+     - medium
+     - Every suite's data is read, each unit is checked against the 90%
+       bars, and the triple build has cover points for every vote outcome
+       and resynchronization step.
+     - ``make coverage``
