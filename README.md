@@ -204,20 +204,23 @@ again.
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
-`syn/constraints.sdc` at 450 MHz (2,220 ps). It ran on commit 18cce02, whose
-dual-build RTL is that of this tree (later commits touch only the triple
-build's logic in `rdd_stc`). Before placement nothing fails:
+`syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
+does the same for the full-size triple build (`rtl/triple.f`). Both ran on
+commit f16fb87, which has the per-unit reset stages. Before placement nothing
+fails in either build:
 
-| figure | measured by `make synth` |
-|---|---|
-| cells | 218,534 (4 fakeram7_128x64, 2 fakeregfile_64x64) |
-| area | 32,645.8 um2 |
-| setup at the slow corner | worst slack +148.7 ps (input to output), +795.5 ps register to register, no failing endpoint of 38,062 |
-| hold at the fast corner | worst slack +20.2 ps, no failing endpoint |
+| figure, measured by `make synth` | dual build | triple build |
+|---|---|---|
+| cells | 218,978 | 237,031 |
+| memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
+| area | 32,739.1 um2 | 35,653.4 um2 |
+| setup at the slow corner, worst slack | +148.7 ps (input to output), +851.9 ps register to register, no failing endpoint of 38,062 | +159.0 ps (input to output), +840.7 ps register to register, no failing endpoint of 40,706 |
+| hold at the fast corner, worst slack | +20.2 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
-`make gls` runs `program_copysum` on that netlist, which passes, and checks in
-Icarus that the netlist, started from X, leaves reset with all 39 control
-outputs and 40 payload fields known, which holds for 500 cycles.
+`make gls` runs `program_copysum` on the dual netlist, which passes, and checks
+in Icarus that the netlist, started from X, leaves reset with all 39 control
+outputs and 40 payload fields known, which holds for 500 cycles. The triple
+netlist has no gate-level run.
 
 The block is far past 40,000 cells (the reduced build is 97,549), so
 `make pnr` lays it out unit by unit from the one config (`syn/config.mk`) and
@@ -279,8 +282,7 @@ nor the simulator.
   triple build but the third core's stagger, no rumur model of the
   resynchronization, no coverage bar or cover points of its own (its tests run
   under `make coverage` with the rest), no mutant rows drawn on its logic, no
-  `make synth` of the triple build and no layout of its units. It has no
-  release number.
+  gate-level run and no layout of its units. It has no release number.
 - The `top3` suite checks fabric requests as blocked from the
   resynchronization start, one cycle later than the interface's T+2.
   `outvote_at_close` and `resync_selftest` compare the restored state with
