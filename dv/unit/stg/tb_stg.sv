@@ -820,6 +820,14 @@ module tb_stg;
     end
   end
 
+  // Fabric response readies rise in the first cycle out of reset, and not in the cycle before
+  always @(negedge clk) begin
+    if (rst_n && since_reset == 2'd0 && (fab_rready || fab_bready))
+      fail("fabric response ready high before the unit left reset");
+    if (since_reset == 2'd1 && !(fab_rready && fab_bready))
+      fail("fabric response ready low in the first cycle out of reset");
+  end
+
   // ---------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------
