@@ -62,8 +62,7 @@ module rdd_cmp_chk (
   end
 
   // Nothing is compared while the held main copy fills after reset
-  // The unit's own reset ends one clock after rst_n, so the copy is full Cores clocks after that.
-  logic [Cores:0] primed;
+  logic [Cores-1:0] primed;
   logic [6:0] same_main_chk_1;
   logic [6:0] same_main_third_1;
   logic [6:0] same_chk_third_1;
@@ -75,10 +74,10 @@ module rdd_cmp_chk (
       same_main_third_1 <= '1;
       same_chk_third_1 <= '1;
     end else begin
-      primed <= {primed[Cores-1:0], 1'b1};
-      same_main_chk_1 <= primed[Cores] ? same_main_chk : '1;
-      same_main_third_1 <= (primed[Cores] && Cores == 3) ? same_main_third : '1;
-      same_chk_third_1 <= (primed[Cores] && Cores == 3) ? same_chk_third : '1;
+      primed <= {primed[Cores-2:0], 1'b1};
+      same_main_chk_1 <= primed[Cores-1] ? same_main_chk : '1;
+      same_main_third_1 <= (primed[Cores-1] && Cores == 3) ? same_main_third : '1;
+      same_chk_third_1 <= (primed[Cores-1] && Cores == 3) ? same_chk_third : '1;
     end
   end
 
