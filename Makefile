@@ -37,7 +37,8 @@ elab-triple:
 	@mkdir -p $(BUILD_DIR)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/elab_triple.log -s syn/elab_triple.ys
 
-# Unit and top-level simulations; NAME selects one test, for example NAME=unit/rcm
+# Unit and top-level simulations, built with coverage unless RDD_COVERAGE=0; NAME selects
+# tests, for example NAME=unit/rcm
 test:
 	dv/run_tests.sh $(BUILD_DIR)/sim '$(NAME)'
 
@@ -45,7 +46,7 @@ test:
 # make sweep SEEDS=10 NAME='reduced/.*'
 SEEDS ?= 10
 sweep:
-	RDD_SEEDS=$(SEEDS) dv/run_tests.sh $(BUILD_DIR)/sweep '$(NAME)'
+	RDD_COVERAGE=0 RDD_SEEDS=$(SEEDS) dv/run_tests.sh $(BUILD_DIR)/sweep '$(NAME)'
 
 # Target figures from the top-level tests that measure them
 MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)|top3/(vote_.*|droop_.*|stall|program_.*)
@@ -56,14 +57,13 @@ measure:
 	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
 	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }'
 
-# Line, branch, expression and cover-point coverage of every unit and top-level test
+# Line, branch, expression and cover-point figures from the data that make test left
 coverage:
-	RDD_COVERAGE=1 dv/run_tests.sh $(BUILD_DIR)/cov
-	python3 dv/coverage/report.py $(BUILD_DIR)/cov
+	python3 dv/coverage/report.py $(BUILD_DIR)/sim
 
 # Deliberate one-line faults, each on a copy of the tree against its test
 mutants:
-	MUTANT_JOBS=4 dv/mutants/run.sh
+	dv/mutants/run.sh
 
 # SymbiYosys proofs on the reduced build
 formal:

@@ -446,11 +446,18 @@ Design review cases
 Coverage
 --------
 
-``make coverage`` runs every unit and top-level test again with Verilator's
-line, expression and user coverage (``RDD_COVERAGE=1`` in
-``dv/run_tests.sh``), merges the data with ``verilator_coverage`` and checks it
-with ``dv/coverage/report.py``. Only files under ``rtl/`` count, without the
-macro simulation models. ``dv/coverage/scope.vlt`` switches the counters off in
+Every simulation of ``make test`` is built with Verilator's line, expression
+and user coverage, so one run gives both its verdict and its coverage data
+(``NAME.dat`` beside its log in ``build/sim``). ``make coverage`` runs no
+simulation. It merges the data of the last ``make test`` with
+``verilator_coverage`` and checks it with ``dv/coverage/report.py``. The list
+of runs comes from ``dv/run_tests.sh --list``, so every suite that the runner
+builds counts (``unit/``, ``top/``, ``reduced/``, ``top3/`` and any suite added
+later). The check fails when a run's data is missing or older than any file
+under ``rtl/`` or ``dv/`` that a build reads. ``RDD_COVERAGE=0 make test``
+builds without coverage, which is quicker while a test is being written. It
+leaves no data, so ``make coverage`` fails after it. Only files under ``rtl/``
+count, without the macro simulation models. ``dv/coverage/scope.vlt`` switches the counters off in
 the testbench and the checkers, which shortens the runs and leaves only the
 cover points there. The report gives three figures for each unit (the folder
 under ``rtl/``) and for the whole RTL:
@@ -485,13 +492,14 @@ counts separately. Expressions beyond Verilator's ``--coverage-expr-max`` limit
 get no terms. We keep that limit at its default. Toggle coverage is not
 measured.
 
-The limit is 90% of all of ``rtl/`` for each of the three figures, the same
-rule for all three. The rows of the units are printed for reading and do not
-fail the run on their own. The check also fails on a run without coverage data
+The limit is 90% of all of ``rtl/`` for each of the three figures, and 90% of
+the lines and of the branches of each unit on its own, so a unit under the bar
+fails the check with its figures even when the RTL as a whole is above it. The
+check also fails on a run without coverage data
 (except a listed known failure, because a failing test stops in ``$fatal`` and
 writes none), on a run whose data holds no expression terms, on an exclusion
 whose quoted source line has changed or that matches no point, and on an unhit
-cover point without a waiver. ``build/cov/coverage/uncovered.txt`` lists every
+cover point without a waiver. ``build/sim/coverage/uncovered.txt`` lists every
 uncovered line, branch and term.
 
 Exclusions and waivers are in ``dv/coverage/exclusions.txt``, one a line, each
@@ -719,6 +727,21 @@ after reset, invalidations, interrupt changes and the three stall causes.
 The report prints each point with its hit count and the runs that hit it. A
 fence hold at the fabric port cannot be reached with cores that obey the fence
 rule and is waived. It is exercised by ``unit/vsb`` and ``unit/stg``.
+
+The triple build adds its own cover points, generated only when the core
+count is 3, so they count the ``top3`` runs alone. The vote points are the
+three copies all equal at a signature compare, each core outvoted in each of
+the seven groups and in the signature (24 points), and no majority in the
+output vote and in the signature vote. Group outcomes are taken in the cycle
+of ``cmp_mismatch_q`` and outside self-test, because the self-test outvotes
+every core in every group on its own. The resynchronization points follow its
+steps: the start for each trailing core, the main core's halt rising with its
+retirement ready low, the close after the main core's last record and its
+absence when the open interval holds no instruction, the fallback to a
+rollback on a continued record, a difference between the voting cores that
+turns the sequence into a rollback, the schedule starting at the close's
+compare (every halt acknowledge already in) and at the last halt acknowledge,
+restore writes reaching the third core's port, and the resume.
 
 Seed sweep
 ----------

@@ -1,25 +1,79 @@
 #!/usr/bin/env bash
-# Builds and runs the unit and top-level simulations; prints "N passed, N failed".
-# usage: dv/run_tests.sh BUILD_DIR [PATTERN]   (PATTERN is a regular expression over unit/NAME, top/NAME and reduced/NAME)
-# RDD_COVERAGE=1 adds line, expression and cover-point coverage; each run then writes NAME.dat beside its log.
-# RDD_SEEDS=N runs every selected top-level line N more times as NAME@SEED and skips the unit tests.
+# Unit and top-level simulations, one build per file list; prints "N passed, N failed"
+# usage: dv/run_tests.sh [--list] BUILD_DIR [PATTERN]
+#   PATTERN is a regular expression over unit/NAME and SUITE/NAME (top/, reduced/, top3/ ...).
+#   --list prints each selected run with its coverage file and builds nothing.
+#   RDD_COVERAGE=0 builds without coverage. Otherwise each run writes its coverage file beside
+#   its log, which make coverage reads.
+#   RDD_SEEDS=N runs every selected top-level line N more times as NAME@SEED, without unit tests.
+#   RDD_JOBS caps the jobs at once (nproc). RDD_JOBSERVER names a FIFO of job tokens to share
+#   with another script instead.
 set -u
+list=0
+if [ "${1:-}" = --list ]; then
+  list=1
+  shift
+fi
 out=${1:-build/sim}
 only=${2:-}
 jobs=${RDD_JOBS:-$(nproc)}
-vflags=(--binary --timing --assert --x-assign unique --x-initial unique
-  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j "$jobs" ${VFLAGS_EXTRA:-})
-coverage=${RDD_COVERAGE:-}
+coverage=${RDD_COVERAGE:-1}
+[ "$coverage" != 0 ] || coverage=
 seeds=${RDD_SEEDS:-0}
+# One C++ file per generated file (--output-groups 0), so the compiler cache misses only the
+# files of a module that changed
+vflags=(--binary --timing --assert --x-assign unique --x-initial unique --output-groups 0
+  -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD ${VFLAGS_EXTRA:-})
 # Coverage counters stay out of the testbench and checkers (dv/coverage/scope.vlt), which keeps
 # the runs faster and leaves only the cover points there.
 [ -z "$coverage" ] || vflags+=(--coverage-line --coverage-expr --coverage-user dv/coverage/scope.vlt)
-mkdir -p "$out"
 pass=0
 fail=0
 known=0
 miss=0
 failed=()
+
+# Compiler cache
+# Builds of one file list differ only in the modules that changed, so a mutant or a rebuild after
+# a one-file edit compiles little more than that module. Paths below CCACHE_BASEDIR are hashed
+# relative, which lets the mutants' copies of the tree share the cache.
+if [ "$list" = 0 ] && [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(realpath -m "$(dirname "$out")/ccache")}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$(pwd)}
+  # Verilator writes its headers and precompiled header right before compiling them
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+fi
+
+# Job tokens
+# Every build and run holds tokens from one FIFO while it works. A build holds as many as its
+# compile jobs, taken under a lock so that two builds never wait on each other's half.
+if [ "$list" = 0 ]; then
+  mkdir -p "$out"
+  lock=$out/.tokens.lock
+  if [ -n "${RDD_JOBSERVER:-}" ]; then
+    exec 9<>"$RDD_JOBSERVER"
+    lock=$RDD_JOBSERVER.lock
+  else
+    fifo=$(mktemp -u "${TMPDIR:-/tmp}/rdd_jobs.XXXXXX")
+    mkfifo "$fifo"
+    exec 9<>"$fifo"
+    rm -f "$fifo"
+    for ((k = 0; k < jobs; k++)); do echo >&9; done
+  fi
+fi
+take() {
+  local k lockfd
+  exec {lockfd}>>"$lock"
+  flock "$lockfd"
+  for ((k = 0; k < $1; k++)); do read -r -u 9; done
+  exec {lockfd}>&-
+}
+give() {
+  local k
+  for ((k = 0; k < $1; k++)); do echo >&9; done
+}
+build_jobs=$((jobs < 4 ? jobs : 4))
 
 # A sweep run NAME@SEED is known when its line is
 is_known() { grep -qE "^${1%@*}( |$)" dv/known_failures.txt 2>/dev/null; }
@@ -101,70 +155,62 @@ sweep_args() {
   [[ " $* " == *" +seed="* ]] || printf '+seed=%s ' "$seed"
 }
 
-# Plusarg that names a run's coverage file, empty without RDD_COVERAGE
+# Plusarg that names a run's coverage file, empty without coverage
 cov_arg() {
   [ -z "$coverage" ] || echo "+verilator+coverage+file+$1"
 }
 
-# Builds FILE_LIST with top module TOP into BDIR/obj/sim
+# Builds FILE_LIST with top module TOP into BDIR/obj/sim with JOBS compile jobs and any further
+# options. BDIR/build.ok marks a good build, so a failed one never runs an older binary.
 build_sim() {
-  ${VERILATOR:-verilator} "${vflags[@]}" -f "$1" --top-module "$2" \
-    -Mdir "$3/obj" -o sim >"$3/build.log" 2>&1
+  local flist=$1 top=$2 bdir=$3 build=$4
+  shift 4
+  rm -f "$bdir/build.ok"
+  ${VERILATOR:-verilator} "${vflags[@]}" -j "$build" "$@" -f "$flist" --top-module "$top" \
+    -Mdir "$bdir/obj" -o sim >"$bdir/build.log" 2>&1 && touch "$bdir/build.ok"
 }
 
-# Unit tests: dv/unit/NAME/test.f with top module tb_NAME, built and run in parallel
+# Unit tests: dv/unit/NAME/test.f with top module tb_NAME, one token for the build and run.
+# A unit run takes seconds and its build minutes, so the model is compiled without optimization,
+# which halves the compile time.
 unit_one() {
   local dir=$1 bdir=$2 seed
   seed=$(cat "$dir/seed" 2>/dev/null || echo 1)
-  if build_sim "$dir/test.f" "tb_$(basename "$dir")" "$bdir"; then
+  if build_sim "$dir/test.f" "tb_$(basename "$dir")" "$bdir" 1 -MAKEFLAGS OPT_FAST=-O0; then
     # shellcheck disable=SC2046
     timeout 600 "$bdir/obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" $(cov_arg "$bdir/run.dat") >"$bdir/run.log" 2>&1
+    [ $? != 124 ] || echo "run stopped by its time limit of 600 s" >>"$bdir/run.log"
   else
     echo "build error, see $bdir/build.log" >"$bdir/run.log"
   fi
 }
+
 units=()
-for dir in dv/unit/*/; do
-  [ -f "$dir/test.f" ] && [ "$seeds" = 0 ] || continue
-  name=unit/$(basename "$dir")
-  [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
-  units+=("$name")
-  mkdir -p "$out/$name"
-  rm -f "$out/$name/run.log" "$out/$name/run.dat"
-  while [ "$(jobs -rp | wc -l)" -ge 4 ]; do wait -n; done
-  unit_one "$dir" "$out/$name" &
-done
-wait
-for name in "${units[@]}"; do
-  check_log "$out/$name/run.log" && ok=1 || ok=0
-  record "$name" "$ok"
-done
+unit_suite() {
+  local dir name
+  for dir in dv/unit/*/; do
+    [ -f "$dir/test.f" ] && [ "$seeds" = 0 ] || continue
+    name=unit/$(basename "$dir")
+    [ -z "$only" ] || [[ "$name" =~ ^($only)$ ]] || continue
+    if [ "$list" = 1 ]; then
+      echo "$name $out/$name/run.dat"
+      continue
+    fi
+    units+=("$name")
+    mkdir -p "$out/$name"
+    rm -f "$out/$name/run.log" "$out/$name/run.dat"
+    take 1
+    { unit_one "$dir" "$out/$name"; give 1; } &
+  done
+}
 
-# Top-level tests: one build per file list, one run per line of its test list.
-# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt and the
-# triple build dv/top/tests_triple.txt.
+# Top-level suites: one build per file list, one run per line of its test list. The run names
+# of a suite go to BDIR/runs, in list order.
+suites=()
 top_suite() {
-  local prefix=$1 flist=$2 tlist=$3 bdir=$out/$1 built tname args base k run runs name names=()
+  local prefix=$1 flist=$2 tlist=$3 bdir=$out/$1 tname args base k run runs name names=()
   [ -f "$flist" ] && [ -f "$tlist" ] || return 0
-  [ -z "$only" ] || [[ "$only" == "$prefix"/* ]] || [[ "$only" == *"|"* ]] || return 0
 
-  # No build for a list that the pattern leaves empty
-  if [ -n "$only" ]; then
-    k=0
-    while read -r tname args; do
-      case "$tname" in "" | \#*) continue ;; esac
-      [[ "$prefix/$tname" =~ ^($only)$ ]] && k=1
-    done <"$tlist"
-    [ "$k" = 1 ] || return 0
-  fi
-  mkdir -p "$bdir"
-  if build_sim "$flist" tb_top "$bdir"; then
-    built=1
-  else
-    built=0
-  fi
-
-  # Runs go in parallel, results are read back in list order
   while read -r tname args; do
     case "$tname" in "" | \#*) continue ;; esac
     [ -z "$only" ] || [[ "$prefix/$tname" =~ ^($only)$ ]] || continue
@@ -179,33 +225,81 @@ top_suite() {
         runs+=("$(sweep_args $((base * 1000 + k)) $args)")
       done
     fi
-
     for run in "${runs[@]}"; do
       name=$tname
       [ "$seeds" = 0 ] || name=$tname@$([[ "$run" =~ \+seed=([0-9]+) ]] && echo "${BASH_REMATCH[1]}")
-      names+=("$name")
-      rm -f "$bdir/$name.log" "$bdir/$name.dat"
-      [ "$built" = 1 ] || continue
-      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-      [ "$seeds" = 0 ] || echo "# plusargs: $run" >"$bdir/$name.log"
-      # shellcheck disable=SC2086,SC2046
-      timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $run $(cov_arg "$bdir/$name.dat") >>"$bdir/$name.log" 2>&1 &
+      names+=("$name" "$tname" "$run")
     done
   done <"$tlist"
-  wait
-  for name in "${names[@]}"; do
+  [ ${#names[@]} -gt 0 ] || return 0
+  if [ "$list" = 1 ]; then
+    for ((k = 0; k < ${#names[@]}; k += 3)); do echo "$prefix/${names[k]} $bdir/${names[k]}.dat"; done
+    return 0
+  fi
+  suites+=("$prefix")
+  mkdir -p "$bdir"
+  : >"$bdir/runs"
+  for ((k = 0; k < ${#names[@]}; k += 3)); do
+    echo "${names[k]}" >>"$bdir/runs"
+    rm -f "$bdir/${names[k]}.log" "$bdir/${names[k]}.dat"
+  done
+
+  # Build, then the runs in parallel as tokens come free
+  {
+    take "$build_jobs"
+    build_sim "$flist" tb_top "$bdir" "$build_jobs"
+    give "$build_jobs"
+    if [ -f "$bdir/build.ok" ]; then
+      for ((k = 0; k < ${#names[@]}; k += 3)); do
+        name=${names[k]}
+        tname=${names[k + 1]}
+        run=${names[k + 2]}
+        take 1
+        {
+          [ "$seeds" = 0 ] || echo "# plusargs: $run" >"$bdir/$name.log"
+          # shellcheck disable=SC2086,SC2046
+          timeout 900 "$bdir/obj/sim" +verilator+rand+reset+2 +test=$tname $run \
+            $(cov_arg "$bdir/$name.dat") >>"$bdir/$name.log" 2>&1
+          [ $? != 124 ] || echo "run stopped by its time limit of 900 s" >>"$bdir/$name.log"
+          give 1
+        } &
+      done
+    fi
+    wait
+  } &
+}
+
+# Results of a suite, read back in list order
+suite_results() {
+  local prefix=$1 bdir=$out/$1 name ok
+  while read -r name; do
     ok=0
-    if [ "$built" = 1 ] && check_log "$bdir/$name.log"; then
+    if [ -f "$bdir/build.ok" ] && check_log "$bdir/$name.log"; then
       ok=1
-    elif [ "$built" = 1 ] && missed_log "$bdir/$name.log"; then
+    elif [ -f "$bdir/build.ok" ] && missed_log "$bdir/$name.log"; then
       ok=2
     fi
     record "$prefix/$name" "$ok"
-  done
+  done <"$bdir/runs"
 }
+
+# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt and the
+# triple build dv/top/tests_triple.txt. Top-level builds start first because their runs wait on
+# them.
 top_suite top dv/top/test.f dv/top/tests.txt
 top_suite reduced dv/top/test_reduced.f dv/top/tests_reduced.txt
 top_suite top3 dv/top/test_triple.f dv/top/tests_triple.txt
+unit_suite
+[ "$list" = 0 ] || exit 0
+wait
+
+for name in "${units[@]}"; do
+  check_log "$out/$name/run.log" && ok=1 || ok=0
+  record "$name" "$ok"
+done
+for prefix in "${suites[@]}"; do
+  suite_results "$prefix"
+done
 
 if [ $((pass + fail + known + miss)) = 0 ]; then
   echo "no test ran"

@@ -63,7 +63,25 @@ module rdd_cover (
     fab_inv_ready,
     main_inv_valid,
     main_inv_ready,
-    main_irq
+    main_irq,
+    vote_out_main,
+    vote_out_chk,
+    vote_out_third,
+    cmp_vote_q,
+    sig_cmp_vote,
+    sig_cmp_vote_core,
+    err_resync_start,
+    err_resync_core,
+    err_resync_conv,
+    main_halt,
+    main_ret_ready,
+    third_rst_we,
+    resync_due,
+    resync_close,
+    resync_fallback,
+    rbk_restore_next,
+    rbk_resync,
+    rbk_settled_early
 );
 
   `include "rdd_defs.vh"
@@ -132,6 +150,24 @@ module rdd_cover (
   input wire main_inv_valid;
   input wire main_inv_ready;
   input wire [RDD_IRQ_W-1:0] main_irq;
+  input wire [RDD_CMP_GROUPS-1:0] vote_out_main;
+  input wire [RDD_CMP_GROUPS-1:0] vote_out_chk;
+  input wire [RDD_CMP_GROUPS-1:0] vote_out_third;
+  input wire [1:0] cmp_vote_q;
+  input wire [1:0] sig_cmp_vote;
+  input wire [RDD_CORE_W-1:0] sig_cmp_vote_core;
+  input wire err_resync_start;
+  input wire [RDD_CORE_W-1:0] err_resync_core;
+  input wire err_resync_conv;
+  input wire main_halt;
+  input wire main_ret_ready;
+  input wire [1:0] third_rst_we;
+  input wire resync_due;
+  input wire resync_close;
+  input wire resync_fallback;
+  input wire rbk_restore_next;
+  input wire rbk_resync;
+  input wire rbk_settled_early;
 
   // Close reasons of the r1 decision
   wire len0 = cnt0 >= ivl_len;
@@ -311,6 +347,135 @@ module rdd_cover (
   c_pool_short :
   cover property (@(posedge clk) disable iff (!rst_n) rcm_short);
 
+  // Triple build: vote outcomes and the resynchronization
+  if (RDD_CORES == 3) begin : g_triple
+    // Group outcomes registered to the cycle of cmp_mismatch_q, outside self-test
+    reg [RDD_CMP_GROUPS-1:0] out_main_q;
+    reg [RDD_CMP_GROUPS-1:0] out_chk_q;
+    reg [RDD_CMP_GROUPS-1:0] out_third_q;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_main_q  <= '0;
+        out_chk_q   <= '0;
+        out_third_q <= '0;
+      end else begin
+        out_main_q  <= vote_out_main;
+        out_chk_q   <= vote_out_chk;
+        out_third_q <= vote_out_third;
+      end
+    end
+    wire [RDD_CMP_GROUPS-1:0] main_out = out_main_q & {RDD_CMP_GROUPS{~stc_st_active}};
+    wire [RDD_CMP_GROUPS-1:0] chk_out = out_chk_q & {RDD_CMP_GROUPS{~stc_st_active}};
+    wire [RDD_CMP_GROUPS-1:0] third_out = out_third_q & {RDD_CMP_GROUPS{~stc_st_active}};
+    wire sig_vote = sig_cmp_valid & ~sig_cmp_test;
+
+    // A resynchronization from its start to its resume, until it turns into a rollback
+    reg resync_q;
+    reg main_halt_q;
+    reg restore_q;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        resync_q <= 1'b0;
+        main_halt_q <= 1'b0;
+        restore_q <= 1'b0;
+      end else begin
+        if (err_resync_start) resync_q <= 1'b1;
+        else if (rbk_resume | err_resync_conv | resync_fallback) resync_q <= 1'b0;
+        main_halt_q <= main_halt;
+        restore_q <= rbk_restore_next;
+      end
+    end
+    wire sched_start = rbk_restore_next & ~restore_q & rbk_resync;
+
+    // outvote_*, vote_*
+    c_vote_equal :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    sig_vote && sig_cmp_vote == RDD_VOTE_EQUAL && cmp_vote_q == RDD_VOTE_EQUAL);
+    c_vote_main_ar :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_AR]);
+    c_vote_main_aw :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_AW]);
+    c_vote_main_w :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_W]);
+    c_vote_main_resp :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_RESP]);
+    c_vote_main_ret :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_RET]);
+    c_vote_main_ack :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_ACK]);
+    c_vote_main_inv :
+    cover property (@(posedge clk) disable iff (!rst_n) main_out[RDD_GRP_INV]);
+    c_vote_main_sig :
+    cover property (@(posedge clk) disable iff (!rst_n) sig_vote && sig_cmp_vote == RDD_VOTE_MAIN);
+    c_vote_chk_ar :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_AR]);
+    c_vote_chk_aw :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_AW]);
+    c_vote_chk_w :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_W]);
+    c_vote_chk_resp :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_RESP]);
+    c_vote_chk_ret :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_RET]);
+    c_vote_chk_ack :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_ACK]);
+    c_vote_chk_inv :
+    cover property (@(posedge clk) disable iff (!rst_n) chk_out[RDD_GRP_INV]);
+    c_vote_chk_sig :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    sig_vote && sig_cmp_vote == RDD_VOTE_TRAIL && sig_cmp_vote_core == RDD_CORE_CHK);
+    c_vote_third_ar :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_AR]);
+    c_vote_third_aw :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_AW]);
+    c_vote_third_w :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_W]);
+    c_vote_third_resp :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_RESP]);
+    c_vote_third_ret :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_RET]);
+    c_vote_third_ack :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_ACK]);
+    c_vote_third_inv :
+    cover property (@(posedge clk) disable iff (!rst_n) third_out[RDD_GRP_INV]);
+    c_vote_third_sig :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    sig_vote && sig_cmp_vote == RDD_VOTE_TRAIL && sig_cmp_vote_core == RDD_CORE_THIRD);
+    c_vote_split :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    cmp_vote_q == RDD_VOTE_SPLIT && !stc_st_active);
+    c_vote_sig_split :
+    cover property (@(posedge clk) disable iff (!rst_n) sig_vote && sig_cmp_vote == RDD_VOTE_SPLIT);
+
+    // resync_*
+    c_resync_start_chk :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    err_resync_start && err_resync_core == RDD_CORE_CHK);
+    c_resync_start_third :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    err_resync_start && err_resync_core == RDD_CORE_THIRD);
+    c_resync_halt :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    resync_q && main_halt && !main_halt_q && !main_ret_ready);
+    c_resync_close :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_due && resync_close);
+    c_resync_no_close :
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    resync_due && !resync_close && !resync_fallback);
+    c_resync_continued :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_fallback);
+    c_resync_to_rollback :
+    cover property (@(posedge clk) disable iff (!rst_n) err_resync_conv);
+    c_resync_sched_floor :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_q && sched_start && rbk_settled_early);
+    c_resync_sched_ack :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_q && sched_start && !rbk_settled_early);
+    c_resync_restore :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_q && third_rst_we != 2'b00);
+    c_resync_resume :
+    cover property (@(posedge clk) disable iff (!rst_n) resync_q && rbk_resume);
+  end
+
 endmodule
 
 bind rdd_top rdd_cover u_rdd_cover (
@@ -377,5 +542,33 @@ bind rdd_top rdd_cover u_rdd_cover (
     .fab_inv_ready(fab_inv_ready),
     .main_inv_valid(main_inv_valid),
     .main_inv_ready(main_inv_ready),
-    .main_irq(main_irq)
+    .main_irq(main_irq),
+`ifdef RDD_TRIPLE
+    .vote_out_main(u_cmp.g_vote.out_main),
+    .vote_out_chk(u_cmp.g_vote.out_chk),
+    .vote_out_third(u_cmp.g_vote.out_third),
+    .resync_due(u_ivl.u_close.g_resync.start_r2 & ~rbk_discard),
+    .rbk_resync(u_rbk.g_triple.resync_q),
+    .rbk_settled_early(u_rbk.g_triple.settled_q),
+    .third_rst_we(third_rst_we),
+`else
+    .vote_out_main('0),
+    .vote_out_chk('0),
+    .vote_out_third('0),
+    .resync_due(1'b0),
+    .rbk_resync(1'b0),
+    .rbk_settled_early(1'b0),
+    .third_rst_we(2'b00),
+`endif
+    .cmp_vote_q(cmp_vote_q),
+    .sig_cmp_vote(sig_cmp_vote),
+    .sig_cmp_vote_core(sig_cmp_vote_core),
+    .err_resync_start(err_resync_start),
+    .err_resync_core(err_resync_core),
+    .err_resync_conv(u_err.u_class.rdd_err_conv_evt),
+    .main_halt(main_halt),
+    .main_ret_ready(main_ret_ready),
+    .resync_close(u_ivl.u_close.rdd_ivl_resync_close_r1),
+    .resync_fallback(ivl_resync_rollback),
+    .rbk_restore_next(u_rbk.rdd_rbk_in_restore_next)
 );

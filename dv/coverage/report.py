@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Line, branch, expression and cover-point figures of a coverage run (RDD_COVERAGE=1 dv/run_tests.sh DIR)."""
+"""Line, branch, expression and cover-point figures of the coverage data that dv/run_tests.sh DIR left."""
 
 import collections
-import glob
 import os
 import re
 import subprocess
@@ -31,15 +30,34 @@ def test_names(path):
     return names
 
 
+# Every run that dv/run_tests.sh would start, whatever its suite, with its coverage file
 def expected_runs(out):
+    result = subprocess.run(["dv/run_tests.sh", "--list", out], capture_output=True, text=True)
+    if result.returncode != 0:
+        fail("dv/run_tests.sh --list failed: " + result.stderr.strip())
+        return {}
     runs = {}
-    for flist in sorted(glob.glob("dv/unit/*/test.f")):
-        name = os.path.basename(os.path.dirname(flist))
-        runs["unit/" + name] = os.path.join(out, "unit", name, "run.dat")
-    for prefix, tlist in (("top", "dv/top/tests.txt"), ("reduced", "dv/top/tests_reduced.txt")):
-        for name in test_names(tlist):
-            runs[prefix + "/" + name] = os.path.join(out, prefix, name + ".dat")
+    for line in result.stdout.splitlines():
+        name, path = line.split()
+        runs[name] = path
     return runs
+
+
+# Files that a build or a run reads. Coverage data older than any of them is stale.
+NOT_SOURCES = ("dv/coverage/report.py", "dv/coverage/exclusions.txt", "dv/known_failures.txt",
+               "dv/mutants/")
+
+
+def newest_source():
+    newest = (0.0, "")
+    for root in ("rtl", "dv"):
+        for folder, _, files in os.walk(root):
+            for name in files:
+                path = os.path.join(folder, name)
+                if path.startswith(NOT_SOURCES) or "__pycache__" in path:
+                    continue
+                newest = max(newest, (os.path.getmtime(path), path))
+    return newest
 
 
 # Coverage file records: C '<key>' count, key fields separated by \x01, name and value by \x02
@@ -157,6 +175,7 @@ def percent(hit, total):
 
 
 KINDS = ("line", "branch", "expr")
+UNIT_KINDS = ("line", "branch")
 KIND_NAMES = {"line": "line", "branch": "branch", "expr": "expression"}
 
 
@@ -230,10 +249,19 @@ def main():
         if name in known:
             print(f"note: no coverage data from {name}, listed in dv/known_failures.txt")
         else:
-            fail(f"no coverage data from {name} ({runs[name]})")
+            fail(f"no coverage data from {name} ({runs[name]}), run make test first")
     if not present:
         fail("no coverage data at all")
         return 1
+    source_time, source = newest_source()
+    stale = sorted(name for name, path in present.items() if os.path.getmtime(path) < source_time)
+    for name in stale:
+        fail(f"coverage data of {name} ({present[name]}) is older than {source}, run make test again")
+    if stale:
+        return 1
+    print(f"coverage data of {len(present)} runs: " + ", ".join(
+        f"{count} {suite}" for suite, count in sorted(collections.Counter(
+            name.split("/")[0] for name in present).items())))
 
     # Merge with the standard tool, then read the merged database
     merged = os.path.join(report_dir, "merged.dat")
@@ -271,7 +299,7 @@ def main():
     with open(os.path.join(report_dir, "uncovered.txt"), "w") as handle:
         handle.write("".join(text + "\n" for text in sorted(final["uncovered"], key=place_order)))
 
-    # Figures per unit, before and after the exclusions. The limit applies to the rtl row.
+    # Figures per unit, before and after the exclusions
     print(f"{'unit':8} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'expr terms':>13} {'%':>6}"
           f"   {'before exclusions':>23}")
     totals = {}
@@ -288,11 +316,17 @@ def main():
     print(f"excluded: {len(excluded['line'])} lines, {len(excluded['branch'])} branch arms, "
           f"{len(excluded['expr'])} expression terms; uncovered list: "
           f"{os.path.join(report_dir, 'uncovered.txt')}")
-    print(f"limit: {LIMIT:.0f}% of the rtl row for each kind (all of rtl/ together, not per unit)")
+    print(f"limit: {LIMIT:.0f}% of the rtl row for each kind, and of each unit's lines and branches")
     for kind in KINDS:
         value = percent(*totals[kind][0])
         if value < LIMIT:
             fail(f"{KIND_NAMES[kind]} coverage {value:.1f}% is below {LIMIT:.0f}%")
+    for unit in sorted(set().union(*(final[kind].keys() for kind in UNIT_KINDS))):
+        low = [kind for kind in UNIT_KINDS if percent(*final[kind][unit]) < LIMIT]
+        if low:
+            fail(f"rtl/{unit}/ is below {LIMIT:.0f}%: " + ", ".join(
+                f"{KIND_NAMES[kind]}s {final[kind][unit][0]} of {final[kind][unit][1]} "
+                f"({percent(*final[kind][unit]):.1f}%)" for kind in UNIT_KINDS))
 
     # Cover points, with the runs that hit each. Every run must also carry expression points,
     # to catch a build that lost --coverage-expr.

@@ -1,14 +1,24 @@
 #!/usr/bin/env bash
 # Applies each enabled mutant to a copy of the tree and runs its test there.
-# usage: dv/mutants/run.sh [ID...], from anywhere; MUTANT_JOBS and MUTANT_TIMEOUT tune it
+# usage: dv/mutants/run.sh [ID...], from anywhere. RDD_JOBS caps the builds and runs at once, and
+# RDD_JOBSERVER shares them with other scripts (dv/run_tests.sh).
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 out=${MUTANT_OUT:-$root/build/mutants}
-jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_TIMEOUT:-1200}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 mkdir -p "$out"
+
+# Job tokens for every copy's builds and runs, and one compiler cache for all copies
+if [ -z "${RDD_JOBSERVER:-}" ]; then
+  export RDD_JOBSERVER=$out/jobs.fifo
+  rm -f "$RDD_JOBSERVER"
+  mkfifo "$RDD_JOBSERVER"
+  exec 9<>"$RDD_JOBSERVER"
+  for ((k = 0; k < ${RDD_JOBS:-$(nproc)}; k++)); do echo >&9; done
+fi
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 enabled() { grep -qxF "$1" "${MUTANT_UNITS:-dv/mutants/enabled_units.txt}" 2>/dev/null; }
 
@@ -18,39 +28,45 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
+# Log and build folder of a test in a copy
 run_log() {
   case $2 in
-    top/*) echo "$1/build/sim/top/${2#top/}.log" ;;
-    *) echo "$1/build/sim/$2/run.log" ;;
+    unit/*) echo "$1/build/sim/$2/run.log" ;;
+    *) echo "$1/build/sim/$2.log" ;;
+  esac
+}
+build_dir() {
+  case $2 in
+    unit/*) echo "$1/build/sim/$2" ;;
+    *) echo "$1/build/sim/${2%%/*}" ;;
   esac
 }
 
 # A copy runs one test; the verdict goes into its result file
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 status
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 log
   copy_tree "$dir"
   if ! python3 dv/mutants/operators.py apply "$dir/$file" "$line" "$old" "$new"; then
     echo gone >"$dir/result"
     return
   fi
-  (cd "$dir" && timeout "$limit" make test BUILD_DIR=build NAME="$test") >"$dir/test.log" 2>&1
-  status=$?
-  if [ $status = 124 ]; then
-    echo timeout >"$dir/result"
-  elif grep -q "build error" "$dir/build/sim/$test/run.log" 2>/dev/null ||
-      { [[ $test == top/* ]] && [ ! -x "$dir/build/sim/top/obj/sim" ]; }; then
+  (cd "$dir" && make test BUILD_DIR=build NAME="$test") >"$dir/test.log" 2>&1
+  log=$(run_log "$dir" "$test")
+  if [ ! -f "$(build_dir "$dir" "$test")/build.ok" ]; then
     echo "build-error" >"$dir/result"
   elif grep -q "^PASS " "$dir/test.log"; then
     echo survived >"$dir/result"
-  elif grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$(run_log "$dir" "$test")" 2>/dev/null; then
+  elif grep -q "stopped by its time limit" "$log" 2>/dev/null; then
+    echo timeout >"$dir/result"
+  elif grep -qE "TEST FAILED|%Error|%Fatal|Assertion failed" "$log" 2>/dev/null; then
     # a failed check or the testbench watchdog; a run cut off by the clock says neither
     echo killed >"$dir/result"
   else
-    echo "no verdict (time-out or crash)" >"$dir/result"
+    echo "no verdict (crash)" >"$dir/result"
   fi
 }
-export -f run_one copy_tree run_log
-export root out limit
+export -f run_one copy_tree run_log build_dir
+export root out
 
 # Rows to run
 rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7' "$table" | while IFS=$'\t' read -r id file line old new unit test; do
@@ -63,20 +79,22 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-# Every test must pass on the unmutated tree first
+# Every test must pass on the unmutated tree first. Its builds also fill the compiler cache
+# that the mutants then hit for every module but their own.
 base=$out/base
 copy_tree "$base"
-for test in $(cut -f6 <<<"$rows" | sort -u); do
-  log=$base/$(tr / _ <<<"$test").log
-  (cd "$base" && timeout "$limit" make test BUILD_DIR=build NAME="$test") >"$log" 2>&1
-  if ! grep -q "^PASS " "$log"; then
-    echo "test $test fails on the unmutated tree, see $base"
+tests=$(cut -f6 <<<"$rows" | sort -u)
+(cd "$base" && make test BUILD_DIR=build NAME="$(paste -sd '|' <<<"$tests")") >"$base/test.log" 2>&1
+for test in $tests; do
+  if ! grep -qxF "PASS  $test" "$base/test.log"; then
+    echo "test $test fails on the unmutated tree, see $base/test.log"
     exit 1
   fi
 done
 
+# Tokens bound the real work, so every mutant can wait for them at once
 printf '%s\n' "$rows" | tr '\t' '\037' |
-  xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
+  xargs -d '\n' -P "$(wc -l <<<"$rows")" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
 
 # Report
 # The text after ID on its line of a waiver or proof list

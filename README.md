@@ -72,7 +72,7 @@ with the rtl-flow machine image.
 
 | command | what it does |
 |---|---|
-| `make test` | builds and runs every unit test and the top-level tests of the full, reduced and triple builds (`top/`, `reduced/`, `top3/`), prints `N passed, N failed` |
+| `make test` | builds and runs every unit test and the top-level tests of the full, reduced and triple builds (`top/`, `reduced/`, `top3/`), one build per file list and each with coverage, prints `N passed, N failed`. `RDD_COVERAGE=0` builds without coverage |
 | `make sweep` | reruns every top-level and reduced line with `SEEDS` more seeds and fault points drawn from them, prints passed, failed, missed and known counts (outside CI) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced build, dual and triple-core |
 | `make elab` | Yosys reads the whole design, dual and triple-core, and checks for latches, loops and undriven or multiply driven nets |
@@ -80,14 +80,17 @@ with the rtl-flow machine image.
 | `make measure` | runs the measurement tests and prints the target figures |
 | `make formal` | SymbiYosys proofs on the reduced builds |
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
-| `make coverage` | reruns every test with line, expression and user coverage and checks lines, branches, expression terms and cover points |
+| `make coverage` | reads the coverage data that the last `make test` left (it fails if a run's data is missing or older than the sources) and checks lines, branches, expression terms and cover points, for the RTL as a whole and for each unit |
 | `make model` | runs the rumur protocol models, installing rumur from Debian where it is missing (outside CI) |
 | `make synth` | ORFS synthesis of the full-size design on ASAP7 and OpenSTA timing at 450 MHz (outside CI) |
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
 | `make gls` | one top-level test on the synthesized netlist and the start-from-X reset check in Icarus (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make formal`,
-`make mutants`, `make test` and `make coverage`.
+CI runs `.ci/run`, which calls `make lint` and `make elab`, then `make test`,
+`make mutants` and `make formal` side by side, and last `make coverage`. The
+simulations and the mutants share one pool of `nproc` job tokens and one
+ccache, so every simulation runs once and a mutant recompiles only its own
+module.
 
 ## Release 1.0
 
