@@ -362,12 +362,13 @@ def main():
     for cover in sorted(excluded_covers.keys() - set(declared)):
         fail(f"waived cover point {cover} is not declared in {COVER_FILE}")
 
-    if errors:
-        print(f"\ncoverage check FAILED ({len(errors)} errors)")
-        return 1
-    print("\ncoverage check passed")
-    return 0
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    status = main()
+    if status == 0:
+        print("\ncoverage check passed")
+    elif errors:
+        print(f"\ncoverage check FAILED ({len(errors)} errors)")
+    sys.exit(status)
