@@ -140,6 +140,16 @@ from the first interval would have allowed. Each count has a reduced-build
 test that fails when it stays zero, and each outcome is checked through
 ``CNT_VICTIM`` and the release and close checks.
 
+For a requested self-test the model takes the halt that the test raises,
+waits until every core's ``halt_ack`` is high and computes the start cycle L
+as the interface gives it (the later of three cycles after the last
+acknowledge and two after the last pending compare). It classifies every
+difference reported up to and including L, and drops those reported from L+1
+until the test's resume without counting them. A recovery classified while
+the cores are already halted for the test raises no new halt edge, keeps the
+acknowledges already seen, and moves L to the test's next halt after the
+resume. An uncorrectable classification drops the request.
+
 The model only checks that ``st_drained`` never claims an old store has
 drained. Its exact latency (three cycles at the main port, five at the
 checker's) is asserted in every top-level run of ``make test`` by
@@ -283,6 +293,22 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - self-test request mid-run, once with a device read outstanding
      - resume with the live PC and no restore writes, results kept out of the
        fault outputs, the abandoned device read answered from the log
+   * - ``st_start_cmp``
+     - seven self-test requests, each with a checker output of one compare
+       group changed while the cores are halted, so its T+2 is the test's
+       start cycle L
+     - each classified as the model predicts (recovered, a rollback with the
+       acknowledges already in), then the self-test runs after the resume and
+       passes. Restore against Spike after every rollback, counters and the
+       first record
+   * - ``st_start_sig``
+     - the checker's last interval before a self-test's halt corrupted, so
+       its compare comes while the test waits (no compare can fall in L)
+     - rollback before the test starts, the test after the resume
+   * - ``st_start_late``
+     - as ``st_start_cmp``, one cycle later (L+1)
+     - not classified, not counted, the test's first step fails (``ST_RESULT``
+       0x17E, a latent record with source 11)
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -326,14 +352,24 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        instruction retired since the first rollback's target. In the
        same-cycle case the first record carries the matched interval's tag,
        and a mismatch beside the first match after reset is recovered
-   * - ``unit/rbk_stc``
-     - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models. A
-       self-test request and an output mismatch 0 to 15 cycles later, then
-       either a second mismatch after the discard or nothing more
-     - every recovered rollback makes the second mismatch uncorrectable. The
-       self-test is never active while a rollback runs, and without the second
-       mismatch it runs and passes after the rollback's resume. At least one
-       offset must start the rollback while the halted pair waits for the test
+   * - ``unit/rbk_stc``, ``unit/rbk_stc_triple``
+     - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models, in the
+       dual and the triple build. A self-test request and an output mismatch
+       0 to 15 cycles later, then either a second mismatch after the discard
+       or nothing more. Then a difference in every compare group and in a
+       signature compare, in each trailing core's and the main core's copy,
+       reported in the start cycle L that the interface gives (three cycles
+       after the last halt acknowledge), once followed by a second difference
+       in L+1, and once with no target
+     - a mismatch reported up to L is recovered and a later one is masked,
+       every recovered rollback makes the second mismatch uncorrectable, and
+       the self-test never runs beside a rollback but passes after its
+       resume. At least one offset must start the rollback while the halted
+       pair waits for the test. A difference in L is recorded with its source
+       and core and counted, starts a rollback or a resynchronization (the
+       L+1 difference is an after-effect), or without a target makes the pair
+       uncorrectable and drops the request. After a recovery the test starts
+       by the same rule, and nothing it injects is counted
    * - ``unit/resync``
      - triple build: ``rdd_ivl``, ``rdd_err`` and ``rdd_rbk`` with models of
        three staggered restore ports, the pool reads and the signature
@@ -976,9 +1012,27 @@ ones are after-effects, and differences after the halt wait are
 uncorrectable. At the resume the model checks that the restore equals the
 checkpoint of the resynchronization close, so that no retired instruction
 runs again, and that the length, from S to the resume less the wait beyond
-S+6, is 62 cycles. Fabric requests are queued from the main core's handshakes
-in the third core's cycle, so a request at the fabric before its vote fails,
-and none may start from S to the resume.
+S+6, is 62 cycles.
+
+Every restore is also compared with Spike's state at the restored
+instruction count in the cycle after its resume, by one process of the
+testbench that serves every triple test. A run with several rollbacks or
+resynchronizations (``outvote_at_close``, ``resync_selftest`` and the
+``reduced3`` lines below) therefore checks each one, not only the last. For a
+resynchronization that did not become a rollback, the restored count must
+also equal the main core's retired count, which the testbench takes from its
+own count of main records at the port.
+
+Fabric requests are queued from the main core's handshakes in the third
+core's cycle, so a request at the fabric before its vote fails. Every
+classified vote event blocks new core requests from its T+2. The model
+classifies an event one cycle after its T+2, so it keeps the core read and
+the core write first presented at the fabric port in each cycle and fails the
+run when one of them was presented in the T+2 of a vote event. From T+3 the
+rollback or resynchronization keeps the port blocked up to the resume. Each
+triple run prints how many vote events it had and in how many of them a head
+read that no store held was kept back in T+2, which only ``outvote_at_head``
+arranges on purpose.
 
 .. list-table:: Triple-build tests (``top3``)
    :header-rows: 1
@@ -1018,29 +1072,50 @@ and none may start from S to the resume.
        waits at the fabric port behind buffered stores. The read goes out
        once after the resume
    * - ``resync_selftest``
-     - review row T4: the checker outvoted on the signature of the last
-       interval still pending when a requested self-test halts the cores.
-       The resynchronization starts in the self-test's wait, every halt
-       acknowledge is in before the resynchronization close is compared in
-       S+6, ``main_resume`` comes in S+62 and the self-test runs after it
+     - review row T4: the checker outvoted on the signature of an interval
+       that closes in one of the last two main cycles before a requested
+       self-test's halt. The vote is classified with all three cores halted,
+       every halt acknowledge is in before the resynchronization close is
+       compared in S+6, ``main_resume`` comes in S+62 and the self-test runs
+       after it
+   * - ``resync_after_selftest``
+     - the checker outvoted two cycles after a requested self-test's resume,
+       so the halt reaches the cores before their ``restore_ack`` of that
+       resume, which each core still owes
+   * - ``st_start_cmp``, ``st_start_cmp_third``, ``st_start_cmp_main``,
+       ``st_start_sig_main``, ``st_start_late``
+     - the dual build's tests of a requested self-test's start cycle L, for
+       the checker, the third core and the main core. A trailing core
+       outvoted in L is resynchronized with its S in L+1
    * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
      - outvotes in the interval after a device read, just before fences so
        a close meets the outvote, and beside a write error
+   * - ``outvote_at_head``
+     - six outvotes of the checker on its acknowledge, placed so that their
+       T+2 falls in turn on the head cycle A+4 of a compared read of the
+       main core (A its third core handshake) and one and two cycles later.
+       The case is a head read that no store holds in T+2, so only the vote
+       keeps it from the fabric port (a miss when no outvote meets one). It
+       fails on this tree: with T+2 at A+5 the design presents the read in
+       T+2 (``dv/known_failures.txt``)
    * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
        figure, all in the triple build
 
-A flipped ``rready`` or ``bready`` of a core changes what the block pops
-from its response FIFOs, so that core takes a different response stream from
-the one its model asked for until its restore. The testbench marks a core
-whose response readies it flips, and that core's model then counts wrong
-response data, a misplaced RLAST and an unasked beat instead of failing on
-them, up to its next resume with restore writes. Everything the block does is
-still checked by the reference model (the classification, the rollback, the
-restored state against Spike and the final state), and a wrong response to a
-core that was not corrupted still fails. What a corrupted core reads between
-its corrupted ready and its restore is not checked.
+The main core's ``rready`` and ``bready`` pop the response FIFOs of all
+three cores, so flipping one of them changes the response stream of every
+core, each from its own lag on (the main core's in the next cycle, the
+checker's two and the third core's three cycles later). A trailing core's
+readies are only voted and change nothing. When the testbench flips the main
+core's ready it tells each core model when its stream changes, and from then
+up to that core's next resume with restore writes the model counts wrong data,
+IDs, RLAST, unasked beats and answers ahead of their request instead of
+failing on them. Everything the block does is still checked by the reference
+model (the classification, the rollback, the restored state against Spike
+and the final state), and a wrong response outside that window still fails.
+What the cores read inside the window is not checked. In ``vote_main_resp``
+each of the three cores takes three wrong responses before its restore.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
@@ -1114,21 +1189,121 @@ S+62. ``resync_restore`` passed with the model's rule for released stores
 already queued at an uncorrectable classification. The whole ``make test``
 was not run on the triple RTL.
 
-The store-watermark close in the cycle of an outvote has no triple
-test, for the reason the dual build gives under Limits, and the reduced triple
-build has no suite.
-
 In ``resync_selftest`` every interval is 32 instructions long, so the
 testbench knows the closing instruction of the next interval from the
-model's newest close. It flips the checker's value of the instruction before
-it and writes the self-test request so that the halt rises at most four
-cycles after that close. The core models acknowledge halt as early as they
-can (``+halt_ack_max=1``). A pending interval is compared at most four cycles
-after the halt, and the third core's acknowledge is seen six cycles after the
-halt at the earliest, so the acknowledges can all be in before the
-resynchronization close is compared in S+6 but never before the outvote
-itself. The test reports a miss when the halt wait ends after S+5, and it
-checks ``main_resume`` against the later of S+6 and the end of that wait.
+model's newest close. It writes a self-test request a few instructions before
+that close. When the main core retires the closing instruction in main cycle
+x, one of the two cycles before the halt H, the testbench flips the checker's
+copy of that record at its port in x+2, once the model has taken the main
+records up to x-1 and made no close since its newest one. Otherwise the
+self-test runs, the request moves by one instruction toward the window and
+the test tries again, up to 24 times. The compare then falls in H+2 or H+3,
+after the third core's halt in H+3, and S in H+4 or H+5. The core models
+acknowledge halt as early as they can (``+halt_ack_max=1``), so the last
+acknowledge is seen in H+6, S+1 or S+2. The test reports a miss when the
+start is not x+6, fails when the halt wait ends after S+5, checks
+``main_resume`` against the later of S+6 and the end of that wait, and checks
+the restored state against Spike at every recovery. ``st_start_sig`` and
+``st_start_sig_main`` place their signature difference the same way. The
+main core's difference of ``st_start_sig_main`` is made as the two trailing
+copies changed alike, which outvotes the main core in the same way.
+
+A core model owes the ``restore_ack`` of a resume even when the next halt
+reaches it first, and then acknowledges that halt within the contract's 64
+cycles. Before, a model halted between a resume and its ``restore_ack`` never
+pulsed it, and the block rightly declared a restore acknowledge timeout
+(source 15) 64 cycles after that resume. This was the uncorrectable fault of
+the earlier ``resync_selftest``, whose outvote could come just after the
+self-test's resume. ``resync_after_selftest`` places that case on purpose and
+fails with the old core model.
+
+With these changes the lines
+``top/(program_copysum|selftest.*|st_.*|fault_in_rollback|after_effect|cmp_resp|cmp_ack|repeat_target|sig_chk|sig_main)``
+and
+``top3/(program_copysum|vote_.*|resync.*|selftest.*|st_.*|outvote_.*|after_device_.*|split_.*|droop_.*)``
+ran with ``RDD_JOBS=2 dv/run_tests.sh``, with the bound checkers taking each
+unit's reset from its own reset stage. 61 passed, and ``top/st_start_cmp``
+failed as listed in ``dv/known_failures.txt``, because the dual build's RTL
+still drops a difference reported in L. The other lines of ``make test`` were
+not run.
+
+Reduced triple build
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/test_triple_reduced.f`` builds the testbench on
+``rtl/triple_reduced.f``, and ``dv/run_tests.sh`` runs
+``dv/top/tests_triple_reduced.txt`` as the ``reduced3`` suite. The reduced
+builds keep only x1 to x7 and the PC, so the committed programs cannot run
+there. Every ``reduced3`` line plays ``reduced`` instead, a program of the
+committed set that writes x1 to x7 only (``dv/tests/cases``). The restores and
+the final registers and memory are therefore checked against Spike as in the
+full build, and every rule of the model runs as in ``top3``.
+
+The reduced sizes reach two cases that the full triple build cannot. A
+store-watermark close needs only four buffer entries, so it can count in the
+cycle in which the interval before it is outvoted, and ``RESERVE`` 1 makes the
+pool short in every cycle, so most checkpoints are dropped before their
+compare. Retirement ready also falls often in the reduced builds, and the
+stall closes that follow cut most intervals to a few records (2,132 of the
+2,280 closes of ``reduced3/program``), so length closes hardly occur. The
+program therefore ends with 48 groups, each a fence, four stores to four
+granules and 32 instructions that write no register. The fence's boundary
+record closes the interval before the group at a known point.
+
+.. list-table:: Reduced triple tests (``reduced3``)
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - what it checks
+   * - ``program``
+     - clean run: Spike's final registers and memory, no recovery,
+       ``CNT_RESYNC`` zero, and at least one store-watermark close and one
+       short-pool drop (each checked against the design by the close check
+       and ``CNT_VICTIM``)
+   * - ``reset``
+     - the block reset alone while the program runs (a miss unless the main
+       core had retired some but not all of it), every ready low and halt
+       high in reset, a transfer on every port in the first cycle after it,
+       and the rerun ending on Spike's state
+   * - ``watermark_at_outvote``
+     - the checker outvoted on the interval that a group's boundary record
+       closes, for 12 groups, by flipping a PC bit of that checker record.
+       The case is the store-watermark close after the group counting in the
+       classification cycle of the outvote, which needs the fourth store on
+       the main port four cycles after the boundary record. ``RESERVE`` is 0
+       here, so no drop moves the timing
+   * - ``dropped_resync``
+     - the checker outvoted on 24 instructions spread over the program, with
+       ``RESERVE`` 1. The case is an outvoted interval whose checkpoint a short
+       pool dropped before its compare, so its match moves no target and the
+       resynchronization close alone gives the restore
+
+Both outvote tests expect one resynchronization per outvote and no rollback,
+check each restore against Spike and against the main core's retired count,
+and read ``CNT_ROLLBACK``, ``CNT_RESYNC`` and the first record. The cases
+depend on the retire rates that the seed draws, so they are tuned like the
+``reduced`` streams. With the committed seeds ``watermark_at_outvote`` reaches
+its case twice in 12 outvotes and ``dropped_resync`` seven times in 24.
+
+Both suites ran with ``RDD_JOBS=2 dv/run_tests.sh build/final
+'(top3|reduced3)/.*'`` on commit cdcbf88, whose RTL is that of 00e08e5, with
+local copies of two bound checkers that are not part of the project. On that
+RTL every triple test stops at the first clock edge on
+``a_reset_third_readies`` in ``dv/checkers/rdd_stg_chk.sv``, because the
+third core's readies are not all low at the first edge after the power-up
+reset, and past that edge on ``a_main_out_t2`` in
+``dv/checkers/rdd_cmp_chk.sv``, whose model of the compare leaves reset one
+cycle before the unit does. The first copy skips only the first edge of the
+simulation, so the first edge of a reset in mid-traffic is still checked, and
+the second follows the unit's reset one cycle late. With them 48 ``top3``
+tests passed, ``vote_main_resp`` and ``outvote_at_head`` failed as listed, and
+the four ``reduced3`` tests passed. No run had stagger slip on either trailing
+core. ``resync_length`` was 62 in 44 full-build runs and 18 in 36
+reduced-build runs, and ``rollback_length`` was 56 in 12 runs. Of the 67 vote
+events in ``top3``, three kept back a head read that no store held, by the
+vote alone. ``make test`` was not run as a whole, and neither were the dual
+builds' suites, which share the model and testbench.
 
 Limits
 ------
@@ -1140,7 +1315,8 @@ never reaches its watermark before the halt. ``close_at_mismatch`` covers the
 same collision with a boundary close instead. The reduced build (4-entry
 watermark) runs the watermark case recovered in
 ``reduced/watermark_at_mismatch`` and without a target in
-``reduced/watermark_no_target``. Likewise the
+``reduced/watermark_no_target``, and the reduced triple build runs it with an
+outvote in ``reduced3/watermark_at_outvote``. Likewise the
 target and live maps together pin at most 96 slots of a group, and a pending
 checkpoint lives only until its compare two cycles after its close, so the
 full build drops a checkpoint only behind a mismatch. ``merged`` fails when no

@@ -284,12 +284,12 @@ suite_results() {
   done <"$bdir/runs"
 }
 
-# The full build runs dv/top/tests.txt, the reduced build dv/top/tests_reduced.txt and the
-# triple build dv/top/tests_triple.txt. Top-level builds start first because their runs wait on
-# them.
+# Suites of the full, reduced, triple and reduced triple builds. Top-level builds start first
+# because their runs wait on them.
 top_suite top dv/top/test.f dv/top/tests.txt
 top_suite reduced dv/top/test_reduced.f dv/top/tests_reduced.txt
 top_suite top3 dv/top/test_triple.f dv/top/tests_triple.txt
+top_suite reduced3 dv/top/test_triple_reduced.f dv/top/tests_triple_reduced.txt
 unit_suite
 [ "$list" = 0 ] || exit 0
 wait

@@ -224,6 +224,7 @@ module rdd_tb_refmodel
   int unsigned replay_answers = 0;
   int unsigned empty_closes = 0;
   int unsigned selftests = 0;
+  int unsigned restores = 0;
   int unsigned close_coincidences = 0;
   int unsigned dropped = 0;
   int unsigned short_drops = 0;
@@ -234,6 +235,13 @@ module rdd_tb_refmodel
   int unsigned full_count_only = 0;
   int unsigned full_at_match = 0;
   int unsigned lead_untargeted = 0;
+
+  // Finished restores, store-watermark closes and those of them that count in the cycle a
+  // compare is classified
+  int unsigned restores = 0;
+  int unsigned store_closes = 0;
+  int unsigned store_close_coincidences = 0;
+  bit store_close_now;
 
   // Pauses inside an instruction that met a held-read or idle condition
   int unsigned split_held_pauses = 0;
@@ -292,6 +300,16 @@ module rdd_tb_refmodel
   int resync_length_first = -1;
   longint last_reexecuted = -1;
   longint unsigned retired_at_halt = 0;
+
+  // A vote event blocks new core requests from its T+2, but the model classifies it one cycle
+  // later, so the core requests new at the fabric port are kept for a cycle
+  longint unsigned vote_block_cycle = NEVER;
+  int unsigned vote_blocks = 0;
+  int unsigned vote_blocks_waiting = 0;
+  bit core_ar_new_q;
+  bit core_aw_new_q;
+  logic [RDD_PADDR_W-1:0] core_ar_addr_q;
+  logic [RDD_PADDR_W-1:0] core_aw_addr_q;
 
   // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
   // of each write's access phase, because each applies at its own lag.
@@ -412,6 +430,14 @@ module rdd_tb_refmodel
   bit [RDD_ENTRIES-1:0] restored_mask;
   int dc_inv_count;
   bit selftest_requested;
+
+  // Start cycle L of a requested self-test, found after the halt that the test raised
+  bit st_halted;
+  longint unsigned st_halt_cycle;
+  longint unsigned st_start;
+  int unsigned st_start_events = 0;
+  int unsigned st_window_events = 0;
+
   bit boot_done;
   longint unsigned esc_window_start;
   int unsigned esc_window_count;
@@ -558,6 +584,8 @@ module rdd_tb_refmodel
     chk_halt_q = 1;
     third_halt_q = 1;
     selftest_requested = 0;
+    st_halted = 0;
+    st_start = NEVER;
     boot_done = 0;
     esc_window_open = 0;
     idle_run = 0;
@@ -581,6 +609,9 @@ module rdd_tb_refmodel
     map_ids.delete();
     referenced = '{0, 0};
     stop_cycle = NEVER;
+    vote_block_cycle = NEVER;
+    core_ar_new_q = 0;
+    core_aw_new_q = 0;
     read_queue.delete();
     main_r_waiting = 0;
     ivl_len_writes.delete();
@@ -935,16 +966,20 @@ module rdd_tb_refmodel
     int position;
     int count;
     bit close_here;
+    bit by_store;
     position = RDD_CLOSE_NONE;
+    store_close_now = 0;
     apply_setting(ivl_len_writes, cfg_ivl_len, main_cycle);
     count = valid[1] ? 2 : (valid[0] ? 1 : 0);
     for (int lane = 0; lane < count; lane++) begin
       apply_main(rec[lane], main_cycle);
       close_here = 0;
+      by_store = 0;
       if (rec[lane].flags[RDD_FLAG_BOUNDARY]) begin
         close_here = 1;
       end else if (!rec[lane].flags[RDD_FLAG_CONT]) begin
         close_here = close_due || open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES;
+        by_store = !close_due && open_insns < cfg_ivl_len && open_entries >= RDD_VSB_CLOSE_STORES;
       end else if (open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES) begin
         close_due = 1;
       end
@@ -957,9 +992,37 @@ module rdd_tb_refmodel
       if (close_here) begin
         close_main(0, main_cycle + 1);
         position = (lane == 0) ? RDD_CLOSE_L0 : RDD_CLOSE_L1;
+        store_close_now = by_store;
+        if (by_store) store_closes++;
       end
     end
     return position;
+  endfunction
+
+  // A requested self-test starts in L, the later of A+3 and C+2. A is the cycle in which the
+  // last core's halt_ack is first high after the test's halt, C the compare of the last interval
+  // pending at that halt.
+  function automatic void find_selftest_start();
+    longint unsigned last;
+    if (!st_halted || st_start != NEVER || !main_ack_seen || !chk_ack_seen) return;
+    last = (main_ack_cycle > chk_ack_cycle) ? main_ack_cycle : chk_ack_cycle;
+`ifdef RDD_TRIPLE
+    if (!third_ack_seen) return;
+    if (third_ack_cycle > last) last = third_ack_cycle;
+`endif
+    st_start = last + 3;
+    foreach (ivl[id])
+    if (ivl[id].count_cycle < st_halt_cycle && ivl[id].result_cycle >= st_halt_cycle &&
+        ivl[id].result_cycle + 2 > st_start)
+      st_start = ivl[id].result_cycle + 2;
+    if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
+  endfunction
+
+  // From L+1 until the test ends no difference is classified, recorded or counted
+  function automatic bit in_selftest(longint unsigned when);
+    if (!st_halted || st_start == NEVER || when <= st_start) return 0;
+    st_window_events++;
+    return 1;
   endfunction
 
   // Last cycle of the after-effect window: the checker's acknowledge seen, and the main
@@ -1050,21 +1113,30 @@ module rdd_tb_refmodel
     last_rollback_target = target_id;
     last_rollback_valid = 1;
     rollbacks++;
-    expect_halt = 1;
+
+    // Cores already halted for a requested self-test see no new halt edge and keep their
+    // acknowledges, and the self-test starts again after the resume
+    expect_halt = !core_in[MAIN].halt;
     expect_halt_cycle = when + 2;
     stop_cycle = when + 1;
+    st_halted = 0;
+    st_start = NEVER;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
       expect_rise_cycle[0] = when + 1;
     end
-    main_ack_seen = 0;
-    chk_ack_seen  = 0;
+    if (expect_halt) begin
+      main_ack_seen = 0;
+      chk_ack_seen  = 0;
+`ifdef RDD_TRIPLE
+      third_ack_seen = 0;
+`endif
+    end
     restore_count = 0;
     restored_mask = '0;
     dc_inv_count  = 0;
 `ifdef RDD_TRIPLE
-    third_ack_seen = 0;
     if (core == MAIN) outvotes[MAIN]++;
 `endif
   endfunction
@@ -1102,6 +1174,14 @@ module rdd_tb_refmodel
     return vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL;
   endfunction
 
+  // New core requests are blocked from T+2 of every classified vote event. A head read that
+  // no store holds in T+2 shows that the block was needed.
+  function automatic void note_vote_block(longint unsigned when);
+    vote_block_cycle = when;
+    vote_blocks++;
+    if (head_read(when) >= 0 && !read_held(when)) vote_blocks_waiting++;
+  endfunction
+
   // The mask holds for events classified from S to the main core's resume
   function automatic int mask_at(longint unsigned when);
     if (masked == NO_CORE || when < resync_start || when > mask_until) return NO_CORE;
@@ -1129,6 +1209,8 @@ module rdd_tb_refmodel
     expect_halt = !core_in[MAIN].halt;
     expect_halt_cycle = when + 2;
     stop_cycle = when + 1;
+    st_halted = 0;
+    st_start = NEVER;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1212,6 +1294,7 @@ module rdd_tb_refmodel
       return;
     end
     core = (outcome == RDD_VOTE_SPLIT) ? 3 : named;
+    note_vote_block(when);
     if (uncorr_state) begin
       mismatches++;
       return;
@@ -1280,6 +1363,9 @@ module rdd_tb_refmodel
 
   function automatic void declare_uncorr(longint unsigned when);
     uncorr_state = 1;
+    selftest_requested = 0;
+    st_halted = 0;
+    st_start = NEVER;
     uncorr_cycle = when + 1;
     uncorr_events++;
     discarding = 1;
@@ -1393,6 +1479,8 @@ module rdd_tb_refmodel
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
+      if (in_selftest(item.when)) continue;
+      if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
       any_output = 1;
       main_chk |= item.main_chk;
@@ -1469,6 +1557,8 @@ module rdd_tb_refmodel
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
+      if (in_selftest(item.when)) continue;
+      if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
       classify(item.when, 1, item.source);
     end
@@ -1610,6 +1700,7 @@ module rdd_tb_refmodel
              ));
       last_restore_insns = ivl[actual].insns;
       last_restore_boundary = ivl[actual].boundary;
+      restores++;
       if (core_in[MAIN].resume_excl) excl_resumes++;
       if (core_in[MAIN].resume_excl !== (replay_log.size() > 0 && replay_log[0].kind == RDD_RPL_EXCL))
         fail($sformatf(
@@ -1617,6 +1708,7 @@ module rdd_tb_refmodel
              ));
       retired_at_halt = total_insns;
       last_reexecuted = longint'(total_insns) - longint'(ivl[actual].insns);
+      restores++;
       rewind_to(actual);
     end
 `ifdef RDD_TRIPLE
@@ -1625,11 +1717,8 @@ module rdd_tb_refmodel
       finish_resync();
       return;
     end
-    rollback_length = int'(cycle - halt_wait_end());
-`else
-    rollback_length = int'(cycle - (main_ack_cycle > chk_ack_cycle ? main_ack_cycle :
-                                     chk_ack_cycle) - 1);
 `endif
+    rollback_length = int'(cycle - halt_wait_end());
     if (rollback_length_first < 0) rollback_length_first = rollback_length;
     else if (rollback_length != rollback_length_first)
       fail($sformatf(
@@ -2319,7 +2408,11 @@ module rdd_tb_refmodel
 
       // Coverage of a close that counts in the cycle a signature mismatch is classified
       if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)
+      begin
         close_coincidences++;
+        if (store_close_now && (position == RDD_CLOSE_L0 || position == RDD_CLOSE_L1))
+          store_close_coincidences++;
+      end
 
 `ifdef RDD_TRIPLE
       // Checker records of this cycle close at the position of main cycle c-2, the third
@@ -2447,11 +2540,17 @@ module rdd_tb_refmodel
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
           selftests++;
+          st_halted = 1;
+          st_halt_cycle = cycle;
+          st_start = NEVER;
         end else if (!uncorr_state) begin
           fail("main halt rose with no rollback, self-test or uncorrectable fault");
         end
         main_ack_seen = 0;
         chk_ack_seen  = 0;
+`ifdef RDD_TRIPLE
+        third_ack_seen = 0;
+`endif
       end
       if (expect_halt && cycle > expect_halt_cycle) begin
         fail($sformatf("main halt did not rise in cycle %0d", expect_halt_cycle));
@@ -2471,6 +2570,7 @@ module rdd_tb_refmodel
         third_ack_cycle = cycle;
       end
 `endif
+      find_selftest_start();
       if (roll_phase == ROLL_AFTER && cycle > halt_wait_end()) roll_phase = ROLL_RESTORE;
       if (core_in[MAIN].dc_inv) dc_inv_count++;
       if (core_in[MAIN].rst_we != 2'b00 && !uncorr_state) begin
@@ -2503,6 +2603,8 @@ module rdd_tb_refmodel
                  live[RDD_PC_ENTRY]
                  ));
           selftest_requested = 0;
+          st_halted = 0;
+          st_start = NEVER;
           chk_ar_queue.delete();
           chk_aw_queue.delete();
           read_queue.delete();
@@ -2605,6 +2707,22 @@ module rdd_tb_refmodel
           ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) ||
            (stopped() && (fab_awid != RDD_FAB_ID_STORE || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
+`ifdef RDD_TRIPLE
+      // Core requests first presented in the classification cycle of a vote event
+      if (vote_block_cycle == cycle - 1) begin
+        if (core_ar_new_q)
+          fail($sformatf("new core read to 0x%0h presented in cycle %0d, T+2 of a vote event",
+                         core_ar_addr_q, cycle - 1));
+        if (core_aw_new_q)
+          fail($sformatf("new core write to 0x%0h presented in cycle %0d, T+2 of a vote event",
+                         core_aw_addr_q, cycle - 1));
+      end
+      core_ar_new_q = fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready);
+      core_ar_addr_q = fab_araddr;
+      core_aw_new_q = fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
+          !fab_awid[RDD_FAB_ID_W-1];
+      core_aw_addr_q = fab_awaddr;
+`endif
       prev_fab_arvalid = fab_arvalid;
       prev_fab_arready = fab_arready;
       prev_fab_awvalid = fab_awvalid;
@@ -2703,5 +2821,9 @@ module rdd_tb_refmodel
         fail($sformatf("%0d buffered stores never released or acknowledged", unacked_stores()));
     end
     if (irq_delay_ok == 0) fail("interrupt lines reach the main core with no fixed delay");
+`ifdef RDD_TRIPLE
+    $display("model: %0d vote events blocked core requests from T+2, %0d with a free head read",
+             vote_blocks, vote_blocks_waiting);
+`endif
   endfunction
 endmodule

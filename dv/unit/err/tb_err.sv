@@ -134,14 +134,21 @@ module tb_err;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // The unit leaves reset one clock after rst_n rises, through its own reset stage
+  logic unit_rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unit_rst_n <= 1'b0;
+    else unit_rst_n <= 1'b1;
+  end
+
   // Sequencer stand-in: busy from the cycle after the start for busy_len
   // cycles, the window for window_len of them, the discard in the cycle after
   // the window and done in the last one
   int busy_len;
   int window_len;
   int rollback_age;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       rollback_age <= 0;
       rbk_busy <= 1'b0;
       rbk_window <= 1'b0;
@@ -160,8 +167,8 @@ module tb_err;
   end
 
   // Interval controller stand-in: compares count again from the discard on
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ivl_discarded <= 1'b0;
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) ivl_discarded <= 1'b0;
     else if (rbk_discard) ivl_discarded <= 1'b1;
     else if (!err_freeze) ivl_discarded <= 1'b0;
   end
@@ -176,6 +183,7 @@ module tb_err;
 
   bit m_start;
   bit m_uncorr;
+  bit m_st_prev;
   bit m_freeze;
   bit [3:0] m_status;
   bit m_irq;
@@ -204,6 +212,7 @@ module tb_err;
   task automatic model_reset();
     m_start = 0;
     m_uncorr = 0;
+    m_st_prev = 0;
     m_freeze = 0;
     m_status = 0;
     m_irq = 0;
@@ -227,7 +236,7 @@ module tb_err;
   int seen_match_first;
 
   task automatic model_step();
-    bit mm, in_window, in_rollback, repeat_hit, esc_open, escalate;
+    bit mm, st_masked, in_window, in_rollback, repeat_hit, esc_open, escalate;
     bit other_unc, rec, unc, after, dbe, sbe, latent;
     bit match, moved, target_recoverable;
     int new_count, det_src, det_tag, lane, target_tag;
@@ -264,8 +273,10 @@ module tb_err;
     target_id = match ? ivl_head_id : ivl_target_id;
 
     // classification of this cycle
-    mm = ((|cmp_mismatch_q) || (sig_cmp_valid && sig_cmp_mismatch && !sig_cmp_test)) &&
-        !stc_st_active;
+    // The first self-test cycle is given back, and so classified, when a recovery has just
+    // started or the pair is uncorrectable
+    st_masked = stc_st_active && !(!m_st_prev && (m_start || m_uncorr));
+    mm = ((|cmp_mismatch_q) || (sig_cmp_valid && sig_cmp_mismatch && !sig_cmp_test)) && !st_masked;
     if (mm && match) seen_match_first++;
     det_src = RDD_SRC_SIG;
     det_tag = sig_cmp_tag;
@@ -356,13 +367,14 @@ module tb_err;
     m_freeze = rec || unc || m_uncorr || (m_freeze && !rbk_done);
     m_uncorr = m_uncorr || unc;
     m_start = rec;
+    m_st_prev = stc_st_active;
     m_status = status_next;
     m_irq = |(status_next & cfg_irq_en);
   endtask
 
   // Compare every cycle, then step the model
   always @(posedge clk) begin
-    if (!rst_n) model_reset();
+    if (!unit_rst_n) model_reset();
     else begin
       if (err_rollback_start !== m_start)
         mismatch("err_rollback_start", err_rollback_start, m_start);
@@ -430,7 +442,7 @@ module tb_err;
     ivl_head_valid = 0;
     tick(2);
     rst_n = 1;
-    tick(1);
+    tick(2);
   endtask
 
   // One cycle of compare mismatch flags, as rdd_cmp registers them in T+2
@@ -817,6 +829,87 @@ module tb_err;
     expect_eq("miss not first", err_first_info, 0);
   endtask
 
+  // Start and lead cycles of a requested self-test. A difference in the start cycle, while
+  // stc_st_active is still low, is classified like any other. When it starts a rollback or finds
+  // no target, rdd_stc gives the start back in the lead cycle, and a difference reported there is
+  // classified too. Without either, the lead cycle is masked.
+  task automatic lead_difference(input int source);
+    if (source == RDD_SRC_SIG) begin
+      sig_cmp_valid = 1;
+      sig_cmp_mismatch = 1;
+      sig_cmp_test = 0;
+      sig_cmp_tag = 2;
+    end else begin
+      cmp_mismatch_q = 1 << source;
+    end
+  endtask
+
+  task automatic test_lead_hand_back();
+    int sources[RDD_CMP_GROUPS+1];
+    int next_group;
+    int tag;
+    for (int i = 0; i < RDD_CMP_GROUPS; i++) sources[i] = i;
+    sources[RDD_CMP_GROUPS] = RDD_SRC_SIG;
+
+    foreach (sources[i]) begin
+      // recovered in the start cycle, after-effect in the given-back lead cycle
+      do_reset();
+      ivl_target_recoverable = 1;
+      ivl_target_id = 8'h30 + 8'(i);
+      next_group = (i + 1) % RDD_CMP_GROUPS;
+      tag = (sources[i] == RDD_SRC_SIG) ? 2 : 5;
+      lead_difference(sources[i]);
+      tick(1);
+      quiet();
+      expect_eq("start-cycle difference recovered", err_rollback_start, 1);
+      stc_st_active  = 1;
+      cmp_mismatch_q = 1 << next_group;
+      tick(1);
+      quiet();
+      stc_st_active = 0;
+      expect_eq("start-cycle recovered rail", fault_recovered, RDD_RAIL_ON);
+      tick(2);
+      expect_eq("start-cycle record", err_first_info, info(RDD_CLS_RECOVERED, 5'(sources[i]), tag));
+      expect_eq("lead-cycle record", err_last_info, info(RDD_CLS_AFTER, 5'(next_group), 5));
+      expect_eq("start and lead mismatches counted", err_cnt[C_MISMATCH], 2);
+      expect_eq("start-cycle rollback counted", err_cnt[C_ROLLBACK], 1);
+      expect_eq("lead-cycle after-effect counted", err_cnt[C_AFTER], 1);
+      wait_rollback_end();
+
+      // uncorrectable in the start cycle, and the lead cycle still counted
+      do_reset();
+      ivl_target_recoverable = 0;
+      lead_difference(sources[i]);
+      tick(1);
+      quiet();
+      expect_eq("start-cycle difference uncorrectable", err_uncorr, 1);
+      stc_st_active  = 1;
+      cmp_mismatch_q = 1 << next_group;
+      tick(1);
+      quiet();
+      stc_st_active = 0;
+      tick(2);
+      expect_eq("start-cycle uncorrectable record", err_first_info, info(
+                RDD_CLS_UNCORR, RDD_SRC_NO_TARGET, tag));
+      expect_eq("lead-cycle uncorrectable record", err_last_info, info(
+                RDD_CLS_UNCORR, 5'(next_group), 5));
+      expect_eq("uncorrectable start and lead counted", err_cnt[C_MISMATCH], 2);
+      ivl_target_recoverable = 1;
+    end
+
+    // a lead cycle with nothing to give back stays masked
+    do_reset();
+    tick(2);
+    stc_st_active  = 1;
+    cmp_mismatch_q = 1 << RDD_GRP_W;
+    tick(1);
+    quiet();
+    tick(3);
+    stc_st_active = 0;
+    expect_eq("masked lead cycle", err_cnt[C_MISMATCH], 0);
+    expect_eq("masked lead cycle, no start", fault_recovered, RDD_RAIL_OFF);
+  endtask
+
   task automatic test_reset_mid_rollback();
     ivl_target_id = 8'h61;
     cmp_pulse(RDD_GRP_AR);
@@ -827,6 +920,7 @@ module tb_err;
     expect_eq("reset clears rails", fault_recovered, RDD_RAIL_OFF);
     tick(2);
     rst_n = 1;
+    tick(1);
     // a mismatch in the first cycle after reset
     ivl_target_id = 8'h61;
     cmp_pulse(RDD_GRP_AR);
@@ -938,9 +1032,9 @@ module tb_err;
   int seen_uncorr;
   int seen_after;
   always @(posedge clk) begin
-    if (rst_n && err_rollback_start) seen_starts++;
-    if (rst_n && dut.u_class.rdd_err_unc_evt && !err_uncorr) seen_uncorr++;
-    if (rst_n && dut.u_class.rdd_err_mm_after) seen_after++;
+    if (unit_rst_n && err_rollback_start) seen_starts++;
+    if (unit_rst_n && dut.u_class.rdd_err_unc_evt && !err_uncorr) seen_uncorr++;
+    if (unit_rst_n && dut.u_class.rdd_err_mm_after) seen_after++;
   end
 
   task automatic test_random(input int cycles);
@@ -1058,6 +1152,7 @@ module tb_err;
     test_write_error();
     do_reset();
     test_self_test_masking();
+    test_lead_hand_back();
     do_reset();
     test_reset_mid_rollback();
     do_reset();
