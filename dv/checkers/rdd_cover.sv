@@ -382,7 +382,7 @@ module rdd_cover (
         if (err_resync_start) resync_q <= 1'b1;
         else if (rbk_resume | err_resync_conv | resync_fallback) resync_q <= 1'b0;
         main_halt_q <= main_halt;
-        restore_q <= rbk_restore_next;
+        restore_q   <= rbk_restore_next;
       end
     end
     wire sched_start = rbk_restore_next & ~restore_q & rbk_resync;
