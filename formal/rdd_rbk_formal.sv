@@ -2,6 +2,11 @@
 module rdd_rbk_formal (
     input wire clk,
     input wire rollback_pick,
+`ifdef RDD_TRIPLE
+    input wire resync_pick,
+    input wire third_halt_ack_pick,
+    input wire third_restore_ack_pick,
+`endif
     input wire self_test_pick,
     input wire boot_done_pick,
     input wire main_halt_ack_pick,
@@ -61,21 +66,45 @@ module rdd_rbk_formal (
   reg [RDD_CPS_RD_LAT-1:0] rd_valid_pipe;
   reg [RDD_CPS_RD_LAT*RDD_PAIR_W-1:0] rd_pair_pipe;
 
+`ifdef RDD_TRIPLE
+  // The cores' acknowledges of the boot halt still show for a few cycles after
+  // it ends, so no recovery or requested self-test starts in that stretch. A
+  // recovery needs a target, which takes far longer to appear.
+  localparam [3:0] BOOT_SETTLE = 4'd8;
+
+  reg [3:0] boot_age_q;
+  wire start_ok = (boot_age_q == BOOT_SETTLE);
+  wire test_ok = start_ok;
+`else
+  wire start_ok = boot_over_q;
+  wire test_ok = boot_done_q;
+`endif
+
   // rdd_err starts a rollback only while none runs, never before boot
-  wire err_rollback_start = rollback_pick && boot_over_q && !rbk_busy;
+  wire err_rollback_start = rollback_pick && start_ok && !rbk_busy;
+`ifdef RDD_TRIPLE
+  wire err_resync_start = resync_pick && !rollback_pick && start_ok && !rbk_busy;
+  reg third_ack_q;
+  reg third_rack_q;
+`else
+  wire err_resync_start = 1'b0;
+  wire third_ack_q = 1'b0;
+  wire third_rack_q = 1'b0;
+`endif
+  wire start = err_rollback_start || err_resync_start;
 
   rdd_rbk u_rbk (
       .clk(clk),
       .rst_n(rst_n),
       .err_rollback_start(err_rollback_start),
-      .err_resync_start(1'b0),
+      .err_resync_start(err_resync_start),
       .err_uncorr(1'b0),
       .stg_main_halt_ack_q(main_ack_q),
       .stg_chk_halt_ack_q(chk_ack_q),
-      .stg_third_halt_ack_q(1'b0),
+      .stg_third_halt_ack_q(third_ack_q),
       .stg_main_restore_ack_q(main_rack_q),
       .stg_chk_restore_ack_q(chk_rack_q),
-      .stg_third_restore_ack_q(1'b0),
+      .stg_third_restore_ack_q(third_rack_q),
       .ivl_target_valid(1'b1),
       .cps_wr_idle(1'b1),
       .cps_live_pc(cps_live_pc),
@@ -83,7 +112,7 @@ module rdd_rbk_formal (
       .cps_rd_pair(rd_pair_pipe[(RDD_CPS_RD_LAT-1)*RDD_PAIR_W+:RDD_PAIR_W]),
       .cps_rd_value(cps_rd_value),
       .rpl_head_excl(rpl_head_excl),
-      .stc_st_halt(self_test_pick && boot_done_q),
+      .stc_st_halt(self_test_pick && test_ok),
       .stc_boot_done(boot_done_q),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
@@ -122,19 +151,29 @@ module rdd_rbk_formal (
     end
   end
 
-  // Core models behind the bundle: main one cycle after rdd_rbk, the checker
-  // three cycles after
+`ifdef RDD_TRIPLE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_age_q <= 4'd0;
+    end else if (boot_done_q && boot_age_q != BOOT_SETTLE) begin
+      boot_age_q <= boot_age_q + 4'd1;
+    end
+  end
+`endif
 
-  reg [2:0] halt_line;
-  reg [2:0] resume_line;
+  // Core models behind the bundle: main one cycle after rdd_rbk, the checker
+  // three cycles after and the third core four
+
+  reg [3:0] halt_line;
+  reg [3:0] resume_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halt_line   <= 3'b111;
-      resume_line <= 3'b000;
+      halt_line   <= 4'b1111;
+      resume_line <= 4'b0000;
     end else begin
-      halt_line   <= {halt_line[1:0], rbk_halt_req};
-      resume_line <= {resume_line[1:0], rbk_resume};
+      halt_line   <= {halt_line[2:0], rbk_halt_req};
+      resume_line <= {resume_line[2:0], rbk_resume};
     end
   end
 
@@ -180,6 +219,32 @@ module rdd_rbk_formal (
     end
   end
 
+`ifdef RDD_TRIPLE
+  wire third_halt_ack;
+  wire third_restore_ack;
+
+  rdd_rbk_formal_core u_third_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .halt(halt_line[3]),
+      .resume(resume_line[3]),
+      .ack_pick(third_halt_ack_pick),
+      .restore_pick(third_restore_ack_pick),
+      .halt_ack(third_halt_ack),
+      .restore_ack(third_restore_ack)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      third_ack_q  <= 1'b0;
+      third_rack_q <= 1'b0;
+    end else begin
+      third_ack_q  <= third_halt_ack;
+      third_rack_q <= third_restore_ack;
+    end
+  end
+`endif
+
   // Rollback length. S is the start cycle and W the cycles from S until the
   // later halt acknowledge has been seen. The length runs from S to the main
   // core's resume at its port, less W.
@@ -218,7 +283,7 @@ module rdd_rbk_formal (
       wait_q <= {CNT_W{1'b0}};
       main_seen_q <= 1'b0;
       chk_seen_q <= 1'b0;
-    end else if (err_rollback_start) begin
+    end else if (start) begin
       active_q <= 1'b1;
       since_start_q <= {{(CNT_W - 1) {1'b0}}, 1'b1};
       wait_q <= (main_fresh && chk_fresh) ? {CNT_W{1'b0}} : {{(CNT_W - 1) {1'b0}}, 1'b1};
@@ -239,8 +304,110 @@ module rdd_rbk_formal (
     end
   end
 
+`ifdef RDD_TRIPLE
+  // Recovery length of the triple build. E is the first cycle from S + 1 on in
+  // which the third core's halt acknowledge has been seen, the checker's for at
+  // least two cycles and the main core's for at least four, which is where the
+  // three copies meet in one vote. A resynchronization counts from S to the
+  // main core's resume at its port, less the cycles by which E comes after
+  // S + 6. A rollback counts from E.
+
+  localparam RESYNC_FLOOR = 6;
+  localparam RESYNC_CYCLES = RBK_CYCLES + RESYNC_FLOOR;
+  localparam RESYNC_MAX = 80;
+  localparam WAIT_THIRD_MAX = RDD_HALT_ACK_MAX + 5;
+  localparam RUN_THIRD_MAX = WAIT_THIRD_MAX + RBK_CYCLES + 1;
+
+  reg third_owed_q;
+  reg [2:0] main_age_q;
+  reg [2:0] chk_age_q;
+  reg third_seen_q;
+  reg resync_q;
+  reg settled_q;
+  reg [CNT_W-1:0] settled_at_q;
+  reg resumed_q;
+
+  wire third_fresh = third_ack_q && !third_owed_q;
+  wire [2:0] main_age = !main_fresh ? 3'd0 : (main_age_q == 3'd7) ? 3'd7 : main_age_q + 3'd1;
+  wire [2:0] chk_age = !chk_fresh ? 3'd0 : (chk_age_q == 3'd7) ? 3'd7 : chk_age_q + 3'd1;
+  wire settled_now = third_fresh && (chk_age >= 3'd2) && (main_age >= 3'd4);
+  wire [CNT_W-1:0] settled_at = settled_q ? settled_at_q : since_start_q;
+  wire [CNT_W-1:0] span_at_resume = since_start_q + 1'b1;
+  wire [CNT_W-1:0] settle_late = (settled_at > RESYNC_FLOOR) ? settled_at - RESYNC_FLOOR :
+      {CNT_W{1'b0}};
+  wire [CNT_W-1:0] resync_length = span_at_resume - settle_late;
+  wire [CNT_W-1:0] rollback_length = span_at_resume - settled_at;
+  // The fixed schedule starts after this cycle
+  wire [CNT_W-1:0] restore_from = (resync_q && settled_at_q < RESYNC_FLOOR) ? RESYNC_FLOOR :
+      settled_at_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      third_owed_q <= 1'b0;
+      main_age_q <= 3'd0;
+      chk_age_q <= 3'd0;
+      third_seen_q <= 1'b0;
+      resync_q <= 1'b0;
+      settled_q <= 1'b0;
+      settled_at_q <= {CNT_W{1'b0}};
+      resumed_q <= 1'b0;
+    end else begin
+      third_owed_q <= rbk_resume || (third_owed_q && !third_rack_q);
+      main_age_q <= main_age;
+      chk_age_q <= chk_age;
+      third_seen_q <= third_fresh;
+      resumed_q <= active_q && rbk_resume;
+      if (start) begin
+        resync_q  <= err_resync_start;
+        settled_q <= 1'b0;
+      end else if (active_q && !settled_q && settled_now) begin
+        settled_q <= 1'b1;
+        settled_at_q <= since_start_q;
+      end
+    end
+  end
+
+  // Covers: a resynchronization whose acknowledges were all in before S + 6,
+  // one that waited for them beyond it, and a rollback
+
+  always @(*) begin
+    if (reset_done) begin
+      cover (active_q && rbk_resume && resync_q && settled_q && settled_at <= RESYNC_FLOOR);
+      cover (active_q && rbk_resume && resync_q && settled_at > RESYNC_FLOOR);
+      cover (active_q && rbk_resume && !resync_q);
+    end
+  end
+
+  // Properties of the triple build
+
+  always @(*) begin
+    if (reset_done) begin
+      if (active_q) begin
+        assert (since_start_q <= RUN_THIRD_MAX);
+        if (rbk_resume) begin
+          assert (settled_q);
+          if (resync_q) begin
+            assert (resync_length == RESYNC_CYCLES);
+            assert (resync_length <= RESYNC_MAX);
+          end else begin
+            assert (rollback_length == RBK_CYCLES);
+          end
+        end
+      end
+
+      // Halt or busy from the start to the main core's resume, so rdd_stg
+      // sends no core request in that stretch
+      if (start || active_q || resumed_q) begin
+        assert (rbk_halt_req || rbk_busy);
+      end
+    end
+  end
+`endif
+
   // Induction invariants
 
+  localparam [2:0] ST_BOOT = 3'd0;
+  localparam [2:0] ST_IDLE = 3'd1;
   localparam [2:0] ST_HALT = 3'd2;
   localparam [2:0] ST_RESTORE = 3'd3;
   localparam [2:0] ST_RESUME = 3'd4;
@@ -252,6 +419,7 @@ module rdd_rbk_formal (
   wire [6:0] restore_timer = u_rbk.rdd_rbk_restore_timer_q;
   wire halt_wait = (state == ST_HALT) || (state == ST_TEST_HALT);
   wire [CNT_W-1:0] done_part = since_start_q - wait_q;
+  wire [CNT_W-1:0] restore_step = u_rbk.rdd_rbk_step_q;
 
   always @(*) begin
     if (reset_done) begin
@@ -293,6 +461,110 @@ module rdd_rbk_formal (
                            ((state == ST_RESUME) && !u_rbk.rdd_rbk_test_q)));
       if (active_q && state == ST_HALT) begin
         assert (since_start_q == {1'b0, halt_timer});
+      end
+      if (state != ST_RESTORE) begin
+        assert (u_rbk.rdd_rbk_step_q == 0);
+      end
+`ifdef RDD_TRIPLE
+      // Third core model
+      assert (u_third_core.halt_cnt_q <= RDD_HALT_ACK_MAX);
+      if (!u_third_core.halt_ack) assert (u_third_core.halt_cnt_q < RDD_HALT_ACK_MAX);
+      if (u_third_core.owed_q) assert (u_third_core.restore_cnt_q < RDD_RESTORE_ACK_MAX);
+      if (halt_wait && !u_third_core.halt_ack && halt_timer >= 7'd4) begin
+        assert ({1'b0, u_third_core.halt_cnt_q} + 8'd4 >= {1'b0, halt_timer});
+      end
+      if (u_rbk.g_triple.third_owed_q && restore_timer >= 7'd5) begin
+        assert (third_rack_q || (u_third_core.owed_q &&
+                ({1'b0, u_third_core.restore_cnt_q} + 8'd5 >= {1'b0, restore_timer})));
+      end
+      if (halt_wait && u_rbk.g_triple.third_owed_q) begin
+        assert (restore_timer > halt_timer);
+      end
+      assert (third_owed_q == u_rbk.g_triple.third_owed_q);
+      if (u_main_core.owed_q || main_rack_q) assert (main_owed_q);
+      if (u_chk_core.owed_q || chk_rack_q) assert (chk_owed_q);
+      if (u_third_core.owed_q || third_rack_q) assert (third_owed_q);
+
+      // Acknowledges the sequencer has seen. Every acknowledge stays up through
+      // a halt, and none shows in the idle state once the boot halt has settled.
+      if (halt_wait) begin
+        assert (u_rbk.rdd_rbk_main_seen_q == (main_age_q != 3'd0));
+        assert (u_rbk.rdd_rbk_main_seen_old_q == (main_age_q >= 3'd2));
+        assert (u_rbk.g_triple.main_seen_old2_q == (main_age_q >= 3'd3));
+        assert (u_rbk.rdd_rbk_chk_seen_q == (chk_age_q != 3'd0));
+        assert (u_rbk.g_triple.third_seen_q == third_seen_q);
+        if (main_age_q != 3'd0) assert (main_fresh);
+        if (chk_age_q != 3'd0) assert (chk_fresh);
+        if (third_seen_q) assert (third_fresh);
+        if (main_fresh) assert (u_main_core.halt_ack);
+        if (chk_fresh) assert (u_chk_core.halt_ack);
+        if (third_fresh) assert (u_third_core.halt_ack);
+        assert (halt_timer <= WAIT_THIRD_MAX);
+        if (halt_timer > RDD_HALT_ACK_MAX + 2) assert (main_age_q != 3'd0);
+        if (halt_timer > RDD_HALT_ACK_MAX + 4) assert (chk_age_q != 3'd0);
+        if (halt_timer >= 7'd1) assert (halt_line[0]);
+        if (halt_timer >= 7'd2) assert (halt_line[1]);
+        if (halt_timer >= 7'd3) assert (halt_line[2]);
+        if (halt_timer >= 7'd4) assert (halt_line[3]);
+      end
+      if (boot_age_q != BOOT_SETTLE) begin
+        assert (state == ST_BOOT || state == ST_IDLE);
+      end
+      if (state == ST_BOOT) begin
+        assert (boot_age_q == 4'd0);
+      end
+      if (boot_age_q != 4'd0) begin
+        assert (boot_done_q);
+      end
+      if (state == ST_IDLE) begin
+        assert (boot_age_q != 4'd0);
+        if (boot_age_q >= 4'd2) assert (!halt_line[0]);
+        if (boot_age_q >= 4'd3) assert (!halt_line[1]);
+        if (boot_age_q >= 4'd4) assert (!halt_line[2]);
+        if (boot_age_q >= 4'd5) assert (!halt_line[3]);
+      end
+      if (state == ST_IDLE && boot_age_q == BOOT_SETTLE) begin
+        assert (halt_line == 4'b0000);
+        assert (!u_main_core.halt_ack && !u_chk_core.halt_ack && !u_third_core.halt_ack);
+        assert (!main_ack_q && !chk_ack_q && !third_ack_q);
+        assert (main_age_q == 3'd0 && chk_age_q == 3'd0 && !third_seen_q);
+      end
+
+      // Length bookkeeping against the schedule
+      assert (halt_timer <= WAIT_THIRD_MAX);
+      if (active_q) begin
+        assert (since_start_q != 8'd0);
+        assert (resync_q == u_rbk.g_triple.resync_q);
+      end
+      if (active_q && settled_q) begin
+        assert (settled_at_q != 8'd0);
+        assert (settled_at_q <= WAIT_THIRD_MAX);
+        assert (settled_at_q < since_start_q);
+      end
+      if (active_q && state == ST_HALT) begin
+        if (resync_q) begin
+          assert (u_rbk.g_triple.age_q == ((since_start_q >= 8'd7) ? 3'd7 : since_start_q[2:0]));
+        end
+        if (settled_q) begin
+          assert (resync_q && settled_at_q < RESYNC_FLOOR && since_start_q <= RESYNC_FLOOR);
+        end
+      end
+      if (state == ST_RESTORE || (active_q && state == ST_RESUME) ||
+          (active_q && state == ST_HALT && settled_q)) begin
+        assert (!main_owed_q && !chk_owed_q && !third_owed_q);
+        assert (!u_main_core.owed_q && !u_chk_core.owed_q && !u_third_core.owed_q);
+        assert (!main_rack_q && !chk_rack_q && !third_rack_q);
+      end
+      if (state == ST_RESTORE) begin
+        assert (active_q && settled_q);
+        assert (since_start_q == restore_from + restore_step + 1'b1);
+      end
+      if (active_q && state == ST_RESUME) begin
+        assert (settled_q);
+        assert (since_start_q == restore_from + RBK_CYCLES - 1);
+      end
+`else
+      if (active_q && state == ST_HALT) begin
         assert (done_part <= 8'd2);
         if (main_seen_q) assert (u_rbk.rdd_rbk_main_seen_q);
         if (chk_seen_q) assert (u_rbk.rdd_rbk_chk_seen_q);
@@ -303,13 +575,12 @@ module rdd_rbk_formal (
         assert (u_rbk.rdd_rbk_step_q <= RBK_CYCLES - 3);
         assert (done_part <= u_rbk.rdd_rbk_step_q + 3);
         assert (since_start_q <= u_rbk.rdd_rbk_step_q + WAIT_MAX + 2);
-      end else begin
-        assert (u_rbk.rdd_rbk_step_q == 0);
       end
       if (active_q && state == ST_RESUME) begin
         assert (done_part <= RBK_CYCLES + 1);
         assert (since_start_q <= WAIT_MAX + RBK_CYCLES);
       end
+`endif
     end
   end
 
@@ -317,6 +588,7 @@ module rdd_rbk_formal (
 
   always @(*) begin
     if (reset_done) begin
+`ifndef RDD_TRIPLE
       if (active_q) begin
         assert (since_start_q <= RUN_MAX);
         if (rbk_resume) begin
@@ -324,6 +596,7 @@ module rdd_rbk_formal (
           assert (length_at_resume <= RBK_CYCLES + 3);
         end
       end
+`endif
       assert (!rbk_halt_timeout);
       assert (!rbk_restore_timeout);
     end

@@ -1,4 +1,10 @@
 // Proof harness for rdd_stg on the reduced build
+`ifdef RDD_FORMAL_CLEAN
+`define RDD_FORMAL_CREDIT
+`endif
+`ifdef RDD_FORMAL_VOTE
+`define RDD_FORMAL_CREDIT
+`endif
 module rdd_stg_formal (
     clk,
     main_ret_valid,
@@ -166,6 +172,12 @@ module rdd_stg_formal (
     err_resync_start,
     stc_st_active,
     watch_ar_pick,
+`ifdef RDD_FORMAL_VOTE
+    watch_w_pick,
+    err_mask_valid,
+    err_mask_core,
+    sig_cmp_vote,
+`endif
     watch_aw_pick
 );
 
@@ -173,6 +185,7 @@ module rdd_stg_formal (
 
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
+  localparam W_REQ_W = RDD_CMP_W_W - 1;
   localparam CNT_W = 4;
   localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
   localparam B_W = RDD_CORE_ID_W + 2;
@@ -428,6 +441,7 @@ module rdd_stg_formal (
   wire [RDD_CMP_W-1:0] stg_cmp_chk;
   wire [RDD_CMP_W-1:0] stg_cmp_third;
   wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
@@ -479,6 +493,13 @@ module rdd_stg_formal (
   input wire err_uncorr;
   input wire err_resync_start;
   input wire stc_st_active;
+`ifdef RDD_FORMAL_VOTE
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire [1:0] sig_cmp_vote;
+`else
+  wire [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
+`endif
 
   rdd_stg u_stg (
       .clk(clk),
@@ -721,11 +742,11 @@ module rdd_stg_formal (
       .stg_cmp_chk(stg_cmp_chk),
       .stg_cmp_third(stg_cmp_third),
       .cmp_mismatch_q(cmp_mismatch_q),
-      .cmp_main_out_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
-      .sig_cmp_vote(2'b00),
+      .sig_cmp_vote(sig_cmp_vote),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
       .stg_third_halt_ack_q(stg_third_halt_ack_q),
@@ -776,6 +797,27 @@ module rdd_stg_formal (
       .stc_st_active(stc_st_active)
   );
 
+`ifdef RDD_FORMAL_VOTE
+  // The vote itself, without self-test injection
+  wire [1:0] cmp_vote_q;
+  wire [RDD_CORE_W-1:0] cmp_vote_core_q;
+
+  rdd_cmp u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_cmp_main_h2(stg_cmp_main_h2),
+      .stg_cmp_chk(stg_cmp_chk),
+      .stg_cmp_third(stg_cmp_third),
+      .stc_cmp_inject({RDD_CMP_GROUPS{1'b0}}),
+      .stc_cmp_inject_core(RDD_CORE_MAIN),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
+      .cmp_mismatch_q(cmp_mismatch_q),
+      .cmp_main_out_q(cmp_main_out_q),
+      .cmp_vote_q(cmp_vote_q),
+      .cmp_vote_core_q(cmp_vote_core_q)
+  );
+`else
   // Comparator model: group flags two cycles after the checker drives them
 
   reg [RDD_CMP_GROUPS-1:0] differ_q;
@@ -808,6 +850,9 @@ module rdd_stg_formal (
   end
 
   assign cmp_mismatch_q = mismatch_q;
+
+  assign cmp_main_out_q = cmp_mismatch_q;
+`endif
 
   // Stagger: the checker's bundle is the main one of two cycles earlier
 
@@ -1013,8 +1058,10 @@ module rdd_stg_formal (
   // Clean compares not yet used by a fabric request. The credit saturates,
   // which can only take credit away, so the check stays sound for any
   // number of requests.
-  wire [CNT_W:0] ar_credit_total = {1'b0, ar_credit_q} + {{CNT_W{1'b0}}, ar_clean_h[4]};
-  wire [CNT_W:0] aw_credit_total = {1'b0, aw_credit_q} + {{CNT_W{1'b0}}, aw_clean_h[4]};
+  wire ar_clean_evt;
+  wire aw_clean_evt;
+  wire [CNT_W:0] ar_credit_total = {1'b0, ar_credit_q} + {{CNT_W{1'b0}}, ar_clean_evt};
+  wire [CNT_W:0] aw_credit_total = {1'b0, aw_credit_q} + {{CNT_W{1'b0}}, aw_clean_evt};
   wire [CNT_W:0] ar_credit_left = ar_credit_total - {{CNT_W{1'b0}}, ar_fab_evt};
   wire [CNT_W:0] aw_credit_left = aw_credit_total - {{CNT_W{1'b0}}, aw_fab_evt};
 
@@ -1043,6 +1090,126 @@ module rdd_stg_formal (
     end
   end
 
+`ifdef RDD_FORMAL_VOTE
+  // Majority compares of the triple build. The watched word accepted by the
+  // main core in t is in the majority of its group when the checker drove it
+  // in t+2 or the third core in t+3, and that core is not masked in t+4, where
+  // rdd_cmp votes. Such a compare adds a credit in t+5, the release stage of
+  // the hold pipeline. The write data word is watched the same way and is
+  // taken at the fabric master's AW and W queues, because the W channel
+  // carries no ID.
+
+  input wire [W_REQ_W-1:0] watch_w_pick;
+  reg [W_REQ_W-1:0] watch_w;
+
+  always @(posedge clk) begin
+    if (!reset_done) begin
+      watch_w <= watch_w_pick;
+    end
+  end
+
+  wire [AR_REQ_W-1:0] third_ar_req = {
+    third_arid,
+    third_araddr,
+    third_arlen,
+    third_arsize,
+    third_arburst,
+    third_arlock,
+    third_arcache,
+    third_arprot
+  };
+  wire [AW_REQ_W-1:0] third_aw_req = {
+    third_awid,
+    third_awaddr,
+    third_awlen,
+    third_awsize,
+    third_awburst,
+    third_awlock,
+    third_awcache,
+    third_awprot,
+    third_awuser
+  };
+  wire [W_REQ_W-1:0] main_w_req = {main_wdata, main_wstrb, main_wlast};
+  wire [W_REQ_W-1:0] chk_w_req = {chk_wdata, chk_wstrb, chk_wlast};
+  wire [W_REQ_W-1:0] third_w_req = {third_wdata, third_wstrb, third_wlast};
+
+  wire chk_voting = !(err_mask_valid && err_mask_core == RDD_CORE_CHK);
+  wire third_voting = !(err_mask_valid && err_mask_core == RDD_CORE_THIRD);
+
+  reg [3:1] ar_main_h;
+  reg [3:1] aw_main_h;
+  reg [3:1] w_main_h;
+  reg ar_chk_same_q;
+  reg aw_chk_same_q;
+  reg w_chk_same_q;
+  reg [AR_REQ_W:0] ar_chk_copy_q;
+  reg [2:0] ar_vote_q;
+  reg [2:0] aw_vote_q;
+  reg [2:0] w_vote_q;
+  reg ar_trail_same_q;
+  reg ar_major_q;
+  reg aw_major_q;
+  reg w_major_q;
+  reg [CNT_W-1:0] w_credit_q;
+
+  wire ar_third_same = third_arvalid && (third_ar_req == watch_ar);
+  wire aw_third_same = third_awvalid && (third_aw_req == watch_aw);
+  wire w_third_same = third_wvalid && (third_w_req == watch_w);
+  wire ar_major = ar_vote_q[2] && ((ar_vote_q[1] && chk_voting) ||
+                                   (ar_vote_q[0] && third_voting));
+  wire aw_major = aw_vote_q[2] && ((aw_vote_q[1] && chk_voting) ||
+                                   (aw_vote_q[0] && third_voting));
+  wire w_major = w_vote_q[2] && ((w_vote_q[1] && chk_voting) || (w_vote_q[0] && third_voting));
+
+  assign ar_clean_evt = ar_major_q;
+  assign aw_clean_evt = aw_major_q;
+
+  wire w_fab_evt = u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready &&
+      (u_stg.u_fabric.core_w_req == watch_w);
+  wire [CNT_W:0] w_credit_total = {1'b0, w_credit_q} + {{CNT_W{1'b0}}, w_major_q};
+  wire [CNT_W:0] w_credit_left = w_credit_total - {{CNT_W{1'b0}}, w_fab_evt};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_main_h <= 3'b000;
+      aw_main_h <= 3'b000;
+      w_main_h <= 3'b000;
+      ar_chk_same_q <= 1'b0;
+      aw_chk_same_q <= 1'b0;
+      w_chk_same_q <= 1'b0;
+      ar_chk_copy_q <= {(AR_REQ_W + 1) {1'b0}};
+      ar_vote_q <= 3'b000;
+      aw_vote_q <= 3'b000;
+      w_vote_q <= 3'b000;
+      ar_trail_same_q <= 1'b0;
+      ar_major_q <= 1'b0;
+      aw_major_q <= 1'b0;
+      w_major_q <= 1'b0;
+      w_credit_q <= {CNT_W{1'b0}};
+    end else begin
+      ar_main_h <= {ar_main_h[2:1], main_arvalid && main_arready && (main_ar_req == watch_ar)};
+      aw_main_h <= {aw_main_h[2:1], main_awvalid && main_awready && (main_aw_req == watch_aw)};
+      w_main_h <= {w_main_h[2:1], main_wvalid && main_wready && (main_w_req == watch_w)};
+      ar_chk_same_q <= chk_arvalid && (chk_ar_req == watch_ar);
+      aw_chk_same_q <= chk_awvalid && (chk_aw_req == watch_aw);
+      w_chk_same_q <= chk_wvalid && (chk_w_req == watch_w);
+      ar_chk_copy_q <= {chk_arvalid, chk_ar_req};
+      ar_vote_q <= {ar_main_h[3], ar_chk_same_q, ar_third_same};
+      aw_vote_q <= {aw_main_h[3], aw_chk_same_q, aw_third_same};
+      w_vote_q <= {w_main_h[3], w_chk_same_q, w_third_same};
+      ar_trail_same_q <= ar_chk_copy_q[AR_REQ_W] && third_arvalid &&
+          (ar_chk_copy_q[AR_REQ_W-1:0] == third_ar_req);
+      ar_major_q <= ar_major;
+      aw_major_q <= aw_major;
+      w_major_q <= w_major;
+      w_credit_q <= saturate(w_credit_left);
+    end
+  end
+`else
+  assign ar_clean_evt = ar_clean_h[4];
+  assign aw_clean_evt = aw_clean_h[4];
+`endif
+
 `ifdef RDD_FORMAL_CLEAN
   // Cover: a read held behind a buffered store and later sent to the fabric
 
@@ -1067,7 +1234,7 @@ module rdd_stg_formal (
   end
 `endif
 
-`ifdef RDD_FORMAL_CLEAN
+`ifdef RDD_FORMAL_CREDIT
   // Induction invariants: watched requests waiting in the read queue, the read
   // slot, the special write pair and the fabric registers never outnumber the
   // unused clean compares
@@ -1128,6 +1295,83 @@ module rdd_stg_formal (
       end
       assert (ar_waiting <= ar_credit_q);
       assert (aw_waiting <= aw_credit_q);
+`ifdef RDD_FORMAL_VOTE
+      if (special_live && u_stg.u_issue.sp_wp_q) begin
+        assert (u_stg.u_issue.wp_w_valid_q);
+      end
+      if (u_stg.u_issue.wp_w_valid_q && u_stg.u_issue.wp_w_q == watch_w) begin
+        assert (w_credit_q != {CNT_W{1'b0}});
+      end
+`endif
+    end
+  end
+`endif
+
+`ifdef RDD_FORMAL_VOTE
+  // Neighbours of the vote proof. rdd_rbk holds halt from reset through the
+  // boot self-test, the main core is never the masked one, and from a
+  // resynchronization start to the main core's resume rdd_rbk keeps halt or
+  // busy up (the rdd_rbk_triple proof shows this).
+
+  localparam [2:0] BOOT_HALT = 3'd6;
+  localparam [1:0] RESYNC_IDLE = 2'd0;
+  localparam [1:0] RESYNC_RUN = 2'd1;
+  localparam [1:0] RESYNC_RESUME = 2'd2;
+
+  reg [2:0] boot_cycles_q;
+  reg [1:0] resync_q;
+  reg resync_done_q;
+
+  wire in_resync = err_resync_start || resync_q != RESYNC_IDLE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_cycles_q <= 3'd0;
+      resync_q <= RESYNC_IDLE;
+      resync_done_q <= 1'b0;
+    end else begin
+      if (boot_cycles_q != BOOT_HALT) begin
+        boot_cycles_q <= boot_cycles_q + 3'd1;
+      end
+      if (resync_q == RESYNC_RUN && rbk_resume) begin
+        resync_q <= RESYNC_RESUME;
+      end else if (err_resync_start || resync_q == RESYNC_RUN) begin
+        resync_q <= RESYNC_RUN;
+      end else begin
+        resync_q <= RESYNC_IDLE;
+      end
+      if (resync_q == RESYNC_RESUME) begin
+        resync_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (reset_done) begin
+      if (boot_cycles_q != BOOT_HALT) assume (rbk_halt_req);
+      if (err_mask_valid) assume (err_mask_core != RDD_CORE_MAIN);
+      if (resync_q != RESYNC_IDLE) assume (rbk_halt_req || rbk_busy);
+    end
+  end
+
+  // Covers: a watched read goes out after a resynchronization has ended, and
+  // a watched read from a cycle in which both trailing cores agree against
+  // the main core is dropped at the release stage
+
+  reg ar_main_out_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_main_out_q <= 1'b0;
+    end else begin
+      ar_main_out_q <= ar_vote_q[2] && !ar_vote_q[1] && !ar_vote_q[0] && ar_trail_same_q;
+    end
+  end
+
+  always @(*) begin
+    if (reset_done) begin
+      cover (resync_done_q && ar_fab_evt);
+      cover (ar_main_out_q && u_stg.u_hold.ar_acc_h[5] && !u_stg.u_hold.ar_out_valid);
     end
   end
 `endif
@@ -1145,6 +1389,17 @@ module rdd_stg_formal (
         assert (third_bundle == main_bundle_h3);
       end
 `endif
+`endif
+`ifdef RDD_FORMAL_VOTE
+      // No core request without a majority compare, and none from a
+      // resynchronization start to the main core's resume
+      assert (ar_credit_total >= {{CNT_W{1'b0}}, ar_fab_evt});
+      assert (aw_credit_total >= {{CNT_W{1'b0}}, aw_fab_evt});
+      assert (w_credit_total >= {{CNT_W{1'b0}}, w_fab_evt});
+      if (in_resync) begin
+        assert (!u_stg.u_fabric.ar_load);
+        assert (!(u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready));
+      end
 `endif
 `ifdef RDD_FORMAL_CLEAN
       assert (ar_credit_total >= {{CNT_W{1'b0}}, ar_fab_evt});

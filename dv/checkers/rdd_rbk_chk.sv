@@ -23,7 +23,15 @@ module rdd_rbk_chk (
     input wire rbk_halted,
     input wire rbk_halt_timeout,
     input wire rbk_restore_timeout,
-    input wire rbk_done
+    input wire rbk_done,
+    input wire stc_st_halt,
+    input wire stg_main_halt_ack_q,
+    input wire stg_chk_halt_ack_q,
+    input wire stg_third_halt_ack_q,
+    input wire stg_main_restore_ack_q,
+    input wire stg_chk_restore_ack_q,
+    input wire stg_third_restore_ack_q,
+    input wire dead_next
 );
 
   `include "rdd_defs.vh"
@@ -133,6 +141,142 @@ module rdd_rbk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       since_discard_q == AT_RESUME && live && rbk_busy |-> rbk_resume);
 
+  // A recovery holds halt or busy from its start to the main core's resume
+  // at its port, which is what keeps rdd_stg from sending core requests
+  logic recovery_q;
+  logic resumed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recovery_q <= 1'b0;
+      resumed_q  <= 1'b0;
+    end else begin
+      if (err_rollback_start || err_resync_start) recovery_q <= 1'b1;
+      else if (rbk_resume) recovery_q <= 1'b0;
+      resumed_q <= recovery_q && rbk_resume;
+    end
+  end
+
+  ast_recovery_halts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start || err_resync_start || recovery_q || resumed_q |-> rbk_halt_req || rbk_busy)
+  else $error("rdd_rbk: halt and busy both low between a recovery start and the resume");
+
+  // rdd_err starts a recovery only while none runs, and neither a recovery nor a
+  // requested self-test starts while the acknowledges of the boot halt may still show
+  logic [3:0] boot_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) boot_age_q <= 4'd0;
+    else if (stc_boot_done && boot_age_q != 4'd8) boot_age_q <= boot_age_q + 4'd1;
+  end
+
+  ast_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start || err_resync_start |-> !rbk_busy);
+  ast_start_after_boot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start || err_resync_start || stc_st_halt |-> boot_age_q == 4'd8);
+  ast_boot_halt_first :
+  assert property (@(posedge clk) disable iff (!rst_n) boot_age_q == 4'd0 |-> rbk_halt_req);
+
+  // A rollback discards after its halt wait, at S + 2 at the earliest
+  logic [7:0] since_rollback_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_rollback_q <= 8'hFF;
+    else if (err_rollback_start) since_rollback_q <= 8'd1;
+    else if (since_rollback_q != 8'hFF) since_rollback_q <= since_rollback_q + 8'd1;
+  end
+
+  ast_rollback_discard_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbk_discard && since_rollback_q < 8'hFF |-> since_rollback_q >= 8'd2);
+
+`ifdef RDD_TRIPLE
+  // Length of a resynchronization and of a rollback of the triple build. E is
+  // the first cycle from S + 1 on in which the third core's halt acknowledge has
+  // been seen, the checker's for two cycles and the main core's for four. A
+  // resynchronization lasts from S to the main core's resume at its port, less
+  // the cycles by which E comes after S + 6, and a rollback lasts from E to
+  // that resume.
+  localparam integer RbkCycles = RDD_PAIRS + RDD_CPS_RD_LAT + 5;
+  localparam integer ResyncFloor = 6;
+
+  logic main_owed_q;
+  logic chk_owed_q;
+  logic third_owed_q;
+  logic [2:0] main_age_q;
+  logic [2:0] chk_age_q;
+  logic timed_q;
+  logic timed_resync_q;
+  int since_q;
+  logic settled_q;
+  int settled_at_q;
+
+  wire main_fresh = stg_main_halt_ack_q && !main_owed_q;
+  wire chk_fresh = stg_chk_halt_ack_q && !chk_owed_q;
+  wire third_fresh = stg_third_halt_ack_q && !third_owed_q;
+  wire [2:0] main_age = !main_fresh ? 3'd0 : (main_age_q == 3'd7) ? 3'd7 : main_age_q + 3'd1;
+  wire [2:0] chk_age = !chk_fresh ? 3'd0 : (chk_age_q == 3'd7) ? 3'd7 : chk_age_q + 3'd1;
+  wire settled_now = third_fresh && chk_age >= 3'd2 && main_age >= 3'd4;
+  wire abort = err_uncorr || dead_q || dead_next;
+  int settled_at;
+  int resync_length;
+  int rollback_length;
+
+  always_comb begin
+    settled_at = settled_q ? settled_at_q : since_q;
+    resync_length = since_q + 1 - ((settled_at > ResyncFloor) ? settled_at - ResyncFloor : 0);
+    rollback_length = since_q + 1 - settled_at;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_owed_q <= 1'b0;
+      chk_owed_q <= 1'b0;
+      third_owed_q <= 1'b0;
+      main_age_q <= 3'd0;
+      chk_age_q <= 3'd0;
+      timed_q <= 1'b0;
+      timed_resync_q <= 1'b0;
+      since_q <= 0;
+      settled_q <= 1'b0;
+      settled_at_q <= 0;
+    end else begin
+      main_owed_q <= rbk_resume || (main_owed_q && !stg_main_restore_ack_q);
+      chk_owed_q <= rbk_resume || (chk_owed_q && !stg_chk_restore_ack_q);
+      third_owed_q <= rbk_resume || (third_owed_q && !stg_third_restore_ack_q);
+      main_age_q <= main_age;
+      chk_age_q <= chk_age;
+      if (err_rollback_start || err_resync_start) begin
+        timed_q <= 1'b1;
+        timed_resync_q <= err_resync_start;
+        since_q <= 1;
+        settled_q <= 1'b0;
+      end else if (timed_q) begin
+        if (rbk_resume || abort) timed_q <= 1'b0;
+        since_q <= since_q + 1;
+        if (!settled_q && settled_now) begin
+          settled_q <= 1'b1;
+          settled_at_q <= since_q;
+        end
+      end
+    end
+  end
+
+  ast_resync_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timed_q && timed_resync_q && rbk_resume && !abort |->
+      settled_q && resync_length == RbkCycles + ResyncFloor)
+  else $error("rdd_rbk: resynchronization took %0d cycles by the interface's count", resync_length);
+
+  ast_triple_rollback_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timed_q && !timed_resync_q && rbk_resume && !abort |-> settled_q && rollback_length == RbkCycles)
+  else $error("rdd_rbk: rollback took %0d cycles after its halt wait", rollback_length);
+`endif
+
   // Rollback status
   ast_busy_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,5 +311,13 @@ bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .rbk_halted(rbk_halted),
     .rbk_halt_timeout(rbk_halt_timeout),
     .rbk_restore_timeout(rbk_restore_timeout),
-    .rbk_done(rbk_done)
+    .rbk_done(rbk_done),
+    .stc_st_halt(stc_st_halt),
+    .stg_main_halt_ack_q(stg_main_halt_ack_q),
+    .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
+    .stg_third_halt_ack_q(stg_third_halt_ack_q),
+    .stg_main_restore_ack_q(stg_main_restore_ack_q),
+    .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
+    .stg_third_restore_ack_q(stg_third_restore_ack_q),
+    .dead_next(rdd_rbk_state_next == 3'd7)
 );

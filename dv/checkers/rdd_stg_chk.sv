@@ -101,6 +101,60 @@ module rdd_stg_chk (
     input logic main_rready,
     input logic main_bready,
     input logic main_inv_ready,
+    input logic main_wvalid,
+    input logic [127:0] main_wdata,
+    input logic [15:0] main_wstrb,
+    input logic main_wlast,
+    input logic chk_arvalid,
+    input logic [39:0] chk_araddr,
+    input logic [3:0] chk_arid,
+    input logic [7:0] chk_arlen,
+    input logic [2:0] chk_arsize,
+    input logic [1:0] chk_arburst,
+    input logic chk_arlock,
+    input logic [3:0] chk_arcache,
+    input logic [2:0] chk_arprot,
+    input logic chk_awvalid,
+    input logic [39:0] chk_awaddr,
+    input logic [3:0] chk_awid,
+    input logic [7:0] chk_awlen,
+    input logic [2:0] chk_awsize,
+    input logic [1:0] chk_awburst,
+    input logic chk_awlock,
+    input logic [3:0] chk_awcache,
+    input logic [2:0] chk_awprot,
+    input logic [3:0] chk_awuser,
+    input logic chk_wvalid,
+    input logic [127:0] chk_wdata,
+    input logic [15:0] chk_wstrb,
+    input logic chk_wlast,
+`ifdef RDD_TRIPLE
+    input logic third_arvalid,
+    input logic [39:0] third_araddr,
+    input logic [3:0] third_arid,
+    input logic [7:0] third_arlen,
+    input logic [2:0] third_arsize,
+    input logic [1:0] third_arburst,
+    input logic third_arlock,
+    input logic [3:0] third_arcache,
+    input logic [2:0] third_arprot,
+    input logic third_awvalid,
+    input logic [39:0] third_awaddr,
+    input logic [3:0] third_awid,
+    input logic [7:0] third_awlen,
+    input logic [2:0] third_awsize,
+    input logic [1:0] third_awburst,
+    input logic third_awlock,
+    input logic [3:0] third_awcache,
+    input logic [2:0] third_awprot,
+    input logic [3:0] third_awuser,
+    input logic third_wvalid,
+    input logic [127:0] third_wdata,
+    input logic [15:0] third_wstrb,
+    input logic third_wlast,
+`endif
+    input logic err_resync_start,
+    input logic rbk_resume,
     input logic fab_arvalid,
     input logic fab_arready,
     input logic [4:0] fab_arid,
@@ -164,7 +218,9 @@ module rdd_stg_chk (
     input logic fab_r_deliver,
     input logic fab_ans_r_push,
     input logic fab_b_deliver,
-    input logic fab_ans_b_push
+    input logic fab_ans_b_push,
+    input logic fab_core_aw_fire,
+    input logic [144:0] fab_core_w_req
 );
 
   // Stagger: every checker input is the main input of two cycles earlier
@@ -378,6 +434,193 @@ module rdd_stg_chk (
     end
   end
 
+`ifdef RDD_TRIPLE
+  // Majority before issue: a core request reaches the fabric only from a cycle
+  // in which the main core's copy equals the checker's of two cycles later or
+  // the third core's of three cycles later. The write data goes with its
+  // special write into the fabric master's queues, because W carries no ID.
+  // A masked core votes only during a resynchronization, when nothing goes
+  // out at all (below).
+  typedef logic [144:0] w_word_t;
+  ar_word_t main_ar_h[1:3];
+  aw_word_t main_aw_h[1:3];
+  w_word_t main_w_h[1:3];
+  logic [3:1] main_ar_live;
+  logic [3:1] main_aw_live;
+  logic [3:1] main_w_live;
+  logic chk_ar_live;
+  logic chk_aw_live;
+  logic chk_w_live;
+  ar_word_t chk_ar_h;
+  aw_word_t chk_aw_h;
+  w_word_t chk_w_h;
+  ar_word_t major_ar[$];
+  aw_word_t major_aw[$];
+  w_word_t major_w[$];
+
+  wire ar_word_t main_ar_word = {
+    main_arid, main_araddr, main_arlen, main_arsize, main_arburst, main_arlock, main_arcache,
+    main_arprot
+  };
+  wire ar_word_t chk_ar_word = {
+    chk_arid, chk_araddr, chk_arlen, chk_arsize, chk_arburst, chk_arlock, chk_arcache, chk_arprot
+  };
+  wire ar_word_t third_ar_word = {
+    third_arid,
+    third_araddr,
+    third_arlen,
+    third_arsize,
+    third_arburst,
+    third_arlock,
+    third_arcache,
+    third_arprot
+  };
+  wire aw_word_t main_aw_word = {
+    main_awid,
+    main_awaddr,
+    main_awlen,
+    main_awsize,
+    main_awburst,
+    main_awlock,
+    main_awcache,
+    main_awprot,
+    main_awuser
+  };
+  wire aw_word_t chk_aw_word = {
+    chk_awid,
+    chk_awaddr,
+    chk_awlen,
+    chk_awsize,
+    chk_awburst,
+    chk_awlock,
+    chk_awcache,
+    chk_awprot,
+    chk_awuser
+  };
+  wire aw_word_t third_aw_word = {
+    third_awid,
+    third_awaddr,
+    third_awlen,
+    third_awsize,
+    third_awburst,
+    third_awlock,
+    third_awcache,
+    third_awprot,
+    third_awuser
+  };
+  wire w_word_t main_w_word = {main_wdata, main_wstrb, main_wlast};
+  wire w_word_t chk_w_word = {chk_wdata, chk_wstrb, chk_wlast};
+  wire w_word_t third_w_word = {third_wdata, third_wstrb, third_wlast};
+  wire ar_word_t fab_ar_word = {
+    fab_arid[3:0], fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock, fab_arcache,
+    fab_arprot
+  };
+  wire aw_word_t fab_aw_word = {
+    fab_awid[3:0],
+    fab_awaddr,
+    fab_awlen,
+    fab_awsize,
+    fab_awburst,
+    fab_awlock,
+    fab_awcache,
+    fab_awprot,
+    fab_awuser
+  };
+
+  wire ar_major = main_ar_live[3] && ((chk_ar_live && chk_ar_h == main_ar_h[3]) ||
+                                      (third_arvalid && third_ar_word == main_ar_h[3]));
+  wire aw_major = main_aw_live[3] && ((chk_aw_live && chk_aw_h == main_aw_h[3]) ||
+                                      (third_awvalid && third_aw_word == main_aw_h[3]));
+  wire w_major = main_w_live[3] && ((chk_w_live && chk_w_h == main_w_h[3]) ||
+                                    (third_wvalid && third_w_word == main_w_h[3]));
+  wire fab_core_ar_fire = fab_arvalid && fab_arready && !fab_arid[4];
+  wire fab_core_aw_sent = fab_awvalid && fab_awready && !fab_awid[4];
+  int ar_found;
+  int aw_found;
+  int w_found;
+
+  always_comb begin
+    ar_found = -1;
+    aw_found = -1;
+    w_found  = -1;
+    foreach (major_ar[i]) if (ar_found < 0 && major_ar[i] == fab_ar_word) ar_found = i;
+    foreach (major_aw[i]) if (aw_found < 0 && major_aw[i] == fab_aw_word) aw_found = i;
+    foreach (major_w[i]) if (w_found < 0 && major_w[i] == fab_core_w_req) w_found = i;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_ar_live <= '0;
+      main_aw_live <= '0;
+      main_w_live <= '0;
+      chk_ar_live <= 1'b0;
+      chk_aw_live <= 1'b0;
+      chk_w_live <= 1'b0;
+      major_ar.delete();
+      major_aw.delete();
+      major_w.delete();
+    end else begin
+      main_ar_live <= {main_ar_live[2:1], main_arvalid & main_arready};
+      main_aw_live <= {main_aw_live[2:1], main_awvalid & main_awready};
+      main_w_live <= {main_w_live[2:1], main_wvalid & main_wready};
+      main_ar_h[1] <= main_ar_word;
+      main_aw_h[1] <= main_aw_word;
+      main_w_h[1] <= main_w_word;
+      for (int s = 2; s <= 3; s++) begin
+        main_ar_h[s] <= main_ar_h[s-1];
+        main_aw_h[s] <= main_aw_h[s-1];
+        main_w_h[s]  <= main_w_h[s-1];
+      end
+      chk_ar_live <= chk_arvalid;
+      chk_aw_live <= chk_awvalid;
+      chk_w_live <= chk_wvalid;
+      chk_ar_h <= chk_ar_word;
+      chk_aw_h <= chk_aw_word;
+      chk_w_h <= chk_w_word;
+      if (fab_core_ar_fire && ar_found >= 0) major_ar.delete(ar_found);
+      if (fab_core_aw_sent && aw_found >= 0) major_aw.delete(aw_found);
+      if (fab_core_aw_fire && w_found >= 0) major_w.delete(w_found);
+      if (ar_major) major_ar.push_back(main_ar_h[3]);
+      if (aw_major) major_aw.push_back(main_aw_h[3]);
+      if (w_major) major_w.push_back(main_w_h[3]);
+      if (major_ar.size() > 64) major_ar.pop_front();
+      if (major_aw.size() > 64) major_aw.pop_front();
+      if (major_w.size() > 64) major_w.pop_front();
+    end
+  end
+
+  a_vote_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_ar_fire |-> ar_found >= 0)
+  else $error("rdd_stg: core read %h left without the main core in the majority", fab_araddr);
+  a_vote_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_aw_sent |-> aw_found >= 0)
+  else $error("rdd_stg: core write %h left without the main core in the majority", fab_awaddr);
+  a_vote_w :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_aw_fire |-> w_found >= 0)
+  else $error("rdd_stg: core write data queued without the main core in the majority");
+
+  // Nothing new reaches the fabric from a resynchronization start to the main
+  // core's resume at its port
+  logic resync_run_q;
+  logic resync_resume_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resync_run_q <= 1'b0;
+      resync_resume_q <= 1'b0;
+    end else begin
+      resync_resume_q <= resync_run_q && rbk_resume;
+      if (err_resync_start) resync_run_q <= 1'b1;
+      else if (rbk_resume) resync_run_q <= 1'b0;
+    end
+  end
+
+  a_resync_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_resync_start || resync_run_q || resync_resume_q |-> !fab_ar_load && !fab_core_aw_fire)
+  else $error("rdd_stg: core request sent during a resynchronization");
+`endif
+
   // Fabric channels: valid held until ready, payload stable
   a_fab_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) fab_arvalid && !fab_arready |=>
@@ -508,5 +751,7 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .fab_r_deliver(u_fabric.r_deliver),
     .fab_ans_r_push(u_fabric.ans_r_push),
     .fab_b_deliver(u_fabric.b_deliver),
-    .fab_ans_b_push(u_fabric.ans_b_push)
+    .fab_ans_b_push(u_fabric.ans_b_push),
+    .fab_core_aw_fire(u_fabric.core_aw_fire),
+    .fab_core_w_req(u_fabric.core_w_req)
 );

@@ -2,6 +2,30 @@
 module rdd_top_chk (
     clk,
     rst_n,
+    sig_cmp_valid,
+    sig_cmp_mismatch,
+    sig_cmp_test,
+    sig_cmp_tag,
+    sig_cmp_vote,
+    ivl_close_r2,
+    ivl_close_tag_r2,
+    ivl_open_tag,
+    rbk_discard,
+    rbk_halt_req,
+    err_rollback_start,
+    err_resync_start,
+    err_freeze,
+    err_uncorr,
+    err_mask_valid,
+    err_mask_core,
+    vsb_commit_hit,
+    vsb_tags,
+    vsb_rel_idx,
+    vsb_issue,
+    vsb_read_valid,
+    vsb_out_rd,
+    vsb_out_wr,
+    vsb_rel_valid,
     rpl_wait_start,
     main_ret_valid,
     main_ret_ready,
@@ -23,6 +47,30 @@ module rdd_top_chk (
 
   input wire clk;
   input wire rst_n;
+  input wire sig_cmp_valid;
+  input wire sig_cmp_mismatch;
+  input wire sig_cmp_test;
+  input wire [RDD_TAG_W-1:0] sig_cmp_tag;
+  input wire [1:0] sig_cmp_vote;
+  input wire [1:0] ivl_close_r2;
+  input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
+  input wire [RDD_TAG_W-1:0] ivl_open_tag;
+  input wire rbk_discard;
+  input wire rbk_halt_req;
+  input wire err_rollback_start;
+  input wire err_resync_start;
+  input wire err_freeze;
+  input wire err_uncorr;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire [RDD_VSB_ENTRIES-1:0] vsb_commit_hit;
+  input wire [RDD_TAG_W-1:0] vsb_tags[RDD_VSB_ENTRIES];
+  input wire [RDD_VSB_IDX_W-1:0] vsb_rel_idx;
+  input wire vsb_issue;
+  input wire vsb_read_valid;
+  input wire vsb_out_rd;
+  input wire vsb_out_wr;
+  input wire vsb_rel_valid;
   input wire rpl_wait_start;
   input wire [1:0] main_ret_valid;
   input wire main_ret_ready;
@@ -38,6 +86,107 @@ module rdd_top_chk (
   input wire ivl_head_recoverable;
   input wire [RDD_CKPT_W-1:0] ivl_head_ckpt;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
+
+  // Release on a majority vote. Every interval tag keeps the vote of its
+  // signatures since it last became the open tag. A buffer entry may turn
+  // verified only on a vote with the main core in the majority, and that
+  // approval follows the entry through the release read and the output queue,
+  // because a tag comes round again while a verified entry can still wait.
+  localparam [1:0] TagOpen = 2'd0;
+  localparam [1:0] TagEqual = 2'd1;
+  localparam [1:0] TagTrail = 2'd2;
+  localparam [1:0] TagAgainst = 2'd3;
+
+  logic [1:0] tag_vote_q[1 << RDD_TAG_W];
+  logic [RDD_TAG_W-1:0] open_tag_q;
+  logic [RDD_VSB_ENTRIES-1:0] approved_q;
+  logic read_approved_q;
+  logic [1:0] out_approved_q;
+  logic [RDD_VSB_ENTRIES-1:0] entry_vote_ok;
+
+  wire sig_real = sig_cmp_valid && !sig_cmp_test;
+  wire vote_against = (sig_cmp_vote == RDD_VOTE_MAIN) || (sig_cmp_vote == RDD_VOTE_SPLIT);
+
+  always_comb begin
+    for (int idx = 0; idx < RDD_VSB_ENTRIES; idx++) begin
+      entry_vote_ok[idx] = (tag_vote_q[vsb_tags[idx]] == TagEqual) ||
+          (tag_vote_q[vsb_tags[idx]] == TagTrail);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tag = 0; tag < (1 << RDD_TAG_W); tag++) tag_vote_q[tag] <= TagOpen;
+      open_tag_q <= '0;
+      approved_q <= '0;
+      read_approved_q <= 1'b0;
+      out_approved_q <= 2'b00;
+    end else begin
+      open_tag_q <= ivl_open_tag;
+      if (sig_real && !rbk_discard) begin
+        tag_vote_q[sig_cmp_tag] <= vote_against ? TagAgainst :
+            (sig_cmp_vote == RDD_VOTE_TRAIL) ? TagTrail : TagEqual;
+      end
+      if (ivl_open_tag != open_tag_q) tag_vote_q[ivl_open_tag] <= TagOpen;
+      for (int idx = 0; idx < RDD_VSB_ENTRIES; idx++) begin
+        if (vsb_commit_hit[idx]) approved_q[idx] <= entry_vote_ok[idx];
+      end
+      if (vsb_issue) read_approved_q <= approved_q[vsb_rel_idx];
+      if (vsb_read_valid) out_approved_q[vsb_out_wr] <= read_approved_q;
+    end
+  end
+
+  a_verify_on_majority :
+  assert property (@(posedge clk) disable iff (!rst_n) (vsb_commit_hit & ~entry_vote_ok) == '0)
+  else $error("rdd_vsb: entry verified on an interval whose vote went against the main core");
+  a_release_on_majority :
+  assert property (@(posedge clk) disable iff (!rst_n) vsb_rel_valid |-> out_approved_q[vsb_out_rd])
+  else $error("rdd_vsb: store released from an interval without a majority for the main core");
+
+  // What the release proof assumes of rdd_sig and rdd_err. Every close is
+  // compared four cycles later unless a discard drops it, the interval
+  // mismatches exactly when the main core is outvoted or no two cores agree,
+  // the freeze rises only with a rollback, a halt or the uncorrectable state
+  // and falls only after a discard, no recovery starts while it is up, and the
+  // main core is never the masked one.
+  localparam int CmpLag = RDD_CORES;
+
+  logic [3:1] close_h;
+  logic [RDD_TAG_W-1:0] close_tag_h[1:3];
+  logic discarded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_h <= '0;
+      discarded_q <= 1'b0;
+    end else begin
+      close_h <= {close_h[2:1], ivl_close_r2 != RDD_CLOSE_NONE} & {3{!rbk_discard}};
+      close_tag_h[1] <= ivl_close_tag_r2;
+      close_tag_h[2] <= close_tag_h[1];
+      close_tag_h[3] <= close_tag_h[2];
+      if (rbk_discard) discarded_q <= 1'b1;
+      else if (!err_freeze) discarded_q <= 1'b0;
+    end
+  end
+
+  a_compare_follows_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sig_cmp_valid && !sig_cmp_test) == close_h[CmpLag] &&
+      (!close_h[CmpLag] || sig_cmp_tag == close_tag_h[CmpLag]));
+  a_mismatch_is_vote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sig_cmp_mismatch == (sig_cmp_valid && !sig_cmp_test && vote_against));
+  a_freeze_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(err_freeze) |-> err_rollback_start || rbk_halt_req || err_uncorr);
+  a_freeze_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(err_freeze) |-> $past(discarded_q));
+  a_start_not_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start || err_resync_start |-> !$past(err_freeze));
+  a_mask_trailing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_mask_valid |-> err_mask_core != RDD_CORE_MAIN);
 
   // rdd_stg waits one cycle for a log answer and then sends the request to the
   // fabric, so it must never ask about an entry whose response is still out.
@@ -83,6 +232,30 @@ endmodule
 bind rdd_top rdd_top_chk u_rdd_top_chk (
     .clk(clk),
     .rst_n(rst_sync_n),
+    .sig_cmp_valid(sig_cmp_valid),
+    .sig_cmp_mismatch(sig_cmp_mismatch),
+    .sig_cmp_test(sig_cmp_test),
+    .sig_cmp_tag(sig_cmp_tag),
+    .sig_cmp_vote(sig_cmp_vote),
+    .ivl_close_r2(ivl_close_r2),
+    .ivl_close_tag_r2(ivl_close_tag_r2),
+    .ivl_open_tag(u_ivl.u_close.rdd_ivl_open_tag_q),
+    .rbk_discard(rbk_discard),
+    .rbk_halt_req(rbk_halt_req),
+    .err_rollback_start(err_rollback_start),
+    .err_resync_start(err_resync_start),
+    .err_freeze(err_freeze),
+    .err_uncorr(err_uncorr),
+    .err_mask_valid(err_mask_valid),
+    .err_mask_core(err_mask_core),
+    .vsb_commit_hit(u_vsb.u_entries.rdd_vsb_commit_hit),
+    .vsb_tags(u_vsb.u_entries.rdd_vsb_tag_q),
+    .vsb_rel_idx(u_vsb.rdd_vsb_rel_q[RDD_VSB_IDX_W-1:0]),
+    .vsb_issue(u_vsb.u_rel.rdd_vsb_issue),
+    .vsb_read_valid(u_vsb.u_rel.rdd_vsb_read_valid_q),
+    .vsb_out_rd(u_vsb.u_rel.rdd_vsb_out_rd_q),
+    .vsb_out_wr(u_vsb.u_rel.rdd_vsb_out_wr_q),
+    .vsb_rel_valid(vsb_rel_valid),
     .rpl_wait_start(u_rpl.rdd_rpl_wait_start),
     .main_ret_valid(main_ret_valid),
     .main_ret_ready(main_ret_ready),

@@ -1,0 +1,34 @@
+# Triple build: no store is released from an interval whose signature vote went against the main core
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 30
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . -D RDD_TRIPLE --top rdd_vsb_vote_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_ivl_close.v rdd_ivl_track.v rdd_ivl.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_vote_formal.sv
+prep -top rdd_vsb_vote_formal
+flatten
+memory_map
+
+[files]
+../rtl/lib/rdd_rst_stage.v
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/lib/rdd_ram_1r1w.v
+../rtl/ivl/rdd_ivl_close.v
+../rtl/ivl/rdd_ivl_track.v
+../rtl/ivl/rdd_ivl.v
+../rtl/vsb/rdd_vsb_entries.v
+../rtl/vsb/rdd_vsb_tail.v
+../rtl/vsb/rdd_vsb_rel.v
+../rtl/vsb/rdd_vsb.v
+rdd_vsb_vote_formal.sv
