@@ -643,6 +643,9 @@ module rdd_vsb_vote_formal (
         offset = u_vsb.u_entries.rdd_vsb_tag_q[idx] - u_vsb.rdd_vsb_target_tag_q;
         entry_span = u_vsb.u_entries.rdd_vsb_tag_q[idx] - target_tag;
         if (u_vsb.u_entries.rdd_vsb_valid_q[idx]) begin
+          // The buffer's tag is the one the interval's close carries
+          assert (u_vsb.u_entries.rdd_vsb_gran_q[idx] ==
+                  {{(RDD_GRAN_W - RDD_TAG_W) {1'b0}}, u_vsb.u_entries.rdd_vsb_tag_q[idx]});
           if (u_vsb.u_entries.rdd_vsb_verified_q[idx]) begin
             assert (approved_q[idx]);
           end else begin

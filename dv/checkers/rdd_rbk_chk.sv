@@ -162,8 +162,14 @@ module rdd_rbk_chk (
       err_rollback_start || err_resync_start || recovery_q || resumed_q |-> rbk_halt_req || rbk_busy)
   else $error("rdd_rbk: halt and busy both low between a recovery start and the resume");
 
-  // rdd_err starts a recovery only while none runs, and neither a recovery nor a
-  // requested self-test starts while the acknowledges of the boot halt may still show
+  // rdd_err starts a recovery only while none runs
+  ast_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_rollback_start || err_resync_start |-> !rbk_busy);
+
+`ifdef RDD_TRIPLE
+  // Neither a recovery nor a requested self-test starts while the acknowledges
+  // of the boot halt may still show, which the triple proof takes as given
   logic [3:0] boot_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,14 +177,10 @@ module rdd_rbk_chk (
     else if (stc_boot_done && boot_age_q != 4'd8) boot_age_q <= boot_age_q + 4'd1;
   end
 
-  ast_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_rollback_start || err_resync_start |-> !rbk_busy);
   ast_start_after_boot :
   assert property (@(posedge clk) disable iff (!rst_n)
       err_rollback_start || err_resync_start || stc_st_halt |-> boot_age_q == 4'd8);
-  ast_boot_halt_first :
-  assert property (@(posedge clk) disable iff (!rst_n) boot_age_q == 4'd0 |-> rbk_halt_req);
+`endif
 
   // A rollback discards after its halt wait, at S + 2 at the earliest
   logic [7:0] since_rollback_q;

@@ -175,7 +175,7 @@ module rdd_top_chk (
       (!close_h[CmpLag] || sig_cmp_tag == close_tag_h[CmpLag]));
   a_mismatch_is_vote :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sig_cmp_mismatch == (sig_cmp_valid && !sig_cmp_test && vote_against));
+      sig_cmp_mismatch == (sig_cmp_valid && vote_against));
   a_freeze_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(err_freeze) |-> err_rollback_start || rbk_halt_req || err_uncorr);
