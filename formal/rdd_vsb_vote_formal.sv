@@ -42,7 +42,7 @@ module rdd_vsb_vote_formal (
   localparam TAGS = 1 << RDD_TAG_W;
 
   // Reset in the first cycle only
-  reg reset_done = 1'b0;
+  reg  reset_done = 1'b0;
   wire rst_n = reset_done;
 
   always @(posedge clk) begin

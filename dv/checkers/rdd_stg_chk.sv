@@ -459,7 +459,13 @@ module rdd_stg_chk (
   w_word_t major_w[$];
 
   wire ar_word_t main_ar_word = {
-    main_arid, main_araddr, main_arlen, main_arsize, main_arburst, main_arlock, main_arcache,
+    main_arid,
+    main_araddr,
+    main_arlen,
+    main_arsize,
+    main_arburst,
+    main_arlock,
+    main_arcache,
     main_arprot
   };
   wire ar_word_t chk_ar_word = {
@@ -512,7 +518,13 @@ module rdd_stg_chk (
   wire w_word_t chk_w_word = {chk_wdata, chk_wstrb, chk_wlast};
   wire w_word_t third_w_word = {third_wdata, third_wstrb, third_wlast};
   wire ar_word_t fab_ar_word = {
-    fab_arid[3:0], fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock, fab_arcache,
+    fab_arid[3:0],
+    fab_araddr,
+    fab_arlen,
+    fab_arsize,
+    fab_arburst,
+    fab_arlock,
+    fab_arcache,
     fab_arprot
   };
   wire aw_word_t fab_aw_word = {
@@ -552,20 +564,20 @@ module rdd_stg_chk (
     if (!rst_n) begin
       main_ar_live <= '0;
       main_aw_live <= '0;
-      main_w_live <= '0;
-      chk_ar_live <= 1'b0;
-      chk_aw_live <= 1'b0;
-      chk_w_live <= 1'b0;
+      main_w_live  <= '0;
+      chk_ar_live  <= 1'b0;
+      chk_aw_live  <= 1'b0;
+      chk_w_live   <= 1'b0;
       major_ar.delete();
       major_aw.delete();
       major_w.delete();
     end else begin
       main_ar_live <= {main_ar_live[2:1], main_arvalid & main_arready};
       main_aw_live <= {main_aw_live[2:1], main_awvalid & main_awready};
-      main_w_live <= {main_w_live[2:1], main_wvalid & main_wready};
+      main_w_live  <= {main_w_live[2:1], main_wvalid & main_wready};
       main_ar_h[1] <= main_ar_word;
       main_aw_h[1] <= main_aw_word;
-      main_w_h[1] <= main_w_word;
+      main_w_h[1]  <= main_w_word;
       for (int s = 2; s <= 3; s++) begin
         main_ar_h[s] <= main_ar_h[s-1];
         main_aw_h[s] <= main_aw_h[s-1];

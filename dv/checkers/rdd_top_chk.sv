@@ -177,13 +177,16 @@ module rdd_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       sig_cmp_mismatch == (sig_cmp_valid && vote_against));
   a_freeze_rises :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(err_freeze) |-> err_rollback_start || rbk_halt_req || err_uncorr);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      err_freeze
+  ) |-> err_rollback_start || rbk_halt_req || err_uncorr);
   a_freeze_falls :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(err_freeze) |-> $past(discarded_q));
   a_start_not_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_rollback_start || err_resync_start |-> !$past(err_freeze));
+      err_rollback_start || err_resync_start |-> !$past(
+      err_freeze
+  ));
   a_mask_trailing :
   assert property (@(posedge clk) disable iff (!rst_n)
       err_mask_valid |-> err_mask_core != RDD_CORE_MAIN);
