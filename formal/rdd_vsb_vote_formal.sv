@@ -380,7 +380,7 @@ module rdd_vsb_vote_formal (
   wire [1:0] rel_vote = tag_vote_q[rel_tag];
 
   // An entry is approved when it turns verified on a vote with the main core
-  // in the majority. Tags wrap, so the vote of a tag says nothing about an
+  // in the majority, and loses the approval when a new store takes it. Tags wrap, so the vote of a tag says nothing about an
   // entry that waits for release while its tag comes round again. The
   // approval therefore follows the entry through the release read and the
   // output queue to the fabric port.
@@ -388,6 +388,8 @@ module rdd_vsb_vote_formal (
   localparam IDX_W = RDD_VSB_IDX_W;
 
   wire [RDD_VSB_ENTRIES-1:0] commit_hit = u_vsb.u_entries.rdd_vsb_commit_hit;
+  wire [1:0] alloc = u_vsb.rdd_vsb_alloc_r2;
+  wire [2*IDX_W-1:0] alloc_idx = u_vsb.rdd_vsb_idx_r2;
   wire [IDX_W-1:0] rel_idx = u_vsb.rdd_vsb_rel_q[IDX_W-1:0];
   wire out_rd = u_vsb.u_rel.rdd_vsb_out_rd_q;
   wire out_wr = u_vsb.u_rel.rdd_vsb_out_wr_q;
@@ -419,6 +421,10 @@ module rdd_vsb_vote_formal (
       for (idx = 0; idx < RDD_VSB_ENTRIES; idx = idx + 1) begin
         if (commit_hit[idx]) begin
           approved_q[idx] <= entry_vote_ok[idx];
+        end
+        if ((alloc[0] && alloc_idx[0+:IDX_W] == idx[IDX_W-1:0]) ||
+            (alloc[1] && alloc_idx[IDX_W+:IDX_W] == idx[IDX_W-1:0])) begin
+          approved_q[idx] <= 1'b0;
         end
       end
       if (u_vsb.u_rel.rdd_vsb_issue) begin

@@ -19,6 +19,8 @@ module rdd_top_chk (
     err_mask_valid,
     err_mask_core,
     vsb_commit_hit,
+    vsb_alloc,
+    vsb_alloc_idx,
     vsb_tags,
     vsb_rel_idx,
     vsb_issue,
@@ -64,6 +66,8 @@ module rdd_top_chk (
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
   input wire [RDD_VSB_ENTRIES-1:0] vsb_commit_hit;
+  input wire [1:0] vsb_alloc;
+  input wire [2*RDD_VSB_IDX_W-1:0] vsb_alloc_idx;
   input wire [RDD_TAG_W-1:0] vsb_tags[RDD_VSB_ENTRIES];
   input wire [RDD_VSB_IDX_W-1:0] vsb_rel_idx;
   input wire vsb_issue;
@@ -89,9 +93,10 @@ module rdd_top_chk (
 
   // Release on a majority vote. Every interval tag keeps the vote of its
   // signatures since it last became the open tag. A buffer entry may turn
-  // verified only on a vote with the main core in the majority, and that
-  // approval follows the entry through the release read and the output queue,
-  // because a tag comes round again while a verified entry can still wait.
+  // verified only on a vote with the main core in the majority. The approval
+  // is cleared when a new store takes the entry and follows it through the
+  // release read and the output queue, because a tag comes round again while
+  // a verified entry can still wait.
   localparam [1:0] TagOpen = 2'd0;
   localparam [1:0] TagEqual = 2'd1;
   localparam [1:0] TagTrail = 2'd2;
@@ -130,6 +135,10 @@ module rdd_top_chk (
       if (ivl_open_tag != open_tag_q) tag_vote_q[ivl_open_tag] <= TagOpen;
       for (int idx = 0; idx < RDD_VSB_ENTRIES; idx++) begin
         if (vsb_commit_hit[idx]) approved_q[idx] <= entry_vote_ok[idx];
+        if ((vsb_alloc[0] && vsb_alloc_idx[0+:RDD_VSB_IDX_W] == idx) ||
+            (vsb_alloc[1] && vsb_alloc_idx[RDD_VSB_IDX_W+:RDD_VSB_IDX_W] == idx)) begin
+          approved_q[idx] <= 1'b0;
+        end
       end
       if (vsb_issue) read_approved_q <= approved_q[vsb_rel_idx];
       if (vsb_read_valid) out_approved_q[vsb_out_wr] <= read_approved_q;
@@ -252,6 +261,8 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .err_mask_valid(err_mask_valid),
     .err_mask_core(err_mask_core),
     .vsb_commit_hit(u_vsb.u_entries.rdd_vsb_commit_hit),
+    .vsb_alloc(u_vsb.rdd_vsb_alloc_r2),
+    .vsb_alloc_idx(u_vsb.rdd_vsb_idx_r2),
     .vsb_tags(u_vsb.u_entries.rdd_vsb_tag_q),
     .vsb_rel_idx(u_vsb.rdd_vsb_rel_q[RDD_VSB_IDX_W-1:0]),
     .vsb_issue(u_vsb.u_rel.rdd_vsb_issue),
