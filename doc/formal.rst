@@ -588,3 +588,389 @@ VFLAGS_EXTRA=dv/checkers/rdd_vsb_props.sv``, both with ``RDD_JOBS=2``).
 The two broken copies above also fail the unit test in simulation, the lost
 byte on ``a_tail_register`` and the wrong byte enable on
 ``a_entries_match_model``.
+
+Triple build
+------------
+
+The reduced triple build (``rtl/include/reduced`` with ``RDD_TRIPLE``
+defined) has four proofs. The third core's stagger is covered above. The
+three below take the vote to the fabric port, to the store buffer and to the
+resynchronization schedule. Each is a k-induction whose harness states its
+invariants as assertions, and each has a cover task that must reach the
+cases listed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 12 12 22
+
+   * - task
+     - property
+     - engine
+     - depth
+     - covers
+   * - ``rdd_stg_vote``
+     - no core request reaches the fabric from a cycle in which the main core
+       was not in the majority of the request's group, and none from a
+       resynchronization start to the main core's resume
+     - smtbmc bitwuzla
+     - unbounded (k = 7)
+     - read dropped at the release stage, step 13; read sent after a
+       resynchronization, step 16
+   * - ``rdd_vsb_vote``
+     - a store buffer entry turns verified only on a signature vote with the
+       main core in the majority, and every store released carries that
+       approval
+     - smtbmc bitwuzla
+     - unbounded (k = 6)
+     - release on a vote that outvoted a trailing core, step 11; merged
+       interval committed, step 13; release after a store was discarded on
+       a vote against the main core, step 13; tag lead of 15, step 19
+   * - ``rdd_rbk_triple``
+     - a resynchronization resumes exactly ``RBK_CYCLES`` + 6 (18) cycles
+       after its start by the interface's count, a rollback exactly
+       ``RBK_CYCLES`` (12) after E, and halt or busy is up from every
+       recovery start to the main core's resume
+     - smtbmc yices
+     - unbounded (k = 10)
+     - resynchronization with every acknowledge in before S + 6, step 27;
+       one waiting for them beyond S + 6, step 28; rollback, step 27
+
+Results of the triple proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each task was run alone on commit b80839d, on an 8-core machine shared with
+simulations at a load average near 15. The last column is from one
+``FORMAL_JOBS=3 make formal`` on commit 7969461 at a load average between 40
+and 50, before ``rdd_vsb_vote`` gained the check of every entry's tag and the
+clearing of an approval by a new store. In that run the rest of ``make formal`` passed except the three store
+buffer tasks (``rdd_vsb`` prove, ``rdd_vsb_merge`` prove and data), whose
+harnesses did not yet let the store buffer out of reset together with their
+models. With harnesses that do, ``rdd_vsb`` prove and ``rdd_vsb_merge`` prove
+passed when run alone. The data task was not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - task
+     - result
+     - time alone
+     - in ``make formal``
+   * - ``rdd_vsb_vote`` prove
+     - unbounded, k = 6
+     - 39 s
+     - 346 s
+   * - ``rdd_stg_vote`` prove
+     - unbounded, k = 7
+     - 25 s
+     - 149 s
+   * - ``rdd_rbk_triple`` prove
+     - unbounded, k = 10
+     - 4 s
+     - 16 s
+   * - ``rdd_vsb_vote`` cover
+     - 4 covers reached, by step 19 of 30
+     - 15 s
+     - 48 s
+   * - ``rdd_stg_vote`` cover
+     - 2 covers reached, by step 16 of 24
+     - 13 s
+     - 46 s
+   * - ``rdd_rbk_triple`` cover
+     - 3 covers reached, by step 28 of 40
+     - 5 s
+     - 19 s
+
+Majority before issue (``rdd_stg_vote``)
+    The harness is the one of the compare-before-issue proof, run on the
+    triple build with the ``rdd_cmp`` RTL in place of its comparator model
+    and without self-test injection. One AR, one AW and one W word are chosen
+    at reset. A main request with the watched word accepted in t counts as a
+    majority compare in t+5, the release stage of the hold pipeline, when the
+    checker drove the same word in t+2 or the third core in t+3 and that core
+    is not masked in t+4, the cycle in which ``rdd_cmp`` votes. The harness
+    computes this from the port copies, not from the comparator's flags.
+    Each majority compare adds a credit and each request with the word takes
+    one away, AR and AW at the fabric handshake with a core ID, and W when
+    the fabric master queues a special write with its data, because the W
+    channel carries no ID. The credit never goes below zero. The second
+    assertion covers the stretch from the ``err_resync_start`` cycle to the
+    cycle after ``rbk_resume``, which is the main core's resume at its port.
+    In it the fabric master loads no core read into its AR register and
+    queues no special write.
+
+    The invariants are those of the compare-before-issue proof, together
+    with one more: a live special write holds its write data as well as its
+    address, and the watched data word waiting there is covered by a credit.
+
+Release on a majority vote (``rdd_vsb_vote``)
+    The harness drives the ``rdd_ivl`` and ``rdd_vsb`` RTL together. The
+    signature vote is an input: every close is compared four cycles after it
+    counts, in order, with a free outcome, and the interval mismatches
+    exactly when the vote goes against the main core or has no majority.
+    Each store's granule is the tag of its interval, that is the tag its
+    close will carry (the open tag of ``rdd_ivl``, or the next one for lane
+    1 behind a close after lane 0). The harness keeps the vote of every tag
+    since the tag last became the open tag. When a commit marks an entry
+    verified, the entry's tag must hold a vote with the main core in the
+    majority, and the entry is approved. A new store that takes the entry
+    clears the approval. The approval follows the entry through the release
+    read and the output queue, and every store on ``vsb_rel_valid`` must
+    carry it. We do not read the vote of the released granule's tag
+    directly, because tags wrap while a verified entry can wait for the
+    fabric, and the tag's vote may by then belong to a younger interval.
+    Every entry's granule must also equal its tag, so the buffer files each
+    store under the interval that the compare names.
+
+    The induction rests on these invariants. The compares in flight carry
+    the tags that follow the newest compared tag, in close order, and the
+    open tag follows them. While ``rdd_ivl`` still takes compares, every tag
+    from the target to the newest compared one has a vote with the main core
+    in the majority, and the pending intervals have not been compared yet.
+    A commit opens only a window of such tags. The store buffer keeps its
+    pointers, its verified entries first, its unverified tags growing towards
+    the tail and inside the window after the target, and the space bound of
+    the release proof. The lead of the open tag over the target stays within
+    the tag room rule: the registered ``ivl_tag_room`` is the lead of the
+    previous cycle against 10, the lead grows by one close a cycle at most,
+    and past 10 the closes still possible (the records in r1, those on the
+    port, a ready still granted and one unmarked close) never take it past 15.
+
+Resynchronization length (``rdd_rbk_triple``)
+    The rollback harness gains the third core, whose halt and resume arrive
+    four cycles after ``rdd_rbk`` drives them, and ``err_resync_start``.
+    E is computed from the acknowledges as the interface defines it: the
+    first cycle from S + 1 on in which the third core's acknowledge has been
+    seen, the checker's for two cycles and the main core's for four. The
+    length of a resynchronization is the distance from S to the main core's
+    resume at its port, less the cycles by which E comes after S + 6, and it
+    must be exactly ``RBK_CYCLES`` + 6. The length of a rollback is the
+    distance from E to that resume and must be exactly ``RBK_CYCLES``. Resume
+    must come, no acknowledge timeout may fire, and halt or busy must be up
+    from the start to the cycle after ``rbk_resume``, which is what the
+    ``rdd_stg_vote`` proof assumes. The dual proof ``rdd_rbk`` keeps its own
+    bound.
+
+    The invariants add to those of the dual proof: the third core model
+    against the halt and restore timers, the sequencer's record of seen
+    acknowledges against their ages, acknowledges that stay up through a
+    halt, no acknowledge in the idle state once the boot halt has settled,
+    no owed restore acknowledge once the halt wait has ended, and the restore
+    step against the cycle in which the schedule started.
+
+Tag lead
+    The ``rdd_vsb_vote`` cover reaches a lead of 15 of the open tag over the
+    target in normal running, one more than the 14 that the interface gives
+    under Tag room. In a run of boundary records every close finds both
+    pending intervals and drops the oldest, so the target stands still. The
+    closes that tag room still lets through leave the lead at 14 with a
+    record in the open interval, and an unmarked close (idle or held) then
+    makes it 15. A resynchronization close can take the place of that
+    unmarked close. The mechanism does not involve the third core. The
+    proof's invariants show that the lead never reaches 16, so the tags do
+    not wrap, but the interface's figure is one short.
+
+Neighbour assumptions of the triple proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - harness
+     - assumption
+     - bound checker counterpart
+   * - ``rdd_stg_vote``
+     - ``rbk_halt_req`` is high for the first six cycles out of reset
+     - ``ast_boot_halt`` (``rdd_rbk_chk``), halt until the boot self-test
+       ends
+   * - ``rdd_stg_vote``
+     - the main core is never the masked one
+     - ``a_mask_trailing`` (``rdd_top_chk``)
+   * - ``rdd_stg_vote``
+     - from a resynchronization start to the main core's resume,
+       ``rbk_halt_req`` or ``rbk_busy`` is high
+     - proved by ``rdd_rbk_triple``, and ``ast_recovery_halts``
+       (``rdd_rbk_chk``)
+   * - ``rdd_stg_vote``
+     - every other input is free, the signature vote and ``stc_st_active``
+       included. No self-test injection
+     - none needed
+   * - ``rdd_vsb_vote``
+     - every close is compared four cycles after it counts unless a discard
+       drops it, and an interval mismatches exactly on a vote against the
+       main core or without a majority
+     - ``a_compare_follows_close`` and ``a_mismatch_is_vote``
+       (``rdd_top_chk``)
+   * - ``rdd_vsb_vote``
+     - a recovery starts only in normal running and not while the freeze of
+       ``rdd_err`` is up, raises halt in its own cycle and holds it to the
+       resume, and discards once, no earlier than S + 2 for a rollback and
+       S + 7 for a resynchronization
+     - ``a_start_not_frozen`` (``rdd_top_chk``), ``ast_start_idle``,
+       ``ast_recovery_halts``, ``ast_rollback_discard_late``,
+       ``ast_resync_discard_late`` and ``ast_discard_pulse``
+       (``rdd_rbk_chk``)
+   * - ``rdd_vsb_vote``
+     - the freeze rises with a rollback start or during a halt, and falls
+       only after the discard
+     - ``a_freeze_rises`` and ``a_freeze_falls`` (``rdd_top_chk``)
+   * - ``rdd_vsb_vote``
+     - retirement ready is registered from ``vsb_space_ok``,
+       ``rcm_slot_ok``, ``ivl_tag_room`` and no halt, as ``rdd_stg`` forms it
+     - the ``rdd_stg`` RTL itself (``ret_ready_d``)
+   * - ``rdd_vsb_vote``
+     - records carry no destination and are neither atomic nor exclusive, a
+       boundary record is not a store, store granules are interval tags,
+       ``err_uncorr`` is low and no self-test is requested.
+       ``rcm_slot_ok``, ``rcm_short``, checkpoint completeness, held reads
+       and fabric readiness are free, and write responses come only for sent
+       stores
+     - none, these restrict the stimulus
+   * - ``rdd_rbk_triple``
+     - a recovery starts only while ``rbk_busy`` is low, and neither a
+       recovery nor a requested self-test starts within 8 cycles of
+       ``stc_boot_done``
+     - ``ast_start_idle`` and ``ast_start_after_boot`` (``rdd_rbk_chk``)
+   * - ``rdd_rbk_triple``
+     - each core raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` cycles of
+       halt at its port and holds it until resume, and pulses
+       ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of resume.
+       Restore reads return ``RDD_CPS_RD_LAT`` cycles after the request, and
+       ``err_uncorr`` is low
+     - none, the sequencer's own timeouts report a late acknowledge
+
+The 8-cycle gap after boot keeps a new halt from meeting the acknowledges of
+the boot halt, which still show for a few cycles after it ends. Without it the
+sequencer takes such an acknowledge as the answer to the new halt. No
+recovery can start that early in the block, because it needs a target.
+
+Bound checker SVA of the triple build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property above is also a concurrent assertion in a bound checker, so it
+runs in every simulation that compiles the checker:
+
+- ``rdd_stg_chk``: ``a_vote_ar``, ``a_vote_aw`` and ``a_vote_w`` (every core
+  request and write data word at the fabric was accepted from the main core
+  in a cycle whose checker copy two cycles later or third core copy three
+  cycles later was the same word) and ``a_resync_no_request``.
+- ``rdd_top_chk``: ``a_verify_on_majority`` and ``a_release_on_majority``,
+  with the same tag votes and approvals as the proof.
+- ``rdd_rbk_chk``: ``ast_resync_length``, ``ast_triple_rollback_length`` and
+  ``ast_recovery_halts``.
+
+The SVA form of the majority check compares the main copy with the checker's
+and the third core's without the mask, because a masked core only exists
+during a resynchronization, when nothing goes out at all. The neighbour
+assumptions of the table above that have a counterpart are checked the same
+way.
+
+With these checkers compiled, the triple build's tests ``program_copysum``,
+``vote_*`` and ``resync_*`` pass (30 tests, and ``vote_main_resp`` fails as
+listed in ``dv/known_failures.txt``, on its own testbench check), and so do
+the unit tests ``rbk``, ``rbk_stc``, ``resync``, ``stg``, ``stg_triple``,
+``stg_fabric`` and ``stg_fabric_idle``. In these runs the unit checkers
+followed each unit's own reset and skipped the first clock edge.
+
+We also broke the RTL in scratch copies and ran one or two triple tests on
+each, to see every new assertion fire. Where an older check fired first, we
+changed the break until the new one was reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 20 34
+
+   * - change
+     - test
+     - first assertion to fire
+   * - the hold pipeline releases every request, and the issue is held back
+       and flushed by nothing but the uncorrectable state and the discard
+       (``rdd_stg_hold.v``, ``rdd_stg_issue.v``, ``rdd_stg.v``)
+     - ``vote_main_ar``, ``vote_main_w``
+     - ``a_vote_ar``, ``a_vote_w``
+   * - the fabric master flips one bit of a special write's address word
+       on its way into the AW queue (``rdd_stg_fabric.v``)
+     - ``vote_chk_aw``
+     - ``a_vote_aw``
+   * - the issue is held back and flushed by nothing but the uncorrectable
+       state and the discard
+     - ``vote_chk_ar``
+     - ``a_resync_no_request``
+   * - the commit window takes one tag more (``rdd_vsb_entries.v``)
+     - ``vote_main_sig``
+     - ``a_verify_on_majority``
+   * - a discard marks every entry verified instead of dropping the
+       unverified ones, and keeps the tail (``rdd_vsb_entries.v``)
+     - ``vote_main_sig``
+     - ``a_release_on_majority``
+   * - the halt wait of the triple build ends with the main core's
+       acknowledge seen four cycles earlier instead of three (``rdd_rbk.v``)
+     - ``vote_chk_ar``, ``vote_main_ar``
+     - ``ast_resync_length`` (63 cycles), ``ast_triple_rollback_length``
+       (57 cycles)
+   * - busy falls in the resume cycle (``rdd_rbk.v``), with the hold
+       pipeline releasing every request and the vote no longer holding back
+       the issue
+     - ``vote_chk_ar``, ``vote_main_ar``
+     - ``ast_recovery_halts``
+
+A resynchronization floor of 5 instead of 6, tried first for the length, is
+already caught by ``ast_resync_discard_late`` in ``resync_selftest``, and a
+release read that ignores the verified bit by ``a_tail_staged``. In
+``vote_main_ar`` the rollback's flush comes one cycle after the hold
+pipeline's release stage, so the first change of the table needs the flush
+removed as well before a request without a majority can leave. With that
+change ``vote_main_aw`` still passes (we did not trace why), so the AW check
+was shown with the flipped address bit instead.
+
+Checking that the triple proofs can fail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We broke the RTL in scratch copies outside the repository, ran the proof that
+should catch each change, and ran the same harness as a bounded check from
+reset (``mode bmc``). Where the first assertion to fail in the bounded run was
+an induction invariant, we also ran it with the invariants removed to see the
+property itself fail. No copy is committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - change
+     - task
+     - result
+   * - the hold pipeline releases every request, ignoring
+       ``cmp_main_out_q`` (``rdd_stg_hold.v``)
+     - ``rdd_stg_vote``
+     - The induction fails. A bounded run fails at step 14, when a watched
+       write data word without a majority compare reaches the special
+       write pair.
+   * - a resynchronization start does not block the issue
+       (``rdd_stg_issue.v``, ``mismatch_now``)
+     - ``rdd_stg_vote``
+     - The induction fails. A bounded run fails at step 15 on the
+       resynchronization assertion, a read loaded into the AR register in
+       the start cycle.
+   * - a match pops the oldest pending interval whatever the vote
+       (``rdd_ivl_track.v``, ``rdd_ivl_pop``)
+     - ``rdd_vsb_vote``
+     - The induction fails. A bounded run fails at step 10 on a commit
+       window invariant, and at step 10 on the verify assertion without the
+       invariants.
+   * - a vote against the main core does not freeze ``rdd_ivl``
+       (``rdd_ivl_track.v``, ``rdd_ivl_freeze_n``)
+     - ``rdd_vsb_vote``
+     - The induction fails, and a bounded run without the invariants fails
+       at step 11. Interval 0 holds a store and loses its checkpoint to a
+       close that finds the list full, its compare goes against the main
+       core, and the match of interval 1 then commits both.
+   * - the resynchronization floor is 5 instead of 6 (``rdd_rbk.v``)
+     - ``rdd_rbk_triple``
+     - The induction fails. A bounded run fails at step 18 on the restore
+       step invariant, and at step 28 on the length (17) without the
+       invariants.
+   * - busy falls in the resume cycle (``rdd_rbk.v``)
+     - ``rdd_rbk_triple``
+     - The induction fails. A bounded run fails at step 27 on the halt or
+       busy assertion.

@@ -266,12 +266,20 @@ nor the simulator.
   are listed known failures: `vote_main_resp`, where the testbench's core
   models stop on the changed response stream before the rollback, and
   `resync_selftest`, which is not triaged and may be a fault of the design
-  (`dv/known_failures.txt`). The closure work is not done: no proof of the
-  triple build but the third core's stagger, no rumur model of the
+  (`dv/known_failures.txt`). The proofs of the reduced triple build cover the
+  third core's stagger, the majority before issue, the release on a majority
+  vote and the resynchronization length (`doc/formal.rst`, Triple build). The
+  rest of the closure work is not done: no rumur model of the
   resynchronization, no coverage bar or cover points of its own (its tests run
   under `make coverage` with the rest), no mutant rows drawn on its logic, no
   `make synth` of the triple build and no layout of its units. It has no
   release number.
+- The interface (Tag room) says the open interval's tag never leads the
+  target's by more than 14. The `rdd_vsb_vote` cover reaches 15 in the
+  reduced triple build: after the last closes that tag room lets through, an
+  idle or held close (or a resynchronization close) adds one. The tags still
+  do not wrap, which the same proof shows, but the figure in the interface is
+  one short.
 - The `top3` suite checks fabric requests as blocked from the
   resynchronization start, one cycle later than the interface's T+2.
   `outvote_at_close` and `resync_selftest` compare the restored state with
