@@ -13,7 +13,8 @@ module rdd_rcm_chk (
     pop_cnt,
     queue_cnt,
     queue_entries,
-    backlog
+    backlog,
+    free_q
 );
 
   `include "rdd_defs.vh"
@@ -35,6 +36,7 @@ module rdd_rcm_chk (
   input logic [RDD_BANKS*QCNT_W-1:0] queue_cnt;
   input logic [RDD_BANKS*QUEUE_DEPTH*RDD_ROW_W-1:0] queue_entries;
   input logic [RDD_BANKS*2-1:0] backlog;
+  input logic [RDD_SLOTS-1:0] free_q;
 
   function automatic int slot_index(input logic [RDD_SLOT_W-1:0] slot);
     return int'(slot[RDD_SLOT_W-1:RDD_ROW_W]) * RDD_BANK_SLOTS + int'(slot[RDD_ROW_W-1:0]);
@@ -143,6 +145,14 @@ module rdd_rcm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_row & (live_row | ckpt_or())) == '0)
   else $error("rdd_rcm_chk: allocation row overlaps a map row");
 
+  // The free vector is the complement of the column OR one cycle earlier, from the first
+  // cycle after reset on
+  a_free_vector :
+  assert property (@(posedge clk) disable iff (!rst_n) free_q == ~$past(
+      live_row | ckpt_or() | alloc_row
+  ))
+  else $error("rdd_rcm_chk: free vector differs from the column OR of the rows");
+
   function automatic logic [RDD_SLOTS-1:0] ckpt_or();
     logic [RDD_SLOTS-1:0] acc;
     acc = '0;
@@ -172,5 +182,6 @@ bind rdd_rcm rdd_rcm_chk #(
     .pop_cnt(rdd_rcm_pop_cnt),
     .queue_cnt(rdd_rcm_queue_cnt),
     .queue_entries(rdd_rcm_queue_entries),
-    .backlog(rdd_rcm_backlog_q)
+    .backlog(rdd_rcm_backlog_q),
+    .free_q(rdd_rcm_free_q)
 );
