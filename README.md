@@ -59,8 +59,9 @@ resynchronization.
   per-group and signature votes, resynchronization of an outvoted trailing
   core in a fixed 62 cycles with no retired instruction executed again,
   rollback when the main core is outvoted or no two cores agree, and the
-  registers `CNT_RESYNC`, `CORES` and `ST_VOTE`. Its closure (proofs beyond
-  the stagger, protocol model, coverage bars, mutants, layout) is not done.
+  registers `CNT_RESYNC`, `CORES` and `ST_VOTE`. Its proofs, protocol
+  model, cover points and synthesis are in. Its layout is not done, and it
+  has no release number yet (Known issues).
 
 The port-level specification is `doc/interface.rst`. The units and their
 connections are described in `doc/microarchitecture.rst`.
@@ -82,7 +83,7 @@ with the rtl-flow machine image.
 | `make mutants` | applies each deliberate test bug to a copy and runs its test |
 | `make coverage` | reads the coverage data that the last `make test` left (it fails if a run's data is missing or older than the sources) and checks lines, branches, expression terms and cover points, for the RTL as a whole and for each unit |
 | `make model` | runs the rumur protocol models, installing rumur from Debian where it is missing (outside CI) |
-| `make synth` | ORFS synthesis of the full-size design on ASAP7 and OpenSTA timing at 450 MHz (outside CI) |
+| `make synth` | ORFS synthesis of the full-size dual design on ASAP7 and OpenSTA timing at 450 MHz, `RDD_SIZE=triple` for the triple build (outside CI) |
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
 | `make gls` | one top-level test on the synthesized netlist and the start-from-X reset check in Icarus (outside CI) |
 
@@ -156,6 +157,15 @@ RTL faults that stood in its way, then to the triple-core build.
   top level showed were fixed in `rdd_stc`: the boot self-test injected into
   the compare before its registers had filled, and a vote reported in a
   requested self-test's start cycle was lost.
+- In the triple build `rdd_sig` registers the three pairwise signature
+  differences one cycle ahead of its output (the third accumulator compares
+  its next value with the held main and checker signatures), so only the
+  vote and the mask sit between registers and `sig_cmp_*`. One three-way
+  vote module, `rdd_vote3`, serves every group of `rdd_cmp` and the
+  signature vote. The main accumulator registers its CRC data terms instead
+  of both records, and each accumulator folds its state into lane 0's
+  matrix, which takes the dual `rdd_sig` from 25,248 to 23,828 cells and
+  from 976 to 658 flops in a Yosys `synth -flatten` (not a make target).
 - A requested self-test's start cycle is now unmasked in both builds, so a
   difference reported there is classified, recorded and counted in the dual
   build too, where release 1.0 lost it, and the self-test runs after the
@@ -164,26 +174,52 @@ RTL faults that stood in its way, then to the triple-core build.
   `rdd_err`'s registered outcome, so the compare flags no longer pass through
   `rdd_stc` into `rdd_err`, `rdd_stg` and `rdd_ivl` in one cycle
   (`unit/rbk_stc`, `unit/rbk_stc_triple`, `unit/err`, `unit/stc`,
-  `unit/stc_triple`).
+  `unit/stc_triple`, `top/st_start_cmp`, `top/st_start_sig`,
+  `top/st_start_late` and the `top3/st_start_*` lines). A requested
+  self-test also ends one cycle later than in release 1.0.
+- Triple-build verification: the core models accept the main core's changed
+  response stream from their own lag until their restore, so
+  `top3/vote_main_resp` checks the design and passes. `top3/resync_selftest`
+  was a fault of the test (the outvote came after the self-test, and the core
+  model dropped the `restore_ack` it owed through a new halt) and passes.
+  The model checks from T+2 of every vote event that no new core request
+  reaches the fabric, every restore is compared with Spike, and the reduced
+  triple build has its own suite (`reduced3/`). Review rows 5.1 to 5.9 list
+  each change with its test (`doc/design_review.rst`).
+- Proofs of the reduced triple build (`doc/formal.rst`, Triple build): no
+  core request is issued without the main core in the majority of its group
+  or during a resynchronization (`rdd_stg_vote`), no store is released from
+  an interval the main core lost (`rdd_vsb_vote`), and a resynchronization
+  ends in its fixed length (`rdd_rbk_triple`), each unbounded with covers
+  and with its SVA in the bound checkers. The rumur message model has a
+  triple variant, `ivl_triple` (`doc/protocol_models.rst`).
+- `make test` builds each file list once with coverage, and `make coverage`
+  reads that data for every suite and checks each unit as well as the RTL
+  as a whole. CI runs the simulations, the mutants and the proofs side by
+  side on one pool of job tokens with a compiler cache. The triple build has
+  cover points for every vote outcome and resynchronization step.
+- Ten mutant rows (m37 to m46) were drawn from the lines changed since
+  release 1.0 with `dv/mutants/draw.sh --add 10 --since`, and their tests
+  were set to the triple unit tests where the line is triple logic, before
+  any run.
 
 ## Measured results
 
-Figures from `make measure`, which runs the compare, signature, stall and
-program tests of the full dual build (`top/`) and the outvote, two-core,
-stall and program tests of the triple build (`top3/`) and collects the
-figures they print. The dual figures are those of release 1.0. The triple
-figures are those printed by the `top3` tests of one `make test` run on
-commit 3d5cf75, which `make measure` collects the same way.
+The figures below are the `MEASURE` lines that the `top/` and `top3/` tests
+of one `make test` run printed, on commit 02da697 in the `.ci/run` described
+below, collected the way `make measure` collects them (`make measure` runs
+only the compare, signature, stall and program tests, so it gives fewer
+runs). The release's dual figures were the same.
 
 | target | requirement | dual build | triple build |
 |---|---|---|---|
-| stagger slip | zero in every test | 0 in 42 runs | 0 for the checker and the third core in 48 runs |
-| output difference to fault outputs | exactly 3 cycles | 3 in every compare group (8 runs) | 3 (20 runs, every core and group) |
+| stagger slip | zero in every test | 0 in 45 runs | 0 for the checker and the third core in 56 runs |
+| output difference to fault outputs | exactly 3 cycles | 3 in every compare group (8 runs) | 3 (21 runs, every core and group) |
 | last trailing-core retire to rollback or resynchronization start (main halt) | exactly 4 cycles | 4 (8 runs) | 4 (4 runs) |
-| rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time (33 runs) | 56 every time (12 runs) |
-| resynchronization length, counted as the interface says | fixed, at most 80 | | 62 every time (37 runs) |
-| instructions executed again by a resynchronization | none | | 0 (35 runs) |
-| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.09% | 2.30% (1 run) |
+| rollback length, excluding acknowledgements | fixed, at most 72 | 56 every time (41 runs) | 56 every time (21 runs) |
+| resynchronization length, counted as the interface says | fixed, at most 80 | | 62 every time (59 runs) |
+| instructions executed again by a resynchronization | none | | 0 (57 runs) |
+| retirement stall, two-wide, 30% stores, random destinations, 256-instruction intervals | under 3% | 2.08% | 2.30% (1 run) |
 
 At the release `make test` ran 20 unit tests, 42 full-build and 12
 reduced-build top-level tests: 72 passed and 2 were listed known failures.
@@ -216,20 +252,24 @@ again.
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
-`syn/constraints.sdc` at 450 MHz (2,220 ps). It ran on commit 18cce02, whose
-dual-build RTL is that of this tree (later commits touch only the triple
-build's logic in `rdd_stc`). Before placement nothing fails:
+`syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
+does the same for the full-size triple build (`rtl/triple.f`). Both ran on
+commit f16fb87, which has the per-unit reset stages but not the later changes
+to `rdd_sig`, `rdd_cmp`, `rdd_stc` and `rdd_err` (Since release 1.0), which
+were not synthesized again. Before placement nothing fails in either build:
 
-| figure | measured by `make synth` |
-|---|---|
-| cells | 218,534 (4 fakeram7_128x64, 2 fakeregfile_64x64) |
-| area | 32,645.8 um2 |
-| setup at the slow corner | worst slack +148.7 ps (input to output), +795.5 ps register to register, no failing endpoint of 38,062 |
-| hold at the fast corner | worst slack +20.2 ps, no failing endpoint |
+| figure, measured by `make synth` | dual build | triple build |
+|---|---|---|
+| cells | 218,978 | 237,031 |
+| memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
+| area | 32,739.1 um2 | 35,653.4 um2 |
+| setup at the slow corner, worst slack | +148.7 ps (input to output), +851.9 ps register to register, no failing endpoint of 38,062 | +159.0 ps (input to output), +840.7 ps register to register, no failing endpoint of 40,706 |
+| hold at the fast corner, worst slack | +20.2 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
-`make gls` runs `program_copysum` on that netlist, which passes, and checks in
-Icarus that the netlist, started from X, leaves reset with all 39 control
-outputs and 40 payload fields known, which holds for 500 cycles.
+`make gls` runs `program_copysum` on the dual netlist, which passes, and checks
+in Icarus that the netlist, started from X, leaves reset with all 39 control
+outputs and 40 payload fields known, which holds for 500 cycles. The triple
+netlist has no gate-level run.
 
 The block is far past 40,000 cells (the reduced build is 97,549), so
 `make pnr` lays it out unit by unit from the one config (`syn/config.mk`) and
@@ -252,8 +292,8 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | stc | release, earlier run | routed | +131.8 / +304.1 | +78.5 / +35.3 |
 | cmp | release, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
 | rbk | release, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
-| rcm | a8a1277 | stopped for time in the first detailed-routing pass (1,866 violations at 30%) | +39.3 slow after global routing (-1.8 at the release) | not measured |
-| rpl | 18cce02 | in detailed routing, not finished when these figures were taken | +159.6 slow after global routing | not measured |
+| rcm | 00e08e5 | stopped for the CI run at 80% of the first detailed-routing pass (5,054 violations); the earlier attempt on a8a1277 stopped at 30% (1,866) | +80.1 slow after global routing, +94.2 after clock tree synthesis (+39.3 after global routing on a8a1277) | not measured |
+| rpl | 00e08e5 | stopped for the CI run at 50% of the first detailed-routing pass (1,194 violations) | +100.1 slow after global routing, +143.7 after clock tree synthesis | not measured |
 | cps_pool (4 macros) | 18cce02 | stopped for time in global routing | +223.8 slow after clock tree synthesis | not measured |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
@@ -283,49 +323,62 @@ nor the simulator.
 
 ## Known issues
 
-- The triple build is not complete. Its RTL, specification, unit tests and the
-  `top3` suite are in. The closure work is not done: no proof of the
-  triple build but the third core's stagger, no rumur model of the
-  resynchronization, no coverage bar or cover points of its own (its tests run
-  under `make coverage` with the rest), no mutant rows drawn on its logic, no
-  `make synth` of the triple build and no layout of its units. It has no
-  release number.
+- The triple build has no release number. Its units have not been laid out,
+  and `rdd_cmp`, `rdd_sig`, `rdd_stc` and `rdd_err` changed in logic of the
+  dual build too since their last layout (the shared vote module, the CRC
+  restructure and the self-test start cycle). The triple build's paths were
+  timed only by `make synth RDD_SIZE=triple`, before placement.
 - A vote event must block new core requests at the fabric port from its T+2
   (interface, Triple build, Output vote). `top3/outvote_at_head` places
   outvotes around the head cycle of a compared read, and the design presents
-  a read on `fab_arvalid` in T+2 when the read became the head in T+1. The
-  test is a listed known failure.
+  a read on `fab_arvalid` in T+2 when the read became the head of the issue
+  queue in T+1, because the issue decision is registered before the vote of
+  T reaches `rdd_stg` in T+2. The read itself was compared with the main core
+  in the majority, so nothing uncompared leaves, but the port timing misses
+  the interface by one cycle. Meeting it needs a gate on the fabric valids
+  from `cmp_mismatch_q` that withdraws a request in its first cycle and drops
+  it, which is not built. The test is a listed known failure.
+- In the dual build `rdd_sig` still compares the main and checker
+  signatures (64 bits) in its output cycle, and `sig_cmp_mismatch` goes on
+  into `rdd_err` and `rdd_ivl` in the same cycle. Only the triple build's
+  differences are registered a cycle ahead. ivl and err route clean with the
+  40% port budgets, but the path is the same class as the one fixed in the
+  triple build.
+- The interface (Tag room) says the open interval's tag never leads the
+  target's by more than 14. The `rdd_vsb_vote` cover reaches 15 in the
+  reduced triple build, because an idle or held close (or a resynchronization
+  close) can follow the last close that tag room lets through. The same proof
+  shows that the lead never reaches 16, so tags do not wrap, but the figure
+  in the interface is one short.
+- `rdd_rbk` takes halt acknowledges left over from the boot halt if a new
+  halt comes within a few cycles of the boot halt's end. A recovery cannot
+  start that early because it needs a target, so the `rdd_rbk_triple` proof
+  assumes an 8-cycle gap after boot (checked by an assertion). A requested
+  self-test in that gap is neither proved nor tested.
 - The store-watermark close in the cycle of an outvote cannot happen in the
   full triple build, for the same reason as in the dual build (a full-build
   interval does not reach 32 buffered stores before the halt). It runs in the
   reduced triple build (`reduced3/watermark_at_outvote`), whose cases, like
   those of `reduced/`, are reached with the committed seeds but not with
-  every seed.
-- `rdd_stc` and `rdd_err` changed in logic of both builds after their last
-  layout (the start cycle of a requested self-test, under Since release
-  1.0), and neither has been laid out again.
-- `make pnr` is not complete (layout table). sig has not converged in detailed
-  routing: the release attempt had 686 violations after three passes, and the
-  second, at lower density, had 3,378 after its first pass and was stopped for
-  time in its second. vsb at reduced size fails a reset recovery check by 75.9
-  ps after global routing, on the synchronized reset that a unit laid out
-  alone takes with the 40% input budget, and its detailed routing was stopped.
-  The per-unit reset stage is the fix for that check, but vsb has not been
-  laid out again with it.
-  cps at reduced size was stopped in its second detailed-routing pass, rcm in
-  its first pass, cps_pool in global routing and stg in placement, all for
-  time, and rpl had not finished detailed routing when these figures were
-  taken. Detailed
-  routing of a 24,000 to 31,000-cell unit needs up to 9 GB and more than an
-  hour here, and three to five ran at once beside the simulations. The paths
-  between units are timed only through the SDC's port budgets (40% of the
-  period on each side), and the block as a whole only by `make synth` before
-  placement.
-- `make coverage` passes on the RTL as a whole, but `rdd_cmp` alone is at
-  68.3% of its lines and 57.6% of its branches, where it was at 100% at the
-  release. The triple build's vote logic is new there, and whether the
-  `top3` and triple unit runs are counted for it was not checked. The
-  triple build has no coverage bar of its own yet.
+  every seed (the watermark close meets an outvote with 2 of 12 seeds, the
+  dropped checkpoint with 7 of 24).
+- The triple rumur model (`ivl_triple`) leaves out checkpoint drops and
+  boundary records, and with them special requests and the replay log,
+  uncorrectable paths and self-test, to stay under five minutes
+  (`doc/protocol_models.rst`).
+- `make pnr` is not complete (layout table). This session ran rpl and rcm
+  again on the RTL with the unit reset stage. Both passed global routing with
+  positive slack and were stopped in the first detailed-routing pass so that
+  the CI run could have the machine. sig has not converged in detailed
+  routing in earlier attempts (686 violations after three passes in the
+  release attempt, 3,378 after the first pass of the second). vsb at reduced
+  size failed a reset recovery check by 75.9 ps after global routing before
+  the unit reset stage, which is the fix for it, but vsb has not been laid
+  out again. cps at reduced size, cps_pool and stg have no routed run.
+  Detailed routing of a 24,000 to 31,000-cell unit needs up to 9 GB and more
+  than an hour here. The paths between units are timed only through the
+  SDC's port budgets (40% of the period on each side), and the block as a
+  whole only by `make synth` before placement.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
