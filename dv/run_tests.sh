@@ -73,7 +73,9 @@ give() {
   local k
   for ((k = 0; k < $1; k++)); do echo >&9; done
 }
-build_jobs=$((jobs < 4 ? jobs : 4))
+# Two compile jobs a build. The longest file of a top-level build takes most of its time, so
+# more jobs would leave tokens idle that unit builds and runs can use.
+build_jobs=$((jobs < 2 ? 1 : 2))
 
 # A sweep run NAME@SEED is known when its line is
 is_known() { grep -qE "^${1%@*}( |$)" dv/known_failures.txt 2>/dev/null; }

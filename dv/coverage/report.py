@@ -177,6 +177,7 @@ def percent(hit, total):
 KINDS = ("line", "branch", "expr")
 UNIT_KINDS = ("line", "branch")
 KIND_NAMES = {"line": "line", "branch": "branch", "expr": "expression"}
+PLURALS = {"line": "lines", "branch": "branches", "expr": "expression terms"}
 
 
 def figure(pair):
@@ -325,7 +326,7 @@ def main():
         low = [kind for kind in UNIT_KINDS if percent(*final[kind][unit]) < LIMIT]
         if low:
             fail(f"rtl/{unit}/ is below {LIMIT:.0f}%: " + ", ".join(
-                f"{KIND_NAMES[kind]}s {final[kind][unit][0]} of {final[kind][unit][1]} "
+                f"{PLURALS[kind]} {final[kind][unit][0]} of {final[kind][unit][1]} "
                 f"({percent(*final[kind][unit]):.1f}%)" for kind in UNIT_KINDS))
 
     # Cover points, with the runs that hit each. Every run must also carry expression points,
