@@ -73,8 +73,8 @@ give() {
   local k
   for ((k = 0; k < $1; k++)); do echo >&9; done
 }
-# Two compile jobs a build. The longest file of a top-level build takes most of its time, so
-# more jobs would leave tokens idle that unit builds and runs can use.
+# Two compile jobs a build. The largest file of a top-level build compiles for over a minute on
+# its own, so more jobs gain little and hold tokens that unit builds and runs could use.
 build_jobs=$((jobs < 2 ? 1 : 2))
 
 # A sweep run NAME@SEED is known when its line is
