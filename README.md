@@ -286,8 +286,9 @@ nor the simulator.
 - The triple build is not complete. Its RTL, specification, unit tests and the
   `top3` suite are in. The closure work is not done: no proof of the
   triple build but the third core's stagger, no rumur model of the
-  resynchronization, no coverage bar or cover points of its own (its tests run
-  under `make coverage` with the rest), no mutant rows drawn on its logic, no
+  resynchronization, no coverage bar of its own (its runs count in the bars of
+  `make coverage` with the rest, and it has its own cover points), no mutant
+  rows drawn on its logic, no
   `make synth` of the triple build and no layout of its units. It has no
   release number.
 - A vote event must block new core requests at the fabric port from its T+2
@@ -321,11 +322,12 @@ nor the simulator.
   between units are timed only through the SDC's port budgets (40% of the
   period on each side), and the block as a whole only by `make synth` before
   placement.
-- `make coverage` passes on the RTL as a whole, but `rdd_cmp` alone is at
-  68.3% of its lines and 57.6% of its branches, where it was at 100% at the
-  release. The triple build's vote logic is new there, and whether the
-  `top3` and triple unit runs are counted for it was not checked. The
-  triple build has no coverage bar of its own yet.
+- `rdd_cmp` stood at 68.3% of its lines and 57.6% of its branches because the
+  group field functions that the triple build's vote added run only at
+  elaboration. They are now excluded like the CRC row function of `rdd_sig`,
+  and the `top3` and `reduced3` runs are counted, which leaves `rdd_cmp` at
+  100% of its lines and branches. Every unit is now held to 90% of its lines
+  and branches on its own (`doc/verification.rst`, Coverage).
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
