@@ -556,7 +556,10 @@ with the source line it applies to and its reason:
    * - ``cover NAME | REASON``
      - waives a cover point
 
-The expression exclusions fall into these groups:
+The line exclusions drop the bodies of constant functions, which run only at
+elaboration: the CRC row function of ``rdd_sig_acc`` and the group field
+functions of ``rdd_cmp``, whose never-run case items had held ``rdd_cmp`` at
+68.3% of its lines. The expression exclusions fall into these groups:
 
 - Constants decide half of some terms. The CRC restart term of
   ``rdd_sig_acc`` combines a per-row constant with a data bit (one line), and

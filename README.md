@@ -288,9 +288,8 @@ nor the simulator.
   triple build but the third core's stagger, no rumur model of the
   resynchronization, no coverage bar of its own (its runs count in the bars of
   `make coverage` with the rest, and it has its own cover points), no mutant
-  rows drawn on its logic, no
-  `make synth` of the triple build and no layout of its units. It has no
-  release number.
+  rows drawn on its logic, no `make synth` of the triple build and no layout
+  of its units. It has no release number.
 - A vote event must block new core requests at the fabric port from its T+2
   (interface, Triple build, Output vote). `top3/outvote_at_head` places
   outvotes around the head cycle of a compared read, and the design presents
@@ -322,12 +321,6 @@ nor the simulator.
   between units are timed only through the SDC's port budgets (40% of the
   period on each side), and the block as a whole only by `make synth` before
   placement.
-- `rdd_cmp` stood at 68.3% of its lines and 57.6% of its branches because the
-  group field functions that the triple build's vote added run only at
-  elaboration. They are now excluded like the CRC row function of `rdd_sig`,
-  and the `top3` and `reduced3` runs are counted, which leaves `rdd_cmp` at
-  100% of its lines and branches. Every unit is now held to 90% of its lines
-  and branches on its own (`doc/verification.rst`, Coverage).
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
