@@ -86,11 +86,11 @@ with the rtl-flow machine image.
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
 | `make gls` | one top-level test on the synthesized netlist and the start-from-X reset check in Icarus (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint` and `make elab`, then `make test`,
-`make mutants` and `make formal` side by side, and last `make coverage`. The
-simulations and the mutants share one pool of `nproc` job tokens and one
-ccache, so every simulation runs once and a mutant recompiles only its own
-module.
+CI runs `.ci/run`, which calls `make lint` and `make elab`, then `make formal`
+beside `make test` and `make mutants`, and last `make coverage`. The mutants
+start after `make test` and draw from the same pool of `nproc` job tokens and
+the same ccache (installed from Debian), so every simulation runs once and a
+mutant recompiles only its own module.
 
 ## Release 1.0
 
