@@ -488,15 +488,16 @@ and user coverage, so one run gives both its verdict and its coverage data
 simulation. It merges the data of the last ``make test`` with
 ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. The list
 of runs comes from ``dv/run_tests.sh --list``, so every suite that the runner
-builds counts (``unit/``, ``top/``, ``reduced/``, ``top3/`` and any suite added
-later). The check fails when a run's data is missing or older than any file
-under ``rtl/`` or ``dv/`` that a build reads. ``RDD_COVERAGE=0 make test``
-builds without coverage, which is quicker while a test is being written. It
-leaves no data, so ``make coverage`` fails after it. Only files under ``rtl/``
-count, without the macro simulation models. ``dv/coverage/scope.vlt`` switches the counters off in
-the testbench and the checkers, which shortens the runs and leaves only the
-cover points there. The report gives three figures for each unit (the folder
-under ``rtl/``) and for the whole RTL:
+builds counts (``unit/``, ``top/``, ``reduced/``, ``top3/``, ``reduced3/`` and
+any suite added later). The check fails when a run's data is missing or older
+than any file under ``rtl/`` or ``dv/`` that a build reads. With
+``RDD_COVERAGE=0``, ``make test`` builds without coverage, which is quicker
+while a test is being written. It leaves no data, so ``make coverage`` fails
+after it. Only files under ``rtl/`` count, without the macro simulation models.
+``dv/coverage/scope.vlt`` switches the counters off in the testbench and the
+checkers, which shortens the runs and leaves only the cover points there. The
+report gives three figures for each unit (the folder under ``rtl/``) and for
+the whole RTL:
 
 .. list-table::
    :header-rows: 1
@@ -531,12 +532,12 @@ measured.
 The limit is 90% of all of ``rtl/`` for each of the three figures, and 90% of
 the lines and of the branches of each unit on its own, so a unit under the bar
 fails the check with its figures even when the RTL as a whole is above it. The
-check also fails on a run without coverage data
-(except a listed known failure, because a failing test stops in ``$fatal`` and
-writes none), on a run whose data holds no expression terms, on an exclusion
-whose quoted source line has changed or that matches no point, and on an unhit
-cover point without a waiver. ``build/sim/coverage/uncovered.txt`` lists every
-uncovered line, branch and term.
+check also fails on a run without coverage data (except a listed known failure,
+because a failing test stops in ``$fatal`` and writes none), on a run whose
+data holds no expression terms, on an exclusion whose quoted source line has
+changed or that matches no point, and on an unhit cover point without a waiver.
+``build/sim/coverage/uncovered.txt`` lists every uncovered line, branch and
+term.
 
 Exclusions and waivers are in ``dv/coverage/exclusions.txt``, one a line, each
 with the source line it applies to and its reason:
