@@ -64,6 +64,9 @@ run_one() {
   else
     echo "no verdict (crash)" >"$dir/result"
   fi
+
+  # A killed mutant's models are of no further use and take about 200 MB each
+  [ "$(cat "$dir/result")" != killed ] || rm -rf "$dir"/build/sim/*/obj "$dir"/build/sim/unit/*/obj
 }
 export -f run_one copy_tree run_log build_dir
 export root out
