@@ -73,7 +73,9 @@ give() {
   local k
   for ((k = 0; k < $1; k++)); do echo >&9; done
 }
-build_jobs=$((jobs < 4 ? jobs : 4))
+# Two compile jobs a build. The largest file of a top-level build compiles for over a minute on
+# its own, so more jobs gain little and hold tokens that unit builds and runs could use.
+build_jobs=$((jobs < 2 ? 1 : 2))
 
 # A sweep run NAME@SEED is known when its line is
 is_known() { grep -qE "^${1%@*}( |$)" dv/known_failures.txt 2>/dev/null; }
