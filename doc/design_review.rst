@@ -524,7 +524,7 @@ test or run that shows it.
      - low
      - Every simulation runs once in a coverage build, ``make coverage``
        reads its data, and builds and mutant runs share job tokens.
-     - the ``.ci/run`` time in the README
+     - ``.ci/run`` on a clean clone, 14 minutes on eight cores (README)
    * - 5.9
      - ``make coverage`` counted only the dual suites, so the triple tests
        were never read and ``rdd_cmp`` stood at 68.3% of its lines.
@@ -533,3 +533,17 @@ test or run that shows it.
        bars, and the triple build has cover points for every vote outcome
        and resynchronization step.
      - ``make coverage``
+   * - 5.10
+     - ``rdd_sig`` did not converge in detailed routing at 28% utilization
+       (3,378 violations after the first pass), and its largest logic is
+       the CRC update's XOR matrix over both lanes.
+     - medium
+     - The main accumulator registers its data terms instead of both
+       records, and each accumulator folds its state into lane 0's matrix.
+       The dual ``rdd_sig`` goes from 25,248 to 23,828 cells and from 976 to
+       658 flops in a Yosys ``synth -flatten``. The checker and third
+       accumulators have no spare stage, so their data terms stay in one
+       cycle.
+     - ``unit/sig`` and ``unit/sig_vote`` (bit-exact CRC-64 against the
+       testbench's bit-serial model). No layout of the new ``rdd_sig`` has
+       run (README, Known issues)

@@ -184,7 +184,7 @@ RTL faults that stood in its way, then to the triple-core build.
   model dropped the `restore_ack` it owed through a new halt) and passes.
   The model checks from T+2 of every vote event that no new core request
   reaches the fabric, every restore is compared with Spike, and the reduced
-  triple build has its own suite (`reduced3/`). Review rows 5.1 to 5.9 list
+  triple build has its own suite (`reduced3/`). Review rows 5.1 to 5.10 list
   each change with its test (`doc/design_review.rst`).
 - Proofs of the reduced triple build (`doc/formal.rst`, Triple build): no
   core request is issued without the main core in the majority of its group
@@ -233,22 +233,26 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 59e52ca with an
-empty HOME (with layout runs alongside). `make test` runs 25 unit tests, 42
-full-build, 12 reduced-build and 49 triple-build top-level tests: 125 pass
-and 3 are listed known failures (`top/merged`, `top3/vote_main_resp` and
-`top3/resync_selftest`, below). `make formal` proves nine properties, all unbounded by
-k-induction, among them the third core's stagger on the reduced triple
-build, and reaches five covers (`doc/formal.rst`). `make mutants` kills 29 of
-the 32 deliberate test bugs of `dv/mutants/mutants.tsv`, one is proved
-equivalent by a bounded miter (`dv/mutants/equiv`) and two are waived on a
-written argument (`dv/mutants/waived.txt`). `make coverage` measures 98.9% of
-the RTL's lines (2,240 of 2,265), 98.2% of its branches (874 of 890) and
-99.3% of its expression terms (2,807 of 2,826) after the exclusions of
-`dv/coverage/exclusions.txt` (98.3%, 97.7% and 94.2% before them), above the
-90% bar for the RTL as a whole, and every cover point but the one waived is
-hit. `.ci/run` took 47 minutes. `make model` and `make sweep` were not run
-again.
+On the current tree `.ci/run` ran on a clean clone of commit ceebf27 with an
+empty HOME, on eight cores with a triple-build synthesis beside it, and
+passed in 14 minutes (formal 13 min 10 s beside test 8 min 40 s and mutants 3 min 0 s). `make test` ran 26 unit tests, 45 full-build, 12
+reduced-build, 56 triple-build and 4 reduced-triple-build top-level tests:
+141 passed, none failed, and 2 are listed known failures (`top/merged` and
+`top3/outvote_at_head`, below). `make formal` ran 19 tasks: 12 properties
+proved unbounded by k-induction, among them the three triple-build proofs,
+and 7 cover tasks that reach every cover (`doc/formal.rst`). `make mutants`
+kills 39 of the 42 deliberate test bugs of `dv/mutants/mutants.tsv`, m34 is
+proved equivalent by a bounded miter (`dv/mutants/equiv`) and m17 and m20
+are waived on a written argument (`dv/mutants/waived.txt`). `make coverage`
+measures 99.8% of the RTL's lines (2,254 of 2,259), 99.8% of its
+branches (884 of 886) and 99.6% of its expression terms (2,838 of 2,849)
+after the exclusions of `dv/coverage/exclusions.txt`, every
+unit is above the 90% bars for lines and branches (98.1%, 97.7% and 94.5%
+for the whole RTL before the exclusions), and every cover point but
+the one waived is hit, the 38 of the triple build among them. `make model`
+(outside CI) checked `ivl_msg` (12,362,344 states in 177 s), `ivl_triple`
+(3,044,325 states in 61 s) and `ivl_cycle` (577,703 states in 181 s) with no
+error, on a loaded machine. `make sweep` was not run again.
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
@@ -427,19 +431,26 @@ nor the simulator.
 - The core must not trust `st_drained` for 3 cycles after it retires a
   buffered store (core contract rule 6). The testbench cores wait 8, so the
   edge of that window is not exercised.
-- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 32
-  deliberate one-line faults. 29 are killed. m17 and m20 are waived as
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 42
+  deliberate one-line faults. 39 are killed. m17 and m20 are waived as
   equivalent on a written argument (`dv/mutants/waived.txt`), and m34 is
   proved equivalent by a bounded miter (`dv/mutants/equiv`, depth 12 from
-  reset) plus the argument in `dv/mutants/equivalent.txt`.
+  reset) plus the argument in `dv/mutants/equivalent.txt`. m43 (the reset
+  value of the free vector) survived its unit test at first. It only delays
+  the prefetch by a cycle after reset, but it breaks the free vector's
+  definition, so the reference-count checker now asserts that the free vector
+  is the complement of the column OR a cycle earlier (`a_free_vector`), which
+  kills it.
 - Formal: every proof is unbounded, but each runs against models of the
   neighbouring units, and the invariants about those models have no
   counterpart in the bound checkers. The replay-log proof checks the log
   against a model of `rdd_stg`'s request sequence, not the `rdd_stg` RTL. The
   store merging proof draws granules from four addresses, checks data only
   where the strobe is set, and its data task holds only together with the
-  control task of the same harness. Its data task took up to 755 s on a
-  loaded machine, so `formal/run.sh` allows 30 minutes a task.
+  control task of the same harness. Its data task took 753 s in the last
+  `.ci/run` and up to 1,200 s on a loaded machine, so `formal/run.sh` allows
+  30 minutes a task. The triple proofs exclude self-test, the uncorrectable
+  state, atomics and exclusive stores (`doc/formal.rst`, Triple build).
 - The replay-log proof shows that, under the specified protocol, the reduced
   build's log never holds more than one entry, so `rpl_full` never rises and
   the log's answer for an entry still waiting for its response is never used.
