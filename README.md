@@ -257,18 +257,27 @@ error, on a loaded machine. `make sweep` was not run again.
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
-does the same for the full-size triple build (`rtl/triple.f`). Both ran on
-commit f16fb87, which has the per-unit reset stages but not the later changes
-to `rdd_sig`, `rdd_cmp`, `rdd_stc` and `rdd_err` (Since release 1.0), which
-were not synthesized again. Before placement nothing fails in either build:
+does the same for the full-size triple build (`rtl/triple.f`). The dual
+build ran on commit f16fb87, which has the per-unit reset stages but not the
+later changes to `rdd_sig`, `rdd_cmp`, `rdd_stc` and `rdd_err` (Since release
+1.0), and was not synthesized again. The triple build ran on commit ceebf27,
+whose RTL is that of this tree. Before placement nothing fails in either
+build:
 
-| figure, measured by `make synth` | dual build | triple build |
+| figure, measured by `make synth` | dual build (f16fb87) | triple build (ceebf27) |
 |---|---|---|
-| cells | 218,978 | 237,031 |
+| cells | 218,978 | 235,524 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 32,739.1 um2 | 35,653.4 um2 |
-| setup at the slow corner, worst slack | +148.7 ps (input to output), +851.9 ps register to register, no failing endpoint of 38,062 | +159.0 ps (input to output), +840.7 ps register to register, no failing endpoint of 40,706 |
+| area | 32,739.1 um2 | 35,603.2 um2 |
+| setup at the slow corner, worst slack | +148.7 ps (input to output), +851.9 ps register to register, no failing endpoint of 38,062 | +76.7 ps (`psel` to `prdata`, input to output), +837.2 ps register to register, no failing endpoint of 40,503 |
 | hold at the fast corner, worst slack | +20.2 ps, no failing endpoint | +20.2 ps, no failing endpoint |
+
+In the triple build the worst register-to-register paths end in `rdd_sig`'s
+registered pairwise differences and accumulators (+837.2 ps to +885.2 ps),
+so the compare moved ahead of `sig_cmp_*` fits the period, and no path
+through `stc_st_active` or `sig_cmp_*` is among the fifteen worst. The APB
+read path from `psel` to `prdata` is combinational by the protocol and is
+timed with the 40% budgets at both ends.
 
 `make gls` runs `program_copysum` on the dual netlist, which passes, and checks
 in Icarus that the netlist, started from X, leaves reset with all 39 control
