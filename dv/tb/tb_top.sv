@@ -3431,14 +3431,15 @@ module tb_top;
   endtask
 
   // Every restore is compared with the commit log as it resumes, whatever the test, so a run
-  // with several recoveries checks each one. A resynchronization must also restore exactly
-  // the main core's retired count, which retired_count still holds in the resume cycle.
+  // with several recoveries checks each one. A test that sets check_each_restore already has
+  // that compare made and counted above. A resynchronization must also restore exactly the
+  // main core's retired count, which retired_count still holds in the resume cycle.
   int unsigned restores_compared = 0;
 
   always @(negedge clk)
     if (u_model.restores != restores_compared) begin
       restores_compared = u_model.restores;
-      check_restore_against_log();
+      if (!check_each_restore) check_restore_against_log();
       if (u_model.resync && !u_model.resync_rolled &&
           u_model.last_restore_insns != retired_count[MAIN])
         fail($sformatf("resynchronization restored instruction %0d, the main core retired %0d",
