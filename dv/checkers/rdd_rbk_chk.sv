@@ -24,14 +24,14 @@ module rdd_rbk_chk (
     input wire rbk_halt_timeout,
     input wire rbk_restore_timeout,
     input wire rbk_done,
-    input wire stc_st_halt,
     input wire stg_main_halt_ack_q,
     input wire stg_chk_halt_ack_q,
     input wire stg_third_halt_ack_q,
     input wire stg_main_restore_ack_q,
     input wire stg_chk_restore_ack_q,
     input wire stg_third_restore_ack_q,
-    input wire dead_next
+    input wire dead_next,
+    input wire halt_req
 );
 
   `include "rdd_defs.vh"
@@ -167,21 +167,6 @@ module rdd_rbk_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       err_rollback_start || err_resync_start |-> !rbk_busy);
 
-`ifdef RDD_TRIPLE
-  // Neither a recovery nor a requested self-test starts while the acknowledges
-  // of the boot halt may still show, which the triple proof takes as given
-  logic [3:0] boot_age_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) boot_age_q <= 4'd0;
-    else if (stc_boot_done && boot_age_q != 4'd8) boot_age_q <= boot_age_q + 4'd1;
-  end
-
-  ast_start_after_boot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_rollback_start || err_resync_start || stc_st_halt |-> boot_age_q == 4'd8);
-`endif
-
   // A rollback discards after its halt wait, at S + 2 at the earliest
   logic [7:0] since_rollback_q;
 
@@ -216,9 +201,20 @@ module rdd_rbk_chk (
   logic settled_q;
   int settled_at_q;
 
-  wire main_fresh = stg_main_halt_ack_q && !main_owed_q;
-  wire chk_fresh = stg_chk_halt_ack_q && !chk_owed_q;
-  wire third_fresh = stg_third_halt_ack_q && !third_owed_q;
+  // Once halt has fallen for the first time since reset, an acknowledge counts
+  // only after it has been low at the core's port in or after the first cycle
+  // of low halt there. The ports see halt 1, 3 and 4 cycles after rdd_rbk, and
+  // the acknowledges are registered once more.
+  logic fallen_q;
+  logic [3:0] fallen_line_q;
+  logic main_low_q;
+  logic chk_low_q;
+  logic third_low_q;
+
+  wire held = !fallen_q && halt_req;
+  wire main_fresh = stg_main_halt_ack_q && !main_owed_q && (main_low_q || held);
+  wire chk_fresh = stg_chk_halt_ack_q && !chk_owed_q && (chk_low_q || held);
+  wire third_fresh = stg_third_halt_ack_q && !third_owed_q && (third_low_q || held);
   wire [2:0] main_age = !main_fresh ? 3'd0 : (main_age_q == 3'd7) ? 3'd7 : main_age_q + 3'd1;
   wire [2:0] chk_age = !chk_fresh ? 3'd0 : (chk_age_q == 3'd7) ? 3'd7 : chk_age_q + 3'd1;
   wire settled_now = third_fresh && chk_age >= 3'd2 && main_age >= 3'd4;
@@ -238,6 +234,11 @@ module rdd_rbk_chk (
       main_owed_q <= 1'b0;
       chk_owed_q <= 1'b0;
       third_owed_q <= 1'b0;
+      fallen_q <= 1'b0;
+      fallen_line_q <= 4'd0;
+      main_low_q <= 1'b0;
+      chk_low_q <= 1'b0;
+      third_low_q <= 1'b0;
       main_age_q <= 3'd0;
       chk_age_q <= 3'd0;
       timed_q <= 1'b0;
@@ -249,8 +250,13 @@ module rdd_rbk_chk (
       main_owed_q <= rbk_resume || (main_owed_q && !stg_main_restore_ack_q);
       chk_owed_q <= rbk_resume || (chk_owed_q && !stg_chk_restore_ack_q);
       third_owed_q <= rbk_resume || (third_owed_q && !stg_third_restore_ack_q);
+      fallen_q <= fallen_q || !halt_req;
+      fallen_line_q <= {fallen_line_q[2:0], fallen_q};
+      if (fallen_line_q[0] && !stg_main_halt_ack_q) main_low_q <= 1'b1;
+      if (fallen_line_q[2] && !stg_chk_halt_ack_q) chk_low_q <= 1'b1;
+      if (fallen_line_q[3] && !stg_third_halt_ack_q) third_low_q <= 1'b1;
       main_age_q <= main_age;
-      chk_age_q <= chk_age;
+      chk_age_q  <= chk_age;
       if (err_rollback_start || err_resync_start) begin
         timed_q <= 1'b1;
         timed_resync_q <= err_resync_start;
@@ -315,12 +321,12 @@ bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .rbk_halt_timeout(rbk_halt_timeout),
     .rbk_restore_timeout(rbk_restore_timeout),
     .rbk_done(rbk_done),
-    .stc_st_halt(stc_st_halt),
     .stg_main_halt_ack_q(stg_main_halt_ack_q),
     .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
     .stg_third_halt_ack_q(stg_third_halt_ack_q),
     .stg_main_restore_ack_q(stg_main_restore_ack_q),
     .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
     .stg_third_restore_ack_q(stg_third_restore_ack_q),
-    .dead_next(rdd_rbk_state_next == 3'd7)
+    .dead_next(rdd_rbk_state_next == 3'd7),
+    .halt_req(rbk_halt_req)
 );

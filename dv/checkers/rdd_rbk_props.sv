@@ -8,7 +8,8 @@ module rdd_rbk_props (
     main_ack,
     chk_ack,
     main_restore_ack,
-    chk_restore_ack
+    chk_restore_ack,
+    halt_req
 );
 
   `include "rdd_defs.vh"
@@ -26,6 +27,7 @@ module rdd_rbk_props (
   input logic chk_ack;
   input logic main_restore_ack;
   input logic chk_restore_ack;
+  input logic halt_req;
 
   logic active;
   int since_start;
@@ -35,9 +37,19 @@ module rdd_rbk_props (
   logic main_owed;
   logic chk_owed;
 
-  // An acknowledge counts once the core has answered the previous resume
-  wire main_fresh = main_ack && !main_owed;
-  wire chk_fresh = chk_ack && !chk_owed;
+  // An acknowledge counts once the core has answered the previous resume, and
+  // once halt has fallen for the first time since reset, only after it has
+  // been low at the core's port in or after the first cycle of low halt there.
+  // The main core sees halt one cycle after rdd_rbk and the checker three, and
+  // the acknowledges are registered once more.
+  logic fallen_q;
+  logic [2:0] fallen_line_q;
+  logic main_low_q;
+  logic chk_low_q;
+
+  wire held = !fallen_q && halt_req;
+  wire main_fresh = main_ack && !main_owed && (main_low_q || held);
+  wire chk_fresh = chk_ack && !chk_owed && (chk_low_q || held);
   wire main_seen = main_seen_q || main_fresh;
   wire chk_seen = chk_seen_q || chk_fresh;
   wire [31:0] length = since_start + 1 - wait_cycles;
@@ -51,9 +63,17 @@ module rdd_rbk_props (
       chk_seen_q <= 1'b0;
       main_owed <= 1'b0;
       chk_owed <= 1'b0;
+      fallen_q <= 1'b0;
+      fallen_line_q <= 3'd0;
+      main_low_q <= 1'b0;
+      chk_low_q <= 1'b0;
     end else begin
       main_owed <= rbk_resume || (main_owed && !main_restore_ack);
       chk_owed  <= rbk_resume || (chk_owed && !chk_restore_ack);
+      fallen_q <= fallen_q || !halt_req;
+      fallen_line_q <= {fallen_line_q[1:0], fallen_q};
+      if (fallen_line_q[0] && !main_ack) main_low_q <= 1'b1;
+      if (fallen_line_q[2] && !chk_ack) chk_low_q <= 1'b1;
       if (abort) begin
         active <= 1'b0;
       end else if (start) begin
@@ -95,5 +115,6 @@ bind rdd_rbk rdd_rbk_props u_rdd_rbk_props (
     .main_ack(stg_main_halt_ack_q),
     .chk_ack(stg_chk_halt_ack_q),
     .main_restore_ack(stg_main_restore_ack_q),
-    .chk_restore_ack(stg_chk_restore_ack_q)
+    .chk_restore_ack(stg_chk_restore_ack_q),
+    .halt_req(rbk_halt_req)
 );

@@ -169,6 +169,9 @@ module rdd_rbk (
   reg rdd_rbk_main_seen_old_q;
   reg rdd_rbk_main_owed_q;
   reg rdd_rbk_chk_owed_q;
+  reg [2:0] rdd_rbk_fall_age_q;
+  reg rdd_rbk_main_low_q;
+  reg rdd_rbk_chk_low_q;
   reg rdd_rbk_halt_q;
   reg rdd_rbk_discard_q;
   reg rdd_rbk_dc_inv_q;
@@ -197,10 +200,20 @@ module rdd_rbk (
   // Halt acknowledges
   // A core that still owes the restore acknowledge of a self-test resume may
   // show a stale halt acknowledge, so we take it only once the restore one is in.
-  wire rdd_rbk_main_ack = stg_main_halt_ack_q & ~rdd_rbk_main_owed_q;
-  wire rdd_rbk_chk_ack = stg_chk_halt_ack_q & ~rdd_rbk_chk_owed_q;
-  wire rdd_rbk_main_seen = rdd_rbk_main_seen_q | rdd_rbk_main_ack;
-  wire rdd_rbk_chk_seen = rdd_rbk_chk_seen_q | rdd_rbk_chk_ack;
+  // The boot halt ends without a resume, and a core may hold its acknowledge
+  // for a while after it. Once halt has fallen for the first time since reset,
+  // a core's acknowledge counts only after it has been low at the core's port
+  // in or after the first cycle of low halt there. Here that is a low seen
+  // from fall age 2 for the main core, 4 for the checker and 5 for the third.
+  wire rdd_rbk_halt_held = (rdd_rbk_fall_age_q == 3'd0) & rbk_halt_req;
+  wire rdd_rbk_main_ack = stg_main_halt_ack_q & ~rdd_rbk_main_owed_q &
+      (rdd_rbk_main_low_q | rdd_rbk_halt_held);
+  wire rdd_rbk_chk_ack = stg_chk_halt_ack_q & ~rdd_rbk_chk_owed_q &
+      (rdd_rbk_chk_low_q | rdd_rbk_halt_held);
+
+  // Seen acknowledges are dropped in any cycle without halt
+  wire rdd_rbk_main_seen = (rdd_rbk_main_seen_q & rbk_halt_req) | rdd_rbk_main_ack;
+  wire rdd_rbk_chk_seen = (rdd_rbk_chk_seen_q & rbk_halt_req) | rdd_rbk_chk_ack;
 
   wire rdd_rbk_halt_wait = (rdd_rbk_state_q == ST_HALT) | (rdd_rbk_state_q == ST_TEST_HALT);
   wire rdd_rbk_halt_late = rdd_rbk_halt_wait &
@@ -261,8 +274,11 @@ module rdd_rbk (
       (rdd_rbk_state_next == ST_HALT) | (rdd_rbk_state_next == ST_RESTORE) |
       (rdd_rbk_state_next == ST_TEST_HALT) | (rdd_rbk_state_next == ST_DEAD);
   // The acknowledges are kept through a resume cycle, which a rollback
-  // started in that same cycle cancels
-  wire rdd_rbk_seen_keep = rdd_rbk_halting_next | (rdd_rbk_state_next == ST_RESUME);
+  // started in that same cycle cancels. They are also kept from the boot halt
+  // into a recovery started in the first cycle after it, because halt then
+  // never falls.
+  wire rdd_rbk_seen_keep = (rdd_rbk_halting_next | (rdd_rbk_state_next == ST_RESUME) |
+                            (rdd_rbk_state_q == ST_BOOT)) & rbk_halt_req;
   wire rdd_rbk_enter_halt = (rdd_rbk_state_next == ST_HALT) & (rdd_rbk_state_q != ST_HALT);
   wire rdd_rbk_enter_test = (rdd_rbk_state_next == ST_TEST_HALT) &
       (rdd_rbk_state_q != ST_TEST_HALT);
@@ -280,13 +296,14 @@ module rdd_rbk (
     if (RDD_CORES == 3) begin : g_triple
       reg third_seen_q;
       reg third_owed_q;
+      reg third_low_q;
       reg main_seen_old2_q;
       reg resync_q;
       reg [2:0] age_q;
       reg settled_q;
 
-      wire third_ack = stg_third_halt_ack_q & ~third_owed_q;
-      wire third_seen = third_seen_q | third_ack;
+      wire third_ack = stg_third_halt_ack_q & ~third_owed_q & (third_low_q | rdd_rbk_halt_held);
+      wire third_seen = (third_seen_q & rbk_halt_req) | third_ack;
       wire third_owed = third_owed_q & ~stg_third_restore_ack_q;
 
       // The vote meets the three copies at the third core, one cycle after the
@@ -314,6 +331,7 @@ module rdd_rbk (
         if (!rdd_rbk_rst_n) begin
           third_seen_q <= 1'b0;
           third_owed_q <= 1'b0;
+          third_low_q <= 1'b0;
           main_seen_old2_q <= 1'b0;
           resync_q <= 1'b0;
           age_q <= 3'd0;
@@ -324,6 +342,7 @@ module rdd_rbk (
           if (rdd_rbk_state_next == ST_DEAD) third_owed_q <= 1'b0;
           else if (rdd_rbk_resume_now) third_owed_q <= 1'b1;
           else third_owed_q <= third_owed;
+          if (~stg_third_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd5)) third_low_q <= 1'b1;
 
           if (rdd_rbk_enter_halt) resync_q <= err_resync_start & ~err_rollback_start;
           if (rdd_rbk_enter_halt) age_q <= 3'd1;
@@ -369,10 +388,19 @@ module rdd_rbk (
       rdd_rbk_main_owed_q <= 1'b0;
       rdd_rbk_chk_owed_q <= 1'b0;
       rdd_rbk_restore_timer_q <= {TIMER_W{1'b0}};
+      rdd_rbk_fall_age_q <= 3'd0;
+      rdd_rbk_main_low_q <= 1'b0;
+      rdd_rbk_chk_low_q <= 1'b0;
     end else begin
       rdd_rbk_main_seen_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen;
       rdd_rbk_chk_seen_q <= rdd_rbk_seen_keep & rdd_rbk_chk_seen;
       rdd_rbk_main_seen_old_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen_q;
+
+      // Age of the first halt fall since reset, and a low acknowledge after it
+      if (((rdd_rbk_fall_age_q != 3'd0) | ~rbk_halt_req) & (rdd_rbk_fall_age_q != 3'd7))
+        rdd_rbk_fall_age_q <= rdd_rbk_fall_age_q + 3'd1;
+      if (~stg_main_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd2)) rdd_rbk_main_low_q <= 1'b1;
+      if (~stg_chk_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd4)) rdd_rbk_chk_low_q <= 1'b1;
 
       // err_rollback_start raises halt in its own cycle, a self-test one cycle later
       if (rdd_rbk_enter_halt) rdd_rbk_halt_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
