@@ -1,7 +1,7 @@
 # Rollback reaches resume within its fixed length, acknowledge waits excluded
 [options]
 mode prove
-depth 6
+depth 10
 
 [engines]
 smtbmc yices

@@ -6,6 +6,7 @@ module rdd_rbk_formal (
     input wire resync_pick,
     input wire third_halt_ack_pick,
     input wire third_restore_ack_pick,
+    input wire third_hold_pick,
 `endif
     input wire self_test_pick,
     input wire boot_done_pick,
@@ -13,6 +14,8 @@ module rdd_rbk_formal (
     input wire chk_halt_ack_pick,
     input wire main_restore_ack_pick,
     input wire chk_restore_ack_pick,
+    input wire main_hold_pick,
+    input wire chk_hold_pick,
     input wire rpl_head_excl,
     input wire [63:0] cps_live_pc,
     input wire [127:0] cps_rd_value
@@ -66,19 +69,8 @@ module rdd_rbk_formal (
   reg [RDD_CPS_RD_LAT-1:0] rd_valid_pipe;
   reg [RDD_CPS_RD_LAT*RDD_PAIR_W-1:0] rd_pair_pipe;
 
-`ifdef RDD_TRIPLE
-  // The cores' acknowledges of the boot halt still show for a few cycles after
-  // it ends, so no recovery or requested self-test starts in that stretch. A
-  // recovery needs a target, which takes far longer to appear.
-  localparam [3:0] BOOT_SETTLE = 4'd8;
-
-  reg [3:0] boot_age_q;
-  wire start_ok = (boot_age_q == BOOT_SETTLE);
-  wire test_ok = start_ok;
-`else
   wire start_ok = boot_over_q;
   wire test_ok = boot_done_q;
-`endif
 
   // rdd_err starts a rollback only while none runs, never before boot
   wire err_rollback_start = rollback_pick && start_ok && !rbk_busy;
@@ -151,16 +143,6 @@ module rdd_rbk_formal (
     end
   end
 
-`ifdef RDD_TRIPLE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      boot_age_q <= 4'd0;
-    end else if (boot_done_q && boot_age_q != BOOT_SETTLE) begin
-      boot_age_q <= boot_age_q + 4'd1;
-    end
-  end
-`endif
-
   // Core models behind the bundle: main one cycle after rdd_rbk, the checker
   // three cycles after and the third core four
 
@@ -189,6 +171,7 @@ module rdd_rbk_formal (
       .resume(resume_line[0]),
       .ack_pick(main_halt_ack_pick),
       .restore_pick(main_restore_ack_pick),
+      .hold_pick(main_hold_pick),
       .halt_ack(main_halt_ack),
       .restore_ack(main_restore_ack)
   );
@@ -200,6 +183,7 @@ module rdd_rbk_formal (
       .resume(resume_line[2]),
       .ack_pick(chk_halt_ack_pick),
       .restore_pick(chk_restore_ack_pick),
+      .hold_pick(chk_hold_pick),
       .halt_ack(chk_halt_ack),
       .restore_ack(chk_restore_ack)
   );
@@ -230,6 +214,7 @@ module rdd_rbk_formal (
       .resume(resume_line[3]),
       .ack_pick(third_halt_ack_pick),
       .restore_pick(third_restore_ack_pick),
+      .hold_pick(third_hold_pick),
       .halt_ack(third_halt_ack),
       .restore_ack(third_restore_ack)
   );
@@ -260,18 +245,38 @@ module rdd_rbk_formal (
 
   // An acknowledge counts only once the core has answered the previous
   // resume, because it may still show the halt acknowledge of a self-test.
-  wire main_fresh = main_ack_q && !main_owed_q;
-  wire chk_fresh = chk_ack_q && !chk_owed_q;
+  // The boot halt ends without a resume, so once halt has fallen at a core's
+  // port, its acknowledge counts only after it has been low at the port in or
+  // after that cycle. Until halt first falls the acknowledges count as they are.
+  reg fallen_q;
+  reg main_port_fallen_q;
+  reg chk_port_fallen_q;
+  reg main_low_q;
+  reg chk_low_q;
+
+  wire held = !fallen_q && rbk_halt_req;
+  wire main_fresh = main_ack_q && !main_owed_q && (main_low_q || held);
+  wire chk_fresh = chk_ack_q && !chk_owed_q && (chk_low_q || held);
   wire main_seen = main_seen_q || main_fresh;
   wire chk_seen = chk_seen_q || chk_fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_owed_q <= 1'b0;
-      chk_owed_q  <= 1'b0;
+      chk_owed_q <= 1'b0;
+      fallen_q <= 1'b0;
+      main_port_fallen_q <= 1'b0;
+      chk_port_fallen_q <= 1'b0;
+      main_low_q <= 1'b0;
+      chk_low_q <= 1'b0;
     end else begin
       main_owed_q <= rbk_resume || (main_owed_q && !main_rack_q);
-      chk_owed_q  <= rbk_resume || (chk_owed_q && !chk_rack_q);
+      chk_owed_q <= rbk_resume || (chk_owed_q && !chk_rack_q);
+      fallen_q <= fallen_q || !rbk_halt_req;
+      main_port_fallen_q <= main_port_fallen_q || !halt_line[0];
+      chk_port_fallen_q <= chk_port_fallen_q || !halt_line[2];
+      if (main_port_fallen_q && !main_ack_q) main_low_q <= 1'b1;
+      if (chk_port_fallen_q && !chk_ack_q) chk_low_q <= 1'b1;
     end
   end
   wire [CNT_W-1:0] length_at_resume = since_start_q + 1'b1 - wait_q;
@@ -327,7 +332,10 @@ module rdd_rbk_formal (
   reg [CNT_W-1:0] settled_at_q;
   reg resumed_q;
 
-  wire third_fresh = third_ack_q && !third_owed_q;
+  reg third_port_fallen_q;
+  reg third_low_q;
+
+  wire third_fresh = third_ack_q && !third_owed_q && (third_low_q || held);
   wire [2:0] main_age = !main_fresh ? 3'd0 : (main_age_q == 3'd7) ? 3'd7 : main_age_q + 3'd1;
   wire [2:0] chk_age = !chk_fresh ? 3'd0 : (chk_age_q == 3'd7) ? 3'd7 : chk_age_q + 3'd1;
   wire settled_now = third_fresh && (chk_age >= 3'd2) && (main_age >= 3'd4);
@@ -344,6 +352,8 @@ module rdd_rbk_formal (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       third_owed_q <= 1'b0;
+      third_port_fallen_q <= 1'b0;
+      third_low_q <= 1'b0;
       main_age_q <= 3'd0;
       chk_age_q <= 3'd0;
       third_seen_q <= 1'b0;
@@ -353,6 +363,8 @@ module rdd_rbk_formal (
       resumed_q <= 1'b0;
     end else begin
       third_owed_q <= rbk_resume || (third_owed_q && !third_rack_q);
+      third_port_fallen_q <= third_port_fallen_q || !halt_line[3];
+      if (third_port_fallen_q && !third_ack_q) third_low_q <= 1'b1;
       main_age_q <= main_age;
       chk_age_q <= chk_age;
       third_seen_q <= third_fresh;
@@ -368,13 +380,26 @@ module rdd_rbk_formal (
   end
 
   // Covers: a resynchronization whose acknowledges were all in before S + 6,
-  // one that waited for them beyond it, and a rollback
+  // one that waited for them beyond it, a rollback, and a resume after a halt
+  // that met a core still holding its boot acknowledge
+
+  reg stale_met_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_met_q <= 1'b0;
+    end else if (fallen_q && rbk_halt_req &&
+                 (u_main_core.stale_q || u_chk_core.stale_q || u_third_core.stale_q)) begin
+      stale_met_q <= 1'b1;
+    end
+  end
 
   always @(*) begin
     if (reset_done) begin
       cover (active_q && rbk_resume && resync_q && settled_q && settled_at <= RESYNC_FLOOR);
       cover (active_q && rbk_resume && resync_q && settled_at > RESYNC_FLOOR);
       cover (active_q && rbk_resume && !resync_q);
+      cover (rbk_resume && stale_met_q);
     end
   end
 
@@ -411,6 +436,7 @@ module rdd_rbk_formal (
   localparam [2:0] ST_HALT = 3'd2;
   localparam [2:0] ST_RESTORE = 3'd3;
   localparam [2:0] ST_RESUME = 3'd4;
+  localparam [2:0] ST_ACK_WAIT = 3'd5;
   localparam [2:0] ST_TEST_HALT = 3'd6;
   localparam [2:0] ST_DEAD = 3'd7;
 
@@ -424,6 +450,42 @@ module rdd_rbk_formal (
   always @(*) begin
     if (reset_done) begin
       assert (state != ST_DEAD);
+
+      // Acknowledges after the first halt fall
+      assert ((u_rbk.rdd_rbk_fall_age_q == 3'd0) == !fallen_q);
+      assert (main_port_fallen_q == (u_rbk.rdd_rbk_fall_age_q >= 3'd2));
+      assert (chk_port_fallen_q == (u_rbk.rdd_rbk_fall_age_q >= 3'd4));
+      assert (u_rbk.rdd_rbk_main_low_q == main_low_q);
+      assert (u_rbk.rdd_rbk_chk_low_q == chk_low_q);
+      if (u_main_core.stale_q) assert (main_port_fallen_q && main_ack_q && !main_low_q);
+      if (u_chk_core.stale_q) assert (chk_port_fallen_q && chk_ack_q && !chk_low_q);
+      if (u_main_core.stale_q) assert (u_main_core.halt_ack);
+      if (u_chk_core.stale_q) assert (u_chk_core.halt_ack);
+      if (halt_wait || state == ST_BOOT || state == ST_RESTORE) begin
+        if (u_rbk.rdd_rbk_main_seen_q || main_fresh) assert (u_main_core.halted);
+        if (u_rbk.rdd_rbk_chk_seen_q || chk_fresh) assert (u_chk_core.halted);
+      end
+      if (u_main_core.owed_q || main_rack_q) assert (main_owed_q);
+      if (u_chk_core.owed_q || chk_rack_q) assert (chk_owed_q);
+      if (state == ST_RESTORE) assert (!main_owed_q && !chk_owed_q);
+      if (u_rbk.rdd_rbk_main_seen_q) assert (!main_owed_q);
+      if (u_rbk.rdd_rbk_chk_seen_q) assert (!chk_owed_q);
+      if (state == ST_BOOT) assert (!fallen_q);
+      if (main_low_q) assert (main_port_fallen_q);
+      if (chk_low_q) assert (chk_port_fallen_q);
+      if (!fallen_q) begin
+        assert (halt_line == 4'b1111);
+        assert (!main_owed_q && !chk_owed_q);
+        assert (state != ST_TEST_HALT && state != ST_ACK_WAIT && !u_rbk.rdd_rbk_test_q);
+      end
+      if (main_port_fallen_q && u_main_core.halted) begin
+        assert (halt_line[0] || resume_line[0]);
+        assert (main_low_q || !main_ack_q);
+      end
+      if (chk_port_fallen_q && u_chk_core.halted) begin
+        assert (halt_line[2] || resume_line[2]);
+        assert (chk_low_q || !chk_ack_q);
+      end
 
       // Core models
       assert (u_main_core.halt_cnt_q <= RDD_HALT_ACK_MAX);
@@ -467,6 +529,16 @@ module rdd_rbk_formal (
       end
 `ifdef RDD_TRIPLE
       // Third core model
+      assert (third_port_fallen_q == (u_rbk.rdd_rbk_fall_age_q >= 3'd5));
+      assert (u_rbk.g_triple.third_low_q == third_low_q);
+      if (!fallen_q) assert (!third_owed_q);
+      if (third_low_q) assert (third_port_fallen_q);
+      if (u_third_core.stale_q) assert (third_port_fallen_q && third_ack_q && !third_low_q);
+      if (u_third_core.stale_q) assert (u_third_core.halt_ack);
+      if (third_port_fallen_q && u_third_core.halted) begin
+        assert (halt_line[3] || resume_line[3]);
+        assert (third_low_q || !third_ack_q);
+      end
       assert (u_third_core.halt_cnt_q <= RDD_HALT_ACK_MAX);
       if (!u_third_core.halt_ack) assert (u_third_core.halt_cnt_q < RDD_HALT_ACK_MAX);
       if (u_third_core.owed_q) assert (u_third_core.restore_cnt_q < RDD_RESTORE_ACK_MAX);
@@ -481,25 +553,24 @@ module rdd_rbk_formal (
         assert (restore_timer > halt_timer);
       end
       assert (third_owed_q == u_rbk.g_triple.third_owed_q);
-      if (u_main_core.owed_q || main_rack_q) assert (main_owed_q);
-      if (u_chk_core.owed_q || chk_rack_q) assert (chk_owed_q);
       if (u_third_core.owed_q || third_rack_q) assert (third_owed_q);
 
       // Acknowledges the sequencer has seen. Every acknowledge stays up through
-      // a halt, and none shows in the idle state once the boot halt has settled.
-      if (halt_wait) begin
+      // a halt, and the boot halt counts as one while halt has never fallen.
+      if (halt_wait || state == ST_BOOT || (state == ST_IDLE && !fallen_q)) begin
         assert (u_rbk.rdd_rbk_main_seen_q == (main_age_q != 3'd0));
         assert (u_rbk.rdd_rbk_main_seen_old_q == (main_age_q >= 3'd2));
         assert (u_rbk.g_triple.main_seen_old2_q == (main_age_q >= 3'd3));
         assert (u_rbk.rdd_rbk_chk_seen_q == (chk_age_q != 3'd0));
         assert (u_rbk.g_triple.third_seen_q == third_seen_q);
-        if (main_age_q != 3'd0) assert (main_fresh);
-        if (chk_age_q != 3'd0) assert (chk_fresh);
-        if (third_seen_q) assert (third_fresh);
-        if (main_fresh) assert (u_main_core.halt_ack);
-        if (chk_fresh) assert (u_chk_core.halt_ack);
-        if (third_fresh) assert (u_third_core.halt_ack);
-        assert (halt_timer <= WAIT_THIRD_MAX);
+        if (main_age_q != 3'd0 && rbk_halt_req) assert (main_fresh);
+        if (chk_age_q != 3'd0 && rbk_halt_req) assert (chk_fresh);
+        if (third_seen_q && rbk_halt_req) assert (third_fresh);
+        if (main_fresh) assert (u_main_core.halted);
+        if (chk_fresh) assert (u_chk_core.halted);
+        if (third_fresh) assert (u_third_core.halted);
+      end
+      if (halt_wait) begin
         if (halt_timer > RDD_HALT_ACK_MAX + 2) assert (main_age_q != 3'd0);
         if (halt_timer > RDD_HALT_ACK_MAX + 4) assert (chk_age_q != 3'd0);
         if (halt_timer >= 7'd1) assert (halt_line[0]);
@@ -507,29 +578,6 @@ module rdd_rbk_formal (
         if (halt_timer >= 7'd3) assert (halt_line[2]);
         if (halt_timer >= 7'd4) assert (halt_line[3]);
       end
-      if (boot_age_q != BOOT_SETTLE) begin
-        assert (state == ST_BOOT || state == ST_IDLE);
-      end
-      if (state == ST_BOOT) begin
-        assert (boot_age_q == 4'd0);
-      end
-      if (boot_age_q != 4'd0) begin
-        assert (boot_done_q);
-      end
-      if (state == ST_IDLE) begin
-        assert (boot_age_q != 4'd0);
-        if (boot_age_q >= 4'd2) assert (!halt_line[0]);
-        if (boot_age_q >= 4'd3) assert (!halt_line[1]);
-        if (boot_age_q >= 4'd4) assert (!halt_line[2]);
-        if (boot_age_q >= 4'd5) assert (!halt_line[3]);
-      end
-      if (state == ST_IDLE && boot_age_q == BOOT_SETTLE) begin
-        assert (halt_line == 4'b0000);
-        assert (!u_main_core.halt_ack && !u_chk_core.halt_ack && !u_third_core.halt_ack);
-        assert (!main_ack_q && !chk_ack_q && !third_ack_q);
-        assert (main_age_q == 3'd0 && chk_age_q == 3'd0 && !third_seen_q);
-      end
-
       // Length bookkeeping against the schedule
       assert (halt_timer <= WAIT_THIRD_MAX);
       if (active_q) begin
@@ -599,6 +647,15 @@ module rdd_rbk_formal (
 `endif
       assert (!rbk_halt_timeout);
       assert (!rbk_restore_timeout);
+
+      // The pair is reported halted, restored and resumed only with every core
+      // halted on a halt still in force
+      if (rbk_halted || state == ST_RESTORE || rbk_resume) begin
+        assert (u_main_core.halted && u_chk_core.halted);
+`ifdef RDD_TRIPLE
+        assert (u_third_core.halted);
+`endif
+      end
     end
   end
 
@@ -614,8 +671,10 @@ module rdd_rbk_formal_core (
     input wire resume,
     input wire ack_pick,
     input wire restore_pick,
+    input wire hold_pick,
     output reg halt_ack,
-    output wire restore_ack
+    output wire restore_ack,
+    output wire halted
 );
 
   `include "rdd_defs.vh"
@@ -623,6 +682,10 @@ module rdd_rbk_formal_core (
   reg [6:0] halt_cnt_q;
   reg owed_q;
   reg [6:0] restore_cnt_q;
+  reg stale_q;
+
+  // Halted on a halt that is still in force
+  assign halted = halt_ack && !stale_q;
 
   wire ack_due = (halt_cnt_q == RDD_HALT_ACK_MAX[6:0] - 7'd1);
   wire restore_due = (restore_cnt_q == RDD_RESTORE_ACK_MAX[6:0] - 7'd1);
@@ -635,16 +698,30 @@ module rdd_rbk_formal_core (
       halt_cnt_q <= 7'd0;
       owed_q <= 1'b0;
       restore_cnt_q <= 7'd0;
+      stale_q <= 1'b0;
     end else begin
       if (resume) begin
         halt_ack <= 1'b0;
         halt_cnt_q <= 7'd0;
         owed_q <= 1'b1;
         restore_cnt_q <= 7'd0;
+        stale_q <= 1'b0;
       end else begin
+        // Halt falls without a resume only at the end of the boot halt. The
+        // core may then keep its acknowledge while it runs, and drops it for at
+        // least one cycle when the next halt comes.
         if (!halt) begin
-          halt_ack <= 1'b0;
           halt_cnt_q <= 7'd0;
+          if (halt_ack && hold_pick) begin
+            stale_q <= 1'b1;
+          end else begin
+            halt_ack <= 1'b0;
+            stale_q  <= 1'b0;
+          end
+        end else if (stale_q) begin
+          halt_ack <= 1'b0;
+          stale_q <= 1'b0;
+          halt_cnt_q <= halt_cnt_q + 7'd1;
         end else if (!halt_ack) begin
           if (ack_pick || ack_due) begin
             halt_ack <= 1'b1;
