@@ -176,11 +176,13 @@ above.
      - 505 s
    * - ``rdd_rbk``
      - a rollback reaches resume, and its length without the acknowledge
-       waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72
+       waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72. The pair is
+       reported halted, restored and resumed only with both cores halted on
+       a halt still in force
      - smtbmc yices
-     - unbounded (k = 6)
+     - unbounded (k = 10)
      -
-     - 1 s
+     - 2 s
    * - ``rdd_rpl``
      - no special request reaches the fabric twice, and every replay is
        answered from the log with its own result
@@ -383,10 +385,17 @@ Rollback bound (``rdd_rbk``)
     both cores' halt acknowledges, as registered by ``rdd_stg``, have been
     seen. An acknowledge only counts once the core has answered the previous
     resume with ``restore_ack``, because after a self-test a core can still
-    show its old halt acknowledge. The length is the distance from S to the
-    main core's resume at its port, less W. The assertions are that the
-    length is at most 15 and at most 72, that resume comes no later than 86
-    cycles after S, and that neither acknowledge timeout fires.
+    show its old halt acknowledge. Once halt has been low at a core's port,
+    its acknowledge also counts only after it has been low there, because
+    the core models may hold the boot halt's acknowledge for any number of
+    cycles after the boot halt ends. The harness computes this from the halt
+    it delays to each port, not from the sequencer. The length is the
+    distance from S to the main core's resume at its port, less W. The
+    assertions are that the length is at most 15 and at most 72, that resume
+    comes no later than 86 cycles after S, that neither acknowledge timeout
+    fires, and that every core model is halted on a halt still in force
+    whenever ``rbk_halted``, a restore step or ``rbk_resume`` is up. Recoveries
+    and self-test halts may start in any cycle after boot.
 
     The induction rests on these invariants: the sequencer never reaches its
     dead state; a core model that has not acknowledged has counted at least
@@ -396,7 +405,13 @@ Rollback bound (``rdd_rbk``)
     harness and the sequencer agree on which acknowledges are owed; the
     harness counts a rollback exactly while the sequencer is in its halt,
     restore or rollback resume state; and the counted length is at most the
-    restore step plus 3.
+    restore step plus 3. Further invariants tie the sequencer's record of
+    the first halt fall and of a low acknowledge after it to the harness's
+    own, and say that a core holding its boot acknowledge has not been
+    counted, that a core halted after the fall has had a low acknowledge
+    counted or is raising its acknowledge in this cycle, and that a seen
+    acknowledge belongs to a halted core that owes no restore acknowledge.
+    The depth went from 6 to 10 with them.
 
 Replay (``rdd_rpl``)
     The harness plays the core, ``rdd_stg`` and ``rdd_ivl`` around the log.
@@ -479,7 +494,9 @@ Neighbour assumptions
        cycles after ``rdd_rbk`` drives them, raises ``halt_ack`` within
        ``RDD_HALT_ACK_MAX`` cycles of halt and holds it until resume, and
        pulses ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of
-       resume. Restore reads return ``RDD_CPS_RD_LAT`` cycles after the
+       resume. After the boot halt a core may hold ``halt_ack`` for any
+       number of cycles, and drops it for one cycle when the next halt
+       reaches it. Restore reads return ``RDD_CPS_RD_LAT`` cycles after the
        request with free data.
    * - ``rdd_rpl``
      - One special request at a time, as ``rdd_stg`` runs it: the request,
@@ -642,11 +659,14 @@ cases listed with it.
      - a resynchronization resumes exactly ``RBK_CYCLES`` + 6 (18) cycles
        after its start by the interface's count, a rollback exactly
        ``RBK_CYCLES`` (12) after E, and halt or busy is up from every
-       recovery start to the main core's resume
+       recovery start to the main core's resume. The three cores are halted
+       whenever the sequencer reports them halted, restores or resumes them
      - smtbmc yices
      - unbounded (k = 10)
-     - resynchronization with every acknowledge in before S + 6, step 27;
-       one waiting for them beyond S + 6, step 28; rollback, step 27
+     - resynchronization with every acknowledge in before S + 6, step 20;
+       one waiting for them beyond S + 6, step 21; rollback, step 17; resume
+       after a halt that met a core still holding its boot acknowledge,
+       step 11
 
 Results of the triple proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,7 +679,10 @@ clearing of an approval by a new store. In that run the rest of ``make formal`` 
 buffer tasks (``rdd_vsb`` prove, ``rdd_vsb_merge`` prove and data), whose
 harnesses did not yet let the store buffer out of reset together with their
 models. With harnesses that do, ``rdd_vsb`` prove and ``rdd_vsb_merge`` prove
-passed when run alone. The data task was not run again.
+passed when run alone. The data task was not run again. The two
+``rdd_rbk_triple`` rows were run again alone after the change to boot
+acknowledges (below), on a machine running simulations beside them, and
+``make formal`` was not run on that change.
 
 .. list-table::
    :header-rows: 1
@@ -679,8 +702,8 @@ passed when run alone. The data task was not run again.
      - 149 s
    * - ``rdd_rbk_triple`` prove
      - unbounded, k = 10
-     - 4 s
-     - 16 s
+     - 5 s
+     - not run
    * - ``rdd_vsb_vote`` cover
      - 4 covers reached, by step 19 of 30
      - 15 s
@@ -690,9 +713,9 @@ passed when run alone. The data task was not run again.
      - 13 s
      - 46 s
    * - ``rdd_rbk_triple`` cover
-     - 3 covers reached, by step 28 of 40
-     - 5 s
-     - 19 s
+     - 4 covers reached, by step 21 of 40
+     - 8 s
+     - not run
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the
@@ -766,10 +789,13 @@ Resynchronization length (``rdd_rbk_triple``)
 
     The invariants add to those of the dual proof: the third core model
     against the halt and restore timers, the sequencer's record of seen
-    acknowledges against their ages, acknowledges that stay up through a
-    halt, no acknowledge in the idle state once the boot halt has settled,
-    no owed restore acknowledge once the halt wait has ended, and the restore
-    step against the cycle in which the schedule started.
+    acknowledges against their ages, which holds in every halt state and
+    from the boot halt into the first cycle after it, no owed restore
+    acknowledge or self-test state before halt first falls, no owed restore
+    acknowledge once the halt wait has ended, and the restore step against
+    the cycle in which the schedule started. Recoveries and self-test halts
+    may start in any cycle after boot, and the third core may hold its boot
+    acknowledge like the other two.
 
 Tag lead
     The ``rdd_vsb_vote`` cover reaches a lead of 15 of the open tag over the
@@ -841,22 +867,31 @@ Neighbour assumptions of the triple proofs
        stores
      - none, these restrict the stimulus
    * - ``rdd_rbk_triple``
-     - a recovery starts only while ``rbk_busy`` is low, and neither a
-       recovery nor a requested self-test starts within 8 cycles of
-       ``stc_boot_done``
-     - ``ast_start_idle`` and ``ast_start_after_boot`` (``rdd_rbk_chk``)
+     - a recovery starts only while ``rbk_busy`` is low and not during boot.
+       A recovery or a requested self-test may start in any cycle after it
+     - ``ast_start_idle`` (``rdd_rbk_chk``)
    * - ``rdd_rbk_triple``
      - each core raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` cycles of
        halt at its port and holds it until resume, and pulses
        ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of resume.
-       Restore reads return ``RDD_CPS_RD_LAT`` cycles after the request, and
+       After the boot halt it may hold ``halt_ack`` for any number of cycles,
+       and drops it for one cycle when the next halt reaches it. Restore
+       reads return ``RDD_CPS_RD_LAT`` cycles after the request, and
        ``err_uncorr`` is low
      - none, the sequencer's own timeouts report a late acknowledge
 
-The 8-cycle gap after boot keeps a new halt from meeting the acknowledges of
-the boot halt, which still show for a few cycles after it ends. Without it the
-sequencer takes such an acknowledge as the answer to the new halt. No
-recovery can start that early in the block, because it needs a target.
+Acknowledges of the boot halt
+    Earlier the triple proof assumed that no recovery or requested self-test
+    started within 8 cycles of ``stc_boot_done``, and ``rdd_rbk_chk``
+    asserted it as ``ast_start_after_boot``. A requested self-test can come
+    that early in the block, and the sequencer then took an acknowledge left
+    over from the boot halt as the answer to the new halt. The sequencer now
+    counts an acknowledge after the first halt fall only once it has been low
+    at the core's port (interface, Rollback), so both the assumption and the
+    assertion are gone. Both proofs now let the core models hold their boot
+    acknowledge and start a recovery or a self-test halt in any cycle after
+    boot. A recovery in the first cycle after boot keeps halt high without a
+    break, and the boot halt's acknowledges then count.
 
 Bound checker SVA of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -987,3 +1022,11 @@ property itself fail. No copy is committed.
      - ``rdd_rbk_triple``
      - The induction fails. A bounded run fails at step 27 on the halt or
        busy assertion.
+   * - the sequencer of commit d9179b7, which counts a halt acknowledge
+       left over from the boot halt (``rdd_rbk.v``)
+     - ``rdd_rbk_triple``, ``rdd_rbk``
+     - Not run as a proof, because some invariants name registers that this
+       sequencer lacks. Bounded runs of depth 30 without those invariants
+       fail at step 4 (triple) and step 5 (dual) on a seen-acknowledge
+       invariant, and without any invariant both fail at step 5 on the
+       assertion that the cores are halted.

@@ -264,8 +264,13 @@ The cores must follow these rules. The testbench core models obey them.
 7. On halt the core stops retiring and issuing requests, abandons its
    outstanding transactions (it takes no response from then until resume),
    and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
-   ``halt_ack`` high until resume. A halted core keeps accepting
-   invalidations. While halt is high the block flushes its response FIFOs,
+   ``halt_ack`` high until resume. ``halt_ack`` rises only in answer to a
+   halt, in a cycle after one in which halt was high at the core's port. The
+   boot halt ends without a resume (Clock and reset), and the core may keep
+   ``halt_ack`` high for a while after halt falls, also while it runs. If
+   the next halt comes first, ``halt_ack`` must be low for at least one cycle
+   before the core acknowledges that halt, still within 64 cycles of it.
+   A halted core keeps accepting invalidations. While halt is high the block flushes its response FIFOs,
    so ``rvalid`` and ``bvalid`` can fall without a handshake.
 8. On ``dc_inv`` the core invalidates its L1 data cache and puts every other
    state that is not restored but can change its outputs or timing
@@ -674,7 +679,16 @@ The after-effect window closes once the checker's halt acknowledge has been
 seen and the main core's was seen at least two cycles earlier, because the
 checker's outputs are compared with the main core's of two cycles before. A
 halt acknowledge counts only once that core has pulsed ``restore_ack`` for any
-earlier resume.
+earlier resume. Once halt has been low at a core's port after reset, which
+first happens at the end of the boot halt, that core's acknowledge also counts
+only after ``halt_ack`` has been low at the port in the first such cycle or
+later. While halt has stayed high since reset, the acknowledges of the boot
+halt count, so a rollback started in the first cycle after boot finds the
+cores halted.
+
+This is a change from release 1.0 in both builds. Release 1.0 counted a
+``halt_ack`` left over from the boot halt, so a halt that came within a few
+cycles of the boot halt's end could end its wait while a core was running.
 Acknowledge deadlines are counted from the cycle halt (or resume) reaches each
 core's port.
 
@@ -770,6 +784,13 @@ that halt. A halt acknowledge counts only as under Rollback. For example, if
 no interval is pending and the checker acknowledges last, in cycle 3060, then
 L is 3063. A signature compare never falls in L, because no interval is
 pending then.
+
+A self-test requested at boot can halt the pair again a few cycles after the
+boot halt ends, while a core still shows the boot halt's acknowledge. That
+acknowledge does not count. For example, if halt falls at the main core's port
+in cycle 200, the self-test's halt reaches it in 202, and the core drops
+``halt_ack`` in 203 and raises it again in 205, the main core's part of A is
+205.
 
 Every difference reported up to and including L is classified under the
 ordinary rules (Errors and fault outputs), recorded and counted. For an
@@ -1215,8 +1236,8 @@ than S+1, in which the third core's halt acknowledge has been seen, the
 checker's was seen at least one cycle earlier and the main core's at least
 three cycles earlier. These are the offsets at which the three cores' copies
 meet in one vote. A halt acknowledge is seen in the cycle after it is high at
-the core's port, and counts only once that core has pulsed ``restore_ack``
-for any earlier resume, as in the dual build.
+the core's port, and counts only under the rules of the dual build
+(Rollback).
 
 Where events meet in one cycle or overlap:
 

@@ -405,6 +405,38 @@ runs from the compare flags through ``rdd_stc`` into ``rdd_err`` in one
 cycle. Release 1.0 raised the mask in the start cycle itself, so the dual
 build did not classify a difference reported there.
 
+Halt acknowledges after boot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The boot halt ends without a resume, so no restore acknowledge tells
+``rdd_rbk`` that a core has let go of its ``halt_ack``, and a core may still
+show the boot halt's acknowledge when a self-test requested during boot halts
+the pair again two cycles later. ``rdd_rbk`` therefore keeps a fall age
+(``rdd_rbk_fall_age_q``, 3 bits) that starts in the first cycle with
+``rbk_halt_req`` low after reset and stops at 7, and one flag per core
+(``rdd_rbk_main_low_q`` and so on). A flag is set when the core's registered
+acknowledge is low at fall age 2 for the main core, 4 for the checker or 5
+for the third core. Those are the first cycles in which ``stg_*_halt_ack_q``
+can carry a value that the core drove after halt fell at its port. While
+``rbk_halt_req`` has stayed high since reset the acknowledges count as they
+come, and after it first falls only with the core's flag set. The flags stay set until reset, because every later
+halt ends with a resume and the restore acknowledge rule covers it.
+
+For example, ``stc_boot_done`` is high in cycle 100, so ``rbk_halt_req`` is
+low in 101 and 102, and the requested self-test raises it again in 103. The
+main core sees halt low at its port in 102 and drops ``halt_ack`` in 103,
+``rdd_stg`` registers that in 104 at fall age 3, and the flag is set from
+105. The acknowledge that the core gives the new halt then counts, while the
+one it showed until 103 never did.
+
+The seen-acknowledge registers are cleared in any cycle in which
+``rbk_halt_req`` is low. They are kept from ``ST_BOOT`` into the next cycle,
+so a rollback started in the first cycle after boot, which keeps halt high
+without a break, finds the cores already halted and has an empty halt wait,
+as the interface counts it. That cannot happen in the block, because a
+rollback needs a target, but the proofs start recoveries in any cycle after
+boot.
+
 Reset
 -----
 
@@ -728,7 +760,8 @@ Inter-unit signals
      - rbk
      - err, stg, stc
      - reg
-     - rollback running; after-effect window; both halt acknowledges seen
+     - rollback running; after-effect window; every halt acknowledge that
+       counts has been seen
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
      - rbk, stg, vsb, ivl, stc

@@ -78,6 +78,14 @@ its port in S+4, so ``stg_main_halt_ack_q`` is high from S+5. The checker gets
 halt two cycles later and its acknowledge is seen in S+7. E is S+7 and the
 resume comes in S+62.
 
+An acknowledge counts only once the core has answered any earlier resume
+with its restore acknowledge (Self-test halt). The boot halt ends without a
+resume, so after ``rbk_halt_req`` first falls an acknowledge also counts only
+once it has been low at the core's port in or after the first cycle of low
+halt there (microarchitecture, Halt acknowledges after boot). A core that
+still holds the boot halt's acknowledge when the next halt comes is therefore
+waited for until it drops the acknowledge and raises it again.
+
 Each acknowledge has its own deadline. The halt reaches the main core one
 cycle after it leaves ``rdd_rbk`` and the checker three cycles after, and the
 acknowledge register at the port adds one more cycle.
@@ -189,7 +197,10 @@ Boot and uncorrectable errors
 
 ``rbk_halt_req`` is high from reset until the cycle after ``stc_boot_done``
 first goes high, and then falls with no resume pulse. Rollback starts are
-ignored during boot.
+ignored during boot. A rollback or self-test halt may follow in any cycle
+after that. The acknowledges of the boot halt count for it only when
+``err_rollback_start`` comes in the first cycle after boot and halt never
+falls.
 
 Once ``err_uncorr`` is high, ``rbk_halt_req`` is high in the same cycle and
 stays high until reset. Restore writes, ``rbk_dc_inv`` and ``rbk_resume`` are
@@ -208,3 +219,13 @@ for self-test, self-test halt and resume, boot release, an uncorrectable error
 during the restore and while idle, and a reset in the middle of a rollback. The
 bound checker ``rdd_rbk_chk`` asserts the schedule offsets from the discard and
 that ``cps_wr_idle`` is high at the discard in every test.
+
+``dv/unit/rbk_boot_ack``, and ``rbk_boot_ack_triple`` in the triple build, let
+the cores hold the boot halt's acknowledge for a while, or raise it only in the
+cycle in which halt falls at their ports, and then start a self-test halt, a
+rollback or a resynchronization 1 to 8 cycles after halt falls. They check that
+``rbk_halted`` rises two cycles after the last core acknowledges the new halt,
+that the halt wait ends where the interface puts it, that the restore schedule
+and the resume keep their offsets from there, that a later rollback keeps its
+length, and that the sequencer never reports the pair halted, restores it or
+resumes it while a core runs.

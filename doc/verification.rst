@@ -352,6 +352,17 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        instruction retired since the first rollback's target. In the
        same-cycle case the first record carries the matched interval's tag,
        and a mismatch beside the first match after reset is recovered
+   * - ``unit/rbk_boot_ack``, ``unit/rbk_boot_ack_triple``
+     - ``rdd_rbk`` with core models in the dual and the triple build. The
+       cores hold the boot halt's acknowledge for 0 to 30 cycles after halt
+       falls at their ports, or raise it only in that cycle. A self-test
+       halt, a rollback or a resynchronization starts 1 to 8 cycles after
+       halt falls, and a rollback follows later in the run
+     - ``rbk_halted`` rises two cycles after the last core acknowledges the
+       new halt at its port, the discard and the resume come at their fixed
+       offsets from the end of the halt wait as the interface counts it, and
+       the pair is never reported halted, restored or resumed while a core
+       runs. Both tests fail on the sequencer of release 1.0
    * - ``unit/rbk_stc``, ``unit/rbk_stc_triple``
      - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models, in the
        dual and the triple build. A self-test request and an output mismatch
