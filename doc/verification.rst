@@ -362,7 +362,7 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        new halt at its port, the discard and the resume come at their fixed
        offsets from the end of the halt wait as the interface counts it, and
        the pair is never reported halted, restored or resumed while a core
-       runs. Both tests fail on the sequencer of release 1.0
+       runs. Both tests fail without the change to boot acknowledges
    * - ``unit/rbk_stc``, ``unit/rbk_stc_triple``
      - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models, in the
        dual and the triple build. A self-test request and an output mismatch
