@@ -102,8 +102,8 @@ module tb_rbk_boot_ack;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cycle = 0;
-  int errors = 0;
+  int   cycle = 0;
+  int   errors = 0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -339,7 +339,7 @@ module tb_rbk_boot_ack;
   // Acknowledges as the interface counts them: one seen a cycle after it is high at the port.
   // Returns E, the end of the halt wait of a recovery started in s.
   function automatic int window_end(input int s);
-    int a[3];
+    int a [3];
     int e;
     for (int c = 0; c < CORES; c++) begin
       a[c] = halted_from(c, s);
