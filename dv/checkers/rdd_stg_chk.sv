@@ -155,6 +155,12 @@ module rdd_stg_chk (
 `endif
     input logic err_resync_start,
     input logic rbk_resume,
+    input logic [6:0] cmp_mismatch_q,
+    input logic sig_cmp_valid,
+    input logic sig_cmp_mismatch,
+    input logic sig_cmp_test,
+    input logic [1:0] sig_cmp_vote,
+    input logic stc_st_active,
     input logic fab_arvalid,
     input logic fab_arready,
     input logic [4:0] fab_arid,
@@ -631,6 +637,33 @@ module rdd_stg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       err_resync_start || resync_run_q || resync_resume_q |-> !fab_ar_load && !fab_core_aw_fire)
   else $error("rdd_stg: core request sent during a resynchronization");
+
+  // A classified vote event holds back every core request that has not yet shown on the fabric
+  // port, from the cycle in which the event reaches this unit (T+2)
+  logic fab_ar_owed_q;
+  logic fab_aw_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_ar_owed_q <= 1'b0;
+      fab_aw_owed_q <= 1'b0;
+    end else begin
+      fab_ar_owed_q <= fab_arvalid && !fab_arready;
+      fab_aw_owed_q <= fab_awvalid && !fab_awready;
+    end
+  end
+
+  wire vote_event = (cmp_mismatch_q != '0 && !stc_st_active) ||
+      (sig_cmp_valid && !sig_cmp_test && (sig_cmp_mismatch || sig_cmp_vote != 2'b00));
+
+  a_vote_no_new_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vote_event |-> !(fab_arvalid && !fab_arid[4] && !fab_ar_owed_q))
+  else $error("rdd_stg: core read %h first shown in T+2 of a vote event", fab_araddr);
+  a_vote_no_new_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vote_event |-> !(fab_awvalid && !fab_awid[4] && !fab_aw_owed_q))
+  else $error("rdd_stg: core write %h first shown in T+2 of a vote event", fab_awaddr);
 `endif
 
   // Fabric channels: valid held until ready, payload stable

@@ -878,6 +878,8 @@ module rdd_stg (
   wire core_aw_want;
   wire core_aw_ready;
   wire core_idle;
+  wire core_withdraw;
+  wire vote_hold;
   wire rd_room;
   wire r_space;
   wire b_space;
@@ -946,6 +948,8 @@ module rdd_stg (
       .core_aw_want(core_aw_want),
       .core_aw_ready(core_aw_ready),
       .core_idle(core_idle),
+      .core_withdraw(core_withdraw),
+      .vote_hold(vote_hold),
       .rd_room(rd_room),
       .r_space(r_space),
       .b_space(b_space),
@@ -995,6 +999,8 @@ module rdd_stg (
       .stg_rel_berr(stg_rel_berr),
       .err_uncorr(err_uncorr),
       .dropping(dropping),
+      .vote_hold(vote_hold),
+      .core_withdraw(core_withdraw),
       .resp_flush(rbk_halt_req),
       .ans_r_push(ans_r_push),
       .ans_r_data(ans_r_data),

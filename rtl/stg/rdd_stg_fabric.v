@@ -24,6 +24,8 @@ module rdd_stg_fabric (
     stg_rel_berr,
     err_uncorr,
     dropping,
+    vote_hold,
+    core_withdraw,
     resp_flush,
     ans_r_push,
     ans_r_data,
@@ -141,6 +143,11 @@ module rdd_stg_fabric (
   output wire stg_rel_berr;
   input wire err_uncorr;
   input wire dropping;
+  // Read only in the triple build
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire vote_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire core_withdraw;
   input wire resp_flush;
   input wire ans_r_push;
   input wire [R_W-1:0] ans_r_data;
@@ -222,8 +229,10 @@ module rdd_stg_fabric (
   // AR register
   reg ar_valid_q;
   reg [AR_REQ_W-1:0] ar_q;
+  wire ar_done;
+  wire ar_withdraw;
 
-  wire ar_free = !ar_valid_q | fab_arready;
+  wire ar_free = !ar_valid_q | ar_done;
   wire ar_load = core_ar_valid & core_ar_ready;
 
   assign core_ar_ready = run_q & ar_free & !err_uncorr;
@@ -235,14 +244,12 @@ module rdd_stg_fabric (
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
       ar_q <= core_ar_req;
-    end else if (fab_arready) begin
+    end else if (ar_done | ar_withdraw) begin
       ar_valid_q <= 1'b0;
     end
   end
 
   wire [RDD_CORE_ID_W-1:0] ar_core_id;
-
-  assign fab_arvalid = ar_valid_q;
   assign {ar_core_id, fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock, fab_arcache,
           fab_arprot} = ar_q;
   assign fab_arid = {1'b0, ar_core_id};
@@ -266,10 +273,14 @@ module rdd_stg_fabric (
   wire aw_room = run_q & !aw_full & !w_full & !err_uncorr;
   wire st_room = (st_out_q < ST_OUT_MAX);
   wire store_cand = vsb_rel_valid & st_room;
+  wire core_aw_space;
+  wire aw_pop;
+  wire w_pop;
+  wire wr_withdraw;
 
   // Round robin between released stores and special writes
   assign stg_rel_ready = aw_room & st_room & !(core_aw_want & prio_core_q);
-  assign core_aw_ready = aw_room & (prio_core_q | !store_cand);
+  assign core_aw_ready = aw_room & core_aw_space & (prio_core_q | !store_cand);
 
   wire rel_fire = vsb_rel_valid & stg_rel_ready;
   wire core_aw_fire = core_aw_valid & core_aw_ready;
@@ -309,7 +320,7 @@ module rdd_stg_fabric (
       .clear(1'b0),
       .push(aw_push),
       .push_data(aw_word),
-      .pop(fab_awready),
+      .pop(aw_pop),
       .pop_data(aw_head),
       .empty(aw_empty),
       .full(aw_full),
@@ -325,18 +336,79 @@ module rdd_stg_fabric (
       .clear(1'b0),
       .push(aw_push),
       .push_data(w_word),
-      .pop(fab_wready),
+      .pop(w_pop),
       .pop_data(w_head),
       .empty(w_empty),
       .full(w_full),
       .count(w_count)
   );
 
-  assign fab_awvalid = !aw_empty;
   assign {fab_awid, fab_awaddr, fab_awlen, fab_awsize, fab_awburst, fab_awlock, fab_awcache,
           fab_awprot, fab_awuser} = aw_head;
-  assign fab_wvalid = !w_empty;
   assign {fab_wdata, fab_wstrb, fab_wlast} = w_head;
+
+  // Vote hold
+  // The issue stage decides a cycle before a vote reaches this unit, so a core request loaded in
+  // T+1 would first show in T+2 of a vote in T. In the triple build we keep such a request off
+  // the port from that cycle on and withdraw it at the halt that follows every classified vote,
+  // with its outstanding counts. A core write only enters empty AW and W queues, so it is the
+  // head of both in the cycle after it enters.
+  generate
+    if (RDD_CORES == 3) begin : g_vote_hold
+      reg  ar_shown_q;
+      reg  ar_held_q;
+      reg  wr_fresh_q;
+      reg  wr_held_q;
+
+      wire ar_hide = ar_held_q | (!ar_shown_q & vote_hold);
+      wire wr_hide = wr_held_q | (wr_fresh_q & vote_hold);
+
+      assign fab_arvalid = ar_valid_q & !ar_hide;
+      assign fab_awvalid = !aw_empty & !wr_hide;
+      assign fab_wvalid = !w_empty & !wr_hide;
+      assign ar_done = fab_arvalid & fab_arready;
+      assign ar_withdraw = dropping & ar_valid_q & ar_hide;
+      assign wr_withdraw = dropping & wr_hide;
+      assign aw_pop = (fab_awready & !wr_hide) | wr_withdraw;
+      assign w_pop = (fab_wready & !wr_hide) | wr_withdraw;
+      assign core_aw_space = aw_empty & w_empty;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ar_shown_q <= 1'b0;
+          ar_held_q  <= 1'b0;
+          wr_fresh_q <= 1'b0;
+          wr_held_q  <= 1'b0;
+        end else begin
+          if (ar_load) begin
+            ar_shown_q <= 1'b0;
+          end else if (fab_arvalid) begin
+            ar_shown_q <= 1'b1;
+          end
+          ar_held_q  <= ar_valid_q & ar_hide & !ar_withdraw;
+          wr_fresh_q <= core_aw_fire;
+          wr_held_q  <= wr_hide & !wr_withdraw;
+        end
+      end
+    end else begin : g_no_hold
+      assign fab_arvalid = ar_valid_q;
+      assign fab_awvalid = !aw_empty;
+      assign fab_wvalid = !w_empty;
+      assign ar_done = fab_arready;
+      assign ar_withdraw = 1'b0;
+      assign wr_withdraw = 1'b0;
+      assign aw_pop = fab_awready;
+      assign w_pop = fab_wready;
+      assign core_aw_space = 1'b1;
+    end
+  endgenerate
+
+  // A withdrawn write is always the head of both queues
+  wire [RDD_CORE_ID_W-1:0] head_aw_id = aw_head[AW_REQ_W-1-:RDD_CORE_ID_W];
+  wire head_atomic = aw_head[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE;
+  wire atomic_withdraw = wr_withdraw & head_atomic;
+
+  assign core_withdraw = ar_withdraw | wr_withdraw;
 
   // Response handshakes
   reg rready_q;
@@ -375,9 +447,12 @@ module rdd_stg_fabric (
       st_out_q   <= {ST_CNT_W{1'b0}};
     end else begin
       rd_total_q <= rd_total_q + {{(RD_CNT_W - 1) {1'b0}}, rd_start} -
-                    {{(RD_CNT_W - 1) {1'b0}}, rd_end};
+                    {{(RD_CNT_W - 1) {1'b0}}, rd_end} -
+                    {{(RD_CNT_W - 1) {1'b0}}, ar_withdraw} -
+                    {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw};
       wr_total_q <= wr_total_q + {{(WR_CNT_W - 1) {1'b0}}, core_aw_fire} -
-                    {{(WR_CNT_W - 1) {1'b0}}, b_core};
+                    {{(WR_CNT_W - 1) {1'b0}}, b_core} -
+                    {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw};
       st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, rel_fire} -
                   {{(ST_CNT_W - 1) {1'b0}}, b_store};
     end
@@ -391,16 +466,20 @@ module rdd_stg_fabric (
     for (id = 0; id < IDS; id = id + 1) begin : g_id
       wire rd_inc = (ar_load & (load_id == id)) | (atomic_fire & (core_aw_id == id));
       wire rd_dec = rd_end & (rid_core == id);
+      wire rd_void = (ar_withdraw & (ar_core_id == id)) | (atomic_withdraw & (head_aw_id == id));
       wire wr_inc = core_aw_fire & (core_aw_id == id);
       wire wr_dec = b_core & (bid_core == id);
+      wire wr_void = wr_withdraw & (head_aw_id == id);
       wire [RD_CNT_W-1:0] rd_out = rd_out_q[id*RD_CNT_W+:RD_CNT_W];
       wire [RD_CNT_W-1:0] rd_drop = rd_drop_q[id*RD_CNT_W+:RD_CNT_W];
       wire [WR_CNT_W-1:0] wr_out = wr_out_q[id*WR_CNT_W+:WR_CNT_W];
       wire [WR_CNT_W-1:0] wr_drop = wr_drop_q[id*WR_CNT_W+:WR_CNT_W];
       wire [RD_CNT_W-1:0] rd_out_next = rd_out + {{(RD_CNT_W - 1) {1'b0}}, rd_inc} -
-                                        {{(RD_CNT_W - 1) {1'b0}}, rd_dec};
+                                        {{(RD_CNT_W - 1) {1'b0}}, rd_dec} -
+                                        {{(RD_CNT_W - 1) {1'b0}}, rd_void};
       wire [WR_CNT_W-1:0] wr_out_next = wr_out + {{(WR_CNT_W - 1) {1'b0}}, wr_inc} -
-                                        {{(WR_CNT_W - 1) {1'b0}}, wr_dec};
+                                        {{(WR_CNT_W - 1) {1'b0}}, wr_dec} -
+                                        {{(WR_CNT_W - 1) {1'b0}}, wr_void};
 
       assign rd_drop_nz[id] = (rd_drop != {RD_CNT_W{1'b0}});
       assign wr_drop_nz[id] = (wr_drop != {WR_CNT_W{1'b0}});

@@ -55,6 +55,8 @@ module rdd_stg_issue (
     core_aw_want,
     core_aw_ready,
     core_idle,
+    core_withdraw,
+    vote_hold,
     rd_room,
     r_space,
     b_space,
@@ -151,6 +153,11 @@ module rdd_stg_issue (
   output wire core_aw_want;
   input wire core_aw_ready;
   input wire core_idle;
+  // Only the triple build withdraws a request
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire core_withdraw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire vote_hold;
   input wire rd_room;
   input wire r_space;
   input wire b_space;
@@ -186,6 +193,8 @@ module rdd_stg_issue (
   end
 
   wire blocked = block_q | mismatch_now | cmp_dirty | rbk_busy | err_uncorr | rbk_halt_req;
+
+  assign vote_hold = mismatch_now;
 
   // Read queue and slot
   wire [AR_REQ_W-1:0] rq_head;
@@ -282,6 +291,7 @@ module rdd_stg_issue (
                (b_core_id == sp_id_q);
   wire r_done = !sp_need_r_q | sp_got_r_q | (r_hit & r_core_last);
   wire b_done = !sp_need_b_q | sp_got_b_q | b_hit;
+  wire sp_withdrawn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,6 +355,9 @@ module rdd_stg_issue (
           end
         end
         SP_WAIT: begin
+          if (sp_withdrawn) begin
+            sp_state_q <= SP_IDLE;
+          end
           if (r_hit) begin
             sp_rdata_q <= r_core_data;
             sp_rresp_q <= r_core_resp;
@@ -454,8 +467,30 @@ module rdd_stg_issue (
   assign stg_read_held = read_held_q;
   assign stg_rpl_req_valid = rpl_req_valid_q;
   assign stg_rpl_req = rpl_req_q;
-  assign stg_rpl_issue = rpl_issue_q;
   assign stg_rpl_resp_valid = rpl_resp_valid_q;
   assign stg_rpl_resp = rpl_resp_q;
+
+  // Log entry of a special request
+  // In the triple build the fabric master can still withdraw a special request in the cycle
+  // after its send, so we tell the log one cycle later and only when the request showed.
+  generate
+    if (RDD_CORES == 3) begin : g_vote_hold
+      reg rpl_shown_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rpl_shown_q <= 1'b0;
+        end else begin
+          rpl_shown_q <= rpl_issue_q & !vote_hold;
+        end
+      end
+
+      assign stg_rpl_issue = rpl_shown_q;
+      assign sp_withdrawn  = core_withdraw;
+    end else begin : g_no_hold
+      assign stg_rpl_issue = rpl_issue_q;
+      assign sp_withdrawn  = 1'b0;
+    end
+  endgenerate
 
 endmodule

@@ -898,6 +898,37 @@ module tb_stg;
     rbk_busy = 1'b0;
   endtask
 
+  // A checker mismatch whose T+1 is the cycle in which a read is loaded into the fabric master,
+  // so the read would first show in T+2. A first read measures when a read shows, and the
+  // second places the mismatch from that.
+  task automatic mismatch_at_head();
+    int unsigned at;
+    int unsigned lead = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      read(4'd3, 40'h00_0666_0000 + 40'(pass * 64), 8'd0);
+      while (!(main_arvalid && main_arready)) @(negedge clk);
+      at = now;
+      if (pass == 0) begin
+        while (!(fab_arvalid && !fab_arid[4]) && now < at + 100) @(negedge clk);
+        lead = now - at;
+        drain("read before the mismatch", 500);
+        cycles(10);
+      end else begin
+        while (now < at + lead - 2) @(negedge clk);
+        corrupt_group = RDD_GRP_ACK;
+        @(negedge clk);
+        corrupt_group = -1;
+        if (!u_stg.u_fabric.ar_load) fail("mismatch at the head: read not loaded in T+1");
+        @(negedge clk);
+        if (cmp_mismatch_q != 7'(1 << RDD_GRP_ACK)) fail("mismatch at the head: no flag in T+2");
+        mismatch_window = 1'b1;
+        @(negedge clk);
+        halt_pulse(10);
+        drain("after the mismatch at the head", 500);
+      end
+    end
+  endtask
+
   int phase_errors;
 
   initial begin
@@ -941,6 +972,15 @@ module tb_stg;
     if (stg_fabric_idle !== 1'b1) fail("fabric idle low in reset");
     rst_n = 1'b1;
     cycles(5);
+
+`ifdef RDD_STG_HEAD
+    $display("[%0d] mismatch when a read first shows", now);
+    mismatch_at_head();
+    cycles(20);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+`endif
 
     // Random reads, invalidations, interrupts, releases and restore fields
     $display("[%0d] reads end to end with backpressure", now);

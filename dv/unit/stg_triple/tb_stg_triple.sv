@@ -157,10 +157,22 @@ module tb_stg_triple;
     int  beat;
   } rexp_t;
 
+  typedef struct {
+    logic [3:0]   id;
+    logic [39:0]  addr;
+    logic [127:0] data;
+  } wr_t;
+
   ar_t ar_todo[$];
   rexp_t rexp[16][$];
   ar_t abandoned[$];
   int reads_done = 0;
+  wr_t wr_todo[$];
+  wr_t bexp[$];
+  wr_t wr_abandoned[$];
+  bit aw_taken = 0;
+  bit w_taken = 0;
+  int writes_done = 0;
   logic halt_prev;
   logic core_halted = 1'b0;
   logic ret_quiet = 1'b0;
@@ -189,6 +201,12 @@ module tb_stg_triple;
           foreach (rexp[i][j]) abandoned.push_back(rexp[i][j].read);
           rexp[i].delete();
         end
+        foreach (wr_todo[i]) wr_abandoned.push_back(wr_todo[i]);
+        foreach (bexp[i]) wr_abandoned.push_back(bexp[i]);
+        wr_todo.delete();
+        bexp.delete();
+        aw_taken = 0;
+        w_taken  = 0;
       end else if (!main_halt) begin
         core_halted <= 1'b0;
       end
@@ -199,6 +217,46 @@ module tb_stg_triple;
       if (main_resume) begin
         foreach (abandoned[i]) ar_todo.push_back(abandoned[i]);
         abandoned.delete();
+        foreach (wr_abandoned[i]) wr_todo.push_back(wr_abandoned[i]);
+        wr_abandoned.delete();
+      end
+
+      // AW and W of an exclusive store, each held until its own handshake
+      if (main_awvalid && main_awready) aw_taken = 1;
+      if (main_wvalid && main_wready) w_taken = 1;
+      if (aw_taken && w_taken) begin
+        bexp.push_back(wr_todo.pop_front());
+        aw_taken = 0;
+        w_taken  = 0;
+      end
+      if (core_halted || (main_halt && !halt_prev) || main_resume || wr_todo.size() == 0) begin
+        main_awvalid <= 1'b0;
+        main_wvalid  <= 1'b0;
+      end else begin
+        main_awvalid <= !aw_taken;
+        main_wvalid <= !w_taken;
+        main_awid <= wr_todo[0].id;
+        main_awaddr <= wr_todo[0].addr;
+        main_awlen <= 8'd0;
+        main_awsize <= 3'd4;
+        main_awburst <= 2'b01;
+        main_awlock <= 1'b1;
+        main_awcache <= 4'b0011;
+        main_awprot <= 3'b000;
+        main_awuser <= RDD_AMO_NONE;
+        main_wdata <= wr_todo[0].data;
+        main_wstrb <= 16'hFFFF;
+        main_wlast <= 1'b1;
+      end
+
+      // B
+      if (main_bvalid && main_bready && !core_halted) begin
+        if (bexp.size() == 0 || bexp[0].id != main_bid) begin
+          fail($sformatf("main core got an unexpected B, id %0d", main_bid));
+        end else begin
+          void'(bexp.pop_front());
+          writes_done++;
+        end
       end
 
       // AR
@@ -622,8 +680,17 @@ module tb_stg_triple;
     int unsigned at;
   } fab_read_t;
 
+  typedef struct {
+    logic [4:0]  id;
+    int unsigned ready_at;
+  } bjob_t;
+
   rjob_t rjobs[$];
   fab_read_t fab_reads[$];
+  bjob_t bjobs[$];
+  fab_read_t fab_writes[$];
+  int w_beats = 0;
+  int rpl_issues = 0;
   logic [33:0] inv_todo[$];
   logic [33:0] inv_sent[$];
   int inv_seen = 0;
@@ -632,8 +699,12 @@ module tb_stg_triple;
     if (!rst_n) begin
       fab_arready <= 1'b0;
       fab_rvalid <= 1'b0;
+      fab_bvalid <= 1'b0;
+      fab_bid <= '0;
+      fab_bresp <= '0;
       fab_inv_valid <= 1'b0;
       rjobs.delete();
+      bjobs.delete();
     end else begin
       if (fab_arvalid && fab_arready) begin
         rjobs.push_back('{fab_arid, fab_araddr, fab_arlen, 0, now + 2 + $urandom % 10});
@@ -655,6 +726,23 @@ module tb_stg_triple;
       end else if (fab_rvalid && fab_rready) begin
         fab_rvalid <= 1'b0;
       end
+
+      // Writes are answered once their data beat is in
+      if (fab_awvalid && fab_awready) begin
+        bjobs.push_back('{fab_awid, now + 2 + $urandom % 6});
+        if (!fab_awid[4]) fab_writes.push_back('{fab_awaddr, now});
+      end
+      if (fab_wvalid && fab_wready) w_beats++;
+      if (fab_bvalid && fab_bready) begin
+        void'(bjobs.pop_front());
+        w_beats--;
+        fab_bvalid <= 1'b0;
+      end else if (!fab_bvalid && bjobs.size() > 0 && w_beats > 0 && now >= bjobs[0].ready_at) begin
+        fab_bvalid <= 1'b1;
+        fab_bid <= bjobs[0].id;
+        fab_bresp <= 2'b00;
+      end
+      if (stg_rpl_issue) rpl_issues++;
 
       // Invalidations reach all three cores in the same order
       if (fab_inv_valid && fab_inv_ready) inv_sent.push_back(inv_todo.pop_front());
@@ -683,6 +771,9 @@ module tb_stg_triple;
   logic no_issue_window = 1'b0;
   logic ar_prev_valid = 1'b0;
   logic ar_prev_ready = 1'b0;
+  logic aw_prev_valid = 1'b0;
+  logic aw_prev_ready = 1'b0;
+  int unsigned shown_at = 0;
   int min_latency = 1000;
 
   always @(posedge clk) begin
@@ -690,6 +781,10 @@ module tb_stg_triple;
       if (main_arvalid && main_arready) acc_log.push_back('{main_arid, main_araddr, now});
       if (fab_arvalid && !(ar_prev_valid && !ar_prev_ready) && !fab_arid[4] && no_issue_window)
         fail($sformatf("core read %h left while core requests must be held", fab_araddr));
+      if (fab_awvalid && !(aw_prev_valid && !aw_prev_ready) && !fab_awid[4] && no_issue_window)
+        fail($sformatf("core write %h left while core requests must be held", fab_awaddr));
+      if (shown_at == 0 && ((fab_arvalid && !fab_arid[4]) || (fab_awvalid && !fab_awid[4])))
+        shown_at = now;
       if (fab_arvalid && fab_arready && !fab_arid[4]) begin
         automatic int found = -1;
         foreach (acc_log[i]) begin
@@ -707,6 +802,8 @@ module tb_stg_triple;
     end
     ar_prev_valid <= fab_arvalid;
     ar_prev_ready <= fab_arready;
+    aw_prev_valid <= fab_awvalid;
+    aw_prev_ready <= fab_awready;
   end
 
   // ---------------------------------------------------------------------
@@ -717,7 +814,7 @@ module tb_stg_triple;
   endtask
 
   function automatic int outstanding();
-    int n = ar_todo.size() + abandoned.size();
+    int n = ar_todo.size() + abandoned.size() + wr_todo.size() + bexp.size() + wr_abandoned.size();
     for (int i = 0; i < 16; i++) n += rexp[i].size();
     return n;
   endfunction
@@ -774,6 +871,106 @@ module tb_stg_triple;
     rbk_busy = 1'b0;
   endtask
 
+  function automatic int fabric_writes_of(input logic [39:0] addr);
+    int n = 0;
+    foreach (fab_writes[i]) if (fab_writes[i].addr == addr) n++;
+    return n;
+  endfunction
+
+  // Kinds of request for the vote at the head
+  localparam int NormalRead = 0;
+  localparam int DeviceRead = 1;
+  localparam int ExclStore = 2;
+
+  // Hands a request of the kind to the main core and returns the cycle of its AR or AW
+  // handshake
+  task automatic send_kind(input int kind, input logic [39:0] addr, output int unsigned at);
+    int n = 0;
+    if (kind == ExclStore) wr_todo.push_back('{4'd2, addr, {addr, addr, 48'h5A5A_0000_1111}});
+    else read(4'd5, addr, 8'd0, kind == DeviceRead);
+    while (!((kind == ExclStore) ? (main_awvalid && main_awready && main_awaddr == addr) :
+             (main_arvalid && main_arready && main_araddr == addr))) begin
+      @(negedge clk);
+      n++;
+      if (n > 200) begin
+        fail($sformatf("request %h never accepted", addr));
+        break;
+      end
+    end
+    at = now;
+  endtask
+
+  // A vote whose T+1 is the cycle in which a request is loaded into the fabric master. The
+  // request would first show in T+2, which the vote must prevent. A first pass without a vote
+  // measures when the request shows, and the second pass places the vote from that.
+  task automatic vote_at_show(input int kind, input logic [39:0] base);
+    int unsigned at;
+    int unsigned lead;
+    int issues_before;
+    int done_before;
+    logic loaded;
+
+    shown_at = 0;
+    send_kind(kind, base, at);
+    while (shown_at == 0 && now < at + 100) @(negedge clk);
+    if (shown_at == 0) begin
+      fail($sformatf("vote at the head, kind %0d: request never showed", kind));
+      return;
+    end
+    lead = shown_at - at;
+    drain("vote at the head, first pass", 500);
+    cycles(10);
+
+    issues_before = rpl_issues;
+    done_before   = (kind == ExclStore) ? writes_done : reads_done;
+    send_kind(kind, base + 40'h40, at);
+
+    // Checker acknowledge wrong in T-1, so the vote of T flags it in T+2
+    while (now < at + lead - 3) @(negedge clk);
+    corrupt_chk = RDD_GRP_ACK;
+    @(negedge clk);
+    corrupt_chk = -1;
+    @(negedge clk);
+    loaded = (kind == ExclStore) ? u_stg.u_fabric.core_aw_fire : u_stg.u_fabric.ar_load;
+    if (!loaded) fail($sformatf("vote at the head, kind %0d: request not loaded in T+1", kind));
+    @(negedge clk);
+    no_issue_window = 1'b1;
+    if (cmp_mismatch_q != 7'(1 << RDD_GRP_ACK) || cmp_main_out_q != 7'd0)
+      fail("vote model did not flag the outvoted checker in T+2");
+    @(negedge clk);
+    err_resync_start = 1'b1;
+    rbk_halt_req = 1'b1;
+    rbk_busy = 1'b1;
+    @(negedge clk);
+    err_resync_start = 1'b0;
+    cycles(6);
+    recovery(4);
+    no_issue_window = 1'b0;
+    drain("vote at the head", 500);
+    cycles(10);
+
+    // The request goes out once, after the resume
+    if (kind == ExclStore) begin
+      if (fabric_writes_of(base + 40'h40) != 1)
+        fail($sformatf(
+             "exclusive store went out %0d times, expected once", fabric_writes_of(base + 40'h40)));
+    end else if (fabric_reads_of(base + 40'h40) != 1) begin
+      fail($sformatf(
+           "kind %0d read went out %0d times, expected once", kind, fabric_reads_of(base + 40'h40)
+           ));
+    end
+    if (((kind == ExclStore) ? writes_done : reads_done) != done_before + 1)
+      fail($sformatf("vote at the head, kind %0d: the core did not get its response", kind));
+    if (rpl_issues != issues_before + ((kind == NormalRead) ? 0 : 1))
+      fail($sformatf(
+           "vote at the head, kind %0d: %0d log entries, expected %0d",
+           kind,
+           rpl_issues - issues_before,
+           (kind == NormalRead) ? 0 : 1
+           ));
+    if (!stg_fabric_idle) fail($sformatf("vote at the head, kind %0d: port not idle after", kind));
+  endtask
+
   // Waits until the main core's copy of the newest read was accepted
   task automatic wait_accept(input logic [39:0] addr);
     int n = 0;
@@ -828,9 +1025,6 @@ module tb_stg_triple;
     stc_st_active = 1'b0;
     fab_awready = 1'b1;
     fab_wready = 1'b1;
-    fab_bvalid = 1'b0;
-    fab_bid = '0;
-    fab_bresp = '0;
     irq_lines = '0;
     #1 rst_n = 1'b0;
     cycles(4);
@@ -1041,6 +1235,12 @@ module tb_stg_triple;
       drain("after the signature vote", 500);
       if (fabric_reads_of(addr) != 1) fail("read held at the signature vote did not go out once");
     end
+
+    // A vote in the cycle before a request first shows on the fabric port
+    $display("[%0d] vote when a normal read, a device read and an exclusive store show", now);
+    vote_at_show(NormalRead, 40'h00_0ccc_0000);
+    vote_at_show(DeviceRead, 40'h00_0ccc_1000);
+    vote_at_show(ExclStore, 40'h00_0ccc_2000);
 
     cycles(20);
     $display("stagger checks %0d, alignment checks %0d, shortest read latency %0d cycles",
