@@ -630,6 +630,18 @@ comes three cycles later and the wait ends in between, and each must go out
 exactly once after resume. The shortest time from the main core's AR
 handshake to the fabric in this test is 8 cycles.
 
+The last part of ``unit/stg_triple`` places an outvote of the checker's
+acknowledge so that its T+1 is the cycle in which a request is loaded into the
+fabric master, for a normal read, a device read, an exclusive store and an
+atomic. A first request of each kind, without a vote, measures when it shows
+on the port, and the second places the vote from that and checks that the
+load did happen in T+1. The request must not show in T+2, must go out exactly
+once after the resume, must reach the core once, must make exactly one replay
+log entry when it is special, and the port must be idle afterwards. The dual
+build has the same case in ``unit/stg_head``, which runs ``tb_stg`` with only
+a checker mismatch placed the same way. The dual build still shows the read in
+T+2, so that test is a listed known failure.
+
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the
 specification.

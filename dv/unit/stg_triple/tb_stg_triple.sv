@@ -161,7 +161,11 @@ module tb_stg_triple;
     logic [3:0]   id;
     logic [39:0]  addr;
     logic [127:0] data;
+    logic [3:0]   user;
   } wr_t;
+
+  // Cache code that marks the expected R of an atomic
+  localparam logic [3:0] AtomicMark = 4'hF;
 
   ar_t ar_todo[$];
   rexp_t rexp[16][$];
@@ -198,7 +202,9 @@ module tb_stg_triple;
         foreach (ar_todo[i]) abandoned.push_back(ar_todo[i]);
         ar_todo.delete();
         for (int i = 0; i < 16; i++) begin
-          foreach (rexp[i][j]) abandoned.push_back(rexp[i][j].read);
+          // The old value of an atomic comes back with its write
+          foreach (rexp[i][j])
+          if (rexp[i][j].read.cache != AtomicMark) abandoned.push_back(rexp[i][j].read);
           rexp[i].delete();
         end
         foreach (wr_todo[i]) wr_abandoned.push_back(wr_todo[i]);
@@ -225,6 +231,8 @@ module tb_stg_triple;
       if (main_awvalid && main_awready) aw_taken = 1;
       if (main_wvalid && main_wready) w_taken = 1;
       if (aw_taken && w_taken) begin
+        if (wr_todo[0].user != RDD_AMO_NONE)
+          rexp[wr_todo[0].id].push_back('{'{wr_todo[0].id, wr_todo[0].addr, 8'd0, AtomicMark}, 0});
         bexp.push_back(wr_todo.pop_front());
         aw_taken = 0;
         w_taken  = 0;
@@ -240,10 +248,10 @@ module tb_stg_triple;
         main_awlen <= 8'd0;
         main_awsize <= 3'd4;
         main_awburst <= 2'b01;
-        main_awlock <= 1'b1;
+        main_awlock <= wr_todo[0].user == RDD_AMO_NONE;
         main_awcache <= 4'b0011;
         main_awprot <= 3'b000;
-        main_awuser <= RDD_AMO_NONE;
+        main_awuser <= wr_todo[0].user;
         main_wdata <= wr_todo[0].data;
         main_wstrb <= 16'hFFFF;
         main_wlast <= 1'b1;
@@ -731,6 +739,8 @@ module tb_stg_triple;
       if (fab_awvalid && fab_awready) begin
         bjobs.push_back('{fab_awid, now + 2 + $urandom % 6});
         if (!fab_awid[4]) fab_writes.push_back('{fab_awaddr, now});
+        if (!fab_awid[4] && fab_awuser != RDD_AMO_NONE)
+          rjobs.push_back('{fab_awid, fab_awaddr, 8'd0, 0, now + 2 + $urandom % 6});
       end
       if (fab_wvalid && fab_wready) w_beats++;
       if (fab_bvalid && fab_bready) begin
@@ -881,14 +891,17 @@ module tb_stg_triple;
   localparam int NormalRead = 0;
   localparam int DeviceRead = 1;
   localparam int ExclStore = 2;
+  localparam int Atomic = 3;
 
   // Hands a request of the kind to the main core and returns the cycle of its AR or AW
   // handshake
   task automatic send_kind(input int kind, input logic [39:0] addr, output int unsigned at);
     int n = 0;
-    if (kind == ExclStore) wr_todo.push_back('{4'd2, addr, {addr, addr, 48'h5A5A_0000_1111}});
+    if (kind >= ExclStore)
+      wr_todo.push_back('{4'd2, addr, {addr, addr, 48'h5A5A_0000_1111},
+                        (kind == Atomic) ? RDD_AMO_ADD : RDD_AMO_NONE});
     else read(4'd5, addr, 8'd0, kind == DeviceRead);
-    while (!((kind == ExclStore) ? (main_awvalid && main_awready && main_awaddr == addr) :
+    while (!((kind >= ExclStore) ? (main_awvalid && main_awready && main_awaddr == addr) :
              (main_arvalid && main_arready && main_araddr == addr))) begin
       @(negedge clk);
       n++;
@@ -907,7 +920,8 @@ module tb_stg_triple;
     int unsigned at;
     int unsigned lead;
     int issues_before;
-    int done_before;
+    int writes_before;
+    int reads_before;
     logic loaded;
 
     shown_at = 0;
@@ -922,7 +936,8 @@ module tb_stg_triple;
     cycles(10);
 
     issues_before = rpl_issues;
-    done_before   = (kind == ExclStore) ? writes_done : reads_done;
+    writes_before = writes_done;
+    reads_before  = reads_done;
     send_kind(kind, base + 40'h40, at);
 
     // Checker acknowledge wrong in T-1, so the vote of T flags it in T+2
@@ -931,7 +946,7 @@ module tb_stg_triple;
     @(negedge clk);
     corrupt_chk = -1;
     @(negedge clk);
-    loaded = (kind == ExclStore) ? u_stg.u_fabric.core_aw_fire : u_stg.u_fabric.ar_load;
+    loaded = (kind >= ExclStore) ? u_stg.u_fabric.core_aw_fire : u_stg.u_fabric.ar_load;
     if (!loaded) fail($sformatf("vote at the head, kind %0d: request not loaded in T+1", kind));
     @(negedge clk);
     no_issue_window = 1'b1;
@@ -950,16 +965,22 @@ module tb_stg_triple;
     cycles(10);
 
     // The request goes out once, after the resume
-    if (kind == ExclStore) begin
+    if (kind >= ExclStore) begin
       if (fabric_writes_of(base + 40'h40) != 1)
         fail($sformatf(
-             "exclusive store went out %0d times, expected once", fabric_writes_of(base + 40'h40)));
+             "kind %0d write went out %0d times, expected once",
+             kind,
+             fabric_writes_of(
+                 base + 40'h40
+             )
+             ));
     end else if (fabric_reads_of(base + 40'h40) != 1) begin
       fail($sformatf(
            "kind %0d read went out %0d times, expected once", kind, fabric_reads_of(base + 40'h40)
            ));
     end
-    if (((kind == ExclStore) ? writes_done : reads_done) != done_before + 1)
+    if (writes_done != writes_before + (kind >= ExclStore) ||
+        reads_done != reads_before + (kind != ExclStore))
       fail($sformatf("vote at the head, kind %0d: the core did not get its response", kind));
     if (rpl_issues != issues_before + ((kind == NormalRead) ? 0 : 1))
       fail($sformatf(
@@ -1237,10 +1258,11 @@ module tb_stg_triple;
     end
 
     // A vote in the cycle before a request first shows on the fabric port
-    $display("[%0d] vote when a normal read, a device read and an exclusive store show", now);
+    $display("[%0d] vote when a read, a device read, an exclusive store or an atomic shows", now);
     vote_at_show(NormalRead, 40'h00_0ccc_0000);
     vote_at_show(DeviceRead, 40'h00_0ccc_1000);
     vote_at_show(ExclStore, 40'h00_0ccc_2000);
+    vote_at_show(Atomic, 40'h00_0ccc_3000);
 
     cycles(20);
     $display("stagger checks %0d, alignment checks %0d, shortest read latency %0d cycles",
