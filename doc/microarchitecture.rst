@@ -838,9 +838,9 @@ state, withdraws a held request. The AR register, or the AW and W queue
 heads, are cleared without a handshake and the request's read and write
 counts are taken back, so ``core_idle``, ``rd_room`` and the per-ID drop
 counts stay right. In the triple build a core write enters the AW and W
-queues only when both are empty, which costs nothing because a special write
-waits for the store buffer to drain anyway. A held write is therefore the
-head of both queues and shows its AW and W together.
+queues only when both are empty. That costs nothing, because a special write
+goes out only after every store before it has its write response. A held
+write is therefore the head of both queues and shows its AW and W together.
 
 The path added to the port is ``vote_hold`` into
 ``fab_arvalid = ar_valid_q & !ar_held_q & (ar_shown_q | !vote_hold)``, and
