@@ -1376,6 +1376,58 @@ module rdd_stg_formal (
   end
 `endif
 
+`ifdef RDD_FORMAL_VOTE
+  // Vote block. A classified vote event (any outcome but equal, outside
+  // self-test) blocks new core requests at the fabric port from its T+2, the
+  // cycle in which rdd_err classifies it, through the main core's resume. A
+  // read is new on the port when its valid was not already up and waiting
+  // for ready in the previous cycle. A special write is checked where it
+  // enters the AW queue, one cycle before it can first show on the port.
+  // Here the store buffer and the fabric are free and can queue a released
+  // store ahead of it, which the block never does because a special write
+  // waits for vsb_drained.
+
+  wire sig_vote_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
+  wire vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_vote_event);
+  reg vote_block_q;
+  wire vote_block = vote_event || vote_block_q;
+
+  reg fab_ar_stalled_q;
+  reg core_aw_queued_q;
+  wire fab_ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_stalled_q;
+
+  reg head_read_q;
+  wire head_read = u_stg.u_issue.slot_valid_q && !u_stg.u_issue.slot_special &&
+      u_stg.u_fabric.core_ar_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_block_q <= 1'b0;
+      fab_ar_stalled_q <= 1'b0;
+      core_aw_queued_q <= 1'b0;
+      head_read_q <= 1'b0;
+    end else begin
+      vote_block_q <= vote_block && !main_resume;
+      fab_ar_stalled_q <= fab_arvalid && !fab_arready;
+      core_aw_queued_q <= u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready;
+      head_read_q <= head_read;
+    end
+  end
+
+  // Every classified event starts a recovery or the uncorrectable state in
+  // T+3, or falls inside a recovery, so rdd_rbk holds halt or busy from T+3
+  // to the main core's resume (err_uncorr raises rbk_halt_req for good)
+  always @(*) begin
+    if (reset_done && vote_block_q) assume (rbk_halt_req || rbk_busy);
+  end
+
+  // Cover: a vote event in the cycle after a compared read waited at the
+  // head of the issue with the fabric AR register free for it
+  always @(*) begin
+    if (reset_done) cover (vote_event && head_read_q);
+  end
+`endif
+
   // Properties
 
   always @(*) begin
@@ -1399,6 +1451,13 @@ module rdd_stg_formal (
       if (in_resync) begin
         assert (!u_stg.u_fabric.ar_load);
         assert (!(u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready));
+      end
+
+      // No new core request at the fabric port from the T+2 of a vote event
+      // to the main core's resume
+      if (vote_block) begin
+        assert (!fab_ar_new);
+        assert (!core_aw_queued_q);
       end
 `endif
 `ifdef RDD_FORMAL_CLEAN

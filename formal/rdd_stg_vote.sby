@@ -1,4 +1,4 @@
-# Triple build: no core request reaches the fabric without the main core in the majority of its group, nor during a resynchronization
+# Triple build: no core request reaches the fabric without the main core in the majority of its group, during a resynchronization, or new from the T+2 of a vote event to the resume
 [tasks]
 prove
 cover

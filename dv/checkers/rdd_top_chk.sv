@@ -43,6 +43,16 @@ module rdd_top_chk (
     ivl_head_recoverable,
     ivl_head_ckpt,
     cps_ckpt_complete,
+    cmp_vote_q,
+    stc_st_active,
+    rbk_busy,
+    main_resume,
+    fab_arvalid,
+    fab_arready,
+    fab_arid,
+    fab_awvalid,
+    fab_awready,
+    fab_awid,
     unit_rst_n
 );
 
@@ -93,6 +103,16 @@ module rdd_top_chk (
   input wire ivl_head_recoverable;
   input wire [RDD_CKPT_W-1:0] ivl_head_ckpt;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
+  input wire [1:0] cmp_vote_q;
+  input wire stc_st_active;
+  input wire rbk_busy;
+  input wire main_resume;
+  input wire fab_arvalid;
+  input wire fab_arready;
+  input wire [RDD_FAB_ID_W-1:0] fab_arid;
+  input wire fab_awvalid;
+  input wire fab_awready;
+  input wire [RDD_FAB_ID_W-1:0] fab_awid;
   input wire [UNITS-1:0] unit_rst_n;
 
   // Release on a majority vote. Every interval tag keeps the vote of its
@@ -243,6 +263,48 @@ module rdd_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_target_recoverable == (ivl_target_valid && cps_ckpt_complete[ivl_target_ckpt]));
 
+  // Vote block of the triple build. A classified vote event (any outcome but
+  // equal, outside self-test) blocks new core requests at the fabric port from
+  // its T+2 through the main core's resume. A request is new when its valid
+  // was not already up and waiting for ready in the previous cycle.
+  generate
+    if (RDD_CORES == 3) begin : g_vote_block
+      logic block_q;
+      logic ar_stalled_q;
+      logic aw_stalled_q;
+
+      wire sig_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
+      wire vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_event);
+      wire block = vote_event || block_q;
+      wire ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !ar_stalled_q;
+      wire aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !aw_stalled_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          block_q <= 1'b0;
+          ar_stalled_q <= 1'b0;
+          aw_stalled_q <= 1'b0;
+        end else begin
+          block_q <= block && !main_resume;
+          ar_stalled_q <= fab_arvalid && !fab_arready;
+          aw_stalled_q <= fab_awvalid && !fab_awready;
+        end
+      end
+
+      a_vote_blocks_ar :
+      assert property (@(posedge clk) disable iff (!rst_n) block |-> !ar_new)
+      else $error("rdd_stg: new core read 0x%0h on the fabric port inside a vote block", fab_arid);
+      a_vote_blocks_aw :
+      assert property (@(posedge clk) disable iff (!rst_n) block |-> !aw_new)
+      else $error("rdd_stg: new core write 0x%0h on the fabric port inside a vote block", fab_awid);
+
+      // What the rdd_stg_vote proof assumes of rdd_err and rdd_rbk
+      a_vote_halts :
+      assert property (@(posedge clk) disable iff (!rst_n) block_q |-> rbk_halt_req || rbk_busy)
+      else $error("rdd_rbk: halt and busy both low inside a vote block");
+    end
+  endgenerate
+
   // Unit reset stages
   // Every unit leaves reset in the same cycle, one clock after the synchronizer, and enters it
   // with the synchronizer. The stage flops can power up high in simulation, so the first edge
@@ -315,6 +377,16 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .ivl_head_recoverable(ivl_head_recoverable),
     .ivl_head_ckpt(u_ivl.u_track.rdd_ivl_pend_ckpt_q[RDD_CKPT_W-1:0]),
     .cps_ckpt_complete(cps_ckpt_complete),
+    .cmp_vote_q(cmp_vote_q),
+    .stc_st_active(stc_st_active),
+    .rbk_busy(rbk_busy),
+    .main_resume(main_resume),
+    .fab_arvalid(fab_arvalid),
+    .fab_arready(fab_arready),
+    .fab_arid(fab_arid),
+    .fab_awvalid(fab_awvalid),
+    .fab_awready(fab_awready),
+    .fab_awid(fab_awid),
     .unit_rst_n({
       u_stc.rdd_stc_rst_n,
       u_err.rdd_err_rst_n,
