@@ -1380,12 +1380,8 @@ module rdd_stg_formal (
   // Vote block. A classified vote event (any outcome but equal, outside
   // self-test) blocks new core requests at the fabric port from its T+2, the
   // cycle in which rdd_err classifies it, through the main core's resume. A
-  // read is new on the port when its valid was not already up and waiting
-  // for ready in the previous cycle. A special write is checked where it
-  // enters the AW queue, one cycle before it can first show on the port.
-  // Here the store buffer and the fabric are free and can queue a released
-  // store ahead of it, which the block never does because a special write
-  // waits for vsb_drained.
+  // request is new on the port when its valid was not already up and waiting
+  // for ready in the previous cycle.
 
   wire sig_vote_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
   wire vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_vote_event);
@@ -1393,8 +1389,9 @@ module rdd_stg_formal (
   wire vote_block = vote_event || vote_block_q;
 
   reg fab_ar_stalled_q;
-  reg core_aw_queued_q;
+  reg fab_aw_stalled_q;
   wire fab_ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_stalled_q;
+  wire fab_aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !fab_aw_stalled_q;
 
   reg head_read_q;
   wire head_read = u_stg.u_issue.slot_valid_q && !u_stg.u_issue.slot_special &&
@@ -1404,12 +1401,12 @@ module rdd_stg_formal (
     if (!rst_n) begin
       vote_block_q <= 1'b0;
       fab_ar_stalled_q <= 1'b0;
-      core_aw_queued_q <= 1'b0;
+      fab_aw_stalled_q <= 1'b0;
       head_read_q <= 1'b0;
     end else begin
       vote_block_q <= vote_block && !main_resume;
       fab_ar_stalled_q <= fab_arvalid && !fab_arready;
-      core_aw_queued_q <= u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready;
+      fab_aw_stalled_q <= fab_awvalid && !fab_awready;
       head_read_q <= head_read;
     end
   end
@@ -1457,7 +1454,7 @@ module rdd_stg_formal (
       // to the main core's resume
       if (vote_block) begin
         assert (!fab_ar_new);
-        assert (!core_aw_queued_q);
+        assert (!fab_aw_new);
       end
 `endif
 `ifdef RDD_FORMAL_CLEAN
