@@ -1411,6 +1411,14 @@ module rdd_stg_formal (
     end
   end
 
+  // Induction invariant: a core write enters only empty AW and W queues, so
+  // the second entry of the AW queue is always a released store
+  always @(*) begin
+    if (reset_done && u_stg.u_fabric.u_aw_queue.count_q == 2'd2) begin
+      assert (u_stg.u_fabric.u_aw_queue.mem_q[!u_stg.u_fabric.u_aw_queue.rd_ptr_q][AW_REQ_W]);
+    end
+  end
+
   // Every classified event starts a recovery or the uncorrectable state in
   // T+3, or falls inside a recovery, so rdd_rbk holds halt or busy from T+3
   // to the main core's resume (err_uncorr raises rbk_halt_req for good)

@@ -293,10 +293,10 @@ module rdd_top_chk (
 
       a_vote_blocks_ar :
       assert property (@(posedge clk) disable iff (!rst_n) block |-> !ar_new)
-      else $error("rdd_stg: new core read 0x%0h on the fabric port inside a vote block", fab_arid);
+      else $error("rdd_stg: new core read on the fabric port inside a vote block");
       a_vote_blocks_aw :
       assert property (@(posedge clk) disable iff (!rst_n) block |-> !aw_new)
-      else $error("rdd_stg: new core write 0x%0h on the fabric port inside a vote block", fab_awid);
+      else $error("rdd_stg: new core write on the fabric port inside a vote block");
 
       // What the rdd_stg_vote proof assumes of rdd_err and rdd_rbk
       a_vote_halts :
