@@ -624,11 +624,14 @@ cases listed with it.
    * - ``rdd_stg_vote``
      - no core request reaches the fabric from a cycle in which the main core
        was not in the majority of the request's group, and none from a
-       resynchronization start to the main core's resume
+       resynchronization start to the main core's resume. No new core request
+       shows on the fabric port from the T+2 of a classified vote event to
+       the main core's resume
      - smtbmc bitwuzla
      - unbounded (k = 7)
      - read dropped at the release stage, step 13; read sent after a
-       resynchronization, step 16
+       resynchronization, step 16; vote event in the cycle after the head
+       read was loaded into the AR register, step 16
    * - ``rdd_vsb_vote``
      - a store buffer entry turns verified only on a signature vote with the
        main core in the majority, and every store released carries that
@@ -675,8 +678,8 @@ passed when run alone. The data task was not run again.
      - 346 s
    * - ``rdd_stg_vote`` prove
      - unbounded, k = 7
-     - 25 s
-     - 149 s
+     - 38 s
+     - not run
    * - ``rdd_rbk_triple`` prove
      - unbounded, k = 10
      - 4 s
@@ -686,13 +689,18 @@ passed when run alone. The data task was not run again.
      - 15 s
      - 48 s
    * - ``rdd_stg_vote`` cover
-     - 2 covers reached, by step 16 of 24
-     - 13 s
-     - 46 s
+     - 3 covers reached, by step 16 of 24
+     - 23 s
+     - not run
    * - ``rdd_rbk_triple`` cover
      - 3 covers reached, by step 28 of 40
      - 5 s
      - 19 s
+
+The two ``rdd_stg_vote`` rows are from a later run, after the vote block
+below was added to the harness and the vote hold to ``rdd_stg_fabric``. Each
+task ran alone with ``sby`` at a load average between 15 and 20, and ``make
+formal`` was not run again for them.
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the
@@ -715,6 +723,56 @@ Majority before issue (``rdd_stg_vote``)
     The invariants are those of the compare-before-issue proof, together
     with one more: a live special write holds its write data as well as its
     address, and the watched data word waiting there is covered by a credit.
+
+Vote block (``rdd_stg_vote``)
+    The same harness checks the rule of the interface (Triple build, Output
+    vote) that a classified vote event blocks new core requests at the
+    fabric port from its T+2. The event is taken in T+2 from the registered
+    cycle vote of ``rdd_cmp`` and from the signature vote inputs: any outcome
+    but equal, on the output vote or on a real signature compare, while
+    ``stc_st_active`` is low. The block lasts from that cycle through the
+    cycle of ``main_resume``. A core request (ID bit 4 clear) is new on
+    ``fab_arvalid`` or ``fab_awvalid`` when the same valid was not already up
+    and waiting for ready in the previous cycle, because AXI requires a valid
+    to stay up until its handshake. So a read that was shown in T+1 may still
+    be taken in T+2, but one that first shows in T+2 is an error. This is the
+    case of the top-level test ``outvote_at_head``, where the head read is
+    loaded into the AR register in T+1.
+
+    From T+3 on, the harness assumes ``rbk_halt_req`` or ``rbk_busy`` until
+    the block ends. Every classified event starts a rollback or a
+    resynchronization in T+3, makes the pair uncorrectable (and
+    ``rdd_rbk`` raises ``rbk_halt_req`` with ``err_uncorr``), or falls
+    inside a recovery that is already running. The induction needs one more
+    invariant: when the AW queue holds two entries, the younger one is a
+    released store. It holds because a core write enters only empty AW and W
+    queues.
+
+    On the RTL before the vote hold, a bounded run of the harness from reset
+    (``mode bmc``, depth 17, from a scratch copy) fails at step 16 on the
+    read assertion after 33 s. The read at the head of the issue is loaded
+    into the AR register in step 15, a signature vote with no majority
+    is classified in step 16, and the read first shows on ``fab_arvalid`` in
+    step 16. The ``prove`` task itself ends undecided there, with the base
+    case passing to depth 7 and the induction failing on the same assertion.
+    With the vote hold the proof passes (k = 7), and the new cover reaches a
+    vote event in the cycle after the head read was loaded, with the read
+    kept off the port. The other tasks of this harness (``rdd_stg_clean``
+    prove and cover, ``rdd_stg_stagger`` and ``rdd_stg_stagger_triple``)
+    also passed alone on the RTL with the vote hold.
+
+    The harness leaves out the following. The classification itself is not
+    in the harness, so the one cycle in which ``rdd_err`` classifies while
+    ``stc_st_active`` is high (a requested self-test given back because a
+    recovery has just started) is not checked, and halt is up there anyway.
+    The W channel is not checked, because W beats follow their AW and the
+    beats owed to an AW that was shown before the block still go out.
+    Released stores (ID 16) are not core requests. The withdrawal of a held
+    request at the halt, its outstanding counts and the later notice to the
+    replay log are not checked by this proof. The dual build is not covered.
+    There the issue still presents a read loaded in T+1 in T+2 of a checker
+    mismatch, which ``unit/stg_head`` shows and ``dv/known_failures.txt``
+    lists.
 
 Release on a majority vote (``rdd_vsb_vote``)
     The harness drives the ``rdd_ivl`` and ``rdd_vsb`` RTL together. The
@@ -805,6 +863,10 @@ Neighbour assumptions of the triple proofs
        ``rbk_halt_req`` or ``rbk_busy`` is high
      - proved by ``rdd_rbk_triple``, and ``ast_recovery_halts``
        (``rdd_rbk_chk``)
+   * - ``rdd_stg_vote``
+     - from T+3 of a classified vote event to the main core's resume,
+       ``rbk_halt_req`` or ``rbk_busy`` is high
+     - ``a_vote_halts`` (``rdd_top_chk``)
    * - ``rdd_stg_vote``
      - every other input is free, the signature vote and ``stc_st_active``
        included. No self-test injection

@@ -1395,7 +1395,7 @@ module rdd_stg_formal (
 
   reg head_read_q;
   wire head_read = u_stg.u_issue.slot_valid_q && !u_stg.u_issue.slot_special &&
-      u_stg.u_fabric.core_ar_ready;
+      u_stg.u_fabric.ar_load;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1426,8 +1426,8 @@ module rdd_stg_formal (
     if (reset_done && vote_block_q) assume (rbk_halt_req || rbk_busy);
   end
 
-  // Cover: a vote event in the cycle after a compared read waited at the
-  // head of the issue with the fabric AR register free for it
+  // Cover: a vote event in the cycle after the compared read at the head of
+  // the issue was loaded into the fabric AR register
   always @(*) begin
     if (reset_done) cover (vote_event && head_read_q);
   end
