@@ -273,11 +273,11 @@ module rdd_top_chk (
       logic ar_stalled_q;
       logic aw_stalled_q;
 
-      wire sig_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
-      wire vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_event);
-      wire block = vote_event || block_q;
-      wire ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !ar_stalled_q;
-      wire aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !aw_stalled_q;
+      wire  sig_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
+      wire  vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_event);
+      wire  block = vote_event || block_q;
+      wire  ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !ar_stalled_q;
+      wire  aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !aw_stalled_q;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
