@@ -931,7 +931,10 @@ runs in every simulation that compiles the checker:
   in a cycle whose checker copy two cycles later or third core copy three
   cycles later was the same word) and ``a_resync_no_request``.
 - ``rdd_top_chk``: ``a_verify_on_majority`` and ``a_release_on_majority``,
-  with the same tag votes and approvals as the proof.
+  with the same tag votes and approvals as the proof, and ``a_vote_blocks_ar``
+  and ``a_vote_blocks_aw`` (the vote block, with the event, the end of the
+  block and new requests defined as in the proof). These sit in a generate
+  on the core count, so the dual build does not compile them.
 - ``rdd_rbk_chk``: ``ast_resync_length``, ``ast_triple_rollback_length`` and
   ``ast_recovery_halts``.
 
@@ -947,6 +950,19 @@ listed in ``dv/known_failures.txt``, on its own testbench check), and so do
 the unit tests ``rbk``, ``rbk_stc``, ``resync``, ``stg``, ``stg_triple``,
 ``stg_fabric`` and ``stg_fabric_idle``. In these runs the unit checkers
 followed each unit's own reset and skipped the first clock edge.
+
+The vote block assertions were run later. On the RTL before the vote hold,
+``a_vote_blocks_ar`` fired in ``outvote_at_head`` in cycle 1728, the first
+cycle that the test's own check reports, while ``program_copysum``,
+``vote_chk_ar``, ``vote_main_ar`` and ``resync_selftest`` passed. With the
+vote hold, 41 triple tests pass with no assertion firing: ``outvote_*``
+(including ``outvote_at_head``), ``vote_*``, ``resync_*``,
+``after_device_*``, ``program_copysum``, ``program_mmio`` and
+``program_lock``. ``a_vote_halts`` held in all of them. These runs used
+``dv/run_tests.sh`` with ``RDD_JOBS=1`` and no coverage.
+``a_vote_blocks_aw`` fired in none of these runs, before or after the vote
+hold, so simulation has not shown that it can fail. The proof's write
+assertion was shown to fail on a broken copy (below).
 
 We also broke the RTL in scratch copies and ran one or two triple tests on
 each, to see every new assertion fire. Where an older check fired first, we
@@ -1040,6 +1056,14 @@ property itself fail. No copy is committed.
        at step 11. Interval 0 holds a store and loses its checkpoint to a
        close that finds the list full, its compare goes against the main
        core, and the match of interval 1 then commits both.
+   * - the vote hold keeps only a write held from an earlier cycle off the
+       port, not one that entered the AW queue in T+1 (``rdd_stg_fabric.v``,
+       ``wr_hide``)
+     - ``rdd_stg_vote``
+     - A bounded run from reset did not finish step 15 in 10 minutes. A
+       cover of a new core write inside the block, added to the scratch
+       harness, is reached at step 18. The special write enters the AW
+       queue in step 17 and shows in step 18, the T+2 of a signature vote.
    * - the resynchronization floor is 5 instead of 6 (``rdd_rbk.v``)
      - ``rdd_rbk_triple``
      - The induction fails. A bounded run fails at step 18 on the restore
