@@ -934,7 +934,7 @@ runs in every simulation that compiles the checker:
   with the same tag votes and approvals as the proof, and ``a_vote_blocks_ar``
   and ``a_vote_blocks_aw`` (the vote block, with the event, the end of the
   block and new requests defined as in the proof). These sit in a generate
-  on the core count, so the dual build does not compile them.
+  on the core count and are left out of the dual build.
 - ``rdd_rbk_chk``: ``ast_resync_length``, ``ast_triple_rollback_length`` and
   ``ast_recovery_halts``.
 
@@ -959,10 +959,13 @@ vote hold, 41 triple tests pass with no assertion firing: ``outvote_*``
 (including ``outvote_at_head``), ``vote_*``, ``resync_*``,
 ``after_device_*``, ``program_copysum``, ``program_mmio`` and
 ``program_lock``. ``a_vote_halts`` held in all of them. These runs used
-``dv/run_tests.sh`` with ``RDD_JOBS=1`` and no coverage.
+``dv/run_tests.sh`` with ``RDD_JOBS=1`` and no coverage. With the checker
+in their builds, ``top/program_copysum`` and ``reduced3/program`` pass as
+well, so the checker still compiles in the dual and the reduced triple
+builds.
 ``a_vote_blocks_aw`` fired in none of these runs, before or after the vote
-hold, so simulation has not shown that it can fail. The proof's write
-assertion was shown to fail on a broken copy (below).
+hold, so simulation has not shown that it can fail. A broken copy of the
+proof harness does reach a new core write inside the block (below).
 
 We also broke the RTL in scratch copies and ran one or two triple tests on
 each, to see every new assertion fire. Where an older check fired first, we
