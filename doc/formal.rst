@@ -678,7 +678,7 @@ passed when run alone. The data task was not run again.
      - 346 s
    * - ``rdd_stg_vote`` prove
      - unbounded, k = 7
-     - 38 s
+     - 21 s
      - not run
    * - ``rdd_rbk_triple`` prove
      - unbounded, k = 10
@@ -690,7 +690,7 @@ passed when run alone. The data task was not run again.
      - 48 s
    * - ``rdd_stg_vote`` cover
      - 3 covers reached, by step 16 of 24
-     - 23 s
+     - 12 s
      - not run
    * - ``rdd_rbk_triple`` cover
      - 3 covers reached, by step 28 of 40
@@ -699,8 +699,8 @@ passed when run alone. The data task was not run again.
 
 The two ``rdd_stg_vote`` rows are from a later run, after the vote block
 below was added to the harness and the vote hold to ``rdd_stg_fabric``. Each
-task ran alone with ``sby`` at a load average between 15 and 20, and ``make
-formal`` was not run again for them.
+task ran alone with ``sby`` at a load average near 12, and ``make formal``
+was not run again for them.
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the
