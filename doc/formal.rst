@@ -753,8 +753,9 @@ Vote block (``rdd_stg_vote``)
     read assertion after 33 s. The read at the head of the issue is loaded
     into the AR register in step 15, a signature vote with no majority
     is classified in step 16, and the read first shows on ``fab_arvalid`` in
-    step 16. The ``prove`` task itself ends undecided there, with the base
-    case passing to depth 7 and the induction failing on the same assertion.
+    step 16. The ``prove`` task itself ends undecided there. Its base case
+    passes to depth 7, and the induction fails on the AW queue invariant,
+    because that RTL can queue a core write behind a released store.
     With the vote hold the proof passes (k = 7), and the new cover reaches a
     vote event in the cycle after the head read was loaded, with the read
     kept off the port. The other tasks of this harness (``rdd_stg_clean``
