@@ -981,8 +981,8 @@ assumptions of the table above that have a counterpart are checked the same
 way.
 
 With these checkers compiled, the triple build's tests ``program_copysum``,
-``vote_*`` and ``resync_*`` pass (30 tests, and ``vote_main_resp`` fails as
-listed in ``dv/known_failures.txt``, on its own testbench check), and so do
+``vote_*`` and ``resync_*`` passed (30 tests, and ``vote_main_resp`` failed
+on its own testbench check, a test fault since fixed), and so did
 the unit tests ``rbk``, ``rbk_stc``, ``resync``, ``stg``, ``stg_triple``,
 ``stg_fabric`` and ``stg_fabric_idle``. In these runs the unit checkers
 followed each unit's own reset and skipped the first clock edge.
