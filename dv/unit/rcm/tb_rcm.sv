@@ -19,6 +19,8 @@ module tb_rcm;
   localparam int MODE_SKEW = 2;
   localparam int MODE_PAIRS0 = 3;
   localparam int MODE_FILL = 4;
+  localparam int BANK_TEST_ROWS = 8;
+  localparam int BANK_TEST_CYCLES = 3000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -99,6 +101,34 @@ module tb_rcm;
       .cps_rd_value(cps_rd_value),
       .cps_rd_sbe(cps_rd_sbe),
       .cps_rd_dbe(cps_rd_dbe)
+  );
+
+  // One pool bank on its own. rdd_cps drains the holding registers before a
+  // restore read (a_read_when_idle), so a read beside a held write is only
+  // reachable on a bank driven directly.
+  logic [1:0] bank_new_valid = 2'b00;
+  logic [2*RDD_ROW_W-1:0] bank_new_row = '0;
+  logic [2*RDD_XLEN-1:0] bank_new_data = '0;
+  logic [15:0] bank_new_check = '0;
+  logic bank_rd_valid = 1'b0;
+  logic [RDD_ROW_W-1:0] bank_rd_row = '0;
+  wire [RDD_XLEN-1:0] bank_rd_data;
+  wire [7:0] bank_rd_check;
+  wire bank_hold_valid;
+
+  rdd_cps_bank u_bank_alone (
+      .clk(clk),
+      .rst_n(rst_n),
+      .new_valid(bank_new_valid),
+      .new_row(bank_new_row),
+      .new_data(bank_new_data),
+      .new_check(bank_new_check),
+      .rd_valid(bank_rd_valid),
+      .rd_row(bank_rd_row),
+      .rd_data_s2(bank_rd_data),
+      .rd_check_s2(bank_rd_check),
+      .hold_valid(bank_hold_valid),
+      .hold_valid_next()
   );
 
   // Reference model from the entry numbering and map rules
@@ -1175,6 +1205,106 @@ module tb_rcm;
     end
   end
 
+  // Bank alone: random reads and writes against the last value written to each
+  // row. New writes are limited so that the holding register never overflows:
+  // one beside a held write or a read, none beside both.
+  task automatic test_bank_hold();
+    logic [63:0] data_model[BANK_TEST_ROWS];
+    logic [7:0] check_model[BANK_TEST_ROWS];
+    bit hold_model;
+    int hold_row_model;
+    bit read_due;
+    logic [63:0] exp_data;
+    logic [7:0] exp_check;
+    int n_other_row;
+    int n_held_row;
+
+    hold_model = 1'b0;
+    hold_row_model = 0;
+    read_due = 1'b0;
+    n_other_row = 0;
+    n_held_row = 0;
+    for (int step = 0; step < BANK_TEST_ROWS + BANK_TEST_CYCLES; step++) begin
+      bit read;
+      int writes;
+      int lane_first;
+      int rows[2];
+      bit [1:0] valid;
+
+      @(negedge clk);
+
+      // Result of the read one cycle ago
+      if (read_due && (bank_rd_data !== exp_data || bank_rd_check !== exp_check))
+        fail($sformatf(
+             "bank alone: read returned %h/%h, expected %h/%h",
+             bank_rd_data,
+             bank_rd_check,
+             exp_data,
+             exp_check
+             ));
+      if (bank_hold_valid !== hold_model)
+        fail($sformatf("bank alone: hold_valid %0b, expected %0b", bank_hold_valid, hold_model));
+
+      // Every row is written once before the first read
+      if (step < BANK_TEST_ROWS) begin
+        read = 1'b0;
+        writes = 1;
+        lane_first = 0;
+        rows[0] = step;
+        rows[1] = 0;
+      end else begin
+        read = $urandom_range(0, 1);
+        writes = $urandom_range(0, (read ? 0 : 1) + (hold_model ? 0 : 1));
+        lane_first = $urandom_range(0, 1);
+        rows[0] = $urandom_range(0, BANK_TEST_ROWS - 1);
+        rows[1] = (rows[0] + $urandom_range(1, BANK_TEST_ROWS - 1)) % BANK_TEST_ROWS;
+      end
+      valid = (writes == 2) ? 2'b11 : (writes == 1) ? 2'b01 << lane_first : 2'b00;
+
+      bank_rd_valid = read;
+      bank_rd_row = RDD_ROW_W'($urandom_range(0, BANK_TEST_ROWS - 1));
+      bank_new_valid = valid;
+      for (int lane = 0; lane < 2; lane++) begin
+        bank_new_row[lane*RDD_ROW_W+:RDD_ROW_W] = RDD_ROW_W'(rows[lane]);
+        bank_new_data[lane*RDD_XLEN+:RDD_XLEN] = {$urandom, $urandom};
+        bank_new_check[lane*8+:8] = 8'($urandom);
+      end
+
+      // A read sees the rows as they were before this cycle's writes
+      read_due = read;
+      if (read) begin
+        exp_data  = data_model[bank_rd_row];
+        exp_check = check_model[bank_rd_row];
+        if (hold_model && hold_row_model == int'(bank_rd_row)) n_held_row++;
+        else if (hold_model) n_other_row++;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (valid[lane]) begin
+          data_model[rows[lane]]  = bank_new_data[lane*RDD_XLEN+:RDD_XLEN];
+          check_model[rows[lane]] = bank_new_check[lane*8+:8];
+        end
+      end
+
+      // Port order: read, then the held write, then the older new write
+      if (read || hold_model) begin
+        if (valid != 2'b00) hold_row_model = valid[0] ? rows[0] : rows[1];
+        hold_model = (valid != 2'b00) || (read && hold_model);
+      end else begin
+        if (valid == 2'b11) hold_row_model = rows[1];
+        hold_model = valid == 2'b11;
+      end
+    end
+
+    @(negedge clk);
+    if (read_due && (bank_rd_data !== exp_data || bank_rd_check !== exp_check))
+      fail("bank alone: last read returned a wrong word");
+    bank_rd_valid  = 1'b0;
+    bank_new_valid = 2'b00;
+    $display("tb_rcm: bank alone, %0d reads beside a held write of another row, %0d of its row",
+             n_other_row, n_held_row);
+    if (n_other_row == 0 || n_held_row == 0) fail("bank alone: a read case was not reached");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1224,6 +1354,7 @@ module tb_rcm;
     test_short_timing();
     test_secded();
     test_bank_skew();
+    test_bank_hold();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
