@@ -154,6 +154,7 @@ module tb_ivl;
     int tag;
     bit instr;
     bit stores;
+    bit inherited;
     bit bnd;
   } pend_t;
 
@@ -224,6 +225,7 @@ module tb_ivl;
   int n_tail_commit;
   int n_halt_blocked;
   int n_bare_drop;
+  int n_inherited_close;
   int last_victim_cycle;
   int min_victim_gap;
 
@@ -329,6 +331,8 @@ module tb_ivl;
         reason = 0;
       end
       cle = reason != 0;
+      if (cle && reason != 3 && m_st == 0 && !m_mst && pq.size() > 0 && pq[0].inherited)
+        n_inherited_close++;
     end
     close = cl0 ? RDD_CLOSE_L0 : cl1 ? RDD_CLOSE_L1 : cle ? RDD_CLOSE_EMPTY : RDD_CLOSE_NONE;
     close_kind = close;
@@ -470,8 +474,11 @@ module tb_ivl;
       ne.tag = m_open_tag;
       ne.instr = c_instr || m_minstr;
       ne.stores = c_stores || m_mst;
+      ne.inherited = 0;
       ne.bnd = c_bnd;
       if (pq.size() > 0 && !pq[0].has_ckpt) begin
+        // only one side of the merge has stores
+        ne.inherited = ne.stores != pq[0].stores;
         ne.instr |= pq[0].instr;
         ne.stores |= pq[0].stores;
         void'(pq.pop_front());
@@ -1255,6 +1262,52 @@ module tb_ivl;
       fail_now($sformatf("trap records: %0d checkpoints dropped", n_victim - count_b));
     expect_more("drop of an interval without instructions", count_a, n_bare_drop);
     settle_quiet();
+
+    // Two drops in a row: the first dropped head merges into the next close and only
+    // one side has stores, then that interval is dropped too and an idle close must
+    // still see the stores.
+    for (int side = 0; side < 2; side++) begin
+      reset_all();
+      count_a = n_inherited_close;
+      count_b = n_victim;
+      cfg_idle_close = 1000;
+      cmp_delay = 400;
+      if (side == 0) stream.push_back(store(12, 0));
+      else stream.push_back(alu(RDD_DST_INT, 3));
+      stream.push_back(boundary(0));
+      stream.push_back(alu(RDD_DST_INT, 1));
+      wait_stream_empty();
+      wait_cycles(4);
+      force_short  = 1;
+      short_forced = 1;
+      wait_cycles(2);
+      short_forced = 0;
+      wait_cycles(2);
+      force_short = 0;
+
+      if (side == 1) stream.push_back(store(13, 0));
+      stream.push_back(boundary(0));
+      stream.push_back(alu(RDD_DST_INT, 2));
+      wait_stream_empty();
+      wait_cycles(RDD_RCM_SETTLE + 4);
+      force_short  = 1;
+      short_forced = 1;
+      wait_cycles(2);
+      short_forced = 0;
+      wait_cycles(2);
+      force_short = 0;
+
+      cfg_idle_close = 10;
+      wait_cycles(30);
+      if (n_victim != count_b + 2)
+        fail_now($sformatf(
+                 "merged stores, side %0d: %0d checkpoints dropped", side, n_victim - count_b));
+      expect_more($sformatf("idle close on stores merged from a dropped head, side %0d", side),
+                  count_a, n_inherited_close);
+      wait_cycles(cmp_delay);
+      cmp_delay = 3;
+      settle_quiet();
+    end
 
     if (min_victim_gap <= RDD_RCM_SETTLE)
       fail_now($sformatf("victims %0d cycles apart", min_victim_gap));
