@@ -1,5 +1,5 @@
-// rdd_ivl and rdd_vsb together: a run of back-to-back fence closes, then a
-// store whose interval never closes, which must never be released
+// rdd_ivl and rdd_vsb together: runs of back-to-back fence closes, ending in
+// a store whose interval never closes or in a doorbell that the idle close sends
 `timescale 1ns / 1ps
 
 module tb_ivl_vsb;
@@ -8,6 +8,8 @@ module tb_ivl_vsb;
 
   localparam int TW = RDD_TAG_W;
   localparam [RDD_PADDR_W-1:0] STORE_ADDR = 40'h00_8000_4000;
+  localparam [RDD_PADDR_W-1:0] DOORBELL_ADDR = 40'h00_1000_0040;
+  localparam int LEAD_MAX = (1 << TW) - 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,6 +21,7 @@ module tb_ivl_vsb;
 
   // Stimulus
   logic [2*RDD_REC_W-1:0] rec_r1;
+  logic [15:0] idle_close = 16'hFFFF;
   logic sig_cmp_valid;
   logic [TW-1:0] sig_cmp_tag;
 
@@ -62,7 +65,7 @@ module tb_ivl_vsb;
       .rst_n(rst_n),
       .stg_main_rec_r1(rec_r1),
       .cfg_ivl_len(11'd1024),
-      .cfg_idle_close(16'hFFFF),
+      .cfg_idle_close(idle_close),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(1'b0),
       .sig_cmp_test(1'b0),
@@ -164,14 +167,16 @@ module tb_ivl_vsb;
     return word;
   endfunction
 
-  function automatic logic [RDD_REC_W-1:0] store_rec();
+  function automatic logic [RDD_REC_W-1:0] store_rec(
+      input logic [RDD_PADDR_W-1:0] addr = STORE_ADDR, input bit device = 1'b0);
     logic [RDD_REC_W-1:0] word;
     word = '0;
     word[RDD_REC_VALID_BIT] = 1'b1;
     word[RDD_REC_STORE_BIT] = 1'b1;
-    word[RDD_REC_SADDR_LSB+:RDD_PADDR_W] = STORE_ADDR;
+    word[RDD_REC_SADDR_LSB+:RDD_PADDR_W] = addr;
     word[RDD_REC_SDATA_LSB+:64] = 64'h5555_AAAA_0000_FFFF;
     word[RDD_REC_MASK_LSB+:8] = 8'hFF;
+    word[RDD_REC_FLAGS_LSB+RDD_FLAG_DEVICE] = device;
     return word;
   endfunction
 
@@ -188,6 +193,7 @@ module tb_ivl_vsb;
   int stalls;
   bit store_open;
   int store_cycle;
+  bit doorbell_sent;
 
   always @(negedge clk) begin
     sig_cmp_valid = 1'b0;
@@ -215,26 +221,36 @@ module tb_ivl_vsb;
                  cycle, store_cycle);
         store_open = 1'b0;
       end
+      if (vsb_rel_valid && vsb_rel_addr == DOORBELL_ADDR[RDD_PADDR_W-1:RDD_GRAN_LSB]) begin
+        if (!vsb_rel_device) begin
+          errors++;
+          $display("TEST FAILED: cycle %0d: doorbell released without its device flag", cycle);
+        end
+        doorbell_sent = 1'b1;
+      end
     end
   end
 
   // Tag-room model. The pending list, target and open interval follow the
-  // interval rules, with no drop other than by a full list, and give the port
-  // ready of three cycles later.
+  // interval rules, with boundary closes, idle closes and no drop other than by
+  // a full list, and give the port ready of three cycles later.
 
   int model_list[$];
   int model_open;
   int model_target;
+  bit model_rec;
+  bit model_stores;
+  int model_idle;
+  int lead_top;
   logic [2:0] ready_due;
   int since_reset;
 
-  function automatic bit closes_on(input logic [2*RDD_REC_W-1:0] pair);
-    for (int lane = 0; lane < 2; lane++) begin
-      if (pair[lane*RDD_REC_W+RDD_REC_VALID_BIT] &&
-          pair[lane*RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_BOUNDARY])
-        return 1'b1;
-    end
-    return 1'b0;
+  function automatic void model_close(input bit matched);
+    if (model_list.size() == RDD_PENDING && !matched) void'(model_list.pop_front());
+    model_list.push_back(model_open);
+    model_open++;
+    model_rec = 1'b0;
+    model_stores = 1'b0;
   endfunction
 
   always @(posedge clk) begin
@@ -242,6 +258,10 @@ module tb_ivl_vsb;
       model_list.delete();
       model_open = 0;
       model_target = -1;
+      model_rec = 1'b0;
+      model_stores = 1'b0;
+      model_idle = 0;
+      lead_top = 1;
       ready_due = 3'b111;
       since_reset = 0;
     end else begin
@@ -261,11 +281,28 @@ module tb_ivl_vsb;
         matched = 1'b1;
       end
 
-      // a full list merges its oldest interval into the next
-      if (closes_on(rec_r1)) begin
-        if (model_list.size() == RDD_PENDING && !matched) void'(model_list.pop_front());
-        model_list.push_back(model_open);
-        model_open++;
+      // a close after each boundary record, or after an idle stretch behind a buffered store
+      if (rec_r1[RDD_REC_VALID_BIT]) begin
+        model_idle = 0;
+        for (int lane = 0; lane < 2; lane++) begin
+          logic [RDD_REC_W-1:0] word;
+          word = rec_r1[lane*RDD_REC_W+:RDD_REC_W];
+          if (word[RDD_REC_VALID_BIT]) begin
+            model_rec = 1'b1;
+            if (word[RDD_REC_STORE_BIT]) model_stores = 1'b1;
+            if (word[RDD_REC_FLAGS_LSB+RDD_FLAG_BOUNDARY]) model_close(matched);
+          end
+        end
+      end else begin
+        model_idle++;
+        if (model_idle >= int'(idle_close) && model_rec && model_stores) model_close(matched);
+      end
+
+      if (model_open - model_target > lead_top) lead_top = model_open - model_target;
+      if (model_open - model_target > LEAD_MAX) begin
+        errors++;
+        $display("TEST FAILED: cycle %0d: open interval %0d leads the target %0d by more than %0d",
+                 cycle, model_open, model_target, LEAD_MAX);
       end
 
       ready_due = {model_open - model_target <= (1 << TW) - 6, ready_due[2:1]};
@@ -293,6 +330,7 @@ module tb_ivl_vsb;
     rst_n = 1'b0;
     rec_r1 = '0;
     store_open = 1'b0;
+    doorbell_sent = 1'b0;
     closes = 0;
     drops = 0;
     stalls = 0;
@@ -355,8 +393,52 @@ module tb_ivl_vsb;
     end
   endtask
 
+  // A doorbell after a run of fences: each cycle retires a boundary record and
+  // the fence it announces, the last one a device store instead, and then the
+  // core waits. The idle close must send the doorbell, and in the reduced build
+  // some run ends with the doorbell behind the last close that tag room lets in.
+  task automatic run_doorbell(input int run);
+    int target_closes;
+    int top;
+    idle_close = 16'd1;
+    do_reset();
+    retire({flag_rec(RDD_FLAG_FENCE), flag_rec(RDD_FLAG_BOUNDARY)});
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(6);
+    if (!ivl_target_valid) begin
+      errors++;
+      $display("TEST FAILED: doorbell run %0d: no target before the fences", run);
+    end
+
+    target_closes = closes;
+    for (int i = 0; i < run; i++) retire({flag_rec(RDD_FLAG_FENCE), flag_rec(RDD_FLAG_BOUNDARY)});
+    retire({store_rec(DOORBELL_ADDR, 1'b1), flag_rec(RDD_FLAG_BOUNDARY)});
+    @(negedge clk);
+    rec_r1 = '0;
+    wait_cycles(20);
+    top = lead_top;
+    if (!doorbell_sent) begin
+      errors++;
+      $display("TEST FAILED: doorbell run %0d: doorbell not released", run);
+    end
+    if (ivl_pending_cnt != 0) begin
+      errors++;
+      $display("TEST FAILED: doorbell run %0d: %0d intervals still pending", run, ivl_pending_cnt);
+    end
+    $display(
+        "tb_ivl_vsb: doorbell after %0d closes, %0d dropped, %0d stall cycles, largest lead %0d",
+        closes - target_closes, drops, stalls, top);
+    if (RDD_PENDING >= 3 && (drops != 0 || stalls != 0)) begin
+      errors++;
+      $display("TEST FAILED: doorbell run %0d: %0d drops and %0d stall cycles", run, drops, stalls);
+    end
+    idle_close = 16'hFFFF;
+  endtask
+
   initial begin
     for (int run = 8; run < 8 + 2 * (1 << TW); run++) run_fences(run);
+    for (int run = 8; run < 8 + (1 << TW); run++) run_doorbell(run);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
