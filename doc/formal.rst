@@ -631,13 +631,13 @@ cases listed with it.
        resynchronization, step 16
    * - ``rdd_vsb_vote``
      - a store buffer entry turns verified only on a signature vote with the
-       main core in the majority, and every store released carries that
-       approval
+       main core in the majority, every store released carries that
+       approval, and the open tag never leads the target by more than 14
      - smtbmc bitwuzla
      - unbounded (k = 6)
      - release on a vote that outvoted a trailing core, step 11; merged
        interval committed, step 13; release after a store was discarded on
-       a vote against the main core, step 13; tag lead of 15, step 19
+       a vote against the main core, step 13; tag lead of 14, step 18
    * - ``rdd_rbk_triple``
      - a resynchronization resumes exactly ``RBK_CYCLES`` + 6 (18) cycles
        after its start by the interface's count, a rollback exactly
@@ -745,9 +745,9 @@ Release on a majority vote (``rdd_vsb_vote``)
     the tail and inside the window after the target, and the space bound of
     the release proof. The lead of the open tag over the target stays within
     the tag room rule: the registered ``ivl_tag_room`` is the lead of the
-    previous cycle against 10, the lead grows by one close a cycle at most,
-    and past 10 the closes still possible (the records in r1, those on the
-    port, a ready still granted and one unmarked close) never take it past 15.
+    previous cycle against 9, the lead grows by one close a cycle at most,
+    and past 9 the closes still possible (the records in r1, those on the
+    port, a ready still granted and one unmarked close) never take it past 14.
 
 Resynchronization length (``rdd_rbk_triple``)
     The rollback harness gains the third core, whose halt and resume arrive
@@ -772,16 +772,20 @@ Resynchronization length (``rdd_rbk_triple``)
     step against the cycle in which the schedule started.
 
 Tag lead
-    The ``rdd_vsb_vote`` cover reaches a lead of 15 of the open tag over the
-    target in normal running, one more than the 14 that the interface gives
+    The interface bounds the lead of the open tag over the target by 14
     under Tag room. In a run of boundary records every close finds both
-    pending intervals and drops the oldest, so the target stands still. The
-    closes that tag room still lets through leave the lead at 14 with a
-    record in the open interval, and an unmarked close (idle or held) then
-    makes it 15. A resynchronization close can take the place of that
-    unmarked close. The mechanism does not involve the third core. The
-    proof's invariants show that the lead never reaches 16, so the tags do
-    not wrap, but the interface's figure is one short.
+    pending intervals and drops the oldest, so the target stands still. With
+    the earlier tag-room threshold of 10, the closes that tag room still let
+    through left the lead at 14 with a record in the open interval, and an
+    unmarked close (idle, held read or resynchronization) then made it 15.
+    The threshold is now 9, so those closes stop at 13 and the unmarked
+    close reaches 14. The ``rdd_vsb_vote`` prove task now asserts that the
+    lead never exceeds 14, and its cover reaches 14 in normal running with
+    an unmarked close as the last close. Both tasks were run alone after the
+    change on an 8-core machine at a load average near 20: prove passed at
+    k = 6 in 103 s, and cover reached its four covers by step 18 of 30 in
+    14 s. The results table above is from the earlier run and was not
+    repeated for the other tasks.
 
 Neighbour assumptions of the triple proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -434,18 +434,27 @@ the ``resume`` of its rollback.
 
 Tag room keeps the interval tags from wrapping. ``main_ret_ready`` is low in
 cycle x when, after every close and match that counts in x-3 or earlier, the
-open interval's tag is more than 2^RDD_TAG_W - 6 intervals ahead of the
-target's (10 with the 4-bit tags of both builds). Before the first target the
+open interval's tag is more than 2^RDD_TAG_W - 7 intervals ahead of the
+target's (9 with the 4-bit tags of both builds). Before the first target the
 lead counts from the interval before the first one, and a rollback sets it to
 one before ``resume``. The closes that count in x-2, x-1 and x are still
-made, so the lead never exceeds 2^RDD_TAG_W - 2 (14). Without a mismatch the
-full build leads by at most 9 (a drop at a lead of 6 and three closes before
-the next compare), so its tag room never runs out. The reduced build runs out
-in a run of fences. There every close finds two intervals pending and drops
-the oldest, so the target stands still while the lead grows by one a cycle.
-For example, when the close that counts in cycle c makes the lead 11,
-``main_ret_ready`` is low from c+3 to c+7. The lead reaches 14 with the close
-in c+3, and the match in c+5 of the interval closed in c+2 brings it back to 2.
+made, and after them one unmarked close can take the records that retired
+behind the last of them, so the lead never exceeds 2^RDD_TAG_W - 2 (14).
+Without a mismatch the full build leads by at most 9 (a drop at a lead of 6
+and three closes before the next compare), so its tag room never runs out.
+The reduced build runs out in a run of fences. There every close finds two
+intervals pending and drops the oldest, so the target stands still while the
+lead grows by one a cycle. For example, when the close that counts in cycle c
+makes the lead 10, ``main_ret_ready`` is low from c+3 to c+7. The lead
+reaches 13 with the close in c+3, and the match in c+5 of the interval closed
+in c+2 brings it back to 2. If the records on the main port in c+2 are a
+boundary record and the device store it announces, and ``IDLE_CLOSE`` is 1,
+the idle close counts in c+4 and the lead reaches 14 there.
+
+This is a change from release 1.0 in the reduced build, where the threshold
+was 2^RDD_TAG_W - 6 (10). An unmarked close after the three closes then made
+the lead 15. The full dual build never leads by more than 9 without a
+mismatch, so its retirement ready is unchanged.
 
 Pool slots and drops
 ~~~~~~~~~~~~~~~~~~~~
@@ -1165,8 +1174,10 @@ T-2, and the compare counts in T+2, one cycle later than in the dual build.
 For an unmarked close made in main cycle M, T is M+3 and the compare counts in
 M+5. An interval is pending one cycle longer, so without a mismatch up to
 four are pending, and a close still finds the list full only behind a
-mismatch. Every other rule of intervals, checkpoints, drops and tag room is
-counted in main cycles and is unchanged.
+mismatch. Behind a drop at a lead of 6, four closes can count before the next
+compare, so the full triple build leads by at most 10, and at 10 tag room
+holds retirement for one cycle. Every other rule of intervals, checkpoints, drops
+and tag room is counted in main cycles and is unchanged.
 
 Classification
 ~~~~~~~~~~~~~~

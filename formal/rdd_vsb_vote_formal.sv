@@ -466,7 +466,8 @@ module rdd_vsb_vote_formal (
 
   // Lead of the open interval over the target in the last three cycles, for
   // the tag room that rdd_ivl turns into the retirement ready
-  localparam [RDD_TAG_W-1:0] ROOM_SPAN = (1 << RDD_TAG_W) - 6;
+  localparam [RDD_TAG_W-1:0] ROOM_SPAN = (1 << RDD_TAG_W) - 7;
+  localparam [RDD_TAG_W-1:0] LEAD_MAX = (1 << RDD_TAG_W) - 2;
 
   reg [RDD_TAG_W-1:0] lead_q[1:3];
 
@@ -563,7 +564,7 @@ module rdd_vsb_vote_formal (
         assert ({1'b0, lead_q[1]} <= {1'b0, lead_q[2]} + 5'd1);
         assert ({1'b0, lead_q[2]} <= {1'b0, lead_q[3]} + 5'd1);
         if (ready_q) assert (lead_q[2] <= ROOM_SPAN);
-        if (open_span > ROOM_SPAN) assert ({1'b0, open_span} + closes_left <= 5'd15);
+        if (open_span > ROOM_SPAN) assert ({1'b0, open_span} + closes_left <= {1'b0, LEAD_MAX});
         if (u_ivl.u_track.track_merged_rec) assert (open_span <= ROOM_SPAN);
         if (valid_r1_q != 2'b00) assert (lead_q[3] <= ROOM_SPAN);
       end
@@ -667,7 +668,7 @@ module rdd_vsb_vote_formal (
   end
 
   // Covers: a store released on a vote that outvoted a trailing core, the open
-  // tag 15 ahead of the target, a store of an interval whose checkpoint was
+  // tag 14 ahead of the target, a store of an interval whose checkpoint was
   // dropped released by a later match, and a release after a store was
   // discarded on a vote against the main core
 
@@ -706,17 +707,19 @@ module rdd_vsb_vote_formal (
   always @(*) begin
     if (reset_done) begin
       cover (vsb_rel_valid && rel_vote == TAG_TRAIL);
-      cover (open_span == 4'd15 && phase_q == PHASE_RUN);
+      cover (open_span == LEAD_MAX && phase_q == PHASE_RUN);
       cover (merged_commit);
       cover (against_dropped_q && vsb_rel_valid);
     end
   end
 
   // Properties: an entry turns verified only on a vote with the main core in
-  // the majority, and every store released carries that approval
+  // the majority, every store released carries that approval, and the open tag
+  // leads the target by no more than the interface allows
 
   always @(*) begin
     if (reset_done) begin
+      assert (open_span <= LEAD_MAX);
       assert (entry_ok);
       if (vsb_rel_valid) begin
         assert (out_approved_q[out_rd]);

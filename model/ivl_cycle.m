@@ -17,7 +17,7 @@ const
   HALT_DELAY: 1;
   VICTIM_SPAN: 2;
   -- Ready has no register stage here, so fewer closes follow its fall and
-  -- the tag room is two tags wider than the RTL's 2^RDD_TAG_W - 6.
+  -- the tag room is three tags wider than the RTL's 2^RDD_TAG_W - 7.
   ROOM_SPAN: TAGS - 4;
   LEAD_MAX: TAGS - 2;
 

@@ -64,11 +64,11 @@ module rdd_ivl_track (
   localparam [RDD_TAG_W-1:0] VICTIM_SPAN = (SPAN_RAW < 2) ? 2 : SPAN_RAW[RDD_TAG_W-1:0];
 
   // Drops by a full list have no such limit, so retirement stops instead once the
-  // open tag leads by more than ROOM_SPAN. Records already past the port still close
-  // up to three intervals after the decision, so the lead never passes ROOM_SPAN + 4.
-  // Without a mismatch the full build leads by 9 at most (a victim at VICTIM_SPAN and
-  // three closes before the next compare), so it never stalls here.
-  localparam integer ROOM_RAW = (1 << RDD_TAG_W) - 6;
+  // open tag leads by more than ROOM_SPAN. Three closes of records past the port and
+  // one close without a record (held read, idle, stall or resynchronization) can still
+  // follow, so the lead never passes ROOM_SPAN + 5. Without a mismatch the full build
+  // leads by 9 at most (a victim at VICTIM_SPAN and three closes), so it never stalls.
+  localparam integer ROOM_RAW = (1 << RDD_TAG_W) - 7;
   localparam [RDD_TAG_W-1:0] ROOM_SPAN = ROOM_RAW[RDD_TAG_W-1:0];
 
   input wire clk;

@@ -305,7 +305,7 @@ module tb_ivl_vsb;
                  cycle, model_open, model_target, LEAD_MAX);
       end
 
-      ready_due = {model_open - model_target <= (1 << TW) - 6, ready_due[2:1]};
+      ready_due = {model_open - model_target <= (1 << TW) - 7, ready_due[2:1]};
     end
   end
 
