@@ -194,6 +194,7 @@ module tb_ivl_vsb;
   bit store_open;
   int store_cycle;
   bit doorbell_sent;
+  int doorbell_lead = 0;
 
   always @(negedge clk) begin
     sig_cmp_valid = 1'b0;
@@ -418,6 +419,7 @@ module tb_ivl_vsb;
     rec_r1 = '0;
     wait_cycles(20);
     top = lead_top;
+    if (top > doorbell_lead) doorbell_lead = top;
     if (!doorbell_sent) begin
       errors++;
       $display("TEST FAILED: doorbell run %0d: doorbell not released", run);
@@ -439,6 +441,11 @@ module tb_ivl_vsb;
   initial begin
     for (int run = 8; run < 8 + 2 * (1 << TW); run++) run_fences(run);
     for (int run = 8; run < 8 + (1 << TW); run++) run_doorbell(run);
+    // One of the reduced runs must put the idle close on top of the three closes
+    if (RDD_PENDING < 3 && doorbell_lead != LEAD_MAX) begin
+      errors++;
+      $display("TEST FAILED: largest doorbell lead %0d, expected %0d", doorbell_lead, LEAD_MAX);
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
