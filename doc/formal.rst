@@ -635,8 +635,8 @@ cases listed with it.
        approval, and the open tag never leads the target by more than 14
      - smtbmc bitwuzla
      - unbounded (k = 6)
-     - release on a vote that outvoted a trailing core, step 11; merged
-       interval committed, step 13; release after a store was discarded on
+     - release on a vote that outvoted a trailing core, step 13; merged
+       interval committed, step 11; release after a store was discarded on
        a vote against the main core, step 13; tag lead of 14, step 18
    * - ``rdd_rbk_triple``
      - a resynchronization resumes exactly ``RBK_CYCLES`` + 6 (18) cycles

@@ -192,28 +192,28 @@ each cycle can close an interval. After them one unmarked close can still
 come, because the last of those records may have opened a new interval: a
 held-read, idle or stall close, or in the triple build the resynchronization
 close, takes it. A second one would need another record, and none retires
-while the ready is low. The merged records of a dropped head do not help
-either, because a victim needs a lead of 6 or less. So ``ROOM_SPAN`` is
+while the ready is low. The merged records of a dropped head cannot supply
+one either, because a victim needs a lead of 6 or less. So ``ROOM_SPAN`` is
 2^RDD_TAG_W - 7 (9), and the lead stops at 9 + 3 + 1 = 14. With the earlier
 threshold of 10 the reduced build reached 15. A run of MMIO writes (a
 boundary record and its device store every cycle) followed by a wait with
-``IDLE_CLOSE`` at 1 shows it, and ``unit/ivl_vsb_reduced`` runs exactly that.
+``IDLE_CLOSE`` at 1 shows it, and the doorbell runs of ``unit/ivl_vsb_reduced``
+reproduce it.
 
-We chose to move the threshold instead of making the unmarked closes wait for
-room. A held close would have to be checked against everything that waits
+We moved the threshold rather than make the unmarked closes wait for room. A held close would have to be checked against everything that waits
 for it: the held read and the doorbell need their close to release their
 stores, and the resynchronization close must count in S+2 so that its
 compare falls in S+6 of the fixed schedule. With the threshold moved, tag
-room holds nothing back but the ready, and every close comes in the same
-cycle as before.
+room holds nothing back but the ready, and no close ever waits for it.
 
 The stall cannot last. While the lead is above 9 the newest pending interval
 keeps its checkpoint, because every close takes one, a drop by a full list
 only removes the oldest, and a victim needs a lead of 6 or less. Its compare
 comes a fixed three cycles after its close (four in the triple build), and a
 match moves the target to it, so the lead falls back to a few intervals. A
-mismatch instead freezes the compares, and the rollback, which holds the
-ready low anyway, discards and sets the lead to one before the resume. A
+mismatch instead freezes the compares. The rollback then holds the ready low
+anyway and its discard sets the lead to one before the resume, and an
+uncorrectable pair retires nothing more. A
 requested self-test stops the compares only after every pending interval has
 been compared, so no compare is lost. The stall close is never needed to
 end a tag-room stall, because some interval is always pending when the lead
