@@ -176,11 +176,13 @@ above.
      - 505 s
    * - ``rdd_rbk``
      - a rollback reaches resume, and its length without the acknowledge
-       waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72
+       waits is at most ``RBK_CYCLES`` + 3 (15) and at most 72. The pair is
+       reported halted, restored and resumed only with both cores halted on
+       a halt still in force
      - smtbmc yices
-     - unbounded (k = 6)
+     - unbounded (k = 10)
      -
-     - 1 s
+     - 2 s
    * - ``rdd_rpl``
      - no special request reaches the fabric twice, and every replay is
        answered from the log with its own result
@@ -383,10 +385,17 @@ Rollback bound (``rdd_rbk``)
     both cores' halt acknowledges, as registered by ``rdd_stg``, have been
     seen. An acknowledge only counts once the core has answered the previous
     resume with ``restore_ack``, because after a self-test a core can still
-    show its old halt acknowledge. The length is the distance from S to the
-    main core's resume at its port, less W. The assertions are that the
-    length is at most 15 and at most 72, that resume comes no later than 86
-    cycles after S, and that neither acknowledge timeout fires.
+    show its old halt acknowledge. Once halt has been low at a core's port,
+    its acknowledge also counts only after it has been low there, because
+    the core models may hold the boot halt's acknowledge for any number of
+    cycles after the boot halt ends. The harness computes this from the halt
+    it delays to each port, not from the sequencer. The length is the
+    distance from S to the main core's resume at its port, less W. The
+    assertions are that the length is at most 15 and at most 72, that resume
+    comes no later than 86 cycles after S, that neither acknowledge timeout
+    fires, and that every core model is halted on a halt still in force
+    whenever ``rbk_halted``, a restore step or ``rbk_resume`` is up. Recoveries
+    and self-test halts may start in any cycle after boot.
 
     The induction rests on these invariants: the sequencer never reaches its
     dead state; a core model that has not acknowledged has counted at least
@@ -396,7 +405,13 @@ Rollback bound (``rdd_rbk``)
     harness and the sequencer agree on which acknowledges are owed; the
     harness counts a rollback exactly while the sequencer is in its halt,
     restore or rollback resume state; and the counted length is at most the
-    restore step plus 3.
+    restore step plus 3. Further invariants tie the sequencer's record of
+    the first halt fall and of a low acknowledge after it to the harness's
+    own, and say that a core holding its boot acknowledge has not been
+    counted, that a core halted after the fall has had a low acknowledge
+    counted or is raising its acknowledge in this cycle, and that a seen
+    acknowledge belongs to a halted core that owes no restore acknowledge.
+    The depth went from 6 to 10 with them.
 
 Replay (``rdd_rpl``)
     The harness plays the core, ``rdd_stg`` and ``rdd_ivl`` around the log.
@@ -479,7 +494,9 @@ Neighbour assumptions
        cycles after ``rdd_rbk`` drives them, raises ``halt_ack`` within
        ``RDD_HALT_ACK_MAX`` cycles of halt and holds it until resume, and
        pulses ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of
-       resume. Restore reads return ``RDD_CPS_RD_LAT`` cycles after the
+       resume. After the boot halt a core may hold ``halt_ack`` for any
+       number of cycles, and drops it for one cycle when the next halt
+       reaches it. Restore reads return ``RDD_CPS_RD_LAT`` cycles after the
        request with free data.
    * - ``rdd_rpl``
      - One special request at a time, as ``rdd_stg`` runs it: the request,
@@ -624,11 +641,14 @@ cases listed with it.
    * - ``rdd_stg_vote``
      - no core request reaches the fabric from a cycle in which the main core
        was not in the majority of the request's group, and none from a
-       resynchronization start to the main core's resume
+       resynchronization start to the main core's resume. No new core request
+       shows on the fabric port from the T+2 of a classified vote event to
+       the main core's resume
      - smtbmc bitwuzla
      - unbounded (k = 7)
      - read dropped at the release stage, step 13; read sent after a
-       resynchronization, step 16
+       resynchronization, step 16; vote event in the cycle after the head
+       read was loaded into the AR register, step 16
    * - ``rdd_vsb_vote``
      - a store buffer entry turns verified only on a signature vote with the
        main core in the majority, every store released carries that
@@ -642,11 +662,14 @@ cases listed with it.
      - a resynchronization resumes exactly ``RBK_CYCLES`` + 6 (18) cycles
        after its start by the interface's count, a rollback exactly
        ``RBK_CYCLES`` (12) after E, and halt or busy is up from every
-       recovery start to the main core's resume
+       recovery start to the main core's resume. The three cores are halted
+       whenever the sequencer reports them halted, restores or resumes them
      - smtbmc yices
      - unbounded (k = 10)
-     - resynchronization with every acknowledge in before S + 6, step 27;
-       one waiting for them beyond S + 6, step 28; rollback, step 27
+     - resynchronization with every acknowledge in before S + 6, step 20;
+       one waiting for them beyond S + 6, step 21; rollback, step 17; resume
+       after a halt that met a core still holding its boot acknowledge,
+       step 11
 
 Results of the triple proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -659,7 +682,10 @@ clearing of an approval by a new store. In that run the rest of ``make formal`` 
 buffer tasks (``rdd_vsb`` prove, ``rdd_vsb_merge`` prove and data), whose
 harnesses did not yet let the store buffer out of reset together with their
 models. With harnesses that do, ``rdd_vsb`` prove and ``rdd_vsb_merge`` prove
-passed when run alone. The data task was not run again.
+passed when run alone. The data task was not run again. The two
+``rdd_rbk_triple`` rows were run again alone after the change to boot
+acknowledges (below), on a machine running simulations beside them, and
+``make formal`` was not run on that change.
 
 .. list-table::
    :header-rows: 1
@@ -675,24 +701,29 @@ passed when run alone. The data task was not run again.
      - 346 s
    * - ``rdd_stg_vote`` prove
      - unbounded, k = 7
-     - 25 s
-     - 149 s
+     - 21 s
+     - not run
    * - ``rdd_rbk_triple`` prove
      - unbounded, k = 10
-     - 4 s
-     - 16 s
+     - 5 s
+     - not run
    * - ``rdd_vsb_vote`` cover
      - 4 covers reached, by step 19 of 30
      - 15 s
      - 48 s
    * - ``rdd_stg_vote`` cover
-     - 2 covers reached, by step 16 of 24
-     - 13 s
-     - 46 s
+     - 3 covers reached, by step 16 of 24
+     - 12 s
+     - not run
    * - ``rdd_rbk_triple`` cover
-     - 3 covers reached, by step 28 of 40
-     - 5 s
-     - 19 s
+     - 4 covers reached, by step 21 of 40
+     - 8 s
+     - not run
+
+The two ``rdd_stg_vote`` rows are from a later run, after the vote block
+below was added to the harness and the vote hold to ``rdd_stg_fabric``. Each
+task ran alone with ``sby`` at a load average near 12, and ``make formal``
+was not run again for them.
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the
@@ -715,6 +746,57 @@ Majority before issue (``rdd_stg_vote``)
     The invariants are those of the compare-before-issue proof, together
     with one more: a live special write holds its write data as well as its
     address, and the watched data word waiting there is covered by a credit.
+
+Vote block (``rdd_stg_vote``)
+    The same harness checks the rule of the interface (Triple build, Output
+    vote) that a classified vote event blocks new core requests at the
+    fabric port from its T+2. The event is taken in T+2 from the registered
+    cycle vote of ``rdd_cmp`` and from the signature vote inputs: any outcome
+    but equal, on the output vote or on a real signature compare, while
+    ``stc_st_active`` is low. The block lasts from that cycle through the
+    cycle of ``main_resume``. A core request (ID bit 4 clear) is new on
+    ``fab_arvalid`` or ``fab_awvalid`` when the same valid was not already up
+    and waiting for ready in the previous cycle, because AXI requires a valid
+    to stay up until its handshake. So a read that was shown in T+1 may still
+    be taken in T+2, but one that first shows in T+2 is an error. This is the
+    case of the top-level test ``outvote_at_head``, where the head read is
+    loaded into the AR register in T+1.
+
+    From T+3 on, the harness assumes ``rbk_halt_req`` or ``rbk_busy`` until
+    the block ends. Every classified event starts a rollback or a
+    resynchronization in T+3, makes the pair uncorrectable (and
+    ``rdd_rbk`` raises ``rbk_halt_req`` with ``err_uncorr``), or falls
+    inside a recovery that is already running. The induction needs one more
+    invariant: when the AW queue holds two entries, the younger one is a
+    released store. It holds because a core write enters only empty AW and W
+    queues.
+
+    On the RTL before the vote hold, a bounded run of the harness from reset
+    (``mode bmc``, depth 17, from a scratch copy) fails at step 16 on the
+    read assertion after 33 s. The read at the head of the issue is loaded
+    into the AR register in step 15, a signature vote with no majority
+    is classified in step 16, and the read first shows on ``fab_arvalid`` in
+    step 16. The ``prove`` task itself ends undecided there. Its base case
+    passes to depth 7, and the induction fails on the AW queue invariant,
+    because that RTL can queue a core write behind a released store.
+    With the vote hold the proof passes (k = 7), and the new cover reaches a
+    vote event in the cycle after the head read was loaded, with the read
+    kept off the port. The other tasks of this harness (``rdd_stg_clean``
+    prove and cover, ``rdd_stg_stagger`` and ``rdd_stg_stagger_triple``)
+    also passed alone on the RTL with the vote hold.
+
+    The harness leaves out the following. The classification itself is not
+    in the harness, so the one cycle in which ``rdd_err`` classifies while
+    ``stc_st_active`` is high (a requested self-test given back because a
+    recovery has just started) is not checked, and halt is up there anyway.
+    The W channel is not checked, because W beats follow their AW and the
+    beats owed to an AW that was shown before the block still go out.
+    Released stores (ID 16) are not core requests. The withdrawal of a held
+    request at the halt, its outstanding counts and the later notice to the
+    replay log are not checked by this proof. The dual build is not covered.
+    There the issue still presents a read loaded in T+1 in T+2 of a checker
+    mismatch, which ``unit/stg_head`` shows and ``dv/known_failures.txt``
+    lists.
 
 Release on a majority vote (``rdd_vsb_vote``)
     The harness drives the ``rdd_ivl`` and ``rdd_vsb`` RTL together. The
@@ -766,10 +848,13 @@ Resynchronization length (``rdd_rbk_triple``)
 
     The invariants add to those of the dual proof: the third core model
     against the halt and restore timers, the sequencer's record of seen
-    acknowledges against their ages, acknowledges that stay up through a
-    halt, no acknowledge in the idle state once the boot halt has settled,
-    no owed restore acknowledge once the halt wait has ended, and the restore
-    step against the cycle in which the schedule started.
+    acknowledges against their ages, which holds in every halt state and
+    from the boot halt into the first cycle after it, no owed restore
+    acknowledge or self-test state before halt first falls, no owed restore
+    acknowledge once the halt wait has ended, and the restore step against
+    the cycle in which the schedule started. Recoveries and self-test halts
+    may start in any cycle after boot, and the third core may hold its boot
+    acknowledge like the other two.
 
 Tag lead
     The interface bounds the lead of the open tag over the target by 14
@@ -810,6 +895,10 @@ Neighbour assumptions of the triple proofs
      - proved by ``rdd_rbk_triple``, and ``ast_recovery_halts``
        (``rdd_rbk_chk``)
    * - ``rdd_stg_vote``
+     - from T+3 of a classified vote event to the main core's resume,
+       ``rbk_halt_req`` or ``rbk_busy`` is high
+     - ``a_vote_halts`` (``rdd_top_chk``)
+   * - ``rdd_stg_vote``
      - every other input is free, the signature vote and ``stc_st_active``
        included. No self-test injection
      - none needed
@@ -845,22 +934,31 @@ Neighbour assumptions of the triple proofs
        stores
      - none, these restrict the stimulus
    * - ``rdd_rbk_triple``
-     - a recovery starts only while ``rbk_busy`` is low, and neither a
-       recovery nor a requested self-test starts within 8 cycles of
-       ``stc_boot_done``
-     - ``ast_start_idle`` and ``ast_start_after_boot`` (``rdd_rbk_chk``)
+     - a recovery starts only while ``rbk_busy`` is low and not during boot.
+       A recovery or a requested self-test may start in any cycle after it
+     - ``ast_start_idle`` (``rdd_rbk_chk``)
    * - ``rdd_rbk_triple``
      - each core raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` cycles of
        halt at its port and holds it until resume, and pulses
        ``restore_ack`` once within ``RDD_RESTORE_ACK_MAX`` cycles of resume.
-       Restore reads return ``RDD_CPS_RD_LAT`` cycles after the request, and
+       After the boot halt it may hold ``halt_ack`` for any number of cycles,
+       and drops it for one cycle when the next halt reaches it. Restore
+       reads return ``RDD_CPS_RD_LAT`` cycles after the request, and
        ``err_uncorr`` is low
      - none, the sequencer's own timeouts report a late acknowledge
 
-The 8-cycle gap after boot keeps a new halt from meeting the acknowledges of
-the boot halt, which still show for a few cycles after it ends. Without it the
-sequencer takes such an acknowledge as the answer to the new halt. No
-recovery can start that early in the block, because it needs a target.
+Acknowledges of the boot halt
+    Earlier the triple proof assumed that no recovery or requested self-test
+    started within 8 cycles of ``stc_boot_done``, and ``rdd_rbk_chk``
+    asserted it as ``ast_start_after_boot``. A requested self-test can come
+    that early in the block, and the sequencer then took an acknowledge left
+    over from the boot halt as the answer to the new halt. The sequencer now
+    counts an acknowledge after the first halt fall only once it has been low
+    at the core's port (interface, Rollback), so both the assumption and the
+    assertion are gone. Both proofs now let the core models hold their boot
+    acknowledge and start a recovery or a self-test halt in any cycle after
+    boot. A recovery in the first cycle after boot keeps halt high without a
+    break, and the boot halt's acknowledges then count.
 
 Bound checker SVA of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -873,7 +971,10 @@ runs in every simulation that compiles the checker:
   in a cycle whose checker copy two cycles later or third core copy three
   cycles later was the same word) and ``a_resync_no_request``.
 - ``rdd_top_chk``: ``a_verify_on_majority`` and ``a_release_on_majority``,
-  with the same tag votes and approvals as the proof.
+  with the same tag votes and approvals as the proof, and ``a_vote_blocks_ar``
+  and ``a_vote_blocks_aw`` (the vote block, with the event, the end of the
+  block and new requests defined as in the proof). These sit in a generate
+  on the core count and are left out of the dual build.
 - ``rdd_rbk_chk``: ``ast_resync_length``, ``ast_triple_rollback_length`` and
   ``ast_recovery_halts``.
 
@@ -884,11 +985,27 @@ assumptions of the table above that have a counterpart are checked the same
 way.
 
 With these checkers compiled, the triple build's tests ``program_copysum``,
-``vote_*`` and ``resync_*`` pass (30 tests, and ``vote_main_resp`` fails as
-listed in ``dv/known_failures.txt``, on its own testbench check), and so do
+``vote_*`` and ``resync_*`` passed (30 tests, and ``vote_main_resp`` failed
+on its own testbench check, a test fault since fixed), and so did
 the unit tests ``rbk``, ``rbk_stc``, ``resync``, ``stg``, ``stg_triple``,
 ``stg_fabric`` and ``stg_fabric_idle``. In these runs the unit checkers
 followed each unit's own reset and skipped the first clock edge.
+
+The vote block assertions were run later. On the RTL before the vote hold,
+``a_vote_blocks_ar`` fired in ``outvote_at_head`` in cycle 1728, the first
+cycle that the test's own check reports, while ``program_copysum``,
+``vote_chk_ar``, ``vote_main_ar`` and ``resync_selftest`` passed. With the
+vote hold, 41 triple tests pass with no assertion firing: ``outvote_*``
+(including ``outvote_at_head``), ``vote_*``, ``resync_*``,
+``after_device_*``, ``program_copysum``, ``program_mmio`` and
+``program_lock``. ``a_vote_halts`` held in all of them. These runs used
+``dv/run_tests.sh`` with ``RDD_JOBS=1`` and no coverage. With the checker
+in their builds, ``top/program_copysum`` and ``reduced3/program`` pass as
+well, so the checker still compiles in the dual and the reduced triple
+builds.
+``a_vote_blocks_aw`` fired in none of these runs, before or after the vote
+hold, so simulation has not shown that it can fail. A broken copy of the
+proof harness does reach a new core write inside the block (below).
 
 We also broke the RTL in scratch copies and ran one or two triple tests on
 each, to see every new assertion fire. Where an older check fired first, we
@@ -982,6 +1099,14 @@ property itself fail. No copy is committed.
        at step 11. Interval 0 holds a store and loses its checkpoint to a
        close that finds the list full, its compare goes against the main
        core, and the match of interval 1 then commits both.
+   * - the vote hold keeps only a write held from an earlier cycle off the
+       port, not one that entered the AW queue in T+1 (``rdd_stg_fabric.v``,
+       ``wr_hide``)
+     - ``rdd_stg_vote``
+     - A bounded run from reset did not finish step 15 in 10 minutes. A
+       cover of a new core write inside the block, added to the scratch
+       harness, is reached at step 18. The special write enters the AW
+       queue in step 17 and shows in step 18, the T+2 of a signature vote.
    * - the resynchronization floor is 5 instead of 6 (``rdd_rbk.v``)
      - ``rdd_rbk_triple``
      - The induction fails. A bounded run fails at step 18 on the restore
@@ -991,3 +1116,11 @@ property itself fail. No copy is committed.
      - ``rdd_rbk_triple``
      - The induction fails. A bounded run fails at step 27 on the halt or
        busy assertion.
+   * - the sequencer of commit d9179b7, which counts a halt acknowledge
+       left over from the boot halt (``rdd_rbk.v``)
+     - ``rdd_rbk_triple``, ``rdd_rbk``
+     - Not run as a proof, because some invariants name registers that this
+       sequencer lacks. Bounded runs of depth 30 without those invariants
+       fail at step 4 (triple) and step 5 (dual) on a seen-acknowledge
+       invariant, and without any invariant both fail at step 5 on the
+       assertion that the cores are halted.
