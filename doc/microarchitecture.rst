@@ -200,11 +200,12 @@ boundary record and its device store every cycle) followed by a wait with
 ``IDLE_CLOSE`` at 1 shows it, and the doorbell runs of ``unit/ivl_vsb_reduced``
 reproduce it.
 
-We moved the threshold rather than make the unmarked closes wait for room. A held close would have to be checked against everything that waits
-for it: the held read and the doorbell need their close to release their
-stores, and the resynchronization close must count in S+2 so that its
-compare falls in S+6 of the fixed schedule. With the threshold moved, tag
-room holds nothing back but the ready, and no close ever waits for it.
+We moved the threshold rather than make the unmarked closes wait for room.
+A held close would have to be checked against everything that waits for it.
+The held read and the doorbell need their close to release their stores, and
+the resynchronization close must count in S+2 so that its compare falls in
+S+6 of the fixed schedule. With the threshold moved, tag room holds back
+nothing but the ready, and no close ever waits for it.
 
 The stall cannot last. While the lead is above 9 the newest pending interval
 keeps its checkpoint, because every close takes one, a drop by a full list
@@ -212,19 +213,22 @@ only removes the oldest, and a victim needs a lead of 6 or less. Its compare
 comes a fixed three cycles after its close (four in the triple build), and a
 match moves the target to it, so the lead falls back to a few intervals. A
 mismatch instead freezes the compares. The rollback then holds the ready low
-anyway and its discard sets the lead to one before the resume, and an
-uncorrectable pair retires nothing more. A
-requested self-test stops the compares only after every pending interval has
-been compared, so no compare is lost. The stall close is never needed to
-end a tag-room stall, because some interval is always pending when the lead
-is above 9.
+anyway, its discard sets the lead to one before the resume, and an
+uncorrectable pair retires nothing more. A requested self-test stops the
+compares only after every pending interval has been compared, so no compare
+is lost. Some interval is always pending while the lead is above 9, so the
+stall close is never needed to end a tag-room stall.
 
-The full dual build compares three cycles after each close and drops only
-at a lead of 6 or less, so it leads by 9 at most without a mismatch and
-``ivl_tag_room`` stays high whenever the other terms of the ready are high.
-Its ready did not change with the threshold. The full triple build compares
-one cycle later, so behind such a drop it can reach a lead of 10, and the
-ready then falls for one cycle.
+The full dual build compares three cycles after each close and victimizes
+only at a lead of 6 or less. Behind a victim the target stands still until
+the next interval matches, and at most three more closes count before that,
+so the lead stays at 9 or below without a mismatch. Its ready is low from
+T+4 of a mismatch for the halt, and in T+3 it still follows the lead of T.
+The threshold change therefore leaves the full dual build's ready as it was,
+although 9 is now also the largest lead that keeps the ready high, so the
+argument has no margin left. It is a written argument and not a proof. The
+full triple build compares one cycle later, so behind such a victim it can
+reach a lead of 10, and the ready then falls for one cycle.
 
 Free-slot supply
 ----------------

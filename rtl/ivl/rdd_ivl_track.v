@@ -65,9 +65,9 @@ module rdd_ivl_track (
 
   // Drops by a full list have no such limit, so retirement stops instead once the
   // open tag leads by more than ROOM_SPAN. Three closes of records past the port and
-  // one close without a record (held read, idle, stall or resynchronization) can still
-  // follow, so the lead never passes ROOM_SPAN + 5. Without a mismatch the full build
-  // leads by 9 at most (a victim at VICTIM_SPAN and three closes), so it never stalls.
+  // one unmarked close after them can still follow, so the lead stops at ROOM_SPAN + 5.
+  // Without a mismatch the full dual build leads by 9 at most and never stalls here. The
+  // full triple build compares a cycle later and can reach 10, a one-cycle stall.
   localparam integer ROOM_RAW = (1 << RDD_TAG_W) - 7;
   localparam [RDD_TAG_W-1:0] ROOM_SPAN = ROOM_RAW[RDD_TAG_W-1:0];
 
