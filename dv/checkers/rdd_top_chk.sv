@@ -40,6 +40,8 @@ module rdd_top_chk (
     ivl_target_valid,
     ivl_target_recoverable,
     ivl_target_ckpt,
+    ivl_target_tag,
+    ivl_quiet,
     ivl_head_recoverable,
     ivl_head_ckpt,
     cps_ckpt_complete,
@@ -100,6 +102,8 @@ module rdd_top_chk (
   input wire ivl_target_valid;
   input wire ivl_target_recoverable;
   input wire [RDD_CKPT_W-1:0] ivl_target_ckpt;
+  input wire [RDD_TAG_W-1:0] ivl_target_tag;
+  input wire ivl_quiet;
   input wire ivl_head_recoverable;
   input wire [RDD_CKPT_W-1:0] ivl_head_ckpt;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
@@ -263,6 +267,21 @@ module rdd_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ivl_target_recoverable == (ivl_target_valid && cps_ckpt_complete[ivl_target_ckpt]));
 
+  // Tag lead of the full builds. Their pending list never fills while compares
+  // are taken, so only a victim (at a lead of 2^RDD_TAG_W - 10 or less) lets the
+  // target stand still, and the next match comes after at most RDD_CORES + 1
+  // more closes. The lead then stays within 9 in the dual build, below its tag
+  // room, and within 10 in the triple build.
+  localparam int FullLeadMax = (1 << RDD_TAG_W) - 10 + RDD_CORES + 1;
+
+  generate
+    if (RDD_PENDING >= 4) begin : g_full_lead
+      a_full_tag_lead :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !ivl_quiet |-> RDD_TAG_W'(ivl_open_tag - ivl_target_tag) <= FullLeadMax);
+    end
+  endgenerate
+
   // Vote block of the triple build. A classified vote event (any outcome but
   // equal, outside self-test) blocks new core requests at the fabric port from
   // its T+2 through the main core's resume. A request is new when its valid
@@ -374,6 +393,8 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .ivl_target_valid(ivl_target_valid),
     .ivl_target_recoverable(ivl_target_recoverable),
     .ivl_target_ckpt(ivl_target_ckpt),
+    .ivl_target_tag(ivl_target_tag),
+    .ivl_quiet(u_ivl.u_track.track_quiet),
     .ivl_head_recoverable(ivl_head_recoverable),
     .ivl_head_ckpt(u_ivl.u_track.rdd_ivl_pend_ckpt_q[RDD_CKPT_W-1:0]),
     .cps_ckpt_complete(cps_ckpt_complete),
