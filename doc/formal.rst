@@ -864,13 +864,20 @@ Tag lead
     through left the lead at 14 with a record in the open interval, and an
     unmarked close (idle, held read or resynchronization) then made it 15.
     The threshold is now 9, so those closes stop at 13 and the unmarked
-    close reaches 14. The ``rdd_vsb_vote`` prove task now asserts that the
-    lead never exceeds 14, and its cover reaches 14 in normal running with
-    an unmarked close as the last close. Both tasks were run alone after the
-    change on an 8-core machine at a load average near 20: prove passed at
-    k = 6 in 103 s, and cover reached its four covers by step 18 of 30 in
-    14 s. The results table above is from the earlier run and was not
-    repeated for the other tasks.
+    close reaches 14. The ``rdd_vsb_vote`` prove task asserts that the lead
+    never exceeds 14 (``open_span <= LEAD_MAX``), and its cover asks for a
+    lead of exactly 14 while the cores run.
+
+    Both tasks were run alone with ``sby`` on commit b26db76, on an 8-core
+    machine shared with two layout runs and a simulation build, at a load
+    average between 9 and 11. Prove passed at k = 6 in 33 s, and cover
+    reached its four covers by step 18 of 30 in 10 s. A scratch copy with
+    the old threshold in both ``rdd_ivl_track.v`` and the harness, run as a
+    bounded check from reset at depth 20, fails at step 15 on the invariant
+    that bounds the lead plus the closes still to come. With that invariant
+    also taken out of the copy, it fails at step 19 on the lead assertion
+    itself, after 221 s. The results table above is from the earlier run and
+    was not repeated for the other tasks.
 
 Neighbour assumptions of the triple proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -148,7 +148,7 @@ RTL in these places:
      - registered in ``rdd_rcm``, ``rdd_vsb``, ``rdd_ivl`` and ``rdd_stg``
      - taken from the slots and tags of the same cycle
    * - tag room
-     - lead of more than 2^``RDD_TAG_W`` - 6
+     - lead of more than 2^``RDD_TAG_W`` - 7
      - lead of more than ``ROOM_SPAN`` (``TAGS`` - 4, four)
    * - store-buffer space
      - ``vsb_space_ok`` in the ready and in the stall close
@@ -169,7 +169,7 @@ RTL in these places:
        differ only by a rotation merge)
 
 The ready has no register stage in the model, so fewer closes follow its
-fall and the tag room is two tags wider than in the RTL. Because a compare
+fall and the tag room is three tags wider than in the RTL. Because a compare
 comes in the cycle after its close, an interval stays pending longer only
 behind a mismatch, and only there can the list fill, as in the full build.
 The model therefore does not reach the merges of the reduced build in normal
@@ -376,11 +376,12 @@ These hold in the RTL and are checked by the unit testbench.
   closes before the halt takes up to seven tags, and a victim lets the target
   stand still while tags move on.
 * Retirement ready falls while the open tag leads the target tag by more than
-  2^``RDD_TAG_W`` - 6 (10 with four-bit tags), and that fall makes the stall
+  2^``RDD_TAG_W`` - 7 (9 with four-bit tags), and that fall makes the stall
   close like a slot or store-buffer stall. Drops by a full list have no span
   limit, so without it a run of fences in the reduced build would wrap the
   tags. Records already past the port can still close intervals after the
-  fall, which takes the lead up to 2^``RDD_TAG_W`` - 2 and no further.
+  fall, and one unmarked close can follow them, which takes the lead up to
+  2^``RDD_TAG_W`` - 2 and no further.
 * Unmarked closes are not made during a freeze, ``err_freeze``,
   ``stc_st_active``, a discard or while the main core is halted, and need at
   least one record after the newest existing checkpoint. A close empties that
@@ -482,6 +483,12 @@ whose other jobs kept the load average between 26 and 45 on eight cores.
      - 1,614,185
      - 181 s, about 60 s of it the liveness proof
      - no error, liveness holds
+
+The tag-room change of the RTL changed only a comment in ``ivl_cycle.m``,
+because the model keeps its own ``ROOM_SPAN``. It was run again alone
+(``make -C model ivl_cycle``, eight threads, load average near 11) and reached
+the same 577,703 states and 1,614,185 rules in 204 s with no error, and the
+liveness property held. The other two models were not run again.
 
 Each model must finish within the 300 s that ``model/Makefile`` allows. Earlier
 runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for the previous
