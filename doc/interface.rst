@@ -459,7 +459,8 @@ the idle close counts in c+4 and the lead reaches 14 there.
 This is a change from release 1.0 in the reduced build, where the threshold
 was 2^RDD_TAG_W - 6 (10). An unmarked close after the three closes then made
 the lead 15. The full dual build never leads by more than 9 without a
-mismatch, so its retirement ready is unchanged.
+mismatch, and from T+4 of a mismatch its ready is low for the halt, so its
+retirement ready is the same as in release 1.0.
 
 Pool slots and drops
 ~~~~~~~~~~~~~~~~~~~~

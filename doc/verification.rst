@@ -154,7 +154,12 @@ The model only checks that ``st_drained`` never claims an old store has
 drained. Its exact latency (three cycles at the main port, five at the
 checker's) is asserted in every top-level run of ``make test`` by
 ``a_drained_falls_after_store`` and ``a_drained_falls_only_after_store`` in
-``dv/checkers/rdd_top_chk.sv``.
+``dv/checkers/rdd_top_chk.sv``. The same checker holds the full builds' tag
+lead in ``a_full_tag_lead``: while ``rdd_ivl`` takes compares, the open tag
+leads the target by at most 9 in the dual build and 10 in the triple build.
+The dual figure is the largest lead at which the tag room keeps the ready
+high, so in every top-level run the assertion checks that the full dual build
+does not stall for tag room outside a recovery.
 
 Tests
 -----
@@ -401,14 +406,20 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
    * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
      - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
        8 to 39 retirement cycles that each retire a fence and the next
-       boundary record, then a store in an interval that never closes. Records
-       wait while ``ivl_tag_room``, registered as ``rdd_stg`` does, holds the
-       port's ready low
-     - the store is never released and the open tag never leads the target by
-       more than 14 (``a_tag_lead``). The port's ready equals the tag-room
-       rule, applied by the testbench to its own pending list, in every
-       cycle. The full build drops no checkpoint and never stalls, and the
-       reduced build stalls in every run of 16 or more
+       boundary record, then a store in an interval that never closes. Then
+       runs of 8 to 23 cycles that each retire a boundary record and the
+       fence it announces, ending in a boundary record with its device store
+       (a doorbell) and a wait, with ``cfg_idle_close`` at 1. Records wait while
+       ``ivl_tag_room``, registered as ``rdd_stg`` does, holds the port's
+       ready low
+     - the store is never released, every doorbell is released by its idle
+       close, and the open tag never leads the target by more than 14
+       (``a_tag_lead`` and the testbench's own count). The port's ready
+       equals the tag-room rule (low for a lead of more than 9), applied by the
+       testbench to its own pending list, in every cycle. The full build
+       drops no checkpoint and never stalls. The reduced build stalls in
+       every fence run of 16 or more, and some doorbell run must reach a
+       lead of exactly 14
    * - ``unit/rcm_ready``
      - ``rdd_rcm`` and ``rdd_cps``. Every entry written twice with a
        checkpoint between, then 1,500 cycles of two writes into the even group
