@@ -456,9 +456,9 @@ in c+2 brings it back to 2. If the records on the main port in c+2 are a
 boundary record and the device store it announces, and ``IDLE_CLOSE`` is 1,
 the idle close counts in c+4 and the lead reaches 14 there.
 
-This is a change from release 1.0 in the reduced build, where the threshold
-was 2^RDD_TAG_W - 6 (10). An unmarked close after the three closes then made
-the lead 15. The full dual build never leads by more than 9 without a
+Release 1.0 used a threshold of 2^RDD_TAG_W - 6 (10) in both builds. In the
+reduced build an unmarked close after the three closes then made the lead 15.
+The full dual build never leads by more than 9 without a
 mismatch, and from T+4 of a mismatch its ready is low for the halt, so its
 retirement ready is the same as in release 1.0.
 
@@ -1198,8 +1198,8 @@ M+5. An interval is pending one cycle longer, so without a mismatch up to
 four are pending, and a close still finds the list full only behind a
 mismatch. Behind a drop at a lead of 6, four closes can count before the next
 compare, so the full triple build leads by at most 10, and at 10 tag room
-holds retirement for one cycle. Every other rule of intervals, checkpoints, drops
-and tag room is counted in main cycles and is unchanged.
+holds retirement for one cycle. Every other rule of intervals, checkpoints,
+drops and tag room is counted in main cycles and is unchanged.
 
 Classification
 ~~~~~~~~~~~~~~
