@@ -106,6 +106,7 @@ note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/
 killed=0
 open=0
 equivalent=0
+waived=0
 while IFS=$'\t' read -r id file line old new test; do
   result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
   reason=$(note_for dv/mutants/waived.txt "$id")
@@ -113,11 +114,18 @@ while IFS=$'\t' read -r id file line old new test; do
   case $result in
     killed) killed=$((killed + 1)) ;;
     survived)
-      if [ -n "$proved" ] && dv/mutants/equiv/run.sh "$id" >"$out/$id/equiv.log" 2>&1; then
-        result="survived, $proved"
-        equivalent=$((equivalent + 1))
+      # A listed proof counts only when its run passes now, and a failed one leaves the row open
+      if [ -n "$proved" ]; then
+        if dv/mutants/equiv/run.sh "$id" >"$out/$id/equiv.log" 2>&1; then
+          result="survived, $proved"
+          equivalent=$((equivalent + 1))
+        else
+          result="survived, equivalence proof failed ($out/$id/equiv.log)"
+          open=$((open + 1))
+        fi
       elif [ -n "$reason" ]; then
         result="survived, waived: $reason"
+        waived=$((waived + 1))
       else
         open=$((open + 1))
       fi
@@ -126,5 +134,9 @@ while IFS=$'\t' read -r id file line old new test; do
   esac
   printf '%-4s %-10s %-28s %s\n' "$id" "$test" "$file:$line" "$result"
 done <<<"$rows"
-echo "$killed killed, $equivalent proved equivalent, $open open"
+echo "$killed killed, $equivalent proved equivalent, $waived waived, $open open"
+if [ "$waived" -gt 2 ]; then
+  echo "more than two waived rows"
+  exit 1
+fi
 [ "$open" = 0 ]

@@ -30,10 +30,15 @@ module m34_miter (
     chk_halt_ack,
     chk_restore_ack,
     chk_inv_ready,
-    inject
+    stg_cmp_third,
+    stc_cmp_inject,
+    stc_cmp_inject_core,
+    err_mask_valid,
+    err_mask_core
 );
 
   `include "rdd_defs.vh"
+
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
   localparam W_REQ_W = RDD_CMP_W_W - 1;
@@ -68,8 +73,13 @@ module m34_miter (
   input wire chk_halt_ack;
   input wire chk_restore_ack;
   input wire chk_inv_ready;
-  input wire [RDD_CMP_GROUPS-1:0] inject;
+  input wire [RDD_CMP_W-1:0] stg_cmp_third;
+  input wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
+  input wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
+  input wire err_mask_valid;
+  input wire [RDD_CORE_W-1:0] err_mask_core;
 
+  wire orig_rst_n;
   wire [RDD_CMP_W-1:0] orig_stg_cmp_main_h2;
   wire [RDD_CMP_W-1:0] orig_stg_cmp_chk;
   wire orig_ar_out_valid;
@@ -81,8 +91,12 @@ module m34_miter (
   wire [2:0] orig_ar_hold_cnt;
   wire [2:0] orig_aw_hold_cnt;
   wire [2:0] orig_w_hold_cnt;
-  wire [RDD_CMP_GROUPS-1:0] orig_mismatch;
+  wire [RDD_CMP_GROUPS-1:0] orig_cmp_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] orig_cmp_main_out_q;
+  wire [1:0] orig_cmp_vote_q;
+  wire [RDD_CORE_W-1:0] orig_cmp_vote_core_q;
 
+  wire mut_rst_n;
   wire [RDD_CMP_W-1:0] mut_stg_cmp_main_h2;
   wire [RDD_CMP_W-1:0] mut_stg_cmp_chk;
   wire mut_ar_out_valid;
@@ -94,11 +108,27 @@ module m34_miter (
   wire [2:0] mut_ar_hold_cnt;
   wire [2:0] mut_aw_hold_cnt;
   wire [2:0] mut_w_hold_cnt;
-  wire [RDD_CMP_GROUPS-1:0] mut_mismatch;
+  wire [RDD_CMP_GROUPS-1:0] mut_cmp_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] mut_cmp_main_out_q;
+  wire [1:0] mut_cmp_vote_q;
+  wire [RDD_CORE_W-1:0] mut_cmp_vote_core_q;
+
+  // Unit reset stage of rdd_stg, so the hold pipeline leaves reset with the comparator
+  rdd_rst_stage u_orig_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(orig_rst_n)
+  );
+
+  rdd_rst_stage u_mut_rst_stage (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(mut_rst_n)
+  );
 
   rdd_stg_hold u_orig_hold (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(orig_rst_n),
       .flush(flush),
       .main_arvalid(main_arvalid),
       .main_arready(main_arready),
@@ -127,7 +157,7 @@ module m34_miter (
       .chk_halt_ack(chk_halt_ack),
       .chk_restore_ack(chk_restore_ack),
       .chk_inv_ready(chk_inv_ready),
-      .cmp_main_out_q(orig_mismatch),
+      .cmp_main_out_q(orig_cmp_main_out_q),
       .stg_cmp_main_h2(orig_stg_cmp_main_h2),
       .stg_cmp_chk(orig_stg_cmp_chk),
       .ar_out_valid(orig_ar_out_valid),
@@ -146,20 +176,20 @@ module m34_miter (
       .rst_n(rst_n),
       .stg_cmp_main_h2(orig_stg_cmp_main_h2),
       .stg_cmp_chk(orig_stg_cmp_chk),
-      .stg_cmp_third({RDD_CMP_W{1'b0}}),
-      .stc_cmp_inject(inject),
-      .stc_cmp_inject_core(RDD_CORE_CHK),
-      .err_mask_valid(1'b0),
-      .err_mask_core(RDD_CORE_CHK),
-      .cmp_mismatch_q(orig_mismatch),
-      .cmp_main_out_q(),
-      .cmp_vote_q(),
-      .cmp_vote_core_q()
+      .stg_cmp_third(stg_cmp_third),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
+      .cmp_mismatch_q(orig_cmp_mismatch_q),
+      .cmp_main_out_q(orig_cmp_main_out_q),
+      .cmp_vote_q(orig_cmp_vote_q),
+      .cmp_vote_core_q(orig_cmp_vote_core_q)
   );
 
   rdd_stg_hold_m34 u_mut_hold (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(mut_rst_n),
       .flush(flush),
       .main_arvalid(main_arvalid),
       .main_arready(main_arready),
@@ -188,7 +218,7 @@ module m34_miter (
       .chk_halt_ack(chk_halt_ack),
       .chk_restore_ack(chk_restore_ack),
       .chk_inv_ready(chk_inv_ready),
-      .cmp_main_out_q(mut_mismatch),
+      .cmp_main_out_q(mut_cmp_main_out_q),
       .stg_cmp_main_h2(mut_stg_cmp_main_h2),
       .stg_cmp_chk(mut_stg_cmp_chk),
       .ar_out_valid(mut_ar_out_valid),
@@ -207,51 +237,45 @@ module m34_miter (
       .rst_n(rst_n),
       .stg_cmp_main_h2(mut_stg_cmp_main_h2),
       .stg_cmp_chk(mut_stg_cmp_chk),
-      .stg_cmp_third({RDD_CMP_W{1'b0}}),
-      .stc_cmp_inject(inject),
-      .stc_cmp_inject_core(RDD_CORE_CHK),
-      .err_mask_valid(1'b0),
-      .err_mask_core(RDD_CORE_CHK),
-      .cmp_mismatch_q(mut_mismatch),
-      .cmp_main_out_q(),
-      .cmp_vote_q(),
-      .cmp_vote_core_q()
+      .stg_cmp_third(stg_cmp_third),
+      .stc_cmp_inject(stc_cmp_inject),
+      .stc_cmp_inject_core(stc_cmp_inject_core),
+      .err_mask_valid(err_mask_valid),
+      .err_mask_core(err_mask_core),
+      .cmp_mismatch_q(mut_cmp_mismatch_q),
+      .cmp_main_out_q(mut_cmp_main_out_q),
+      .cmp_vote_q(mut_cmp_vote_q),
+      .cmp_vote_core_q(mut_cmp_vote_core_q)
   );
 
-  // Reset in the first cycle only
-  reg [3:0] step = 4'd0;
+  // Reset in the first cycle, free after it
+  reg first = 1'b1;
 
   always @(posedge clk) begin
-    if (step != 4'd15) step <= step + 4'd1;
+    first <= 1'b0;
   end
 
   always @(*) begin
-    assume (rst_n == (step != 4'd0));
+    if (first) assume (!rst_n);
   end
 
-  // Everything a neighbour sees is equal, payloads while their valid is high
+  // Every output read outside the pair, request words while their valid is high. The held
+  // main vector is left out because the mutant does change it right after reset, in cycles
+  // where the comparator still loads its checker copies from it.
   always @(*) begin
-    if (step != 4'd0) begin
-      assert (orig_mismatch == mut_mismatch);
-      assert (orig_ar_out_valid == mut_ar_out_valid);
-      assert (orig_aw_out_valid == mut_aw_out_valid);
-      assert (orig_w_out_valid == mut_w_out_valid);
-      assert (orig_ar_hold_cnt == mut_ar_hold_cnt);
-      assert (orig_aw_hold_cnt == mut_aw_hold_cnt);
-      assert (orig_w_hold_cnt == mut_w_hold_cnt);
-      assert (orig_stg_cmp_chk == mut_stg_cmp_chk);
-      if (orig_ar_out_valid) assert (orig_ar_out_req == mut_ar_out_req);
-      if (orig_aw_out_valid) assert (orig_aw_out_req == mut_aw_out_req);
-      if (orig_w_out_valid) assert (orig_w_out_req == mut_w_out_req);
-    end
-
-    // From step 5 every pipeline register of the two copies holds the same value
-    if (step >= 4'd5) begin
-      assert (orig_stg_cmp_main_h2 == mut_stg_cmp_main_h2);
-      assert (orig_ar_out_req == mut_ar_out_req);
-      assert (orig_aw_out_req == mut_aw_out_req);
-      assert (orig_w_out_req == mut_w_out_req);
-    end
+    assert (orig_cmp_mismatch_q == mut_cmp_mismatch_q);
+    assert (orig_cmp_main_out_q == mut_cmp_main_out_q);
+    assert (orig_cmp_vote_q == mut_cmp_vote_q);
+    assert (orig_cmp_vote_core_q == mut_cmp_vote_core_q);
+    assert (orig_ar_out_valid == mut_ar_out_valid);
+    assert (orig_aw_out_valid == mut_aw_out_valid);
+    assert (orig_w_out_valid == mut_w_out_valid);
+    assert (orig_ar_hold_cnt == mut_ar_hold_cnt);
+    assert (orig_aw_hold_cnt == mut_aw_hold_cnt);
+    assert (orig_w_hold_cnt == mut_w_hold_cnt);
+    if (orig_ar_out_valid) assert (orig_ar_out_req == mut_ar_out_req);
+    if (orig_aw_out_valid) assert (orig_aw_out_req == mut_aw_out_req);
+    if (orig_w_out_valid) assert (orig_w_out_req == mut_w_out_req);
   end
 
 endmodule
