@@ -806,6 +806,119 @@ turns the sequence into a rollback, the schedule starting at the close's
 compare (every halt acknowledge already in) and at the last halt acknowledge,
 restore writes reaching the third core's port, and the resume.
 
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults, each with
+its old text, new text and the test that should catch it. ``make mutants``
+(``dv/mutants/run.sh``, which also takes row IDs) first runs every named test
+on an unmutated copy of the tree and stops if one fails. It then applies each
+row to its own copy under ``build/mutants/ID`` and runs the test there. A row
+is killed when the test fails a check or its cycle watchdog fires. A build
+error, a wall-clock time-out or a run without a verdict leaves the row open.
+
+A row that survives counts as proved equivalent only if it has a line in
+``dv/mutants/equivalent.txt`` and its proof passes in the same run. A listed
+proof that fails, whatever the reason, leaves the row open. A survivor without
+a proof may be waived in ``dv/mutants/waived.txt`` with its reason, at most two
+rows for the whole table, and ``run.sh`` fails when more are waived. No row is
+waived at present. The script prints one line per row and then the counts of
+killed, proved, waived and open rows, and exits non-zero while any row is open.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/equiv/run.sh ID`` builds the mutated copy of the row's module,
+renamed with the suffix ``_ID``. Enclosing modules listed in ``ID.parents``
+get renamed copies that instantiate it. The script then runs every task of
+``ID.sby`` and passes only if each one ends in PASS. It rejects a ``.sby``
+with any mode other than ``prove``, and a FAIL, an undecided induction, the
+task time-out of 300 s, the outer time-out (``EQUIV_TIMEOUT``, 600 s) or a
+crash fails the proof.
+
+Each proof is a miter of the original and the mutated copy with shared
+inputs. One ``rst_n`` input resets both copies. It is assumed low in the
+first cycle and is free after that, so a reset in mid-operation is covered
+too. Every output that another module reads is asserted equal in every cycle,
+including the reset cycle. The engine is SymbiYosys ``smtbmc`` in mode
+``prove`` (k-induction), so the results are unbounded. Where the outputs alone
+are not inductive, the miter also asserts that every flop of the two copies is
+equal in every cycle and that the mutated flop is equal whenever its reader
+uses it. These strengthening assertions are proved in the same run, so they
+add no assumption. Flops without reset (data registers, map slot indices, RAM
+rows) are assumed to power up alike in both copies, in the first cycle only.
+We do not use Yosys' ``equiv_induct`` for these rows. It only shows that two
+designs which agree for N cycles keep agreeing, and a reset value is exactly
+what that leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 18 24 20
+
+   * - row
+     - miter
+     - builds
+     - engine and depth
+     - run time
+   * - m17
+     - ``rdd_cps``, every output
+     - reduced only
+     - smtbmc bitwuzla, k = 1
+     - 24 s
+   * - m20
+     - ``rdd_rbk``, every output
+     - full, reduced, triple, reduced triple
+     - smtbmc yices, k = 1
+     - 6 s for the four tasks
+   * - m34
+     - ``rdd_stg_hold`` and ``rdd_cmp``, every output that leaves the pair
+       (the compare vectors stay inside), request words while valid
+     - dual, triple
+     - smtbmc yices, k = 8
+     - 19 s (dual 4 s, triple 15 s)
+
+The run times are those that ``dv/mutants/equiv/run.sh`` printed inside
+``RDD_JOBS=2 dv/mutants/run.sh m17 m20 m34`` (the script of ``make mutants``),
+on the 8-core machine while two layout runs shared it. That run reported all
+three rows as surviving their tests and proved equivalent, with none killed,
+waived or open. Each proof runs one solver process.
+
+m17 powers ``rd_is_pc_s1`` up as 1. Its only reader, ``rdd_cps_pool``, uses
+it together with ``rd_valid_s1``, which is reset low and first rises after a
+cycle with a restore read, and that cycle loads ``rd_is_pc_s1``. The output
+of ``rdd_cps_maps`` itself differs after reset, so the miter is the whole
+``rdd_cps``. The proof is of the reduced build only, which is also the
+module of the reduced triple build because ``rdd_cps`` has no core-count
+logic. In one attempt at full size, Yosys needed about 2.5 minutes and 3.7 GB
+just to build the model (two copies of the 4,608-bit checkpoint maps and of
+four 128-row RAM models in flops), and the task did not finish within its
+300 s limit. The full build uses the same RTL with other sizes, but it is not
+proved.
+
+m20 resets ``rdd_rbk_step_q`` to all ones. The sequencer reads it only in
+``ST_RESTORE``, and reset enters ``ST_BOOT``, where the next step is always 0.
+The first edge after reset overwrites it, and ``ST_RESTORE`` is at least three
+edges away (boot, idle, halt).
+
+m34 resets ``vec_h1`` to all ones. Unlike the other two, this one does change
+an output of ``rdd_stg``. In the second cycle in which ``rdd_stg_rst_n`` is
+high (the third in the triple build), ``stg_cmp_main_h2`` is all ones, every
+valid bit included, instead of zero, for one cycle. ``rdd_cmp`` leaves reset
+in the same cycle and is not yet primed then, so it loads its checker copy
+from that same vector and flags nothing.
+The miter therefore takes ``rdd_stg_hold`` with its only reader of that
+vector, ``rdd_cmp``, and puts an ``rdd_rst_stage`` in front of each hold copy
+as ``rdd_stg`` does, so both leave reset together. Every flop of the pair is
+reloaded from the shared inputs within a few cycles, so the induction closes
+at depth 8 without strengthening.
+
+Each miter was also run once, outside ``make mutants``, against a change that
+is not equivalent (the reset value of ``rdd_rbk_halt_q`` for m20 and of
+``rd_valid_s1`` for m17, and an added assertion on ``stg_cmp_main_h2`` for
+m34, in both of its builds). Each failed from reset, which shows that the
+assertions can fail and that the assumptions leave the reset sequence
+reachable.
+
 Seed sweep
 ----------
 
