@@ -1,6 +1,7 @@
 # Mutant m50 (reset value of the pending store flags) against the original tracker
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -2,6 +2,7 @@
 [options]
 mode prove
 depth 1
+timeout 300
 
 [engines]
 smtbmc bitwuzla
