@@ -851,8 +851,8 @@ Each proof is a miter of the original and the mutated copy with shared
 inputs. One ``rst_n`` input resets both copies. It is assumed low in the
 first cycle and is free after that, so a reset in mid-operation is covered
 too. Every output that another module reads is asserted equal in every cycle,
-including the reset cycle. The engine is SymbiYosys ``smtbmc`` in mode
-``prove`` (k-induction), so the results are unbounded. Where the outputs alone
+including the reset cycle. The engine is SymbiYosys in mode ``prove``,
+``smtbmc`` (k-induction) or ``abc pdr``, so the results are unbounded. Where the outputs alone
 are not inductive, the miter also asserts that every flop of the two copies is
 equal in every cycle and that the mutated flop is equal whenever its reader
 uses it. These strengthening assertions are proved in the same run, so they
@@ -887,9 +887,21 @@ what that leaves out.
      - dual, triple
      - smtbmc yices, k = 8
      - 19 s (dual 4 s, triple 15 s)
+   * - m50
+     - ``rdd_ivl_track``, every output
+     - full
+     - abc pdr
+     - 10 s
+   * - m52
+     - ``rdd_cps_pool``, every output, ``cps_rd_value`` only while
+       ``cps_rd_valid`` is high
+     - reduced only
+     - smtbmc bitwuzla, k = 1
+     - 36 s
 
 The run times are those that ``dv/mutants/equiv/run.sh`` printed inside
-``RDD_JOBS=2 dv/mutants/run.sh m17 m20 m34`` (the script of ``make mutants``),
+``RDD_JOBS=2 dv/mutants/run.sh m17 m20 m34`` and ``... m47 m48 m49 m50 m51 m52
+m53`` (the script of ``make mutants``),
 on the 8-core machine while two layout runs shared it. That run reported all
 three rows as surviving their tests and proved equivalent, with none killed,
 waived or open. Each proof runs one solver process.
@@ -923,12 +935,55 @@ as ``rdd_stg`` does, so both leave reset together. Every flop of the pair is
 reloaded from the shared inputs within a few cycles, so the induction closes
 at depth 8 without strengthening.
 
+m50 resets the store flags of the pending list to ones. A pending entry's
+flag is read only while the entry is valid, and it is written whenever the
+entry becomes valid. The miter is ``rdd_ivl_track`` alone, and abc pdr finds
+the invariant itself.
+
+m52 resets ``cps_rd_value`` to all ones. It is loaded on every edge after
+reset, so it differs only in the first cycle, while ``cps_rd_valid`` is low.
+``rdd_rbk`` takes it only with ``cps_rd_valid`` high (restore writes and the
+resume PC), so the miter compares it only then and every other output in every
+cycle. Note that the mutant does reach the restore ports: ``rst_value`` is all
+ones for one cycle after reset (the checker's two cycles later) while
+``rst_we`` is low. The interface does not say what ``rst_value`` carries while
+``rst_we`` is low, so the proof rests on reading it as a value that matters only
+with its write. That comes from reading ``rdd_stg_bundle``, not from a run. The
+proof is of the reduced build, where the bank RAM wrapper is built from flops.
+Three full-build attempts (yices at depth 4, bitwuzla at depth 1, each stopped
+after 3 to 10 minutes) did not finish, so the full build is not proved.
+
 Each miter was also run once, outside ``make mutants``, against a change that
 is not equivalent (the reset value of ``rdd_rbk_halt_q`` for m20 and of
 ``rd_valid_s1`` for m17, and an added assertion on ``stg_cmp_main_h2`` for
 m34, in both of its builds). Each failed from reset, which shows that the
 assertions can fail and that the assumptions leave the reset sequence
 reachable.
+
+Rows of the first draw
+~~~~~~~~~~~~~~~~~~~~~~
+
+Rerunning ``dv/mutants/draw.sh`` at the commit that first added the table
+gives nine rows that the committed table never held. No record says why. Of
+these, m03 is the same line and fault as m35, and the line of
+``rdd_rpl_free_count`` no longer exists, because the replay log now picks its
+new head instead of counting the freed entries. The other seven came back as
+m47 to m53, each with its drawn fault on the line that does that job today
+and its drawn test. m28 (a loop that did not elaborate) and m29 (whose line
+left the RTL) stay out of the table. No row has been redrawn or its fault
+rewritten, and m06, m09 and m13 followed their moved lines with the same
+fault.
+
+Two of the returned rows needed new test cases. m48 takes the held check
+bits for a read of another row while a bank's holding register is valid.
+Through ``rdd_cps`` that case cannot happen, because ``rdd_rbk`` starts restore
+reads only with ``cps_wr_idle`` high (``a_read_when_idle``), so ``unit/rcm``
+drives one ``rdd_cps_bank`` on its own with random reads and writes and checks
+every read against the last word and check bits written to its row. In the
+integrated design the bank's read-around-a-held-write path is unreachable.
+m51 merges a dropped head's store flag with AND. ``unit/ivl`` now has a directed
+case of two drops in a row, with stores on one side of the first merge, which
+ends in an idle close that the reference model expects and the mutant loses.
 
 Seed sweep
 ----------
