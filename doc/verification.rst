@@ -31,7 +31,9 @@ after a rollback.
        reads (each read takes the next value, so a second read of one request
        shows), exclusive monitor, atomics (old value on R, then B), random
        ready and response latency on every channel, a write error on a chosen
-       released store, and an invalidation generator
+       released store, and an invalidation generator. It also fails a run in
+       which ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` falls, or its
+       payload changes, before the handshake, unless the block is in reset
    * - ``rdd_tb_apb``
      - APB4 host tasks
    * - ``rdd_tb_fcu``
@@ -1102,6 +1104,15 @@ arranges on purpose.
        keeps it from the fabric port (a miss when no outvote meets one). It
        fails on this tree: with T+2 at A+5 the design presents the read in
        T+2 (``dv/known_failures.txt``)
+   * - ``sweep_read_*``, ``sweep_device_*``, ``sweep_atomic_*``,
+       ``sweep_write_*``
+     - outvotes of the checker, the third core or the main core, in every
+       compare group and on the signature, placed around compared requests
+       of one kind (cacheable reads in ``copysum``, device reads in ``mmio``,
+       atomics and exclusive stores in ``lock``). The fabric port must show
+       no new core request from T+2 of each vote until the main core's
+       resume, and the run must end on Spike's state with one recovery for
+       each outvote (below)
    * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall

@@ -4,6 +4,7 @@ module rdd_tb_fabric
 (
     input logic clk,
     input logic rst_n,
+    input logic blk_rst_n,
     input longint unsigned cycle,
 
     input  logic                      fab_awvalid,
@@ -510,6 +511,68 @@ module rdd_tb_fabric
         fab_inv_valid <= 1;
         fab_inv_addr  <= inv_lines[$urandom_range(inv_lines.size()-1, 0)];
       end
+    end
+  end
+
+  // Valid stability on AR, AW and W
+  // The block drops its valids when it is reset alone, so a wait that the block's reset cuts off
+  // is forgotten rather than failed.
+  typedef struct packed {
+    logic [RDD_FAB_ID_W-1:0] id;
+    logic [RDD_PADDR_W-1:0] addr;
+    logic [RDD_AXI_LEN_W-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [RDD_AXI_USER_W-1:0] user;
+  } address_t;
+
+  bit ar_waiting;
+  bit aw_waiting;
+  bit w_waiting;
+  address_t ar_held;
+  address_t aw_held;
+  wbeat_t w_held;
+  int unsigned held_cycles = 0;
+  address_t ar_now;
+  address_t aw_now;
+  assign ar_now = '{fab_arid, fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock,
+                    fab_arcache, fab_arprot, '0};
+  assign aw_now = '{fab_awid, fab_awaddr, fab_awlen, fab_awsize, fab_awburst, fab_awlock,
+                    fab_awcache, fab_awprot, fab_awuser};
+
+  always @(posedge clk) begin
+    if (!rst_n || !blk_rst_n) begin
+      ar_waiting <= 0;
+      aw_waiting <= 0;
+      w_waiting  <= 0;
+    end else begin
+      if (ar_waiting && !fab_arvalid)
+        fail($sformatf("fab_arvalid fell before its handshake (id %0d, 0x%0h)", ar_held.id,
+                       ar_held.addr));
+      else if (ar_waiting && ar_now != ar_held)
+        fail($sformatf("AR payload changed before its handshake (id %0d, 0x%0h to id %0d, 0x%0h)",
+                       ar_held.id, ar_held.addr, fab_arid, fab_araddr));
+      if (aw_waiting && !fab_awvalid)
+        fail($sformatf("fab_awvalid fell before its handshake (id %0d, 0x%0h)", aw_held.id,
+                       aw_held.addr));
+      else if (aw_waiting && aw_now != aw_held)
+        fail($sformatf("AW payload changed before its handshake (id %0d, 0x%0h to id %0d, 0x%0h)",
+                       aw_held.id, aw_held.addr, fab_awid, fab_awaddr));
+      if (w_waiting && !fab_wvalid) fail("fab_wvalid fell before its handshake");
+      else if (w_waiting && (fab_wdata != w_held.data || fab_wstrb != w_held.strb ||
+                             fab_wlast != w_held.last))
+        fail("W payload changed before its handshake");
+      ar_waiting <= fab_arvalid && !fab_arready;
+      aw_waiting <= fab_awvalid && !fab_awready;
+      w_waiting <= fab_wvalid && !fab_wready;
+      ar_held <= ar_now;
+      aw_held <= aw_now;
+      w_held <= '{data: fab_wdata, strb: fab_wstrb, last: fab_wlast};
+      held_cycles <= held_cycles + int'(fab_arvalid && !fab_arready) +
+          int'(fab_awvalid && !fab_awready) + int'(fab_wvalid && !fab_wready);
     end
   end
 

@@ -360,6 +360,7 @@ module tb_top;
   rdd_tb_fabric u_fabric (
       .clk(clk),
       .rst_n(fab_rst_n),
+      .blk_rst_n(rst_n),
       .cycle(cycle),
       .fab_awvalid(fab_awvalid),
       .fab_awready(fab_awready),
@@ -3430,6 +3431,284 @@ module tb_top;
     expect_releases();
   endtask
 
+  // Outvotes swept around compared requests
+  // Offsets count from the head cycle H = A+4 of a request (A its third core handshake) to T+2
+  // of the vote, the first cycle in which the vote holds new core requests back.
+  localparam int SWEEP_GROUPS = RDD_CMP_GROUPS + 1;
+  localparam int SWEEP_SIG = RDD_CMP_GROUPS;
+  localparam int SWEEP_SPAN = 3;
+  localparam int SWEEP_OFFSETS = 2 * SWEEP_SPAN + 1;
+
+  // Checker boundary records to change, by PC
+  logic [RDD_XLEN-1:0] boundary_flips[$];
+  int unsigned boundary_flips_done = 0;
+
+  string sweep_request = "read";
+  longint unsigned sweep_heads[$];
+  longint unsigned sweep_shows[$];
+  int unsigned sweep_cells[SWEEP_GROUPS][SWEEP_OFFSETS];
+  int unsigned sweep_show_cells[SWEEP_GROUPS][SWEEP_OFFSETS];
+
+  // Fabric port hold: from block_from until the main core's resume no core request may rise
+  localparam longint unsigned NO_CYCLE = 64'hFFFF_FFFF_FFFF_FFFF;
+  longint unsigned block_from = NO_CYCLE;
+  string block_case;
+  int unsigned blocked_violations = 0;
+  bit fab_ar_busy;
+  bit fab_aw_busy;
+
+  function automatic bit request_kind_matches(bit write, logic [3:0] cache,
+                                              logic [RDD_AXI_USER_W-1:0] user);
+    case (sweep_request)
+      "read": return !write && cache[1];
+      "device": return !write && !cache[1];
+      "atomic": return write && user != RDD_AMO_NONE;
+      default: return write && user == RDD_AMO_NONE;
+    endcase
+  endfunction
+
+  // Main core handshake of a request of the swept kind in this cycle
+  function automatic bit sweep_handshake();
+    if (core_in[MAIN].halt) return 0;
+    if (model_out[MAIN].arvalid && core_in[MAIN].arready &&
+        request_kind_matches(0, model_out[MAIN].arcache, '0))
+      return 1;
+    return model_out[MAIN].awvalid && core_in[MAIN].awready &&
+        request_kind_matches(1, model_out[MAIN].awcache, model_out[MAIN].awuser);
+  endfunction
+
+  always @(posedge clk) begin
+    bit ar_new;
+    bit aw_new;
+    ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_busy;
+    aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !fab_aw_busy;
+    if (rst_n && block_from != NO_CYCLE && cycle >= block_from && (ar_new || aw_new)) begin
+      blocked_violations++;
+      fail($sformatf("new core %s to 0x%0h at the fabric port in cycle %0d, %0d cycles after T+2 (%s)",
+                     ar_new ? "read" : "write", ar_new ? fab_araddr : fab_awaddr, cycle,
+                     cycle - block_from, block_case));
+    end
+    if (core_in[MAIN].resume) block_from = NO_CYCLE;
+    if (rst_n && ((ar_new && request_kind_matches(0, fab_arcache, '0)) ||
+                  (aw_new && request_kind_matches(1, fab_awcache, fab_awuser))))
+      sweep_shows.push_back(cycle);
+    fab_ar_busy <= rst_n && fab_arvalid && !fab_arready;
+    fab_aw_busy <= rst_n && fab_awvalid && !fab_awready;
+  end
+
+  // Heads of the swept kind, three cycles of hold pipeline and four of issue queue after the
+  // main core's handshake
+  bit sweep_on = 0;
+
+  longint unsigned vote_cycles[$];
+  int unsigned votes_seen = 0;
+
+  always @(negedge clk)
+    if (sweep_on) begin
+      if (u_model.vote_blocks != votes_seen) begin
+        votes_seen = u_model.vote_blocks;
+        vote_cycles.push_back(u_model.vote_block_cycle);
+      end
+      while (vote_cycles.size() > 0 && vote_cycles[0] + 64 < cycle) void'(vote_cycles.pop_front());
+      if (sweep_handshake()) sweep_heads.push_back(cycle + LAG + 4);
+      while (sweep_heads.size() > 0 && sweep_heads[0] + 64 < cycle) void'(sweep_heads.pop_front());
+      while (sweep_shows.size() > 0 && sweep_shows[0] + 64 < cycle) void'(sweep_shows.pop_front());
+    end
+
+  // Offsets of a vote whose T+2 is in vote from every head and first show within the span
+  function automatic void sweep_score(int group, longint unsigned vote);
+    foreach (sweep_heads[i])
+    if (sweep_heads[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_heads[i])
+      sweep_cells[group][int'(vote - sweep_heads[i])+SWEEP_SPAN]++;
+    foreach (sweep_shows[i])
+    if (sweep_shows[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_shows[i])
+      sweep_show_cells[group][int'(vote - sweep_shows[i])+SWEEP_SPAN]++;
+  endfunction
+
+  // The next rollback must not return to the target of the last one
+  function automatic bit rollback_target_fresh();
+    if (!u_model.last_rollback_valid) return 1;
+    return u_model.ivl[u_model.target_id].insns != u_model.ivl[u_model.last_rollback_target].insns;
+  endfunction
+
+  // Flip one group of one core in the given cycle, if the group is live there
+  task automatic flip_at(int core, int group, longint unsigned when, output bit done);
+    while (cycle < when) @(negedge clk);
+    done = group_live(core, group);
+    if (!done) return;
+    flip_group(core, group, 1);
+    @(negedge clk);
+    clear_flips(core);
+  endtask
+
+  // A main core outvote with both trailing cores changed alike, where the main core's own copy
+  // would have to change before we know of the request
+  task automatic flip_trailing_alike(int group, longint unsigned vote_cycle, output bit done);
+    bit chk_done;
+    bit third_done;
+    fork
+      flip_at(CHK, group, vote_cycle - 1, chk_done);
+      flip_at(THIRD, group, vote_cycle, third_done);
+    join
+    done = chk_done && third_done;
+  endtask
+
+  // A PC bit of the main core's boundary record of this cycle is flipped when a trailing core
+  // retires it, which changes only that core's signature of the interval the record closes. The
+  // checker's copy goes through the boundary flips below, which own its PC flips.
+  task automatic flip_signature(int core, int lane);
+    longint unsigned main_cycle;
+    main_cycle = cycle;
+    if (core == CHK) begin
+      boundary_flips.push_back(model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN]);
+      return;
+    end
+    while (cycle < main_cycle + core_lag(core)) @(negedge clk);
+    flip[core].ret_pc = (RDD_XLEN * 2)'(64'h4) << (RDD_XLEN * lane);
+    @(negedge clk);
+    flip[core].ret_pc = '0;
+  endtask
+
+  // Lane of a boundary record that the main core retires in this cycle, -1 if none. The interval
+  // closes after it.
+  function automatic int boundary_lane();
+    if (core_in[MAIN].halt || !core_in[MAIN].ret_ready) return -1;
+    for (int lane = 0; lane < 2; lane++)
+    if (model_out[MAIN].ret_valid[lane] &&
+        model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
+      return lane;
+    return -1;
+  endfunction
+
+  task automatic test_outvote_sweep();
+    string which;
+    int core;
+    int unsigned require;
+    int unsigned tries;
+    int unsigned cell_tries;
+    int unsigned planted;
+    int unsigned attempts;
+    int unsigned cell_attempts[SWEEP_GROUPS][SWEEP_OFFSETS];
+    int unsigned sig_attempts;
+    which = "chk";
+    void'($value$plusargs("core=%s", which));
+    void'($value$plusargs("request=%s", sweep_request));
+    core = core_number(which);
+    if (!$value$plusargs("require=%h", require)) require = (1 << SWEEP_GROUPS) - 1;
+    if (!$value$plusargs("tries=%d", tries)) tries = 400;
+    if (!$value$plusargs("cell_tries=%d", cell_tries)) cell_tries = 6;
+    cell_attempts = '{default: '{default: 0}};
+    if (require[RDD_GRP_INV]) begin
+      for (int line = 0; line < 64; line++)
+      u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
+      u_fabric.inv_pct = 10;
+    end
+    start();
+    wait_until_recoverable();
+    sweep_on = 1;
+    planted = 0;
+    attempts = 0;
+    sig_attempts = 0;
+    while (attempts < tries && !(&core_done) && !u_model.uncorr_state) begin
+      longint unsigned head;
+      longint unsigned vote;
+      int group;
+      int offset;
+      int lane;
+      int unsigned best;
+      bit done;
+      bit found;
+
+      // Ready for the next outvote once the last recovery has ended
+      @(negedge clk);
+      if (u_model.roll_phase != 0 || u_model.rollbacks + u_model.resyncs < planted ||
+          (core == MAIN && !rollback_target_fresh()) || !u_model.target_recoverable())
+        continue;
+
+      // Signature: a boundary record retired now closes its interval, which is voted with
+      // T+2 five cycles later. Whether a request follows is scored afterwards.
+      lane = boundary_lane();
+      group = -1;
+      if (lane >= 0 && require[SWEEP_SIG] && sig_attempts < cell_tries * SWEEP_OFFSETS) begin
+        for (offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++)
+        if (sweep_cells[SWEEP_SIG][offset+SWEEP_SPAN] == 0) group = SWEEP_SIG;
+      end
+      if (group == SWEEP_SIG) begin
+        vote = cycle + 5;
+        sig_attempts++;
+        block_from = vote;
+        block_case = $sformatf("%s outvoted on the signature, T+2 in %0d", which, vote);
+        attempts++;
+        if (core == MAIN) begin
+          flip_signature(CHK, lane);
+          flip_signature(THIRD, lane);
+        end else begin
+          flip_signature(core, lane);
+        end
+        done = 1;
+      end else if (sweep_handshake()) begin
+        // Output groups: the open cell with the fewest tries, while it has tries left
+        head = cycle + LAG + 4;
+        best = cell_tries;
+        for (int g = 0; g < RDD_CMP_GROUPS; g++)
+        for (int k = 0; k < SWEEP_OFFSETS; k++)
+        if (require[g] && sweep_cells[g][k] == 0 && cell_attempts[g][k] < best) begin
+          best = cell_attempts[g][k];
+          group = g;
+          offset = k - SWEEP_SPAN;
+        end
+        if (group < 0) continue;
+        attempts++;
+        cell_attempts[group][offset+SWEEP_SPAN]++;
+        vote = longint'(head) + longint'(offset);
+        block_from = vote;
+        block_case = $sformatf("%s outvoted in group %0d, T+2 in %0d, head %0d", which, group,
+                               vote, head);
+        if (core == MAIN && vote - 2 - LAG < cycle) flip_trailing_alike(group, vote - 2, done);
+        else flip_at(core, group, vote - 2 - (LAG - core_lag(core)), done);
+      end else begin
+        continue;
+      end
+
+      if (!done) begin
+        block_from = NO_CYCLE;
+        continue;
+      end
+      planted++;
+      while (cycle < vote + 3) @(negedge clk);
+      found = 0;
+      foreach (vote_cycles[i]) if (vote_cycles[i] == vote) found = 1;
+      if (!found) fail($sformatf("%s: the model classified no vote event in %0d", block_case, vote));
+      else sweep_score(group, vote);
+      wait_recovered(planted);
+      if (u_model.uncorr_state) fail($sformatf("%s was declared uncorrectable", block_case));
+    end
+    wait_program_end();
+    check_final();
+    expect_releases();
+    expect_counts(core == MAIN ? planted : 0, core == MAIN ? 0 : planted);
+
+    // Cells reached, by group and offset from the head and from the first show at the fabric
+    for (int g = 0; g < SWEEP_GROUPS; g++) begin
+      string heads;
+      string shows;
+      heads = "";
+      shows = "";
+      for (int k = 0; k < SWEEP_OFFSETS; k++) begin
+        heads = {heads, $sformatf(" %2d", sweep_cells[g][k])};
+        shows = {shows, $sformatf(" %2d", sweep_show_cells[g][k])};
+        if (require[g] && sweep_cells[g][k] == 0)
+          missed($sformatf("%s %s: group %0d never voted at offset %0d", which, sweep_request, g,
+                           k - SWEEP_SPAN));
+      end
+      $display("sweep group %0d, offsets -3..3 from the head:%s, from the first show:%s", g, heads,
+               shows);
+    end
+    $display("%s: %0d outvotes of %s around %s requests in %0d tries, %0d held valid cycles",
+             test_name, planted, which, sweep_request, attempts, u_fabric.held_cycles);
+    if (planted == 0) fail("no outvote was placed");
+  endtask
+
   // Every restore is compared with the commit log as it resumes, whatever the test, so a run
   // with several recoveries checks each one. A test that sets check_each_restore already has
   // that compare made and counted above. A resynchronization must also restore exactly the
@@ -3466,9 +3745,6 @@ module tb_top;
 
   // Checker boundary records chosen by PC get a flipped PC bit, which reaches only the
   // checker's accumulator, so the interval that the record closes is outvoted
-  logic [RDD_XLEN-1:0] boundary_flips[$];
-  int unsigned boundary_flips_done = 0;
-
   always @(negedge clk) begin
     logic [1:0] lanes;
     int found;
@@ -3684,6 +3960,7 @@ module tb_top;
       "outvote_at_close": test_outvote_at_close();
       "outvote_write_error": test_outvote_write_error();
       "outvote_at_head": test_outvote_at_head();
+      "outvote_sweep": test_outvote_sweep();
       "reduced_program": test_reduced_program();
       "reset_traffic": test_reset_traffic();
       "outvote_at_watermark": test_outvote_at_watermark();
