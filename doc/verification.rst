@@ -1132,6 +1132,28 @@ and the final state), and a wrong response outside that window still fails.
 What the cores read inside the window is not checked. In ``vote_main_resp``
 each of the three cores takes three wrong responses before its restore.
 
+The ``sweep_*`` tests place one outvote at a time and wait for its recovery
+before the next. We count offsets from the head cycle H = A+4 of a request of
+the line's kind (A its third core handshake, taken for core writes as for
+reads) to T+2 of the vote, and aim at every offset from -3 to +3. An output
+group is changed in the cycle that gives the wanted offset, if the group is
+live there (a valid on that core, and for the acknowledge group always), and
+a cell is given up after six requests that did not reach it. The signature is
+changed on the boundary record that a trailing core retires, with a PC bit,
+so its interval is voted with T+2 five cycles after the main core retired the
+record, and the offset is scored against the requests that follow. A main
+core outvote that would need the main core's copy changed before the request
+is seen is made by changing both trailing cores alike, which the vote cannot
+tell apart. From T+2 of every outvote until the main core's ``resume`` the
+testbench fails any core request that is new on ``fab_arvalid`` or
+``fab_awvalid`` (valid with no earlier valid still waiting for its ready),
+and names the vote and the head in the message. Each run prints, per group
+and offset, how many votes fell at that offset from a head and from a first
+show at the fabric port. A required cell that was never reached is a miss.
+Output groups without a valid near the request (AW and W beside a read, or
+the invalidation group) are reached only by chance, so each line's
+``+require`` mask names the groups that it must cover.
+
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
 Every test prints ``stagger_slip`` and ``third_stagger_slip``. The outvote
