@@ -1162,9 +1162,14 @@ testbench fails any core request that is new on ``fab_arvalid`` or
 and names the vote and the head in the message. Each run prints, per group
 and offset, how many votes fell at that offset from a head and from a first
 show at the fabric port. A required cell that was never reached is a miss.
-Output groups without a valid near the request (AW and W beside a read, or
-the invalidation group) are reached only by chance, so each line's
-``+require`` mask names the groups that it must cover.
+Every line tries all eight groups (``+groups``), but most output groups
+have no valid near the request (AW and W beside a read, responses while the
+request waits, retirement while the core waits for it), and the signature is
+voted only where a boundary record falls. So each line's ``+require`` mask
+names only the acknowledge group, which is live in every cycle and reaches
+all seven offsets on every line, and the other groups are printed. On the
+committed seeds the signature reaches offset -3 of atomics and device reads,
+which is the compare of the boundary interval that lets the request go out.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.

@@ -3583,6 +3583,7 @@ module tb_top;
   task automatic test_outvote_sweep();
     string which;
     int core;
+    int unsigned groups;
     int unsigned require;
     int unsigned tries;
     int unsigned cell_tries;
@@ -3594,11 +3595,12 @@ module tb_top;
     void'($value$plusargs("core=%s", which));
     void'($value$plusargs("request=%s", sweep_request));
     core = core_number(which);
-    if (!$value$plusargs("require=%h", require)) require = (1 << SWEEP_GROUPS) - 1;
+    if (!$value$plusargs("groups=%h", groups)) groups = (1 << SWEEP_GROUPS) - 1;
+    if (!$value$plusargs("require=%h", require)) require = groups;
     if (!$value$plusargs("tries=%d", tries)) tries = 400;
     if (!$value$plusargs("cell_tries=%d", cell_tries)) cell_tries = 6;
     cell_attempts = '{default: '{default: 0}};
-    if (require[RDD_GRP_INV]) begin
+    if (groups[RDD_GRP_INV]) begin
       for (int line = 0; line < 64; line++)
       u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
       u_fabric.inv_pct = 10;
@@ -3629,7 +3631,7 @@ module tb_top;
       // T+2 five cycles later. Whether a request follows is scored afterwards.
       lane = boundary_lane();
       group = -1;
-      if (lane >= 0 && require[SWEEP_SIG] && sig_attempts < cell_tries * SWEEP_OFFSETS) begin
+      if (lane >= 0 && groups[SWEEP_SIG] && sig_attempts < cell_tries * SWEEP_OFFSETS) begin
         for (offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++)
         if (sweep_cells[SWEEP_SIG][offset+SWEEP_SPAN] == 0) group = SWEEP_SIG;
       end
@@ -3652,7 +3654,7 @@ module tb_top;
         best = cell_tries;
         for (int g = 0; g < RDD_CMP_GROUPS; g++)
         for (int k = 0; k < SWEEP_OFFSETS; k++)
-        if (require[g] && sweep_cells[g][k] == 0 && cell_attempts[g][k] < best) begin
+        if (groups[g] && sweep_cells[g][k] == 0 && cell_attempts[g][k] < best) begin
           best = cell_attempts[g][k];
           group = g;
           offset = k - SWEEP_SPAN;
