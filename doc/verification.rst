@@ -1113,9 +1113,7 @@ arranges on purpose.
        T+2 falls in turn on the head cycle A+4 of a compared read of the
        main core (A its third core handshake) and one and two cycles later.
        The case is a head read that no store holds in T+2, so only the vote
-       keeps it from the fabric port (a miss when no outvote meets one). It
-       fails on this tree: with T+2 at A+5 the design presents the read in
-       T+2 (``dv/known_failures.txt``)
+       keeps it from the fabric port (a miss when no outvote meets one)
    * - ``sweep_read_*``, ``sweep_device_*``, ``sweep_atomic_*``,
        ``sweep_write_*``
      - outvotes of the checker, the third core or the main core, in every
@@ -1170,6 +1168,10 @@ names only the acknowledge group, which is live in every cycle and reaches
 all seven offsets on every line, and the other groups are printed. On the
 committed seeds the signature reaches offset -3 of atomics and device reads,
 which is the compare of the boundary interval that lets the request go out.
+Before ``rdd_stg`` kept a request that was loaded in T+1 off the port, the
+read lines failed with a read shown in T+2 whose head was T+1, and the atomic
+and write lines with a core write shown on ``fab_awvalid`` in T+2 whose head
+was T-1, in the acknowledge and the invalidation group alike.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.

@@ -3453,7 +3453,6 @@ module tb_top;
   localparam longint unsigned NO_CYCLE = 64'hFFFF_FFFF_FFFF_FFFF;
   longint unsigned block_from = NO_CYCLE;
   string block_case;
-  int unsigned blocked_violations = 0;
   bit fab_ar_busy;
   bit fab_aw_busy;
 
@@ -3480,13 +3479,15 @@ module tb_top;
   always @(posedge clk) begin
     bit ar_new;
     bit aw_new;
+    string channel;
     ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_busy;
     aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !fab_aw_busy;
     if (rst_n && block_from != NO_CYCLE && cycle >= block_from && (ar_new || aw_new)) begin
-      blocked_violations++;
+      if (ar_new) channel = "read";
+      else channel = "write";
       fail($sformatf("new core %s to 0x%0h at the fabric port in cycle %0d, %0d cycles after T+2 (%s)",
-                     ar_new ? "read" : "write", ar_new ? fab_araddr : fab_awaddr, cycle,
-                     cycle - block_from, block_case));
+                     channel, ar_new ? fab_araddr : fab_awaddr, cycle, cycle - block_from,
+                     block_case));
     end
     if (core_in[MAIN].resume) block_from = NO_CYCLE;
     if (rst_n && ((ar_new && request_kind_matches(0, fab_arcache, '0)) ||
@@ -3496,10 +3497,9 @@ module tb_top;
     fab_aw_busy <= rst_n && fab_awvalid && !fab_awready;
   end
 
-  // Heads of the swept kind, three cycles of hold pipeline and four of issue queue after the
-  // main core's handshake
+  // Vote events as the model classifies them, and heads of the swept kind, three cycles of hold
+  // pipeline and four of issue queue after the main core's handshake
   bit sweep_on = 0;
-
   longint unsigned vote_cycles[$];
   int unsigned votes_seen = 0;
 
