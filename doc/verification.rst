@@ -31,7 +31,9 @@ after a rollback.
        reads (each read takes the next value, so a second read of one request
        shows), exclusive monitor, atomics (old value on R, then B), random
        ready and response latency on every channel, a write error on a chosen
-       released store, and an invalidation generator
+       released store, and an invalidation generator. It also fails a run in
+       which ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` falls, or its
+       payload changes, before the handshake, unless the block is in reset
    * - ``rdd_tb_apb``
      - APB4 host tasks
    * - ``rdd_tb_fcu``
@@ -1122,9 +1124,16 @@ arranges on purpose.
        T+2 falls in turn on the head cycle A+4 of a compared read of the
        main core (A its third core handshake) and one and two cycles later.
        The case is a head read that no store holds in T+2, so only the vote
-       keeps it from the fabric port (a miss when no outvote meets one). It
-       fails on this tree: with T+2 at A+5 the design presents the read in
-       T+2 (``dv/known_failures.txt``)
+       keeps it from the fabric port (a miss when no outvote meets one)
+   * - ``sweep_read_*``, ``sweep_device_*``, ``sweep_atomic_*``,
+       ``sweep_write_*``
+     - outvotes of the checker, the third core or the main core, in every
+       compare group and on the signature, placed around compared requests
+       of one kind (cacheable reads in ``copysum``, device reads in ``mmio``,
+       atomics and exclusive stores in ``lock``). The fabric port must show
+       no new core request from T+2 of each vote until the main core's
+       resume, and the run must end on Spike's state with one recovery for
+       each outvote (below)
    * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
@@ -1143,6 +1152,37 @@ model (the classification, the rollback, the restored state against Spike
 and the final state), and a wrong response outside that window still fails.
 What the cores read inside the window is not checked. In ``vote_main_resp``
 each of the three cores takes three wrong responses before its restore.
+
+The ``sweep_*`` tests place one outvote at a time and wait for its recovery
+before the next. We count offsets from the head cycle H = A+4 of a request of
+the line's kind (A its third core handshake, taken for core writes as for
+reads) to T+2 of the vote, and aim at every offset from -3 to +3. An output
+group is changed in the cycle that gives the wanted offset, if the group is
+live there (a valid on that core, and for the acknowledge group always), and
+a cell is given up after six requests that did not reach it. The signature is
+changed on the boundary record that a trailing core retires, with a PC bit,
+so its interval is voted with T+2 five cycles after the main core retired the
+record, and the offset is scored against the requests that follow. A main
+core outvote that would need the main core's copy changed before the request
+is seen is made by changing both trailing cores alike, which the vote cannot
+tell apart. From T+2 of every outvote until the main core's ``resume`` the
+testbench fails any core request that is new on ``fab_arvalid`` or
+``fab_awvalid`` (valid with no earlier valid still waiting for its ready),
+and names the vote and the head in the message. Each run prints, per group
+and offset, how many votes fell at that offset from a head and from a first
+show at the fabric port. A required cell that was never reached is a miss.
+Every line tries all eight groups (``+groups``), but most output groups
+have no valid near the request (AW and W beside a read, responses while the
+request waits, retirement while the core waits for it), and the signature is
+voted only where a boundary record falls. So each line's ``+require`` mask
+names only the acknowledge group, which is live in every cycle and reaches
+all seven offsets on every line, and the other groups are printed. On the
+committed seeds the signature reaches offset -3 of atomics and device reads,
+which is the compare of the boundary interval that lets the request go out.
+Before ``rdd_stg`` kept a request that was loaded in T+1 off the port, the
+read lines failed with a read shown in T+2 whose head was T+1, and the atomic
+and write lines with a core write shown on ``fab_awvalid`` in T+2 whose head
+was T-1, in the acknowledge and the invalidation group alike.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
