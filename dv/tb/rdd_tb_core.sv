@@ -30,7 +30,9 @@
 // +burst_pairs=N (N > 0), +burst_body=M and +burst_even the fence-burst stream of rdd_tb_pkg.
 // +icache=1 turns on the instruction cache model with +icache_miss=N cycles a miss (20), and
 // +icache_keep=main|chk makes that core ignore dc_inv for it. +halt_ack_max=N draws the halt
-// acknowledge delay from 1 to N cycles instead of 1 to 40.
+// acknowledge delay from 1 to N cycles instead of 1 to 40. +boot_ack_hold=N makes the core
+// acknowledge the boot halt from its first cycle out of reset and hold halt_ack for N cycles after
+// the boot halt falls at its port (N = 0 holds it until the core next sees halt).
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
@@ -270,6 +272,10 @@ module rdd_tb_core #(
   string corrupt_kind;
   longint unsigned seed;
   int halt_delay_max;
+  bit boot_ack;
+  int boot_ack_hold;
+  int boot_ack_left;
+  bit ack_raised;
 
   // Architectural state as retired, and as the trace has it at the current position
   logic [63:0] arch[RDD_ENTRIES];
@@ -649,6 +655,9 @@ module rdd_tb_core #(
     icache_keep = (who == NAME);
     if (!$value$plusargs("halt_ack_max=%d", halt_delay_max) || halt_delay_max < 1)
       halt_delay_max = HALT_DELAY_MAX;
+    boot_ack = $value$plusargs("boot_ack_hold=%d", boot_ack_hold);
+    if (boot_ack && boot_ack_hold < 0)
+      $fatal(1, "rdd_tb_core(%s): +boot_ack_hold must not be negative", NAME);
 
     if (!$value$plusargs("corrupt=%s", who)) who = "";
     corrupt_me = (who == NAME);
@@ -1056,6 +1065,8 @@ module rdd_tb_core #(
     inv_ready <= 0;
     halt_ack <= 0;
     restore_ack <= 0;
+    ack_raised = 0;
+    boot_ack_left = 0;
     done <= 0;
     clear_aw();
     clear_ar();
@@ -1416,6 +1427,9 @@ module rdd_tb_core #(
   task automatic start_halt(int waited = 0);
     int limit = RDD_HALT_ACK_MAX - 2 - waited;
     state = HALTED;
+    halt_ack <= 0;
+    ack_raised = 0;
+    boot_ack_left = 0;
     fetch_wait = 0;
     if (wrong_path) fill_wrong_path();
     if (limit > halt_delay_max) limit = halt_delay_max;
@@ -1539,10 +1553,24 @@ module rdd_tb_core #(
       restore_ack <= 0;
 
       case (state)
-        BOOT: if (!halt) state = RUN;
-        RUN: if (halt) start_halt();
+        BOOT: begin
+          if (!halt) begin
+            state = RUN;
+            if (boot_ack) begin
+              boot_ack_left = (boot_ack_hold == 0) ? -1 : boot_ack_hold - 1;
+              if (boot_ack_hold == 1) halt_ack <= 0;
+            end
+          end else if (boot_ack) begin
+            halt_ack <= 1;
+          end
+        end
+        RUN: begin
+          if (halt) start_halt();
+          else if (boot_ack_left > 0 && --boot_ack_left == 0) halt_ack <= 0;
+        end
         HALTED: begin
           if (resume) begin
+            if (!ack_raised) fail("resume before this core acknowledged the halt");
             halt_ack <= 0;
             do_resume();
           end else if (!halt) begin
@@ -1550,7 +1578,10 @@ module rdd_tb_core #(
             state = RUN;
           end else if (delay > 0) begin
             delay--;
-            if (delay == 0) halt_ack <= 1;
+            if (delay == 0) begin
+              halt_ack <= 1;
+              ack_raised = 1;
+            end
           end
         end
         // The restore_ack of a resume is owed even when the next halt comes first

@@ -423,6 +423,9 @@ module rdd_tb_refmodel
   longint unsigned third_ack_cycle;
   bit third_ack_seen;
   bit third_restore_acked;
+  // A halt acknowledge counts only after the core's halt_ack has been low, or its restore_ack
+  // has pulsed, since halt last fell at its port, so one held over the boot halt never counts
+  bit [2:0] ack_armed;
   int restore_count;
   longint unsigned restore_last_cycle;
   state_t restored;
@@ -436,6 +439,8 @@ module rdd_tb_refmodel
   longint unsigned st_start;
   int unsigned st_start_events = 0;
   int unsigned st_window_events = 0;
+  longint unsigned st_last_start;
+  longint unsigned st_last_resume;
 
   bit boot_done;
   longint unsigned esc_window_start;
@@ -582,6 +587,9 @@ module rdd_tb_refmodel
     main_halt_q = 1;
     chk_halt_q = 1;
     third_halt_q = 1;
+    ack_armed = '0;
+    st_last_start = NEVER;
+    st_last_resume = NEVER;
     selftest_requested = 0;
     st_halted = 0;
     st_start = NEVER;
@@ -2554,16 +2562,25 @@ module rdd_tb_refmodel
         fail($sformatf("main halt did not rise in cycle %0d", expect_halt_cycle));
         expect_halt = 0;
       end
-      if (core_in[MAIN].halt && core_out[MAIN].halt_ack && !main_ack_seen) begin
+      if (main_halt_q && !core_in[MAIN].halt) ack_armed[MAIN] = 0;
+      if (chk_halt_q && !core_in[CHK].halt) ack_armed[CHK] = 0;
+      if (!core_out[MAIN].halt_ack || core_out[MAIN].restore_ack) ack_armed[MAIN] = 1;
+      if (!core_out[CHK].halt_ack || core_out[CHK].restore_ack) ack_armed[CHK] = 1;
+`ifdef RDD_TRIPLE
+      if (third_halt_q && !core_in[THIRD].halt) ack_armed[THIRD] = 0;
+      if (!core_out[THIRD].halt_ack || core_out[THIRD].restore_ack) ack_armed[THIRD] = 1;
+`endif
+      if (core_in[MAIN].halt && core_out[MAIN].halt_ack && ack_armed[MAIN] && !main_ack_seen) begin
         main_ack_seen  = 1;
         main_ack_cycle = cycle;
       end
-      if (core_in[CHK].halt && core_out[CHK].halt_ack && !chk_ack_seen) begin
+      if (core_in[CHK].halt && core_out[CHK].halt_ack && ack_armed[CHK] && !chk_ack_seen) begin
         chk_ack_seen  = 1;
         chk_ack_cycle = cycle;
       end
 `ifdef RDD_TRIPLE
-      if (core_in[THIRD].halt && core_out[THIRD].halt_ack && !third_ack_seen) begin
+      if (core_in[THIRD].halt && core_out[THIRD].halt_ack && ack_armed[THIRD] &&
+          !third_ack_seen) begin
         third_ack_seen  = 1;
         third_ack_cycle = cycle;
       end
@@ -2594,6 +2611,12 @@ module rdd_tb_refmodel
           finish_rollback();
           last_resume_cycle = cycle;
         end else if (selftest_requested) begin
+          // The test runs from L+1, after every fresh halt acknowledge
+          if (st_start == NEVER || cycle <= st_start + 1)
+            fail($sformatf("self-test resume in cycle %0d before its start cycle L (%0s)", cycle,
+                           (st_start == NEVER) ? "not reached" : $sformatf("%0d", st_start)));
+          st_last_start  = st_start;
+          st_last_resume = cycle;
           if (core_in[MAIN].resume_pc !== live[RDD_PC_ENTRY])
             fail($sformatf(
                  "self-test resume_pc 0x%0h, live PC 0x%0h",

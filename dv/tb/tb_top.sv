@@ -994,13 +994,21 @@ module tb_top;
   endtask
 
   // Mismatch with no recoverable target, or a second rollback to one target
+  function automatic int corrupted_core();
+    string which;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    return core_number(which);
+  endfunction
+
   task automatic test_uncorrectable(string kind);
     longint unsigned at;
+    int core;
+    core = corrupted_core();
     if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
     start();
     check_final_state = 0;
-    corrupt_at[1].push_back(at);
-    if (kind == "repeat") corrupt_at[1].push_back(at);
+    corrupt_at[core].push_back(at);
+    if (kind == "repeat") corrupt_at[core].push_back(at);
     while (!u_model.uncorr_state && !(core_done[MAIN] && core_done[CHK])) @(negedge clk);
     if (!u_model.uncorr_state) begin
       fail("the pair was never declared uncorrectable");
@@ -1015,15 +1023,22 @@ module tb_top;
     apb_expect(RDD_REG_LAST_INFO, 32'h1F0F, {
                19'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_REPEAT, 4'd0, RDD_CLS_UNCORR},
                "last error record");
+`ifdef RDD_TRIPLE
+    if (!core_in[THIRD].halt) fail("third core not halted after an uncorrectable fault");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_0000, {6'd0, 2'(core), 24'd0},
+               "core of the last error record");
+`endif
   endtask
 
   // A compare mismatch once both cores have acknowledged halt
   task automatic test_fault_during_rollback();
     longint unsigned at;
+    int core;
+    core = corrupted_core();
     if (!$value$plusargs("at=%d", at)) at = 700;
     start();
     check_final_state = 0;
-    corrupt_at[1].push_back(at);
+    corrupt_at[core].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
       if (core_done[MAIN] && core_done[CHK]) begin
@@ -1344,7 +1359,7 @@ module tb_top;
       check_final_state = 0;
       u_model.expect_uncorrectable();
     end
-    corrupt_at[1].push_back(at);
+    corrupt_at[corrupted_core()].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
       if (core_done[MAIN] && core_done[CHK]) begin
@@ -1355,7 +1370,11 @@ module tb_top;
     @(negedge clk);
     plant_pool_errors(bits);
     if (bits == 1) begin
+`ifdef RDD_TRIPLE
+      wait_recoveries(1);
+`else
       wait_rollback_done(1);
+`endif
       check_restore_against_log();
       if (u_fcu.rise_count(2) != 1) fail("latent fault output not asserted");
       apb_read(RDD_REG_CNT_LATENT, count);
@@ -1371,6 +1390,8 @@ module tb_top;
     end
   endtask
 
+  localparam logic [RDD_APB_ADDR_W-1:0] TRIPLE_ONLY[3] = '{12'h06C, 12'h070, 12'h074};
+
   task automatic test_registers();
     logic [31:0] data;
     start();
@@ -1385,6 +1406,26 @@ module tb_top;
     apb_expect(RDD_REG_FAULT, 32'hFFFF_FFFF, 32'h0, "FAULT reset");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result");
     apb_expect(RDD_REG_STATUS, 32'hE08, 32'h600, "STATUS after boot");
+
+    // Triple registers, read-only there and undefined in the dual build
+`ifdef RDD_TRIPLE
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "CNT_RESYNC reset");
+    apb_expect(RDD_REG_CORES, 32'hFFFF_FFFF, 32'h3, "CORES");
+    apb_expect(REG_ST_VOTE, 32'hFFFF_FFFF, 32'hFFFF, "boot self-test vote result");
+    apb_write(RDD_REG_CNT_RESYNC, 32'h5, 1);
+    apb_write(RDD_REG_CORES, 32'h0, 1);
+    apb_write(REG_ST_VOTE, 32'h0, 1);
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "CNT_RESYNC after a write");
+    apb_expect(RDD_REG_CORES, 32'hFFFF_FFFF, 32'h3, "CORES after a write");
+    apb_expect(REG_ST_VOTE, 32'hFFFF_FFFF, 32'hFFFF, "ST_VOTE after a write");
+`else
+    foreach (TRIPLE_ONLY[i]) begin
+      bit error;
+      u_apb.read(TRIPLE_ONLY[i], data, error);
+      if (!error) fail($sformatf("read of 0x%03h gave no PSLVERR in the dual build", TRIPLE_ONLY[i]));
+      apb_write(TRIPLE_ONLY[i], 32'h0, 1);
+    end
+`endif
     begin
       logic [RDD_APB_ADDR_W-1:0] cleared[12];
       cleared = '{
@@ -1514,6 +1555,139 @@ module tb_top;
     if (g_core[MAIN].u_core.selftests == 0) fail("the core saw no self-test resume");
     if (on_device_read && u_model.replay_answers == 0)
       fail("the device read abandoned at the self-test was not answered from the log");
+  endtask
+
+  // Halt edges of each core at its port, and whether its halt_ack was already high when halt rose
+  longint unsigned reset_rise_cycle;
+  longint unsigned halt_fell[RDD_CORES];
+  longint unsigned halt_rose[RDD_CORES];
+  bit ack_at_halt[RDD_CORES];
+  bit halt_seen_q[RDD_CORES];
+
+  always @(posedge rst_n) reset_rise_cycle = cycle;
+
+  always @(negedge clk)
+    for (int c = 0; c < RDD_CORES; c++) begin
+      if (halt_seen_q[c] && !core_in[c].halt) halt_fell[c] = cycle;
+      if (!halt_seen_q[c] && core_in[c].halt) begin
+        halt_rose[c]   = cycle;
+        ack_at_halt[c] = core_out[c].halt_ack;
+      end
+      halt_seen_q[c] = core_in[c].halt;
+    end
+
+  // A self-test requested +after cycles after the boot self-test ends, with the access phase of
+  // the CTRL write in cycle B + after, where B is the cycle in which main_halt falls at boot.
+  // The core models hold their boot acknowledge until they see the new halt (+boot_ack_hold=0),
+  // so the halt must wait for fresh ones. We time the write from a first boot, reset the block
+  // and the cores while the fabric is idle, and boot again.
+  function automatic void expect_core_resumes(int core, int selftests, int rollbacks);
+    if (selftests != 1 || rollbacks != 0)
+      fail($sformatf("core %0d saw %0d self-test and %0d rollback resumes, expected 1 and 0",
+                     core, selftests, rollbacks));
+  endfunction
+
+  task automatic test_selftest_after_boot();
+    int unsigned after;
+    longint unsigned boot_length;
+    longint unsigned boot_end;
+    longint unsigned early_length;
+    longint unsigned early_start;
+    int unsigned latent_rises;
+    int unsigned recovered_rises;
+    int unsigned uncorr_rises;
+    if (!$value$plusargs("after=%d", after) || after < 1) after = 1;
+    start();
+    boot_length = cycle - reset_rise_cycle;
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after a boot with acknowledges held");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result");
+
+    // Second boot, with the request timed from the first
+    while (!(fabric_idle && u_fabric.idle())) @(negedge clk);
+    rst_n = 0;
+    g_core[CHK].u_core.seed = g_core[MAIN].u_core.seed;
+`ifdef RDD_TRIPLE
+    g_core[THIRD].u_core.seed = g_core[MAIN].u_core.seed;
+`endif
+    wait_cycles(4);
+    u_fabric.mem.delete();
+    u_fabric.dev_values.delete();
+    u_fabric.dev_scripted.delete();
+    load_program();
+    latent_rises = u_fcu.rise_count(2);
+    recovered_rises = u_fcu.rise_count(0);
+    uncorr_rises = u_fcu.rise_count(1);
+    rst_n = 1;
+    boot_end = cycle + boot_length;
+    while (cycle + 2 < boot_end + after) @(negedge clk);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    if (halt_fell[MAIN] != boot_end) begin
+      fail($sformatf("boot ended in cycle %0d, the first boot gave %0d", halt_fell[MAIN],
+                     boot_end));
+      return;
+    end
+
+    // The requested self-test resumes the pair
+    while (g_core[MAIN].u_core.selftests == 0 && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (g_core[MAIN].u_core.selftests == 0) begin
+      fail("the requested self-test never resumed the cores");
+      return;
+    end
+    $display("%s: boot ends in %0d, request in %0d, halt in %0d, L %0d, resume %0d", test_name,
+             boot_end, boot_end + after, halt_rose[MAIN], u_model.st_last_start,
+             u_model.st_last_resume);
+    for (int c = 0; c < RDD_CORES; c++)
+    if (!ack_at_halt[c])
+      missed($sformatf("core %0d had dropped its boot acknowledge before the new halt", c));
+    early_start  = u_model.st_last_start;
+    early_length = u_model.st_last_resume - u_model.st_last_start;
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the early self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "early self-test result");
+`ifdef RDD_TRIPLE
+    apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "early self-test vote result");
+    apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "resynchronization count");
+`endif
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h0, "fault status after the early self-test");
+    apb_expect(RDD_REG_FIRST_INFO, 32'hFFFF_FFFF, 32'h0, "first record");
+    apb_expect(RDD_REG_LAST_INFO, 32'hFFFF_FFFF, 32'h0, "latest record");
+    apb_expect(RDD_REG_CNT_LATENT, 32'hFFFF_FFFF, 32'h0, "latent count");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, 32'h0, "mismatch count");
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'h0, "rollback count");
+    expect_core_resumes(MAIN, g_core[MAIN].u_core.selftests, g_core[MAIN].u_core.rollbacks);
+    expect_core_resumes(CHK, g_core[CHK].u_core.selftests, g_core[CHK].u_core.rollbacks);
+`ifdef RDD_TRIPLE
+    expect_core_resumes(THIRD, g_core[THIRD].u_core.selftests, g_core[THIRD].u_core.rollbacks);
+`endif
+
+    // A self-test mid-program gives the length from L to resume that the early one must have,
+    // because a requested self-test runs the same sequence every time
+    wait_cycles(2000);
+    if (&core_done) begin
+      fail("the program ended before the second self-test");
+      return;
+    end
+    apb_write(RDD_REG_CTRL, 32'h1);
+    while (u_model.st_last_start == early_start && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (u_model.st_last_start == early_start) begin
+      fail("the second self-test never resumed the cores");
+      return;
+    end
+    $display("%s: L to resume %0d cycles right after boot, %0d mid-program", test_name,
+             early_length, u_model.st_last_resume - u_model.st_last_start);
+    if (early_length != u_model.st_last_resume - u_model.st_last_start)
+      fail($sformatf("the self-test after boot resumed %0d cycles after L, the later one %0d",
+                     early_length, u_model.st_last_resume - u_model.st_last_start));
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the second self-test");
+
+    wait_program_end();
+    check_final();
+    if (u_fcu.rise_count(0) != recovered_rises || u_fcu.rise_count(1) != uncorr_rises ||
+        u_fcu.rise_count(2) != latent_rises)
+      fail("a fault output rose after the second boot");
+    if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
 
   // Block reset alone while the cores run, then a transfer on every port at once
@@ -3060,9 +3234,15 @@ module tb_top;
   endtask
 
   // Outvote with no target, or repeated outvotes of one core up to escalation
+  // With +mixed the escalation alternates checker and main core outvotes, so resynchronizations
+  // and rollbacks count together
   task automatic test_outvote_uncorrectable(string kind);
     longint unsigned at;
     int unsigned count;
+    bit mixed;
+    int last_core;
+    mixed = $test$plusargs("mixed");
+    last_core = CHK;
     check_final_state = 0;
     if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
     start();
@@ -3078,7 +3258,10 @@ module tb_top;
       end
       corrupt_group(CHK, RDD_GRP_ACK, when);
     end else begin
-      for (int i = 0; i < count; i++) corrupt_at[CHK].push_back(at + i * 800);
+      for (int i = 0; i < count; i++) begin
+        last_core = (mixed && i % 2 == 1) ? MAIN : CHK;
+        corrupt_at[last_core].push_back(at + i * 800);
+      end
     end
     while (!u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (!u_model.uncorr_state) begin
@@ -3090,11 +3273,15 @@ module tb_top;
     if (!core_in[MAIN].halt || !core_in[CHK].halt || !core_in[THIRD].halt)
       fail("cores not halted after an uncorrectable fault");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
-    if (kind != "early" && u_model.resyncs != count - 1)
+    if (kind != "early" && !mixed && u_model.resyncs != count - 1)
       fail($sformatf("%0d resynchronizations before escalation, expected %0d", u_model.resyncs,
                      count - 1));
+    if (kind != "early" && mixed &&
+        (u_model.resyncs != count / 2 || u_model.rollbacks != (count - 1) / 2))
+      fail($sformatf("%0d resynchronizations and %0d rollbacks before escalation, expected %0d and %0d",
+                     u_model.resyncs, u_model.rollbacks, count / 2, (count - 1) / 2));
     apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
-               6'd0, 2'(CHK), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
+               6'd0, 2'(last_core), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
                RDD_CLS_UNCORR}, "last error record");
     expect_releases();
   endtask
@@ -3167,6 +3354,58 @@ module tb_top;
     foreach (u_model.read_queue[i])
     if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) reached = 1;
     if (!reached) missed("the device read left before the resynchronization started");
+    wait_recovered(1);
+    u_fabric.latency_max = 12;
+    if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
+    check_restore_against_log();
+    wait_program_end();
+    check_final();
+    expect_counts(0, 1);
+    expect_releases();
+  endtask
+
+  // Atomic (awuser set) or exclusive store (awlock) compared and waiting at the fabric port
+  function automatic bit special_write_waits(bit atomic);
+    foreach (u_model.chk_aw_queue[i])
+    if ((atomic ? u_model.chk_aw_queue[i].user != 0 :
+         u_model.chk_aw_queue[i].user == 0 && u_model.chk_aw_queue[i].lock) &&
+        u_model.chk_aw_queue[i].cycle + 6 < cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  int unsigned special_writes_sent = 0;
+
+  always @(posedge clk)
+    if (rst_n && fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1] &&
+        (fab_awuser != 0 || fab_awlock))
+      special_writes_sent++;
+
+  // Review row T2 for an atomic (+special=atomic) or an exclusive store (+special=excl): the
+  // checker outvoted while the request waits at the fabric port. It must reach the fabric once,
+  // after the resume.
+  task automatic test_resync_special();
+    string special;
+    bit atomic;
+    int unsigned sent_before;
+    if (!$value$plusargs("special=%s", special)) special = "atomic";
+    atomic = (special == "atomic");
+    u_fabric.latency_max = 80;
+    start();
+    wait_until_recoverable();
+    while (!special_write_waits(atomic) && !(&core_done)) @(negedge clk);
+    if (&core_done) begin
+      fail($sformatf("no %s request waited at the fabric port", special));
+      return;
+    end
+    sent_before = special_writes_sent;
+    flip_group(CHK, RDD_GRP_ACK, 1);
+    @(negedge clk);
+    clear_flips(CHK);
+    while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    while (cycle < u_model.resync_start) @(negedge clk);
+    if (special_writes_sent != sent_before)
+      missed($sformatf("the %s request left before the resynchronization started", special));
     wait_recovered(1);
     u_fabric.latency_max = 12;
     if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
@@ -3657,6 +3896,7 @@ module tb_top;
       "registers": test_registers();
       "selftest": test_selftest(0);
       "selftest_device": test_selftest(1);
+      "selftest_after_boot": test_selftest_after_boot();
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
@@ -3678,6 +3918,7 @@ module tb_top;
       "outvote_escalate": test_outvote_uncorrectable("escalate");
       "resync_split": test_resync_split();
       "resync_device": test_resync_device();
+      "resync_special": test_resync_special();
       "resync_selftest": test_resync_selftest();
       "resync_after_selftest": test_resync_after_selftest();
       "outvote_after_device": test_outvote_after_device();
