@@ -309,6 +309,13 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - as ``st_start_cmp``, one cycle later (L+1)
      - not classified, not counted, the test's first step fails (``ST_RESULT``
        0x17E, a latent record with source 11)
+   * - ``st_after_boot_1`` .. ``st_after_boot_10``
+     - a self-test request whose access phase is 1 to 10 cycles after the
+       boot self-test ends, with the cores' boot acknowledge held until the
+       new halt (below)
+     - the test waits for fresh acknowledges, passes, and resumes the pair
+       with the live PC. Registers, records and counters untouched, Spike's
+       final state
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -327,6 +334,45 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        fill of the last store's line in the first pause, ``IDLE_CLOSE`` 8
      - no unmarked close between the records of one instruction, the held
        close in the pause after it, fill data equal to the store
+
+Self-test right after boot
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software may request a self-test at any time after the boot self-test, so
+the ``st_after_boot_*`` lines of ``top`` and ``top3`` place the request as
+early as it gets. The boot self-test ends in cycle B, in which ``main_halt``
+falls without a resume pulse, and the access phase of the ``CTRL`` write
+falls in B+1 to B+10. The APB setup phase of B+1 comes before B can be seen,
+so the test boots once to measure B from the release of ``rst_n``, resets the
+block and the cores while the fabric is idle, and boots again with the write
+timed from the first boot. It fails if the second boot ends in another cycle.
+
+With ``+boot_ack_hold=0`` each core model raises ``halt_ack`` for the boot
+halt in its first cycle out of reset, so the acknowledge is steady before
+the compare starts, and keeps it high after halt falls at its port until it
+sees halt again. It drops it in the next cycle and raises it again after its
+drawn delay. The core contract has a core hold ``halt_ack`` until resume and
+drop it no later than its ``restore_ack``. The boot halt ends without a
+resume pulse and no ``restore_ack`` is owed after it, so the interface gives
+no limit, and we take the longest hold the core model can make while still
+giving a fresh acknowledge. ``+boot_ack_hold=N`` holds it for N cycles
+instead. Every other test keeps the boot halt unacknowledged.
+
+The reference model counts a halt acknowledge only once that core's
+``halt_ack`` has been low, or its ``restore_ack`` has pulsed, since halt last
+fell at its port. It finds L from these fresh acknowledges and fails a
+self-test resume before L+2, and a core model fails a resume that reaches it
+before it has acknowledged the halt. These two checks hold in every test.
+After the early self-test the test reads ``STATUS`` (done and passed, no
+self-test, rollback or uncorrectable bit), ``ST_RESULT``, ``FAULT``, both
+records and the mismatch, rollback and latent counters, and in the triple
+build ``ST_VOTE``, ``CORES`` and ``CNT_RESYNC``. Every core must have seen
+one resume without restore writes. A second self-test is requested 2,000
+cycles later, and the early one must take the same number of cycles from L
+to its resume, because a requested self-test runs the same sequence every
+time. The program must end on Spike's state with no fault output raised. A
+core whose boot acknowledge was already low when the new halt reached it
+makes the run a miss.
 
 Unit pairs
 ~~~~~~~~~~
@@ -1106,6 +1152,36 @@ arranges on purpose.
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
        figure, all in the triple build
+   * - ``st_after_boot_1`` .. ``st_after_boot_10``
+     - the dual build's test of a self-test requested right after boot, with
+       the third core's acknowledge among those awaited
+   * - ``registers``
+     - the dual build's register test, and ``CNT_RESYNC``, ``CORES`` and
+       ``ST_VOTE`` after boot, each read-only (``PSLVERR`` on a write, value
+       kept). The dual build's run checks that these offsets return
+       ``PSLVERR`` on a read and a write
+   * - ``no_target_main``, ``repeat_target_main``
+     - the main core outvoted on a signature before the first complete
+       checkpoint (source 18), and twice at one instruction so the second
+       rollback returns to the first one's target (source 17). Both
+       uncorrectable, every core halted, the record names the main core
+   * - ``fault_in_rollback_main``
+     - the main core outvoted, then the checker's halt acknowledge flipped
+       for a cycle during the restore: uncorrectable
+   * - ``secded_single_resync``, ``secded_double_resync``,
+       ``secded_double_main``
+     - one or two bits planted in every pool word after the halt wait of a
+       resynchronization (the checker outvoted) or of a rollback (the main
+       core outvoted): corrected with a latent record, or uncorrectable
+   * - ``resync_atomic``, ``resync_excl``
+     - review row T2 with an atomic or an exclusive store of ``lock``
+       compared and waiting at the fabric port when the checker is
+       outvoted. It must reach the fabric once, after the resume, and the
+       program must end on Spike's memory (a miss when it left before S)
+   * - ``outvote_escalate_mixed``
+     - ``ESC_COUNT`` recoveries alternating a checker outvote
+       (resynchronization) and a main core outvote (rollback). The last one
+       is uncorrectable with source 16 and names the main core
 
 The main core's ``rready`` and ``bready`` pop the response FIFOs of all
 three cores, so flipping one of them changes the response stream of every
