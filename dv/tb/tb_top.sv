@@ -3364,12 +3364,13 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Atomic (awuser set) or exclusive store (awlock) compared and waiting at the fabric port
-  function automatic bit special_write_waits(bit atomic);
+  // Atomic (awuser set) or exclusive store (awlock) compared at least AGE cycles ago and still
+  // waiting at the fabric port
+  function automatic bit special_write_waits(bit atomic, int unsigned age);
     foreach (u_model.chk_aw_queue[i])
     if ((atomic ? u_model.chk_aw_queue[i].user != 0 :
          u_model.chk_aw_queue[i].user == 0 && u_model.chk_aw_queue[i].lock) &&
-        u_model.chk_aw_queue[i].cycle + 6 < cycle)
+        u_model.chk_aw_queue[i].cycle + age < cycle)
       return 1;
     return 0;
   endfunction
@@ -3383,37 +3384,58 @@ module tb_top;
 
   // Review row T2 for an atomic (+special=atomic) or an exclusive store (+special=excl): the
   // checker outvoted while the request waits at the fabric port. It must reach the fabric once,
-  // after the resume.
+  // after the resume. A request that leaves before S makes the test try the next one, up to
+  // +tries (4) outvotes.
   task automatic test_resync_special();
     string special;
     bit atomic;
+    bit reached;
+    int unsigned age;
+    int unsigned tries;
+    int unsigned outvotes;
     int unsigned sent_before;
     if (!$value$plusargs("special=%s", special)) special = "atomic";
+    if (!$value$plusargs("special_age=%d", age)) age = 6;
+    if (!$value$plusargs("tries=%d", tries)) tries = 4;
     atomic = (special == "atomic");
     u_fabric.latency_max = 80;
     start();
     wait_until_recoverable();
-    while (!special_write_waits(atomic) && !(&core_done)) @(negedge clk);
-    if (&core_done) begin
+    check_each_restore = 1;
+    reached = 0;
+    outvotes = 0;
+    while (!reached && outvotes < tries) begin
+      while (!special_write_waits(atomic, age) && !(&core_done)) @(negedge clk);
+      if (&core_done) break;
+      sent_before = special_writes_sent;
+      flip_group(CHK, RDD_GRP_ACK, 1);
+      @(negedge clk);
+      clear_flips(CHK);
+      outvotes++;
+      while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      while (cycle < u_model.resync_start) @(negedge clk);
+      reached = (special_writes_sent == sent_before);
+      $display("%s: outvote %0d, the %s request %s at S %0d", test_name, outvotes, special,
+               reached ? "still waits" : "left", u_model.resync_start);
+      wait_recovered(outvotes);
+      if (u_model.uncorr_state) begin
+        fail("the outvote was declared uncorrectable");
+        return;
+      end
+    end
+    u_fabric.latency_max = 12;
+    if (outvotes == 0) begin
       fail($sformatf("no %s request waited at the fabric port", special));
       return;
     end
-    sent_before = special_writes_sent;
-    flip_group(CHK, RDD_GRP_ACK, 1);
-    @(negedge clk);
-    clear_flips(CHK);
-    while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
-    while (cycle < u_model.resync_start) @(negedge clk);
-    if (special_writes_sent != sent_before)
-      missed($sformatf("the %s request left before the resynchronization started", special));
-    wait_recovered(1);
-    u_fabric.latency_max = 12;
-    if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
-    check_restore_against_log();
+    if (!reached) missed($sformatf("every %s request left before its resynchronization", special));
     wait_program_end();
     check_final();
-    expect_counts(0, 1);
+    expect_counts(0, outvotes);
     expect_releases();
+    if (restores_checked != outvotes)
+      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
+                     outvotes));
   endtask
 
   // Review row T4: the checker outvoted on the signature of an interval that closes in one of
