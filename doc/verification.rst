@@ -374,6 +374,23 @@ time. The program must end on Spike's state with no fault output raised. A
 core whose boot acknowledge was already low when the new halt reached it
 makes the run a miss.
 
+On the RTL of commit d9179b7 every one of the 20 lines failed. In the dual
+build the self-test started in the cycle its halt reached the main core, on
+the acknowledges the cores still held, and resumed the pair 0 to 28 cycles
+after L where the later self-test took 38. With the request 1 to 3 cycles
+after boot the resume came before L, and once before the main core had
+acknowledged the new halt. In the triple build the early self-test took 71
+to 100 cycles from L to its resume against 109, and with the request 1 or 2
+cycles after boot ``ast_start_after_boot`` stopped the run. No run showed a
+self-test miss, a fault output or a wrong final state, so only the
+start-cycle checks above see the fault. With the sequencer of commit 43a642e,
+which counts an acknowledge after the first halt fall only once it has been
+low at the port, all 20 lines pass in the run described under Triple build,
+with 38 and 109 cycles from L to resume in both self-tests of every run,
+except ``top3/st_after_boot_9``. That run passes the early self-test, and
+after the later one the model finds every line fill to the main core one
+response behind the fabric (``dv/known_failures.txt``).
+
 Unit pairs
 ~~~~~~~~~~
 
@@ -1188,7 +1205,14 @@ arranges on purpose.
      - review row T2 with an atomic or an exclusive store of ``lock``
        compared and waiting at the fabric port when the checker is
        outvoted. It must reach the fabric once, after the resume, and the
-       program must end on Spike's memory (a miss when it left before S)
+       program must end on Spike's memory. When the request leaves before
+       S the test outvotes the checker again at the next one, up to four
+       times, and reports a miss if none waits until S
+   * - ``resync_device_target``
+     - the checker outvoted while a compared device read of ``mmio`` waits
+       at the fabric port with no store left unacknowledged, so only the
+       target holds it. Up to four outvotes as above, each restore against
+       Spike, one resynchronization for each, and the read must go out once
    * - ``outvote_escalate_mixed``
      - ``ESC_COUNT`` recoveries alternating a checker outvote
        (resynchronization) and a main core outvote (rollback). The last one

@@ -3364,6 +3364,68 @@ module tb_top;
     expect_releases();
   endtask
 
+  // A compared device read, unsent for AGE cycles with no buffered store left unacknowledged, so
+  // what holds it is the target that has not yet reached the boundary just before it
+  function automatic bit device_read_waits_target(int unsigned age);
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1] &&
+        u_model.read_queue[i].handshake + age < cycle)
+      return u_model.unacked_stores() == 0;
+    return 0;
+  endfunction
+
+  function automatic bit device_read_unsent();
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) return 1;
+    return 0;
+  endfunction
+
+  // The checker outvoted while a device read waits for the target, up to +tries (4) outvotes
+  // until one meets a read that is still unsent at S
+  task automatic test_resync_device_target();
+    bit reached;
+    int unsigned age;
+    int unsigned tries;
+    int unsigned outvotes;
+    if (!$value$plusargs("special_age=%d", age)) age = 2;
+    if (!$value$plusargs("tries=%d", tries)) tries = 4;
+    start();
+    wait_until_recoverable();
+    check_each_restore = 1;
+    reached = 0;
+    outvotes = 0;
+    while (!reached && outvotes < tries) begin
+      while (!device_read_waits_target(age) && !(&core_done)) @(negedge clk);
+      if (&core_done) break;
+      flip_group(CHK, RDD_GRP_ACK, 1);
+      @(negedge clk);
+      clear_flips(CHK);
+      outvotes++;
+      while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      while (cycle < u_model.resync_start) @(negedge clk);
+      reached = device_read_unsent();
+      $display("%s: outvote %0d, the device read %s at S %0d", test_name, outvotes,
+               reached ? "still waits" : "left", u_model.resync_start);
+      wait_recovered(outvotes);
+      if (u_model.uncorr_state) begin
+        fail("the outvote was declared uncorrectable");
+        return;
+      end
+    end
+    if (outvotes == 0) begin
+      fail("no device read waited for the target");
+      return;
+    end
+    if (!reached) missed("every device read left before its resynchronization");
+    wait_program_end();
+    check_final();
+    expect_counts(0, outvotes);
+    expect_releases();
+    if (restores_checked != outvotes)
+      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
+                     outvotes));
+  endtask
+
   // Atomic (awuser set) or exclusive store (awlock) compared at least AGE cycles ago and still
   // waiting at the fabric port
   function automatic bit special_write_waits(bit atomic, int unsigned age);
@@ -3941,6 +4003,7 @@ module tb_top;
       "resync_split": test_resync_split();
       "resync_device": test_resync_device();
       "resync_special": test_resync_special();
+      "resync_device_target": test_resync_device_target();
       "resync_selftest": test_resync_selftest();
       "resync_after_selftest": test_resync_after_selftest();
       "outvote_after_device": test_outvote_after_device();
