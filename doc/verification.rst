@@ -1229,11 +1229,12 @@ arranges on purpose.
        program must end on Spike's memory. When the request leaves before
        S the test outvotes the checker again at the next one, up to four
        times, and reports a miss if none waits until S
-   * - ``resync_device_target``
-     - the checker outvoted while a compared device read of ``mmio`` waits
-       at the fabric port with no store left unacknowledged, so only the
-       target holds it. Up to four outvotes as above, each restore against
-       Spike, one resynchronization for each, and the read must go out once
+   * - ``resync_device_free``
+     - review row T2 with a compared device read of ``mmio`` that no store
+       holds. The checker is outvoted on its acknowledge while the read is
+       still unsent, so the vote keeps the read back from its T+2 and the
+       halt drops it. It must go out once after the resume. Up to four
+       outvotes as above, each restore checked against Spike
    * - ``outvote_escalate_mixed``
      - ``ESC_COUNT`` recoveries alternating a checker outvote
        (resynchronization) and a main core outvote (rollback). The last one

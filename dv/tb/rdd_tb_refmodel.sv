@@ -2059,7 +2059,10 @@ module rdd_tb_refmodel
       replay_log[out.log_index].r_beat = beat;
       replay_log[out.log_index].has_r  = 1;
     end
-    if (out.accept_cycle >= last_halt_rise || !boot_done) deliver_r[id].push_back(beat);
+    // The block flushes its response FIFOs while halt is high. That also drops a beat whose
+    // request the fabric accepted in the cycle the halt rose, as in a requested self-test.
+    if (!boot_done || (out.accept_cycle >= last_halt_rise && !core_in[MAIN].halt))
+      deliver_r[id].push_back(beat);
     if (fab_rlast) begin
       void'(fab_reads[id].pop_front());
       if (!out.atomic) begin
@@ -2080,7 +2083,8 @@ module rdd_tb_refmodel
       replay_log[out.log_index].bresp = fab_bresp;
       replay_log[out.log_index].has_b = 1;
     end
-    if (out.accept_cycle >= last_halt_rise) deliver_b[id].push_back(fab_bresp);
+    if (out.accept_cycle >= last_halt_rise && !core_in[MAIN].halt)
+      deliver_b[id].push_back(fab_bresp);
     fab_core_outstanding--;
     special_outstanding = 0;
   endfunction

@@ -3365,9 +3365,9 @@ module tb_top;
     expect_releases();
   endtask
 
-  // A compared device read, unsent for AGE cycles with no buffered store left unacknowledged, so
-  // what holds it is the target that has not yet reached the boundary just before it
-  function automatic bit device_read_waits_target(int unsigned age);
+  // A compared device read still unsent AGE cycles after its handshake, with no buffered store
+  // left unacknowledged
+  function automatic bit device_read_free(int unsigned age);
     foreach (u_model.read_queue[i])
     if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1] &&
         u_model.read_queue[i].handshake + age < cycle)
@@ -3381,9 +3381,9 @@ module tb_top;
     return 0;
   endfunction
 
-  // The checker outvoted while a device read waits for the target, up to +tries (4) outvotes
-  // until one meets a read that is still unsent at S
-  task automatic test_resync_device_target();
+  // The checker outvoted while a device read that no store holds is still unsent, up to +tries (4)
+  // outvotes until one meets a read that is still unsent at S
+  task automatic test_resync_device_free();
     bit reached;
     int unsigned age;
     int unsigned tries;
@@ -3396,7 +3396,7 @@ module tb_top;
     reached = 0;
     outvotes = 0;
     while (!reached && outvotes < tries) begin
-      while (!device_read_waits_target(age) && !(&core_done)) @(negedge clk);
+      while (!device_read_free(age) && !(&core_done)) @(negedge clk);
       if (&core_done) break;
       flip_group(CHK, RDD_GRP_ACK, 1);
       @(negedge clk);
@@ -3414,7 +3414,7 @@ module tb_top;
       end
     end
     if (outvotes == 0) begin
-      fail("no device read waited for the target");
+      fail("no device read free of stores waited at the fabric port");
       return;
     end
     if (!reached) missed("every device read left before its resynchronization");
@@ -4281,7 +4281,7 @@ module tb_top;
       "resync_split": test_resync_split();
       "resync_device": test_resync_device();
       "resync_special": test_resync_special();
-      "resync_device_target": test_resync_device_target();
+      "resync_device_free": test_resync_device_free();
       "resync_selftest": test_resync_selftest();
       "resync_after_selftest": test_resync_after_selftest();
       "outvote_after_device": test_outvote_after_device();
