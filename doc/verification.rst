@@ -122,7 +122,10 @@ after its interval matched and the target passed it, and the ordering rules
 (line hold, fence, special requests alone at the target). It checks that
 responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
-are answered from the log. From T+3 of an uncorrectable classification no new
+are answered from the log. A response is abandoned when the fabric port
+accepted its request before the main core's halt rose, or when it reaches the
+fabric port while that halt is high, because the block flushes its response
+FIFOs then. From T+3 of an uncorrectable classification no new
 core request may start. Released stores that the fabric port had already
 queued may still go out, so the model accepts up to two of them (the AW queue
 depth) from T+3 on, each from an interval that the target had passed before
@@ -387,11 +390,18 @@ cycles after boot ``ast_start_after_boot`` stopped the run. No run showed a
 self-test miss, a fault output or a wrong final state, so only the
 start-cycle checks above see the fault. With the sequencer of commit 43a642e,
 which counts an acknowledge after the first halt fall only once it has been
-low at the port, all 20 lines pass in the run described under Triple build,
-with 38 and 109 cycles from L to resume in both self-tests of every run,
-except ``top3/st_after_boot_9``. That run passes the early self-test, and
-after the later one the model finds every line fill to the main core one
-response behind the fabric (``dv/known_failures.txt``).
+low at the port, the early self-test of every line takes 38 cycles (dual
+build) or 109 cycles (triple build) from L to its resume, as the later one
+does.
+
+``top3/st_after_boot_9`` then failed on a fault of the reference model. In
+its second self-test the fabric port accepted a line fill in the cycle
+``main_halt`` rose (cycle 2426 of the committed seed). The fill came back
+while halt was high and the block flushed it, as the interface requires, but
+the model kept it for the main core and expected every later fill one
+response late. The model now drops every beat that reaches the fabric port
+while the main core's halt is high, and all 20 lines pass (Triple build,
+Latest suite runs).
 
 Unit pairs
 ~~~~~~~~~~
@@ -1472,6 +1482,86 @@ reduced-build runs, and ``rollback_length`` was 56 in 12 runs. Of the 67 vote
 events in ``top3``, three kept back a head read that no store held, by the
 vote alone. ``make test`` was not run as a whole, and neither were the dual
 builds' suites, which share the model and testbench.
+
+Latest suite runs
+~~~~~~~~~~~~~~~~~
+
+The four top-level suites ran on commit 9674b4c, one command at a time:
+``RDD_JOBS=2 make test NAME='top3/.*'``, then ``NAME='top/.*'``, then
+``NAME='reduced/.*|reduced3/.*'``. Only documents and
+``dv/known_failures.txt`` changed after that commit. The unit tests,
+``make coverage``, ``make formal``, ``make mutants`` and ``make sweep`` were
+not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 48
+
+   * - suite
+     - lines
+     - passed
+     - failed
+     - known failures
+   * - ``top``
+     - 55
+     - 54
+     - 0
+     - ``top/merged``
+   * - ``reduced``
+     - 12
+     - 12
+     - 0
+     -
+   * - ``top3``
+     - 89
+     - 89
+     - 0
+     -
+   * - ``reduced3``
+     - 4
+     - 4
+     - 0
+     -
+
+No run had stagger slip on the checker or the third core. The figures that
+these runs printed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - figure
+     - target
+     - ``top`` and ``reduced``
+     - ``top3`` and ``reduced3``
+   * - ``mismatch_to_fault``, ``vote_to_fault``
+     - 3
+     - 3 in 8 runs
+     - 3 in 21 runs
+   * - ``retire_to_rollback``, ``retire_to_recovery``
+     - 4
+     - 4 in 9 runs
+     - 4 in 4 runs
+   * - ``rollback_length``
+     - 56 (12 reduced)
+     - 56 in 41 runs, 12 in 6
+     - 56 in 198 runs
+   * - ``resync_length``
+     - 62 (18 reduced)
+     -
+     - 62 in 420 runs, 18 in 36
+   * - ``resync_reexecuted``
+     - 0
+     -
+     - 0 in 454 runs
+   * - ``stall_percent``
+     - under 3
+     - 2.08
+     - 2.30
+
+An earlier ``top3`` run of the same lines on commit 027b27f, before the model
+dropped beats that reach the fabric port during a halt, had 88 passed and
+``st_after_boot_9`` failed as then listed.
 
 Limits
 ------
