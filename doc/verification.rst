@@ -31,7 +31,9 @@ after a rollback.
        reads (each read takes the next value, so a second read of one request
        shows), exclusive monitor, atomics (old value on R, then B), random
        ready and response latency on every channel, a write error on a chosen
-       released store, and an invalidation generator
+       released store, and an invalidation generator. It also fails a run in
+       which ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` falls, or its
+       payload changes, before the handshake, unless the block is in reset
    * - ``rdd_tb_apb``
      - APB4 host tasks
    * - ``rdd_tb_fcu``
@@ -120,7 +122,10 @@ after its interval matched and the target passed it, and the ordering rules
 (line hold, fence, special requests alone at the target). It checks that
 responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
-are answered from the log. From T+3 of an uncorrectable classification no new
+are answered from the log. A response is abandoned when the fabric port
+accepted its request before the main core's halt rose, or when it reaches the
+fabric port while that halt is high, because the block flushes its response
+FIFOs then. From T+3 of an uncorrectable classification no new
 core request may start. Released stores that the fabric port had already
 queued may still go out, so the model accepts up to two of them (the AW queue
 depth) from T+3 on, each from an interval that the target had passed before
@@ -314,6 +319,13 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - as ``st_start_cmp``, one cycle later (L+1)
      - not classified, not counted, the test's first step fails (``ST_RESULT``
        0x17E, a latent record with source 11)
+   * - ``st_after_boot_1`` .. ``st_after_boot_10``
+     - a self-test request whose access phase is 1 to 10 cycles after the
+       boot self-test ends, with the cores' boot acknowledge held until the
+       new halt (below)
+     - the test waits for fresh acknowledges, passes, and resumes the pair
+       with the live PC. Registers, records and counters untouched, Spike's
+       final state
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -332,6 +344,69 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        fill of the last store's line in the first pause, ``IDLE_CLOSE`` 8
      - no unmarked close between the records of one instruction, the held
        close in the pause after it, fill data equal to the store
+
+Self-test right after boot
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software may request a self-test at any time after the boot self-test, so
+the ``st_after_boot_*`` lines of ``top`` and ``top3`` place the request as
+early as it gets. The boot self-test ends in cycle B, in which ``main_halt``
+falls without a resume pulse, and the access phase of the ``CTRL`` write
+falls in B+1 to B+10. The APB setup phase of B+1 comes before B can be seen,
+so the test boots once to measure B from the release of ``rst_n``, resets the
+block and the cores while the fabric is idle, and boots again with the write
+timed from the first boot. It fails if the second boot ends in another cycle.
+
+With ``+boot_ack_hold=0`` each core model raises ``halt_ack`` for the boot
+halt in its first cycle out of reset, so the acknowledge is steady before
+the compare starts, and keeps it high after halt falls at its port until it
+sees halt again. It drops it in the next cycle and raises it again after its
+drawn delay. The core contract has a core hold ``halt_ack`` until resume and
+drop it no later than its ``restore_ack``. The boot halt ends without a
+resume pulse and no ``restore_ack`` is owed after it, so the interface gives
+no limit, and we take the longest hold the core model can make while still
+giving a fresh acknowledge. ``+boot_ack_hold=N`` holds it for N cycles
+instead. Every other test keeps the boot halt unacknowledged.
+
+The reference model counts a halt acknowledge only once that core's
+``halt_ack`` has been low, or its ``restore_ack`` has pulsed, since halt last
+fell at its port. It finds L from these fresh acknowledges and fails a
+self-test resume before L+2, and a core model fails a resume that reaches it
+before it has acknowledged the halt. These two checks hold in every test.
+After the early self-test the test reads ``STATUS`` (done and passed, no
+self-test, rollback or uncorrectable bit), ``ST_RESULT``, ``FAULT``, both
+records and the mismatch, rollback and latent counters, and in the triple
+build ``ST_VOTE``, ``CORES`` and ``CNT_RESYNC``. Every core must have seen
+one resume without restore writes. A second self-test is requested 2,000
+cycles later, and the early one must take the same number of cycles from L
+to its resume, because a requested self-test runs the same sequence every
+time. The program must end on Spike's state with no fault output raised. A
+core whose boot acknowledge was already low when the new halt reached it
+makes the run a miss.
+
+On the RTL of commit d9179b7 every one of the 20 lines failed. In the dual
+build the self-test started in the cycle its halt reached the main core, on
+the acknowledges the cores still held, and resumed the pair 0 to 28 cycles
+after L where the later self-test took 38. With the request 1 to 3 cycles
+after boot the resume came before L, and once before the main core had
+acknowledged the new halt. In the triple build the early self-test took 71
+to 100 cycles from L to its resume against 109, and with the request 1 or 2
+cycles after boot ``ast_start_after_boot`` stopped the run. No run showed a
+self-test miss, a fault output or a wrong final state, so only the
+start-cycle checks above see the fault. With the sequencer of commit 43a642e,
+which counts an acknowledge after the first halt fall only once it has been
+low at the port, the early self-test of every line takes 38 cycles (dual
+build) or 109 cycles (triple build) from L to its resume, as the later one
+does.
+
+``top3/st_after_boot_9`` then failed on a fault of the reference model. In
+its second self-test the fabric port accepted a line fill in the cycle
+``main_halt`` rose (cycle 2426 of the committed seed). The fill came back
+while halt was high and the block flushed it, as the interface requires, but
+the model kept it for the main core and expected every later fill one
+response late. The model now drops every beat that reaches the fabric port
+while the main core's halt is high, and all 20 lines pass (Triple build,
+Latest suite runs).
 
 Unit pairs
 ~~~~~~~~~~
@@ -1301,13 +1376,58 @@ arranges on purpose.
        T+2 falls in turn on the head cycle A+4 of a compared read of the
        main core (A its third core handshake) and one and two cycles later.
        The case is a head read that no store holds in T+2, so only the vote
-       keeps it from the fabric port (a miss when no outvote meets one). It
-       fails on this tree: with T+2 at A+5 the design presents the read in
-       T+2 (``dv/known_failures.txt``)
+       keeps it from the fabric port (a miss when no outvote meets one)
+   * - ``sweep_read_*``, ``sweep_device_*``, ``sweep_atomic_*``,
+       ``sweep_write_*``
+     - outvotes of the checker, the third core or the main core, in every
+       compare group and on the signature, placed around compared requests
+       of one kind (cacheable reads in ``copysum``, device reads in ``mmio``,
+       atomics and exclusive stores in ``lock``). The fabric port must show
+       no new core request from T+2 of each vote until the main core's
+       resume, and the run must end on Spike's state with one recovery for
+       each outvote (below)
    * - ``reset``, ``selftest``, ``selftest_device``, ``stall``
      - reset in mid-traffic and a transfer in the first cycle after it, the
        self-test on request with ``ST_VOTE`` and ``CORES``, and the stall
        figure, all in the triple build
+   * - ``st_after_boot_1`` .. ``st_after_boot_10``
+     - the dual build's test of a self-test requested right after boot, with
+       the third core's acknowledge among those awaited
+   * - ``registers``
+     - the dual build's register test, and ``CNT_RESYNC``, ``CORES`` and
+       ``ST_VOTE`` after boot, each read-only (``PSLVERR`` on a write, value
+       kept). The dual build's run checks that these offsets return
+       ``PSLVERR`` on a read and a write
+   * - ``no_target_main``, ``repeat_target_main``
+     - the main core outvoted on a signature before the first complete
+       checkpoint (source 18), and twice at one instruction so the second
+       rollback returns to the first one's target (source 17). Both
+       uncorrectable, every core halted, the record names the main core
+   * - ``fault_in_rollback_main``
+     - the main core outvoted, then the checker's halt acknowledge flipped
+       for a cycle during the restore: uncorrectable
+   * - ``secded_single_resync``, ``secded_double_resync``,
+       ``secded_double_main``
+     - one or two bits planted in every pool word after the halt wait of a
+       resynchronization (the checker outvoted) or of a rollback (the main
+       core outvoted): corrected with a latent record, or uncorrectable
+   * - ``resync_atomic``, ``resync_excl``
+     - review row T2 with an atomic or an exclusive store of ``lock``
+       compared and waiting at the fabric port when the checker is
+       outvoted. It must reach the fabric once, after the resume, and the
+       program must end on Spike's memory. When the request leaves before
+       S the test outvotes the checker again at the next one, up to four
+       times, and reports a miss if none waits until S
+   * - ``resync_device_free``
+     - review row T2 with a compared device read of ``mmio`` that no store
+       holds. The checker is outvoted on its acknowledge while the read is
+       still unsent, so the vote keeps the read back from its T+2 and the
+       halt drops it. It must go out once after the resume. Up to four
+       outvotes as above, each restore checked against Spike
+   * - ``outvote_escalate_mixed``
+     - ``ESC_COUNT`` recoveries alternating a checker outvote
+       (resynchronization) and a main core outvote (rollback). The last one
+       is uncorrectable with source 16 and names the main core
 
 The main core's ``rready`` and ``bready`` pop the response FIFOs of all
 three cores, so flipping one of them changes the response stream of every
@@ -1322,6 +1442,37 @@ model (the classification, the rollback, the restored state against Spike
 and the final state), and a wrong response outside that window still fails.
 What the cores read inside the window is not checked. In ``vote_main_resp``
 each of the three cores takes three wrong responses before its restore.
+
+The ``sweep_*`` tests place one outvote at a time and wait for its recovery
+before the next. We count offsets from the head cycle H = A+4 of a request of
+the line's kind (A its third core handshake, taken for core writes as for
+reads) to T+2 of the vote, and aim at every offset from -3 to +3. An output
+group is changed in the cycle that gives the wanted offset, if the group is
+live there (a valid on that core, and for the acknowledge group always), and
+a cell is given up after six requests that did not reach it. The signature is
+changed on the boundary record that a trailing core retires, with a PC bit,
+so its interval is voted with T+2 five cycles after the main core retired the
+record, and the offset is scored against the requests that follow. A main
+core outvote that would need the main core's copy changed before the request
+is seen is made by changing both trailing cores alike, which the vote cannot
+tell apart. From T+2 of every outvote until the main core's ``resume`` the
+testbench fails any core request that is new on ``fab_arvalid`` or
+``fab_awvalid`` (valid with no earlier valid still waiting for its ready),
+and names the vote and the head in the message. Each run prints, per group
+and offset, how many votes fell at that offset from a head and from a first
+show at the fabric port. A required cell that was never reached is a miss.
+Every line tries all eight groups (``+groups``), but most output groups
+have no valid near the request (AW and W beside a read, responses while the
+request waits, retirement while the core waits for it), and the signature is
+voted only where a boundary record falls. So each line's ``+require`` mask
+names only the acknowledge group, which is live in every cycle and reaches
+all seven offsets on every line, and the other groups are printed. On the
+committed seeds the signature reaches offset -3 of atomics and device reads,
+which is the compare of the boundary interval that lets the request go out.
+Before ``rdd_stg`` kept a request that was loaded in T+1 off the port, the
+read lines failed with a read shown in T+2 whose head was T+1, and the atomic
+and write lines with a core write shown on ``fab_awvalid`` in T+2 whose head
+was T-1, in the acknowledge and the invalidation group alike.
 
 Review row T3 is the stagger itself, checked in every test, and the
 ``droop_*`` tests show that the two trailing cores wrong alike roll back.
@@ -1510,6 +1661,86 @@ reduced-build runs, and ``rollback_length`` was 56 in 12 runs. Of the 67 vote
 events in ``top3``, three kept back a head read that no store held, by the
 vote alone. ``make test`` was not run as a whole, and neither were the dual
 builds' suites, which share the model and testbench.
+
+Latest suite runs
+~~~~~~~~~~~~~~~~~
+
+The four top-level suites ran on commit 9674b4c, one command at a time:
+``RDD_JOBS=2 make test NAME='top3/.*'``, then ``NAME='top/.*'``, then
+``NAME='reduced/.*|reduced3/.*'``. Only documents and
+``dv/known_failures.txt`` changed after that commit. The unit tests,
+``make coverage``, ``make formal``, ``make mutants`` and ``make sweep`` were
+not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 48
+
+   * - suite
+     - lines
+     - passed
+     - failed
+     - known failures
+   * - ``top``
+     - 55
+     - 54
+     - 0
+     - ``top/merged``
+   * - ``reduced``
+     - 12
+     - 12
+     - 0
+     -
+   * - ``top3``
+     - 89
+     - 89
+     - 0
+     -
+   * - ``reduced3``
+     - 4
+     - 4
+     - 0
+     -
+
+No run had stagger slip on the checker or the third core. The figures that
+these runs printed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - figure
+     - target
+     - ``top`` and ``reduced``
+     - ``top3`` and ``reduced3``
+   * - ``mismatch_to_fault``, ``vote_to_fault``
+     - 3
+     - 3 in 8 runs
+     - 3 in 21 runs
+   * - ``retire_to_rollback``, ``retire_to_recovery``
+     - 4
+     - 4 in 9 runs
+     - 4 in 4 runs
+   * - ``rollback_length``
+     - 56 (12 reduced)
+     - 56 in 41 runs, 12 in 6
+     - 56 in 198 runs
+   * - ``resync_length``
+     - 62 (18 reduced)
+     -
+     - 62 in 420 runs, 18 in 36
+   * - ``resync_reexecuted``
+     - 0
+     -
+     - 0 in 454 runs
+   * - ``stall_percent``
+     - under 3
+     - 2.08
+     - 2.30
+
+An earlier ``top3`` run of the same lines on commit 027b27f, before the model
+dropped beats that reach the fabric port during a halt, had 88 passed and
+``st_after_boot_9`` failed as then listed.
 
 Limits
 ------

@@ -360,6 +360,7 @@ module tb_top;
   rdd_tb_fabric u_fabric (
       .clk(clk),
       .rst_n(fab_rst_n),
+      .blk_rst_n(rst_n),
       .cycle(cycle),
       .fab_awvalid(fab_awvalid),
       .fab_awready(fab_awready),
@@ -994,13 +995,21 @@ module tb_top;
   endtask
 
   // Mismatch with no recoverable target, or a second rollback to one target
+  function automatic int corrupted_core();
+    string which;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    return core_number(which);
+  endfunction
+
   task automatic test_uncorrectable(string kind);
     longint unsigned at;
+    int core;
+    core = corrupted_core();
     if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
     start();
     check_final_state = 0;
-    corrupt_at[1].push_back(at);
-    if (kind == "repeat") corrupt_at[1].push_back(at);
+    corrupt_at[core].push_back(at);
+    if (kind == "repeat") corrupt_at[core].push_back(at);
     while (!u_model.uncorr_state && !(core_done[MAIN] && core_done[CHK])) @(negedge clk);
     if (!u_model.uncorr_state) begin
       fail("the pair was never declared uncorrectable");
@@ -1015,15 +1024,22 @@ module tb_top;
     apb_expect(RDD_REG_LAST_INFO, 32'h1F0F, {
                19'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_REPEAT, 4'd0, RDD_CLS_UNCORR},
                "last error record");
+`ifdef RDD_TRIPLE
+    if (!core_in[THIRD].halt) fail("third core not halted after an uncorrectable fault");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_0000, {6'd0, 2'(core), 24'd0},
+               "core of the last error record");
+`endif
   endtask
 
   // A compare mismatch once both cores have acknowledged halt
   task automatic test_fault_during_rollback();
     longint unsigned at;
+    int core;
+    core = corrupted_core();
     if (!$value$plusargs("at=%d", at)) at = 700;
     start();
     check_final_state = 0;
-    corrupt_at[1].push_back(at);
+    corrupt_at[core].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
       if (core_done[MAIN] && core_done[CHK]) begin
@@ -1344,7 +1360,7 @@ module tb_top;
       check_final_state = 0;
       u_model.expect_uncorrectable();
     end
-    corrupt_at[1].push_back(at);
+    corrupt_at[corrupted_core()].push_back(at);
     while (u_model.roll_phase != 2) begin
       @(negedge clk);
       if (core_done[MAIN] && core_done[CHK]) begin
@@ -1355,7 +1371,11 @@ module tb_top;
     @(negedge clk);
     plant_pool_errors(bits);
     if (bits == 1) begin
+`ifdef RDD_TRIPLE
+      wait_recoveries(1);
+`else
       wait_rollback_done(1);
+`endif
       check_restore_against_log();
       if (u_fcu.rise_count(2) != 1) fail("latent fault output not asserted");
       apb_read(RDD_REG_CNT_LATENT, count);
@@ -1371,6 +1391,8 @@ module tb_top;
     end
   endtask
 
+  localparam logic [RDD_APB_ADDR_W-1:0] TRIPLE_ONLY[3] = '{12'h06C, 12'h070, 12'h074};
+
   task automatic test_registers();
     logic [31:0] data;
     start();
@@ -1385,6 +1407,26 @@ module tb_top;
     apb_expect(RDD_REG_FAULT, 32'hFFFF_FFFF, 32'h0, "FAULT reset");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result");
     apb_expect(RDD_REG_STATUS, 32'hE08, 32'h600, "STATUS after boot");
+
+    // Triple registers, read-only there and undefined in the dual build
+`ifdef RDD_TRIPLE
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "CNT_RESYNC reset");
+    apb_expect(RDD_REG_CORES, 32'hFFFF_FFFF, 32'h3, "CORES");
+    apb_expect(REG_ST_VOTE, 32'hFFFF_FFFF, 32'hFFFF, "boot self-test vote result");
+    apb_write(RDD_REG_CNT_RESYNC, 32'h5, 1);
+    apb_write(RDD_REG_CORES, 32'h0, 1);
+    apb_write(REG_ST_VOTE, 32'h0, 1);
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "CNT_RESYNC after a write");
+    apb_expect(RDD_REG_CORES, 32'hFFFF_FFFF, 32'h3, "CORES after a write");
+    apb_expect(REG_ST_VOTE, 32'hFFFF_FFFF, 32'hFFFF, "ST_VOTE after a write");
+`else
+    foreach (TRIPLE_ONLY[i]) begin
+      bit error;
+      u_apb.read(TRIPLE_ONLY[i], data, error);
+      if (!error) fail($sformatf("read of 0x%03h gave no PSLVERR in the dual build", TRIPLE_ONLY[i]));
+      apb_write(TRIPLE_ONLY[i], 32'h0, 1);
+    end
+`endif
     begin
       logic [RDD_APB_ADDR_W-1:0] cleared[12];
       cleared = '{
@@ -1514,6 +1556,139 @@ module tb_top;
     if (g_core[MAIN].u_core.selftests == 0) fail("the core saw no self-test resume");
     if (on_device_read && u_model.replay_answers == 0)
       fail("the device read abandoned at the self-test was not answered from the log");
+  endtask
+
+  // Halt edges of each core at its port, and whether its halt_ack was already high when halt rose
+  longint unsigned reset_rise_cycle;
+  longint unsigned halt_fell[RDD_CORES];
+  longint unsigned halt_rose[RDD_CORES];
+  bit ack_at_halt[RDD_CORES];
+  bit halt_seen_q[RDD_CORES];
+
+  always @(posedge rst_n) reset_rise_cycle = cycle;
+
+  always @(negedge clk)
+    for (int c = 0; c < RDD_CORES; c++) begin
+      if (halt_seen_q[c] && !core_in[c].halt) halt_fell[c] = cycle;
+      if (!halt_seen_q[c] && core_in[c].halt) begin
+        halt_rose[c]   = cycle;
+        ack_at_halt[c] = core_out[c].halt_ack;
+      end
+      halt_seen_q[c] = core_in[c].halt;
+    end
+
+  // A self-test requested +after cycles after the boot self-test ends, with the access phase of
+  // the CTRL write in cycle B + after, where B is the cycle in which main_halt falls at boot.
+  // The core models hold their boot acknowledge until they see the new halt (+boot_ack_hold=0),
+  // so the halt must wait for fresh ones. We time the write from a first boot, reset the block
+  // and the cores while the fabric is idle, and boot again.
+  function automatic void expect_core_resumes(int core, int selftests, int rollbacks);
+    if (selftests != 1 || rollbacks != 0)
+      fail($sformatf("core %0d saw %0d self-test and %0d rollback resumes, expected 1 and 0",
+                     core, selftests, rollbacks));
+  endfunction
+
+  task automatic test_selftest_after_boot();
+    int unsigned after;
+    longint unsigned boot_length;
+    longint unsigned boot_end;
+    longint unsigned early_length;
+    longint unsigned early_start;
+    int unsigned latent_rises;
+    int unsigned recovered_rises;
+    int unsigned uncorr_rises;
+    if (!$value$plusargs("after=%d", after) || after < 1) after = 1;
+    start();
+    boot_length = cycle - reset_rise_cycle;
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after a boot with acknowledges held");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result");
+
+    // Second boot, with the request timed from the first
+    while (!(fabric_idle && u_fabric.idle())) @(negedge clk);
+    rst_n = 0;
+    g_core[CHK].u_core.seed = g_core[MAIN].u_core.seed;
+`ifdef RDD_TRIPLE
+    g_core[THIRD].u_core.seed = g_core[MAIN].u_core.seed;
+`endif
+    wait_cycles(4);
+    u_fabric.mem.delete();
+    u_fabric.dev_values.delete();
+    u_fabric.dev_scripted.delete();
+    load_program();
+    latent_rises = u_fcu.rise_count(2);
+    recovered_rises = u_fcu.rise_count(0);
+    uncorr_rises = u_fcu.rise_count(1);
+    rst_n = 1;
+    boot_end = cycle + boot_length;
+    while (cycle + 2 < boot_end + after) @(negedge clk);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    if (halt_fell[MAIN] != boot_end) begin
+      fail($sformatf("boot ended in cycle %0d, the first boot gave %0d", halt_fell[MAIN],
+                     boot_end));
+      return;
+    end
+
+    // The requested self-test resumes the pair
+    while (g_core[MAIN].u_core.selftests == 0 && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (g_core[MAIN].u_core.selftests == 0) begin
+      fail("the requested self-test never resumed the cores");
+      return;
+    end
+    $display("%s: boot ends in %0d, request in %0d, halt in %0d, L %0d, resume %0d", test_name,
+             boot_end, boot_end + after, halt_rose[MAIN], u_model.st_last_start,
+             u_model.st_last_resume);
+    for (int c = 0; c < RDD_CORES; c++)
+    if (!ack_at_halt[c])
+      missed($sformatf("core %0d had dropped its boot acknowledge before the new halt", c));
+    early_start  = u_model.st_last_start;
+    early_length = u_model.st_last_resume - u_model.st_last_start;
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the early self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "early self-test result");
+`ifdef RDD_TRIPLE
+    apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "early self-test vote result");
+    apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "resynchronization count");
+`endif
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h0, "fault status after the early self-test");
+    apb_expect(RDD_REG_FIRST_INFO, 32'hFFFF_FFFF, 32'h0, "first record");
+    apb_expect(RDD_REG_LAST_INFO, 32'hFFFF_FFFF, 32'h0, "latest record");
+    apb_expect(RDD_REG_CNT_LATENT, 32'hFFFF_FFFF, 32'h0, "latent count");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, 32'h0, "mismatch count");
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'h0, "rollback count");
+    expect_core_resumes(MAIN, g_core[MAIN].u_core.selftests, g_core[MAIN].u_core.rollbacks);
+    expect_core_resumes(CHK, g_core[CHK].u_core.selftests, g_core[CHK].u_core.rollbacks);
+`ifdef RDD_TRIPLE
+    expect_core_resumes(THIRD, g_core[THIRD].u_core.selftests, g_core[THIRD].u_core.rollbacks);
+`endif
+
+    // A self-test mid-program gives the length from L to resume that the early one must have,
+    // because a requested self-test runs the same sequence every time
+    wait_cycles(2000);
+    if (&core_done) begin
+      fail("the program ended before the second self-test");
+      return;
+    end
+    apb_write(RDD_REG_CTRL, 32'h1);
+    while (u_model.st_last_start == early_start && !u_model.uncorr_state && !(&core_done))
+      @(negedge clk);
+    if (u_model.st_last_start == early_start) begin
+      fail("the second self-test never resumed the cores");
+      return;
+    end
+    $display("%s: L to resume %0d cycles right after boot, %0d mid-program", test_name,
+             early_length, u_model.st_last_resume - u_model.st_last_start);
+    if (early_length != u_model.st_last_resume - u_model.st_last_start)
+      fail($sformatf("the self-test after boot resumed %0d cycles after L, the later one %0d",
+                     early_length, u_model.st_last_resume - u_model.st_last_start));
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the second self-test");
+
+    wait_program_end();
+    check_final();
+    if (u_fcu.rise_count(0) != recovered_rises || u_fcu.rise_count(1) != uncorr_rises ||
+        u_fcu.rise_count(2) != latent_rises)
+      fail("a fault output rose after the second boot");
+    if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
 
   // Block reset alone while the cores run, then a transfer on every port at once
@@ -3060,9 +3235,15 @@ module tb_top;
   endtask
 
   // Outvote with no target, or repeated outvotes of one core up to escalation
+  // With +mixed the escalation alternates checker and main core outvotes, so resynchronizations
+  // and rollbacks count together
   task automatic test_outvote_uncorrectable(string kind);
     longint unsigned at;
     int unsigned count;
+    bit mixed;
+    int last_core;
+    mixed = $test$plusargs("mixed");
+    last_core = CHK;
     check_final_state = 0;
     if (!$value$plusargs("at=%d", at)) at = (kind == "early") ? 20 : 700;
     start();
@@ -3078,7 +3259,10 @@ module tb_top;
       end
       corrupt_group(CHK, RDD_GRP_ACK, when);
     end else begin
-      for (int i = 0; i < count; i++) corrupt_at[CHK].push_back(at + i * 800);
+      for (int i = 0; i < count; i++) begin
+        last_core = (mixed && i % 2 == 1) ? MAIN : CHK;
+        corrupt_at[last_core].push_back(at + i * 800);
+      end
     end
     while (!u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (!u_model.uncorr_state) begin
@@ -3090,11 +3274,15 @@ module tb_top;
     if (!core_in[MAIN].halt || !core_in[CHK].halt || !core_in[THIRD].halt)
       fail("cores not halted after an uncorrectable fault");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
-    if (kind != "early" && u_model.resyncs != count - 1)
+    if (kind != "early" && !mixed && u_model.resyncs != count - 1)
       fail($sformatf("%0d resynchronizations before escalation, expected %0d", u_model.resyncs,
                      count - 1));
+    if (kind != "early" && mixed &&
+        (u_model.resyncs != count / 2 || u_model.rollbacks != (count - 1) / 2))
+      fail($sformatf("%0d resynchronizations and %0d rollbacks before escalation, expected %0d and %0d",
+                     u_model.resyncs, u_model.rollbacks, count / 2, (count - 1) / 2));
     apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
-               6'd0, 2'(CHK), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
+               6'd0, 2'(last_core), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
                RDD_CLS_UNCORR}, "last error record");
     expect_releases();
   endtask
@@ -3175,6 +3363,142 @@ module tb_top;
     check_final();
     expect_counts(0, 1);
     expect_releases();
+  endtask
+
+  // A compared device read still unsent AGE cycles after its handshake, with no buffered store
+  // left unacknowledged
+  function automatic bit device_read_free(int unsigned age);
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1] &&
+        u_model.read_queue[i].handshake + age < cycle)
+      return u_model.unacked_stores() == 0;
+    return 0;
+  endfunction
+
+  function automatic bit device_read_unsent();
+    foreach (u_model.read_queue[i])
+    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) return 1;
+    return 0;
+  endfunction
+
+  // The checker outvoted while a device read that no store holds is still unsent, up to +tries (4)
+  // outvotes until one meets a read that is still unsent at S
+  task automatic test_resync_device_free();
+    bit reached;
+    int unsigned age;
+    int unsigned tries;
+    int unsigned outvotes;
+    if (!$value$plusargs("special_age=%d", age)) age = 2;
+    if (!$value$plusargs("tries=%d", tries)) tries = 4;
+    start();
+    wait_until_recoverable();
+    check_each_restore = 1;
+    reached = 0;
+    outvotes = 0;
+    while (!reached && outvotes < tries) begin
+      while (!device_read_free(age) && !(&core_done)) @(negedge clk);
+      if (&core_done) break;
+      flip_group(CHK, RDD_GRP_ACK, 1);
+      @(negedge clk);
+      clear_flips(CHK);
+      outvotes++;
+      while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      while (cycle < u_model.resync_start) @(negedge clk);
+      reached = device_read_unsent();
+      $display("%s: outvote %0d, the device read %s at S %0d", test_name, outvotes,
+               reached ? "still waits" : "left", u_model.resync_start);
+      wait_recovered(outvotes);
+      if (u_model.uncorr_state) begin
+        fail("the outvote was declared uncorrectable");
+        return;
+      end
+    end
+    if (outvotes == 0) begin
+      fail("no device read free of stores waited at the fabric port");
+      return;
+    end
+    if (!reached) missed("every device read left before its resynchronization");
+    wait_program_end();
+    check_final();
+    expect_counts(0, outvotes);
+    expect_releases();
+    if (restores_checked != outvotes)
+      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
+                     outvotes));
+  endtask
+
+  // Atomic (awuser set) or exclusive store (awlock) compared at least AGE cycles ago and still
+  // waiting at the fabric port
+  function automatic bit special_write_waits(bit atomic, int unsigned age);
+    foreach (u_model.chk_aw_queue[i])
+    if ((atomic ? u_model.chk_aw_queue[i].user != 0 :
+         u_model.chk_aw_queue[i].user == 0 && u_model.chk_aw_queue[i].lock) &&
+        u_model.chk_aw_queue[i].cycle + age < cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  int unsigned special_writes_sent = 0;
+
+  always @(posedge clk)
+    if (rst_n && fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1] &&
+        (fab_awuser != 0 || fab_awlock))
+      special_writes_sent++;
+
+  // Review row T2 for an atomic (+special=atomic) or an exclusive store (+special=excl): the
+  // checker outvoted while the request waits at the fabric port. It must reach the fabric once,
+  // after the resume. A request that leaves before S makes the test try the next one, up to
+  // +tries (4) outvotes.
+  task automatic test_resync_special();
+    string special;
+    bit atomic;
+    bit reached;
+    int unsigned age;
+    int unsigned tries;
+    int unsigned outvotes;
+    int unsigned sent_before;
+    if (!$value$plusargs("special=%s", special)) special = "atomic";
+    if (!$value$plusargs("special_age=%d", age)) age = 6;
+    if (!$value$plusargs("tries=%d", tries)) tries = 4;
+    atomic = (special == "atomic");
+    u_fabric.latency_max = 80;
+    start();
+    wait_until_recoverable();
+    check_each_restore = 1;
+    reached = 0;
+    outvotes = 0;
+    while (!reached && outvotes < tries) begin
+      while (!special_write_waits(atomic, age) && !(&core_done)) @(negedge clk);
+      if (&core_done) break;
+      sent_before = special_writes_sent;
+      flip_group(CHK, RDD_GRP_ACK, 1);
+      @(negedge clk);
+      clear_flips(CHK);
+      outvotes++;
+      while (!u_model.resync && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      while (cycle < u_model.resync_start) @(negedge clk);
+      reached = (special_writes_sent == sent_before);
+      $display("%s: outvote %0d, the %s request %s at S %0d", test_name, outvotes, special,
+               reached ? "still waits" : "left", u_model.resync_start);
+      wait_recovered(outvotes);
+      if (u_model.uncorr_state) begin
+        fail("the outvote was declared uncorrectable");
+        return;
+      end
+    end
+    u_fabric.latency_max = 12;
+    if (outvotes == 0) begin
+      fail($sformatf("no %s request waited at the fabric port", special));
+      return;
+    end
+    if (!reached) missed($sformatf("every %s request left before its resynchronization", special));
+    wait_program_end();
+    check_final();
+    expect_counts(0, outvotes);
+    expect_releases();
+    if (restores_checked != outvotes)
+      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
+                     outvotes));
   endtask
 
   // Review row T4: the checker outvoted on the signature of an interval that closes in one of
@@ -3430,6 +3754,286 @@ module tb_top;
     expect_releases();
   endtask
 
+  // Outvotes swept around compared requests
+  // Offsets count from the head cycle H = A+4 of a request (A its third core handshake) to T+2
+  // of the vote, the first cycle in which the vote holds new core requests back.
+  localparam int SWEEP_GROUPS = RDD_CMP_GROUPS + 1;
+  localparam int SWEEP_SIG = RDD_CMP_GROUPS;
+  localparam int SWEEP_SPAN = 3;
+  localparam int SWEEP_OFFSETS = 2 * SWEEP_SPAN + 1;
+
+  // Checker boundary records to change, by PC
+  logic [RDD_XLEN-1:0] boundary_flips[$];
+  int unsigned boundary_flips_done = 0;
+
+  string sweep_request = "read";
+  longint unsigned sweep_heads[$];
+  longint unsigned sweep_shows[$];
+  int unsigned sweep_cells[SWEEP_GROUPS][SWEEP_OFFSETS];
+  int unsigned sweep_show_cells[SWEEP_GROUPS][SWEEP_OFFSETS];
+
+  // Fabric port hold: from block_from until the main core's resume no core request may rise
+  localparam longint unsigned NO_CYCLE = 64'hFFFF_FFFF_FFFF_FFFF;
+  longint unsigned block_from = NO_CYCLE;
+  string block_case;
+  bit fab_ar_busy;
+  bit fab_aw_busy;
+
+  function automatic bit request_kind_matches(bit write, logic [3:0] cache,
+                                              logic [RDD_AXI_USER_W-1:0] user);
+    case (sweep_request)
+      "read": return !write && cache[1];
+      "device": return !write && !cache[1];
+      "atomic": return write && user != RDD_AMO_NONE;
+      default: return write && user == RDD_AMO_NONE;
+    endcase
+  endfunction
+
+  // Main core handshake of a request of the swept kind in this cycle
+  function automatic bit sweep_handshake();
+    if (core_in[MAIN].halt) return 0;
+    if (model_out[MAIN].arvalid && core_in[MAIN].arready &&
+        request_kind_matches(0, model_out[MAIN].arcache, '0))
+      return 1;
+    return model_out[MAIN].awvalid && core_in[MAIN].awready &&
+        request_kind_matches(1, model_out[MAIN].awcache, model_out[MAIN].awuser);
+  endfunction
+
+  always @(posedge clk) begin
+    bit ar_new;
+    bit aw_new;
+    string channel;
+    ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_busy;
+    aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !fab_aw_busy;
+    if (rst_n && block_from != NO_CYCLE && cycle >= block_from && (ar_new || aw_new)) begin
+      if (ar_new) channel = "read";
+      else channel = "write";
+      fail($sformatf("new core %s to 0x%0h at the fabric port in cycle %0d, %0d cycles after T+2 (%s)",
+                     channel, ar_new ? fab_araddr : fab_awaddr, cycle, cycle - block_from,
+                     block_case));
+    end
+    if (core_in[MAIN].resume) block_from = NO_CYCLE;
+    if (rst_n && ((ar_new && request_kind_matches(0, fab_arcache, '0)) ||
+                  (aw_new && request_kind_matches(1, fab_awcache, fab_awuser))))
+      sweep_shows.push_back(cycle);
+    fab_ar_busy <= rst_n && fab_arvalid && !fab_arready;
+    fab_aw_busy <= rst_n && fab_awvalid && !fab_awready;
+  end
+
+  // Vote events as the model classifies them, and heads of the swept kind, three cycles of hold
+  // pipeline and four of issue queue after the main core's handshake
+  bit sweep_on = 0;
+  longint unsigned vote_cycles[$];
+  int unsigned votes_seen = 0;
+
+  always @(negedge clk)
+    if (sweep_on) begin
+      if (u_model.vote_blocks != votes_seen) begin
+        votes_seen = u_model.vote_blocks;
+        vote_cycles.push_back(u_model.vote_block_cycle);
+      end
+      while (vote_cycles.size() > 0 && vote_cycles[0] + 64 < cycle) void'(vote_cycles.pop_front());
+      if (sweep_handshake()) sweep_heads.push_back(cycle + LAG + 4);
+      while (sweep_heads.size() > 0 && sweep_heads[0] + 64 < cycle) void'(sweep_heads.pop_front());
+      while (sweep_shows.size() > 0 && sweep_shows[0] + 64 < cycle) void'(sweep_shows.pop_front());
+    end
+
+  // Offsets of a vote whose T+2 is in vote from every head and first show within the span
+  function automatic void sweep_score(int group, longint unsigned vote);
+    foreach (sweep_heads[i])
+    if (sweep_heads[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_heads[i])
+      sweep_cells[group][int'(vote - sweep_heads[i])+SWEEP_SPAN]++;
+    foreach (sweep_shows[i])
+    if (sweep_shows[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_shows[i])
+      sweep_show_cells[group][int'(vote - sweep_shows[i])+SWEEP_SPAN]++;
+  endfunction
+
+  // The next rollback must not return to the target of the last one
+  function automatic bit rollback_target_fresh();
+    if (!u_model.last_rollback_valid) return 1;
+    return u_model.ivl[u_model.target_id].insns != u_model.ivl[u_model.last_rollback_target].insns;
+  endfunction
+
+  // Flip one group of one core in the given cycle, if the group is live there
+  task automatic flip_at(int core, int group, longint unsigned when, output bit done);
+    while (cycle < when) @(negedge clk);
+    done = group_live(core, group);
+    if (!done) return;
+    flip_group(core, group, 1);
+    @(negedge clk);
+    clear_flips(core);
+  endtask
+
+  // A main core outvote with both trailing cores changed alike, where the main core's own copy
+  // would have to change before we know of the request
+  task automatic flip_trailing_alike(int group, longint unsigned vote_cycle, output bit done);
+    bit chk_done;
+    bit third_done;
+    fork
+      flip_at(CHK, group, vote_cycle - 1, chk_done);
+      flip_at(THIRD, group, vote_cycle, third_done);
+    join
+    done = chk_done && third_done;
+  endtask
+
+  // A PC bit of the main core's boundary record of this cycle is flipped when a trailing core
+  // retires it, which changes only that core's signature of the interval the record closes. The
+  // checker's copy goes through the boundary flips below, which own its PC flips.
+  task automatic flip_signature(int core, int lane);
+    longint unsigned main_cycle;
+    main_cycle = cycle;
+    if (core == CHK) begin
+      boundary_flips.push_back(model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN]);
+      return;
+    end
+    while (cycle < main_cycle + core_lag(core)) @(negedge clk);
+    flip[core].ret_pc = (RDD_XLEN * 2)'(64'h4) << (RDD_XLEN * lane);
+    @(negedge clk);
+    flip[core].ret_pc = '0;
+  endtask
+
+  // Lane of a boundary record that the main core retires in this cycle, -1 if none. The interval
+  // closes after it.
+  function automatic int boundary_lane();
+    if (core_in[MAIN].halt || !core_in[MAIN].ret_ready) return -1;
+    for (int lane = 0; lane < 2; lane++)
+    if (model_out[MAIN].ret_valid[lane] &&
+        model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY])
+      return lane;
+    return -1;
+  endfunction
+
+  task automatic test_outvote_sweep();
+    string which;
+    int core;
+    int unsigned groups;
+    int unsigned require;
+    int unsigned tries;
+    int unsigned cell_tries;
+    int unsigned planted;
+    int unsigned attempts;
+    int unsigned cell_attempts[SWEEP_GROUPS][SWEEP_OFFSETS];
+    int unsigned sig_attempts;
+    which = "chk";
+    void'($value$plusargs("core=%s", which));
+    void'($value$plusargs("request=%s", sweep_request));
+    core = core_number(which);
+    if (!$value$plusargs("groups=%h", groups)) groups = (1 << SWEEP_GROUPS) - 1;
+    if (!$value$plusargs("require=%h", require)) require = groups;
+    if (!$value$plusargs("tries=%d", tries)) tries = 400;
+    if (!$value$plusargs("cell_tries=%d", cell_tries)) cell_tries = 6;
+    cell_attempts = '{default: '{default: 0}};
+    if (groups[RDD_GRP_INV]) begin
+      for (int line = 0; line < 64; line++)
+      u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
+      u_fabric.inv_pct = 10;
+    end
+    start();
+    wait_until_recoverable();
+    sweep_on = 1;
+    planted = 0;
+    attempts = 0;
+    sig_attempts = 0;
+    while (attempts < tries && !(&core_done) && !u_model.uncorr_state) begin
+      longint unsigned head;
+      longint unsigned vote;
+      int group;
+      int offset;
+      int lane;
+      int unsigned best;
+      bit done;
+      bit found;
+
+      // Ready for the next outvote once the last recovery has ended
+      @(negedge clk);
+      if (u_model.roll_phase != 0 || u_model.rollbacks + u_model.resyncs < planted ||
+          (core == MAIN && !rollback_target_fresh()) || !u_model.target_recoverable())
+        continue;
+
+      // Signature: a boundary record retired now closes its interval, which is voted with
+      // T+2 five cycles later. Whether a request follows is scored afterwards.
+      lane = boundary_lane();
+      group = -1;
+      if (lane >= 0 && groups[SWEEP_SIG] && sig_attempts < cell_tries * SWEEP_OFFSETS) begin
+        for (offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++)
+        if (sweep_cells[SWEEP_SIG][offset+SWEEP_SPAN] == 0) group = SWEEP_SIG;
+      end
+      if (group == SWEEP_SIG) begin
+        vote = cycle + 5;
+        sig_attempts++;
+        block_from = vote;
+        block_case = $sformatf("%s outvoted on the signature, T+2 in %0d", which, vote);
+        attempts++;
+        if (core == MAIN) begin
+          flip_signature(CHK, lane);
+          flip_signature(THIRD, lane);
+        end else begin
+          flip_signature(core, lane);
+        end
+        done = 1;
+      end else if (sweep_handshake()) begin
+        // Output groups: the open cell with the fewest tries, while it has tries left
+        head = cycle + LAG + 4;
+        best = cell_tries;
+        for (int g = 0; g < RDD_CMP_GROUPS; g++)
+        for (int k = 0; k < SWEEP_OFFSETS; k++)
+        if (groups[g] && sweep_cells[g][k] == 0 && cell_attempts[g][k] < best) begin
+          best = cell_attempts[g][k];
+          group = g;
+          offset = k - SWEEP_SPAN;
+        end
+        if (group < 0) continue;
+        attempts++;
+        cell_attempts[group][offset+SWEEP_SPAN]++;
+        vote = longint'(head) + longint'(offset);
+        block_from = vote;
+        block_case = $sformatf("%s outvoted in group %0d, T+2 in %0d, head %0d", which, group,
+                               vote, head);
+        if (core == MAIN && vote - 2 - LAG < cycle) flip_trailing_alike(group, vote - 2, done);
+        else flip_at(core, group, vote - 2 - (LAG - core_lag(core)), done);
+      end else begin
+        continue;
+      end
+
+      if (!done) begin
+        block_from = NO_CYCLE;
+        continue;
+      end
+      planted++;
+      while (cycle < vote + 3) @(negedge clk);
+      found = 0;
+      foreach (vote_cycles[i]) if (vote_cycles[i] == vote) found = 1;
+      if (!found) fail($sformatf("%s: the model classified no vote event in %0d", block_case, vote));
+      else sweep_score(group, vote);
+      wait_recovered(planted);
+      if (u_model.uncorr_state) fail($sformatf("%s was declared uncorrectable", block_case));
+    end
+    wait_program_end();
+    check_final();
+    expect_releases();
+    expect_counts(core == MAIN ? planted : 0, core == MAIN ? 0 : planted);
+
+    // Cells reached, by group and offset from the head and from the first show at the fabric
+    for (int g = 0; g < SWEEP_GROUPS; g++) begin
+      string heads;
+      string shows;
+      heads = "";
+      shows = "";
+      for (int k = 0; k < SWEEP_OFFSETS; k++) begin
+        heads = {heads, $sformatf(" %2d", sweep_cells[g][k])};
+        shows = {shows, $sformatf(" %2d", sweep_show_cells[g][k])};
+        if (require[g] && sweep_cells[g][k] == 0)
+          missed($sformatf("%s %s: group %0d never voted at offset %0d", which, sweep_request, g,
+                           k - SWEEP_SPAN));
+      end
+      $display("sweep group %0d, offsets -3..3 from the head:%s, from the first show:%s", g, heads,
+               shows);
+    end
+    $display("%s: %0d outvotes of %s around %s requests in %0d tries, %0d held valid cycles",
+             test_name, planted, which, sweep_request, attempts, u_fabric.held_cycles);
+    if (planted == 0) fail("no outvote was placed");
+  endtask
+
   // Every restore is compared with the commit log as it resumes, whatever the test, so a run
   // with several recoveries checks each one. A test that sets check_each_restore already has
   // that compare made and counted above. A resynchronization must also restore exactly the
@@ -3466,9 +4070,6 @@ module tb_top;
 
   // Checker boundary records chosen by PC get a flipped PC bit, which reaches only the
   // checker's accumulator, so the interval that the record closes is outvoted
-  logic [RDD_XLEN-1:0] boundary_flips[$];
-  int unsigned boundary_flips_done = 0;
-
   always @(negedge clk) begin
     logic [1:0] lanes;
     int found;
@@ -3657,6 +4258,7 @@ module tb_top;
       "registers": test_registers();
       "selftest": test_selftest(0);
       "selftest_device": test_selftest(1);
+      "selftest_after_boot": test_selftest_after_boot();
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
@@ -3678,12 +4280,15 @@ module tb_top;
       "outvote_escalate": test_outvote_uncorrectable("escalate");
       "resync_split": test_resync_split();
       "resync_device": test_resync_device();
+      "resync_special": test_resync_special();
+      "resync_device_free": test_resync_device_free();
       "resync_selftest": test_resync_selftest();
       "resync_after_selftest": test_resync_after_selftest();
       "outvote_after_device": test_outvote_after_device();
       "outvote_at_close": test_outvote_at_close();
       "outvote_write_error": test_outvote_write_error();
       "outvote_at_head": test_outvote_at_head();
+      "outvote_sweep": test_outvote_sweep();
       "reduced_program": test_reduced_program();
       "reset_traffic": test_reset_traffic();
       "outvote_at_watermark": test_outvote_at_watermark();
