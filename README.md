@@ -341,33 +341,21 @@ nor the simulator.
   dual build too since their last layout (the shared vote module, the CRC
   restructure and the self-test start cycle). The triple build's paths were
   timed only by `make synth RDD_SIZE=triple`, before placement.
-- A vote event must block new core requests at the fabric port from its T+2
-  (interface, Triple build, Output vote). `top3/outvote_at_head` places
-  outvotes around the head cycle of a compared read, and the design presents
-  a read on `fab_arvalid` in T+2 when the read became the head of the issue
-  queue in T+1, because the issue decision is registered before the vote of
-  T reaches `rdd_stg` in T+2. The read itself was compared with the main core
-  in the majority, so nothing uncompared leaves, but the port timing misses
-  the interface by one cycle. Meeting it needs a gate on the fabric valids
-  from `cmp_mismatch_q` that withdraws a request in its first cycle and drops
-  it, which is not built. The test is a listed known failure.
+- In the dual build a core read that the fabric master loaded in T+1 of a
+  checker mismatch still appears on `fab_arvalid` in T+2, because that load
+  was decided before the mismatch flags reach `rdd_stg`. The triple build
+  holds such a request off the port from the vote's T+2 (Since release 1.0),
+  and its interface section says a vote blocks requests "as a mismatch does
+  in the dual build". The dual build is kept as released, because its own
+  Fabric port rule gives no cycle. The read was compared and its response is
+  dropped at the halt. `unit/stg_head` shows the case and is a listed known
+  failure.
 - In the dual build `rdd_sig` still compares the main and checker
   signatures (64 bits) in its output cycle, and `sig_cmp_mismatch` goes on
   into `rdd_err` and `rdd_ivl` in the same cycle. Only the triple build's
   differences are registered a cycle ahead. ivl and err route clean with the
   40% port budgets, but the path is the same class as the one fixed in the
   triple build.
-- The interface (Tag room) says the open interval's tag never leads the
-  target's by more than 14. The `rdd_vsb_vote` cover reaches 15 in the
-  reduced triple build, because an idle or held close (or a resynchronization
-  close) can follow the last close that tag room lets through. The same proof
-  shows that the lead never reaches 16, so tags do not wrap, but the figure
-  in the interface is one short.
-- `rdd_rbk` takes halt acknowledges left over from the boot halt if a new
-  halt comes within a few cycles of the boot halt's end. A recovery cannot
-  start that early because it needs a target, so the `rdd_rbk_triple` proof
-  assumes an 8-cycle gap after boot (checked by an assertion). A requested
-  self-test in that gap is neither proved nor tested.
 - The store-watermark close in the cycle of an outvote cannot happen in the
   full triple build, for the same reason as in the dual build (a full-build
   interval does not reach 32 buffered stores before the halt). It runs in the
@@ -429,8 +417,12 @@ nor the simulator.
   every seed, so the sweep adds little for these three.
 - No top-level test reaches the tag-room stall (review row 3.5). It runs in
   `unit/ivl_vsb_reduced`, and the assertion `a_tag_lead` holds in every test.
-  That the full build never reaches it without a mismatch (lead at most 9 of
-  the 10 allowed) is a written argument, not a proof. The cycle protocol model
+  That the full dual build never reaches it without a mismatch (lead at most
+  9, which is also the largest lead that tag room lets through) is a written
+  argument. The assertion `a_full_tag_lead` checks it in every top-level run,
+  but no proof covers the full build, so it has no margin beyond that
+  argument. The full triple build can reach a lead of 10 behind a victim, and
+  its retirement ready then falls for one cycle. The cycle protocol model
   contains the rule but never exercises it.
 - An unmarked close between the records of one instruction runs at the top
   level on a synthetic stream (`top/split_close`), because no committed
@@ -440,16 +432,23 @@ nor the simulator.
 - The core must not trust `st_drained` for 3 cycles after it retires a
   buffered store (core contract rule 6). The testbench cores wait 8, so the
   edge of that window is not exercised.
-- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 42
-  deliberate one-line faults. 39 are killed. m17 and m20 are waived as
-  equivalent on a written argument (`dv/mutants/waived.txt`), and m34 is
-  proved equivalent by a bounded miter (`dv/mutants/equiv`, depth 12 from
-  reset) plus the argument in `dv/mutants/equivalent.txt`. m43 (the reset
-  value of the free vector) survived its unit test at first. It only delays
-  the prefetch by a cycle after reset, but it breaks the free vector's
-  definition, so the reference-count checker now asserts that the free vector
-  is the complement of the column OR a cycle earlier (`a_free_vector`), which
-  kills it.
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 49
+  deliberate one-line faults and no row is waived. Five survivors (m17, m20,
+  m34, m50, m52) are proved equivalent by SymbiYosys miters in mode prove,
+  unbounded (verification plan, Mutants). Two of those proofs cover the
+  reduced build only, because the full-size models did not finish (m17 in
+  `rdd_cps`, m52 in `rdd_cps_pool`, both with two copies of the four 128-row
+  RAM models). Counted as waivers, they are the two that the table allows.
+  m52 changes `rst_value` for one cycle after reset while `rst_we` is low,
+  which the interface does not define, and its miter compares
+  `cps_rd_value` only while `cps_rd_valid` is high. m34 changes
+  `stg_cmp_main_h2` for one cycle after reset, which `rdd_cmp` ignores while
+  it is not primed, so its miter includes `rdd_cmp`. m48 is killed only by a
+  bank-level case of `unit/rcm`: in the integrated design a bank is never
+  read while a write is held (`a_read_when_idle`), so its read-around path is
+  unreachable and no top-level test can kill it. m43 (the reset value of the
+  free vector) survived its unit test at first, and the reference-count
+  checker's `a_free_vector` now kills it.
 - Formal: every proof is unbounded, but each runs against models of the
   neighbouring units, and the invariants about those models have no
   counterpart in the bound checkers. The replay-log proof checks the log
@@ -473,9 +472,12 @@ nor the simulator.
   signal of its own, so it is checked through `CNT_VICTIM`, the rollback
   target, the target moves that store release depends on and the unmarked
   closes. A drop made a cycle late that changes none of these is not seen.
-  The model compares `CNT_AFTER` as zero or non-zero only. It delivers a
-  response whose request was accepted in the cycle halt rises, which the
-  specification does not settle (it cannot happen in a rollback).
+  The model compares `CNT_AFTER` as zero or non-zero only. The
+  specification does not settle whether a request that the fabric accepts in
+  the cycle halt rises counts as accepted before the halt. It happens in a
+  requested self-test (`top3/st_after_boot_9`, seed 189). The model drops its
+  response when it arrives while halt is high, as the design does, and would
+  deliver it if it arrived after halt falls, which no test reaches.
 - `STATUS[7:5]` is given as the number of pending intervals, which differs
   from the kept checkpoints after a short-pool drop. No test reads it in that
   state.
