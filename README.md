@@ -202,6 +202,34 @@ RTL faults that stood in its way, then to the triple-core build.
   release 1.0 with `dv/mutants/draw.sh --add 10 --since`, and their tests
   were set to the triple unit tests where the line is triple logic, before
   any run.
+- `rdd_rbk` counts a halt acknowledge after the boot halt only once
+  `halt_ack` has been low at that core's port, so acknowledges left over from
+  the boot halt no longer end the wait of a halt that follows within a few
+  cycles (interface, Core contract rule 7 and Rollback). This changes both
+  builds: a core must drop `halt_ack` for at least one cycle before it
+  acknowledges the next halt. `unit/rbk_boot_ack` and
+  `unit/rbk_boot_ack_triple` fail on the earlier RTL, and the `top/` and
+  `top3/` `st_after_boot_1` to `_10` lines request a self-test 1 to 10 cycles
+  after the boot self-test. The rollback proofs no longer assume a gap after
+  boot.
+- The triple build holds a core request that the fabric master loaded in
+  the vote's T+1 off `fab_*valid` from T+2 and withdraws it at the halt, so
+  no request goes out in T+2 of a vote event (`top3/outvote_at_head` passes
+  and left the known failures, `rdd_stg_vote` proof, the `top3/sweep_*`
+  lines). The dual build keeps its release behaviour (Known issues).
+- Tag room stops retirement when the open tag leads the target by more than
+  2^RDD_TAG_W - 7 (9) instead of 10. An unmarked close after the last closes
+  that tag room let through made the lead 15, one more than the interface
+  allows. In the reduced dual build `main_ret_ready` now falls one interval
+  earlier in a run of fences. The full dual build never leads by more than 9
+  without a mismatch, so its ports are as in release 1.0 (`a_full_tag_lead`
+  in every top-level test, `unit/ivl_vsb_reduced`, `rdd_vsb_vote`).
+- Mutants: a rerun of the draw at the commit that added the table gave nine
+  rows the committed table never held. Seven came back as m47 to m53 with
+  their drawn faults (the other two are a row the table holds as m35 and a
+  line that is gone). m48 and m51 are killed by new cases in `unit/rcm` and
+  `unit/ivl`, and every survivor is proved equivalent by an unbounded
+  SymbiYosys miter, so no row is waived (Known issues).
 
 ## Measured results
 
