@@ -337,6 +337,33 @@ failed before it.
      - The window runs from the rollback that opened it, and a later
        rollback inside it only counts.
      - ``unit/err``
+   * - 4.2
+     - In the reduced build a run of fences makes every close drop the
+       oldest checkpoint, so the target stands still. The closes that tag
+       room still let through left the lead at 14 with a record in the open
+       interval, and an idle, held-read or resynchronization close then made
+       it 15, one more than the interface allows. The ``rdd_vsb_vote`` cover
+       reached 15 in the reduced triple build. Tags did not wrap.
+     - low
+     - Tag room stops retirement above a lead of 2^RDD_TAG_W - 7 (9), so the
+       three closes after the ready falls stop at 13 and the unmarked close
+       at 14.
+     - ``unit/ivl_vsb_reduced`` (fails on the old RTL with a lead of 15),
+       ``rdd_vsb_vote`` prove and its cover of a lead of 14,
+       ``a_full_tag_lead``
+   * - 4.3
+     - ``rdd_rbk`` counted a ``halt_ack`` left over from the boot halt. A
+       halt that came within a few cycles of the boot halt's end, such as a
+       self-test requested right after boot, could end its wait while a core
+       was still running. The triple-build proof needed an assumed 8-cycle
+       gap after boot to hold.
+     - medium
+     - After the boot halt a core's acknowledge counts only once
+       ``halt_ack`` has been low at its port. The core contract says a core
+       drops ``halt_ack`` for a cycle before it acknowledges the next halt.
+     - ``unit/rbk_boot_ack``, ``unit/rbk_boot_ack_triple`` (both fail on the
+       old RTL), ``top/st_after_boot_*``, ``top3/st_after_boot_*``, the
+       ``rdd_rbk`` and ``rdd_rbk_triple`` proofs without the gap
 
 Review of the triple-core build plan
 ------------------------------------
@@ -547,3 +574,25 @@ test or run that shows it.
      - ``unit/sig`` and ``unit/sig_vote`` (bit-exact CRC-64 against the
        testbench's bit-serial model). No layout of the new ``rdd_sig`` has
        run (README, Known issues)
+   * - 5.11
+     - A core read that the fabric master loaded in T+1 of a vote event
+       still reached ``fab_arvalid`` in T+2, because the load was decided
+       before the vote reached ``rdd_stg`` (``top3/outvote_at_head``, row
+       5.7).
+     - medium
+     - In the triple build the fabric port holds a request that was not yet
+       shown off its valid from the vote's T+2 and withdraws it at the halt.
+       Core writes enter only empty AW and W queues, and the replay-log issue
+       waits until the request was shown. The dual build is unchanged.
+     - ``top3/outvote_at_head`` (passes, off the known-failures list),
+       ``top3/sweep_*``, ``rdd_stg_vote`` prove (fails at step 16 on the old
+       RTL), ``a_vote_no_new_ar``, ``a_vote_no_new_aw``
+   * - 5.12
+     - A rerun of the mutant draw at the commit that added the table gave
+       nine rows the committed table never held, and three survivors were
+       excused on an argument or a bounded miter.
+     - low
+     - Seven rows came back as m47 to m53 (the other two are m35's fault
+       and a line that is gone). Two new test cases kill m48 and m51, and
+       five survivors are proved equivalent by unbounded miters.
+     - ``make mutants`` (no row waived, verification plan, Mutants)
