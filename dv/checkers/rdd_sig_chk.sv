@@ -151,7 +151,9 @@ module rdd_sig_chk (
       third_acc == RDD_CRC_SEED));
 
   // Final signatures in the compare cycle
-  // The triple build compares the main and checker signatures as they stood one cycle earlier.
+  // The dual build binds the main accumulator's signature, which is final a cycle before the
+  // compare, and the triple build binds the held main and checker signatures, which are compared
+  // one cycle after they are final.
   reg [RDD_SIG_W-1:0] main_sig_held;
   reg [RDD_SIG_W-1:0] chk_sig_held;
 
@@ -160,7 +162,7 @@ module rdd_sig_chk (
     chk_sig_held  <= chk_sig;
   end
 
-  wire [RDD_SIG_W-1:0] vote_main_sig = (RDD_CORES == 3) ? main_sig_held : main_sig;
+  wire [RDD_SIG_W-1:0] vote_main_sig = main_sig_held;
   wire [RDD_SIG_W-1:0] vote_chk_sig = (RDD_CORES == 3) ? chk_sig_held : chk_sig;
 
   // Vote of the three final signatures, leaving out the core masked in the same cycle
@@ -247,12 +249,12 @@ bind rdd_sig rdd_sig_chk u_rdd_sig_chk (
     .chk_acc(u_chk_acc.rdd_sig_acc_q),
 `ifdef RDD_TRIPLE
     .third_acc(g_vote.u_third_acc.rdd_sig_acc_q),
-    .main_sig(rdd_sig_main_sig_r4),
+    .main_sig(g_vote.rdd_sig_main_sig_r4),
     .chk_sig(rdd_sig_chk_sig_r4),
     .third_sig(g_vote.rdd_sig_third_sig_r5)
 `else
     .third_acc(64'hFFFF_FFFF_FFFF_FFFF),
-    .main_sig(rdd_sig_main_sig_r4),
+    .main_sig(rdd_sig_main_sig_r3),
     .chk_sig(rdd_sig_chk_sig_r4),
     .third_sig(64'd0)
 `endif

@@ -1,11 +1,11 @@
 // Retirement signatures of every core and their compare at a fixed latency.
 // The main accumulator takes its data terms from the port register and folds them in r2 with the
 // close decision, and the checker accumulator folds its own records one cycle later with that
-// decision delayed. The main signature is held one more cycle, so both final signatures sit in
-// registers in the same cycle, T+2 after the checker's last record of the interval, where we
-// compare them. The triple build adds a third accumulator one more cycle behind, compares its
-// signature with the other two as it forms in T+1, and votes the three registered differences in
-// T+2 of the third core.
+// decision delayed. The checker accumulator compares its signature with the main one as it forms
+// in T+1 and registers the difference, so the compare reaches the outputs from a register in T+2
+// after the checker's last record of the interval. The triple build adds a third accumulator one
+// more cycle behind that compares its signature with the held main and checker ones the same way,
+// and votes the three registered differences in T+2 of the third core.
 module rdd_sig (
     clk,
     rst_n,
@@ -73,12 +73,11 @@ module rdd_sig (
   reg [RDD_TAG_W-1:0] rdd_sig_tag_r3;
   reg rdd_sig_valid_r4;
   reg [RDD_TAG_W-1:0] rdd_sig_tag_r4;
-  reg [RDD_SIG_W-1:0] rdd_sig_main_sig_r4;
 
   wire [RDD_SIG_W-1:0] rdd_sig_main_sig_r3;
   wire [RDD_SIG_W-1:0] rdd_sig_chk_sig_r4;
   wire [1:0] rdd_sig_main_differ_unused;
-  wire [1:0] rdd_sig_chk_differ_unused;
+  wire [1:0] rdd_sig_chk_differ_r4;
   wire [RDD_CRC_REC_W-1:0] rdd_sig_main_test;
   wire [RDD_CRC_REC_W-1:0] rdd_sig_chk_test;
   wire rdd_sig_close_valid_r3 = (rdd_sig_close_r3 != RDD_CLOSE_NONE) | rdd_sig_test_r3;
@@ -97,15 +96,14 @@ module rdd_sig (
   // A discard drops every close that has not yet reached the compare outputs.
   always @(posedge clk or negedge rdd_sig_rst_n) begin
     if (!rdd_sig_rst_n) begin
-      rdd_sig_test_r1 <= 1'b0;
-      rdd_sig_test_r2 <= 1'b0;
-      rdd_sig_test_r3 <= 1'b0;
-      rdd_sig_test_r4 <= 1'b0;
+      rdd_sig_test_r1  <= 1'b0;
+      rdd_sig_test_r2  <= 1'b0;
+      rdd_sig_test_r3  <= 1'b0;
+      rdd_sig_test_r4  <= 1'b0;
       rdd_sig_close_r3 <= RDD_CLOSE_NONE;
-      rdd_sig_tag_r3 <= {RDD_TAG_W{1'b0}};
+      rdd_sig_tag_r3   <= {RDD_TAG_W{1'b0}};
       rdd_sig_valid_r4 <= 1'b0;
-      rdd_sig_tag_r4 <= {RDD_TAG_W{1'b0}};
-      rdd_sig_main_sig_r4 <= {RDD_SIG_W{1'b0}};
+      rdd_sig_tag_r4   <= {RDD_TAG_W{1'b0}};
     end else begin
       rdd_sig_test_r1  <= stc_sig_test & ~rbk_discard;
       rdd_sig_test_r2  <= rdd_sig_test_r1 & ~rbk_discard;
@@ -116,7 +114,6 @@ module rdd_sig (
       rdd_sig_valid_r4 <= rdd_sig_close_valid_r3 & ~rbk_discard;
       if (rdd_sig_close_valid_r3) begin
         rdd_sig_tag_r4 <= rdd_sig_test_r3 ? {RDD_TAG_W{1'b0}} : rdd_sig_tag_r3;
-        rdd_sig_main_sig_r4 <= rdd_sig_main_sig_r3;
       end
     end
   end
@@ -139,7 +136,11 @@ module rdd_sig (
       .differ_q(rdd_sig_main_differ_unused)
   );
 
-  rdd_sig_acc u_chk_acc (
+  // The checker accumulator compares with the main signature only in the dual build. The
+  // triple build compares the held pair a cycle later beside the third core's compares.
+  rdd_sig_acc #(
+      .COMPARES(RDD_CORES == 3 ? 0 : 1)
+  ) u_chk_acc (
       .clk(clk),
       .rst_n(rdd_sig_rst_n),
       .rec(rdd_sig_chk_rec),
@@ -147,9 +148,9 @@ module rdd_sig (
       .save(rdd_sig_test_r2),
       .test(rdd_sig_test_r3),
       .discard(rbk_discard),
-      .compare_sig({2 * RDD_SIG_W{1'b0}}),
+      .compare_sig({{RDD_SIG_W{1'b0}}, rdd_sig_main_sig_r3}),
       .sig_q(rdd_sig_chk_sig_r4),
-      .differ_q(rdd_sig_chk_differ_unused)
+      .differ_q(rdd_sig_chk_differ_r4)
   );
 
   generate
@@ -159,6 +160,7 @@ module rdd_sig (
       reg [RDD_CORE_W-1:0] rdd_sig_test_core_r3;
       reg [RDD_CORE_W-1:0] rdd_sig_test_core_r4;
       reg [1:0] rdd_sig_close_r4;
+      reg [RDD_SIG_W-1:0] rdd_sig_main_sig_r4;
       reg rdd_sig_test_r5;
       reg rdd_sig_valid_r5;
       reg [RDD_TAG_W-1:0] rdd_sig_tag_r5;
@@ -167,6 +169,7 @@ module rdd_sig (
       wire [RDD_SIG_W-1:0] rdd_sig_third_sig_r5;
       wire rdd_sig_differ_third_r5;
       wire rdd_sig_differ_trail_r5;
+      wire unused = ^rdd_sig_chk_differ_r4;
 
       // Test records, flipped in the named core's copy
       assign rdd_sig_main_test = TEST_DATA ^
@@ -207,6 +210,7 @@ module rdd_sig (
           rdd_sig_test_core_r3 <= RDD_CORE_MAIN;
           rdd_sig_test_core_r4 <= RDD_CORE_MAIN;
           rdd_sig_close_r4 <= RDD_CLOSE_NONE;
+          rdd_sig_main_sig_r4 <= {RDD_SIG_W{1'b0}};
           rdd_sig_test_r5 <= 1'b0;
           rdd_sig_valid_r5 <= 1'b0;
           rdd_sig_tag_r5 <= {RDD_TAG_W{1'b0}};
@@ -217,7 +221,10 @@ module rdd_sig (
           rdd_sig_test_core_r3 <= rdd_sig_test_core_r2;
           rdd_sig_test_core_r4 <= rdd_sig_test_core_r3;
           rdd_sig_close_r4 <= rbk_discard ? RDD_CLOSE_NONE : rdd_sig_close_r3;
-          rdd_sig_test_r5 <= rdd_sig_test_r4 & ~rbk_discard;
+          if (rdd_sig_close_valid_r3) begin
+            rdd_sig_main_sig_r4 <= rdd_sig_main_sig_r3;
+          end
+          rdd_sig_test_r5  <= rdd_sig_test_r4 & ~rbk_discard;
           rdd_sig_valid_r5 <= rdd_sig_valid_r4 & ~rbk_discard;
           if (rdd_sig_valid_r4) begin
             rdd_sig_tag_r5 <= rdd_sig_tag_r4;
@@ -255,13 +262,21 @@ module rdd_sig (
       // Compare in T+2
       // With two cores a mismatch has no majority.
       assign sig_cmp_valid = rdd_sig_valid_r4;
-      assign sig_cmp_mismatch = rdd_sig_valid_r4 & (rdd_sig_main_sig_r4 != rdd_sig_chk_sig_r4);
+      assign sig_cmp_mismatch = rdd_sig_valid_r4 & rdd_sig_chk_differ_r4[0];
       assign sig_cmp_test = rdd_sig_test_r4;
       assign sig_cmp_tag = rdd_sig_tag_r4;
       assign sig_cmp_vote = sig_cmp_mismatch ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
       assign sig_cmp_vote_core = RDD_CORE_MAIN;
 
-      wire unused = ^{stg_third_rec_r1, stc_sig_test_core, err_mask_valid, err_mask_core};
+      // Only the bound checker and the unit test read the checker signature here
+      wire unused = ^{
+        stg_third_rec_r1,
+        stc_sig_test_core,
+        err_mask_valid,
+        err_mask_core,
+        rdd_sig_chk_sig_r4,
+        rdd_sig_chk_differ_r4[1]
+      };
     end
   endgenerate
 

@@ -3,7 +3,7 @@
 // takes the signature after lane 0, after lane 1 or from the state as it stands. The state enters
 // lane 0 as an XOR onto the record's top 64 bits, where a state bit and a record bit have the same
 // effect, so only lane 1 needs the state-advance matrix. With COMPARES the new signature is also
-// compared with two others in the cycle it forms.
+// compared with one or two others in the cycle it forms.
 module rdd_sig_acc (
     clk,
     rst_n,
@@ -22,7 +22,7 @@ module rdd_sig_acc (
   // Data terms registered before the fold (1), or folded in the cycle the records arrive (0)
   parameter TERM_STAGE = 0;
 
-  // Compare with compare_sig as the signature forms (2), or no compare (0)
+  // Signatures of compare_sig to compare with as the signature forms (0 to 2), low one first
   parameter COMPARES = 0;
 
   input wire clk;
@@ -195,7 +195,7 @@ module rdd_sig_acc (
   // moves the advance onto the data side, in parallel with lane 0, so the compare adds only its
   // own XOR and OR trees.
   generate
-    if (COMPARES == 2) begin : g_compare
+    if (COMPARES > 0) begin : g_compare
       reg [1:0] differ_r;
 
       wire two_lanes = rdd_sig_sig_load & ~test & (close == RDD_CLOSE_L1) & rdd_sig_valid[1];
@@ -204,7 +204,7 @@ module rdd_sig_acc (
       wire [1:0] differ_d;
 
       genvar k;
-      for (k = 0; k < 2; k = k + 1) begin : g_sig
+      for (k = 0; k < COMPARES; k = k + 1) begin : g_sig
         wire [RDD_SIG_W-1:0] reference = compare_sig[k*RDD_SIG_W+:RDD_SIG_W];
         wire [RDD_SIG_W-1:0] data_reference = rdd_sig_data1 ^ reference;
         wire [RDD_SIG_W-1:0] lane0_target;
@@ -217,6 +217,12 @@ module rdd_sig_acc (
 
         assign differ_d[k] = two_lanes ? |(rdd_sig_after0 ^ lane0_target) :
             |(direct_sig ^ reference);
+      end
+
+      for (k = COMPARES; k < 2; k = k + 1) begin : g_spare
+        assign differ_d[k] = 1'b0;
+
+        wire unused = ^compare_sig[k*RDD_SIG_W+:RDD_SIG_W];
       end
 
       always @(posedge clk or negedge rst_n) begin

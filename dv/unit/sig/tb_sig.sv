@@ -68,6 +68,7 @@ module tb_sig;
   logic [1:0] close_prev;
   logic [RDD_TAG_W-1:0] tag_prev;
   logic [RDD_TAG_W-1:0] next_tag;
+  logic [63:0] main_sig_held;
 
   // Stimulus controls
   int record_percent = 70;
@@ -191,8 +192,8 @@ module tb_sig;
         fail($sformatf("mismatch %0b, expected %0b", cmp_mismatch, differ));
       if (cmp_vote !== (differ ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL) || cmp_vote_core !== RDD_CORE_MAIN)
         fail($sformatf("vote %0d core %0d for a two-core compare", cmp_vote, cmp_vote_core));
-      if (u_dut.rdd_sig_main_sig_r4 !== m.sig)
-        fail($sformatf("main signature %h, model %h", u_dut.rdd_sig_main_sig_r4, m.sig));
+      if (main_sig_held !== m.sig)
+        fail($sformatf("main signature %h, model %h", main_sig_held, m.sig));
       if (u_dut.rdd_sig_chk_sig_r4 !== c.sig)
         fail($sformatf("checker signature %h, model %h", u_dut.rdd_sig_chk_sig_r4, c.sig));
       n_compare++;
@@ -254,6 +255,8 @@ module tb_sig;
     if (rst_n) begin
       check_outputs();
       model_cycle();
+      // The main signature is final one cycle before its compare
+      main_sig_held = u_dut.rdd_sig_main_sig_r3;
     end else begin
       if (cmp_valid || cmp_test) fail("compare during reset");
       model_reset();

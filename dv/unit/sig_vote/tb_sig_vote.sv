@@ -348,7 +348,7 @@ module tb_sig_vote;
       check_outputs();
       model_cycle();
       // The main and checker signatures are voted one cycle after they are final
-      main_sig_held = u_dut.rdd_sig_main_sig_r4;
+      main_sig_held = u_dut.g_vote.rdd_sig_main_sig_r4;
       chk_sig_held  = u_dut.rdd_sig_chk_sig_r4;
     end else begin
       if (cmp_valid || cmp_test) fail("compare during reset");
