@@ -44,10 +44,12 @@ data terms from ``stg_main_rec_r1`` and folds them in ``r2`` with
 ``ivl_close_r2``. The checker's record of the same
 retirement is on the checker port in ``t+2`` (called T in the timing targets),
 is in ``stg_chk_rec_r1`` in ``T+1``, and is folded in ``T+1`` with the close
-decision delayed by one more register. Both final signatures are registers in
-``T+2``. The compare is combinational in ``T+2`` and ``rdd_err`` registers the
-result, so ``err_rollback_start`` is high in ``T+3`` and the main core's halt
-rises in ``T+4``.
+decision delayed by one more register. The main signature is already a
+register in ``T+1``, so the checker accumulator compares its own signature with
+it as it forms and registers the difference beside the signature. The compare
+therefore leaves ``rdd_sig`` in ``T+2`` as that register gated with
+``sig_cmp_valid``, ``rdd_err`` registers the result, ``err_rollback_start`` is
+high in ``T+3`` and the main core's halt rises in ``T+4``.
 
 Signature accumulators
 ----------------------
@@ -72,6 +74,23 @@ in the cycle they leave the port register.
 The trees are written as one reduction per row. Synthesis already merges the
 pair and quad terms that rows have in common, so sharing them by hand gains
 nothing.
+
+An accumulator can also compare the signature it is forming with one or two
+held signatures (``COMPARES``) and register the differences beside it. The
+checker's accumulator does this with the main signature in the dual build, and
+the third core's with the main and checker signatures in the triple build. A
+two-lane close makes the signature ``A^255 * after0 ^ data1``, where ``after0``
+is the lane-0 result, ``data1`` the lane-1 term and ``A^255`` the advance by one
+record. Comparing that value directly would put the compare behind the advance
+tree, the deepest path of the cycle. For that case we compare ``after0`` with
+``A^-255 * (data1 ^ sig)`` instead, with ``sig`` the held signature, which
+moves the advance to the data side in parallel with lane 0, so the compare adds
+only its own XOR and OR trees to the lane-0 path. In the dual build the inverse
+matrix costs about 900 gates more than a compare behind the advance (Yosys
+``synth -flatten`` of ``rdd_sig``), and it keeps the worst setup slack of
+``rdd_sig`` synthesized alone at 238 ps instead of 80 ps (ORFS synthesis and
+``syn/timing.tcl`` at the slow corner, before placement). Neither figure comes
+from a make target.
 
 Match first
 -----------
@@ -589,9 +608,11 @@ Inter-unit signals
        ``sig_cmp_test``
      - sig
      - ivl, err, stc, stg
-     - comb, T+2
+     - reg, T+2
      - compare of both final signatures of one interval, in close order;
-       ``test`` marks a self-test compare, whose tag is zero
+       ``test`` marks a self-test compare, whose tag is zero. The mismatch
+       is a registered difference gated with the valid, and in the triple
+       build it passes the mask and the vote
    * - ``ivl_close_r2``, ``ivl_close_tag_r2``, ``ivl_close_ckpt_r2``
      - ivl
      - sig, rcm, cps, vsb
@@ -771,15 +792,11 @@ The third core's records are registered at the port into
 T+1 with the close decision delayed by two more registers than the main
 accumulator's. The main and checker signatures are registers in T+1, but the
 third core's signature only forms in T+1, as the next value of its
-accumulator. The third accumulator compares it there with the other two, so
-the three pairwise differences (main and checker, main and third core,
-checker and third core) are registers in T+2 and only the mask and the vote
-lie between them and ``sig_cmp_*``. A two-lane close makes the signature
-``A^255 * after0 ^ data1``, where ``after0`` is the lane-0 result, ``data1`` the
-lane-1 term and ``A^255`` the advance by one record. For that case the
-accumulator compares ``after0`` with ``A^-255 * (data1 ^ sig)``, with ``sig``
-the main or the checker signature. That takes the advance tree off the lane-0
-path, so the compares add only their own XOR and OR trees to the CRC update.
+accumulator. The third accumulator compares it there with the other two
+(Signature accumulators), and the main and checker signatures, held one more
+cycle, are compared with each other. The three pairwise differences (main and
+checker, main and third core, checker and third core) are then registers in
+T+2, and only the mask and the vote lie between them and ``sig_cmp_*``.
 A marked close of a main record in cycle t counts in t+1 and is voted
 in t+5 (T+2 with T = t+3), one cycle later than in the dual build.
 
