@@ -352,6 +352,17 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        instruction retired since the first rollback's target. In the
        same-cycle case the first record carries the matched interval's tag,
        and a mismatch beside the first match after reset is recovered
+   * - ``unit/rbk_boot_ack``, ``unit/rbk_boot_ack_triple``
+     - ``rdd_rbk`` with core models in the dual and the triple build. The
+       cores hold the boot halt's acknowledge for 0 to 30 cycles after halt
+       falls at their ports, or raise it only in that cycle. A self-test
+       halt, a rollback or a resynchronization starts 1 to 8 cycles after
+       halt falls, and a rollback follows later in the run
+     - ``rbk_halted`` rises two cycles after the last core acknowledges the
+       new halt at its port, the discard and the resume come at their fixed
+       offsets from the end of the halt wait as the interface counts it, and
+       the pair is never reported halted, restored or resumed while a core
+       runs. Both tests fail without the change to boot acknowledges
    * - ``unit/rbk_stc``, ``unit/rbk_stc_triple``
      - ``rdd_rbk``, ``rdd_err`` and ``rdd_stc_test`` with core models, in the
        dual and the triple build. A self-test request and an output mismatch
@@ -629,6 +640,18 @@ on a buffered line. Neither may leave from that cycle on, also when the halt
 comes three cycles later and the wait ends in between, and each must go out
 exactly once after resume. The shortest time from the main core's AR
 handshake to the fabric in this test is 8 cycles.
+
+The last part of ``unit/stg_triple`` places an outvote of the checker's
+acknowledge so that its T+1 is the cycle in which a request is loaded into the
+fabric master, for a normal read, a device read, an exclusive store and an
+atomic. A first request of each kind, without a vote, measures when it shows
+on the port, and the second places the vote from that and checks that the
+load did happen in T+1. The request must not show in T+2, must go out exactly
+once after the resume, must reach the core once, must make exactly one replay
+log entry when it is special, and the port must be idle afterwards. The dual
+build has the same case in ``unit/stg_head``, which runs ``tb_stg`` with only
+a checker mismatch placed the same way. The dual build still shows the read in
+T+2, so that test is a listed known failure.
 
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the
