@@ -1,5 +1,5 @@
 // Check that the inverse rows of rdd_sig_acc undo the lane-1 advance (A^255 * A^-255 = I)
-module sig_inverse;
+module rdd_sig_inverse;
   `include "rdd_defs.vh"
 
   // Unconnected: only its constant functions are called
