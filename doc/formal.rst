@@ -1120,3 +1120,99 @@ property itself fail. No copy is committed.
        fail at step 4 (triple) and step 5 (dual) on a seen-acknowledge
        invariant, and without any invariant both fail at step 5 on the
        assertion that the cores are halted.
+
+Signature compare equivalence
+-----------------------------
+
+In the dual build ``rdd_sig`` used to compare the held main signature with
+the checker signature in its output cycle. It now registers that difference
+one cycle earlier, as the checker accumulator forms its signature, and the
+triple build's held main signature moved into the triple generate. Neither
+change may be visible at the ports, so ``formal/sig_equiv.sh REV`` proves
+``rtl/sig`` equal to ``rdd_sig`` as it stood at the git revision REV. It is
+not part of ``make formal``, because it needs the earlier source from git.
+
+The harness ``formal/rdd_sig_equiv.sv`` places the current unit and a copy of
+the earlier one (module names with the suffix ``_ref``) on the same inputs and
+asserts that every ``sig_cmp_*`` output is equal in every cycle. All inputs
+are free: records, closes and tags, discard, self-test request and core, the
+mask, and a reset that is asserted in the first cycle and free after it. No
+neighbour assumption is made, so the result holds for every input sequence.
+Both tasks use the full-size configuration (``rtl/include/full``). The dual
+task also asserts the register correspondence, including that the registered
+difference equals the old compare of the held pair whenever a compare is
+valid.
+
+The engine is ``abc scorr -C 100000; pdr``. ``scorr`` proves equivalent
+registers and nodes by induction from the initial state and merges them,
+which leaves every assertion constant, and ``pdr`` then closes the proof.
+The result is unbounded. We tried ``smtbmc`` k-induction at depth 2 over the
+same harness first. With yices the base case had not passed step 1 after 11
+minutes. With bitwuzla the base case passed in 26 s, but the induction step
+was still open when we stopped it after 6 minutes. The SMT solvers have to
+match two copies of every CRC tree bit by bit, which ``scorr`` does by
+merging them.
+
+No solver relates the two-lane compare of ``rdd_sig_acc``, which compares
+``after0`` with ``A^-255 * (data1 ^ sig)``, to the signature
+``A^255 * after0 ^ data1`` itself, because that takes Gaussian elimination
+over 64 bits. The dual task therefore runs on a copy of ``rdd_sig_acc`` in
+which the script rewrites that one compare as ``|(rdd_sig_after1 ^
+reference)``, and ``formal/rdd_sig_inverse.sv`` checks the step in between.
+It multiplies the advance matrix (bits [254:191] of ``crc_row``) with the
+inverse rows (``crc_inverse_row``), both taken from ``rdd_sig_acc``'s own
+functions, and requires the identity for all 64 rows. With
+``A^255 * A^-255 = I`` the two compares agree for every value, so the copy
+and the source have the same difference register in every state. The
+triple task needs no rewrite, because its third accumulator has the same
+inverse compare on both sides, and it runs on ``rtl/sig`` unchanged.
+
+The script was run as ``formal/sig_equiv.sh main``, with a ``main`` whose
+``rtl/sig`` is that of commit fec891e, so ``formal/sig_equiv.sh fec891e``
+repeats it. The times are wall-clock on the shared 8-core machine beside
+simulations and layout runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - step
+     - result
+     - time
+   * - inverse check (Icarus)
+     - ``A^255 * A^-255 = I`` for all 64 rows
+     - under 1 s
+   * - ``dual``
+     - PASS, unbounded
+     - 66 s
+   * - ``triple``
+     - PASS, unbounded
+     - 538 s
+
+To see that the flow can fail, we ran it on scratch copies outside the
+repository. No copy is committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - change
+     - result
+   * - one wrong tap in ``INVERSE_TAPS`` (``rdd_sig_acc.v``)
+     - the inverse check fails on all 64 rows
+   * - the dual ``sig_cmp_mismatch`` is gated with ``rdd_sig_test_r4``
+       instead of the registered difference (``rdd_sig.v``)
+     - ``dual`` fails in 98 s, at step 5 on the mismatch and vote
+       assertions
+   * - the two-lane compare takes ``after0`` in place of ``after1``, in the
+       copy that the dual task uses
+     - not shown to fail. A counterexample needs the checker's lane-0
+       signature to equal the main signature, and ``pdr`` had found none
+       after 7 minutes. A bounded run with ``abc bmc3`` stopped at step 4
+       after 10 minutes. The same break in the source (``after0`` against
+       ``reference``) fails ``unit/sig`` in cycle 74.
+
+A break in the signature data path shows up in the proof only at two equal
+signatures, which a solver has to construct through the CRC trees. The
+proof never passes such a break, but it cannot be relied on to report one
+quickly, so the unit tests stay the first check of the data path.

@@ -804,8 +804,8 @@ Triple build
 The triple build is selected by ``RDD_TRIPLE`` in its file list, which sets
 ``RDD_CORES`` to 3. The third core's port group is declared under
 ```ifdef RDD_TRIPLE`` ahead of the include, and everything else that differs
-is a generate on ``RDD_CORES == 3``, so the dual build elaborates exactly the
-release logic. The inter-unit ports below exist in every build. In the dual
+is a generate on ``RDD_CORES == 3``, so none of the triple logic is
+elaborated in the dual build. The inter-unit ports below exist in every build. In the dual
 build they carry the dual meaning or are tied off. What is seen at the ports
 is specified in the interface specification, section Triple build.
 
