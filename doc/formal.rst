@@ -1180,25 +1180,31 @@ inverse compare on both sides, and it runs on ``rtl/sig`` unchanged.
 
 The script was run as ``formal/sig_equiv.sh main``, with a ``main`` whose
 ``rtl/sig`` is that of commit fec891e, so ``formal/sig_equiv.sh fec891e``
-repeats it. The times are wall-clock on the shared 8-core machine beside
-simulations and layout runs.
+repeats it. It ran twice, the second time on the committed harness. The
+times are wall-clock on the shared 8-core machine beside simulations and
+layout runs, and the second run had more load beside it. The script allows
+30 minutes a task.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 40 15 15
 
    * - step
      - result
-     - time
+     - first run
+     - second run
    * - inverse check (Icarus)
      - ``A^255 * A^-255 = I`` for all 64 rows
+     - under 1 s
      - under 1 s
    * - ``dual``
      - PASS, unbounded
      - 66 s
+     - 99 s
    * - ``triple``
      - PASS, unbounded
      - 538 s
+     - 889 s
 
 To see that the flow can fail, we ran it on scratch copies outside the
 repository. No copy is committed.
