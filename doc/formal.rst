@@ -1164,8 +1164,8 @@ was still open when we stopped it after 6 minutes. The SMT solvers have to
 match two copies of every CRC tree bit by bit, which ``scorr`` does by
 merging them.
 
-No solver relates the two-lane compare of ``rdd_sig_acc``, which compares
-``after0`` with ``A^-255 * (data1 ^ sig)``, to the signature
+The solvers we tried do not relate the two-lane compare of ``rdd_sig_acc``,
+which compares ``after0`` with ``A^-255 * (data1 ^ sig)``, to the signature
 ``A^255 * after0 ^ data1`` itself, because that takes Gaussian elimination
 over 64 bits. The dual task therefore runs on a copy of ``rdd_sig_acc`` in
 which the script rewrites that one compare as ``|(rdd_sig_after1 ^

@@ -23,9 +23,9 @@ if grep -qE '\b(rdd_sig_acc|rdd_sig)( \(| #\(| u_)' "$RDD_SIG_COPIES"/*_ref.v; t
 fi
 
 # Two-lane compare behind the advance
-# No solver relates the inverse form of this compare to the signature after the lane-1 advance,
-# because that takes Gaussian elimination over 64 bits. The dual proof therefore runs on a copy
-# with the compare written directly, and the inverse check shows that the two forms agree.
+# SAT-based solvers do not relate the inverse form of this compare to the signature after the
+# lane-1 advance, because that takes Gaussian elimination over 64 bits. The dual proof runs on a
+# copy with the compare written directly, and the inverse check shows that the two forms agree.
 sed 's/|(rdd_sig_after0 ^ lane0_target)/|(rdd_sig_after1 ^ reference)/' rtl/sig/rdd_sig_acc.v \
   >"$RDD_SIG_COPIES/rdd_sig_acc.v"
 if [ "$(diff rtl/sig/rdd_sig_acc.v "$RDD_SIG_COPIES/rdd_sig_acc.v" | grep -c '^>')" != 1 ]; then
