@@ -596,3 +596,17 @@ test or run that shows it.
        and a line that is gone). Two new test cases kill m48 and m51, and
        five survivors are proved equivalent by unbounded miters.
      - ``make mutants`` (no row waived, verification plan, Mutants)
+   * - 5.13
+     - In the dual build ``rdd_sig`` compared the held main signature with
+       the checker signature (64 bits) in its output cycle, and
+       ``sig_cmp_mismatch`` went on into ``rdd_err`` and ``rdd_ivl`` in the
+       same cycle, so the compare tree and the classification shared one
+       period. The triple build already registered its differences.
+     - low
+     - The checker accumulator compares its forming signature with the held
+       main signature and registers the difference, with the inverse
+       advance for two-lane closes, as the third accumulator does in the
+       triple build. The ports see the same cycles and values.
+     - ``formal/sig_equiv.sh`` (dual and triple builds against the earlier
+       source, unbounded), ``unit/sig``, ``unit/sig_vote``, ``top/`` and
+       ``top3/``. No layout of the new ``rdd_sig`` has run

@@ -85,12 +85,9 @@ record. Comparing that value directly would put the compare behind the advance
 tree, the deepest path of the cycle. For that case we compare ``after0`` with
 ``A^-255 * (data1 ^ sig)`` instead, with ``sig`` the held signature, which
 moves the advance to the data side in parallel with lane 0, so the compare adds
-only its own XOR and OR trees to the lane-0 path. In the dual build the inverse
-matrix costs about 900 gates more than a compare behind the advance (Yosys
-``synth -flatten`` of ``rdd_sig``), and it keeps the worst setup slack of
-``rdd_sig`` synthesized alone at 238 ps instead of 80 ps (ORFS synthesis and
-``syn/timing.tcl`` at the slow corner, before placement). Neither figure comes
-from a make target.
+only its own XOR and OR trees to the lane-0 path. The inverse matrix costs
+more gates than a compare behind the advance would. We have no current
+measurement of either figure.
 
 Match first
 -----------

@@ -224,6 +224,17 @@ RTL faults that stood in its way, then to the triple-core build.
   earlier in a run of fences. The full dual build never leads by more than 9
   without a mismatch, so its ports are as in release 1.0 (`a_full_tag_lead`
   in every top-level test, `unit/ivl_vsb_reduced`, `rdd_vsb_vote`).
+- In the dual build too, `rdd_sig` now registers the main and checker
+  signature difference a cycle ahead of its output. The checker accumulator
+  compares the signature it forms with the held main signature, using the
+  inverse advance for two-lane closes, so `sig_cmp_*` leave the unit from a
+  register gated with the valid, in the same cycle and with the same values
+  as before. `formal/sig_equiv.sh` proves `rdd_sig` of the dual and the
+  triple build equal to its earlier source (commit fec891e), unbounded, with
+  every input free (`doc/formal.rst`, Signature compare equivalence). The
+  proof takes the two-lane compare in its direct form, and a separate exact
+  check of the two constant matrices covers the inverse. It runs outside
+  `make formal`, because it needs the earlier source from git.
 - Mutants: a rerun of the draw at the commit that added the table gave nine
   rows the committed table never held. Seven came back as m47 to m53 with
   their drawn faults (the other two are a row the table holds as m35 and a
@@ -378,12 +389,6 @@ nor the simulator.
   Fabric port rule gives no cycle. The read was compared and its response is
   dropped at the halt. `unit/stg_head` shows the case and is a listed known
   failure.
-- In the dual build `rdd_sig` still compares the main and checker
-  signatures (64 bits) in its output cycle, and `sig_cmp_mismatch` goes on
-  into `rdd_err` and `rdd_ivl` in the same cycle. Only the triple build's
-  differences are registered a cycle ahead. ivl and err route clean with the
-  40% port budgets, but the path is the same class as the one fixed in the
-  triple build.
 - The store-watermark close in the cycle of an outvote cannot happen in the
   full triple build, for the same reason as in the dual build (a full-build
   interval does not reach 32 buffered stores before the halt). It runs in the
