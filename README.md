@@ -296,32 +296,28 @@ error, on a loaded machine. `make sweep` was not run again.
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
-does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit f16fb87, which has the per-unit reset stages but not the
-later changes to `rdd_sig`, `rdd_cmp`, `rdd_stc` and `rdd_err` (Since release
-1.0), and was not synthesized again. The triple build ran on commit ceebf27,
-whose RTL is that of this tree. Before placement nothing fails in either
-build:
+does the same for the full-size triple build (`rtl/triple.f`). Both builds
+ran on commit 960bbde, whose RTL is that of this tree. Before placement
+nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (f16fb87) | triple build (ceebf27) |
+| figure, measured by `make synth` | dual build | triple build |
 |---|---|---|
-| cells | 218,978 | 235,524 |
+| cells | 217,957 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 32,739.1 um2 | 35,603.2 um2 |
-| setup at the slow corner, worst slack | +148.7 ps (input to output), +851.9 ps register to register, no failing endpoint of 38,062 | +76.7 ps (`psel` to `prdata`, input to output), +837.2 ps register to register, no failing endpoint of 40,503 |
+| area | 32,592.7 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +148.7 ps (`psel` to `prdata`, input to output), +843.6 ps register to register, no failing endpoint of 37,925 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
 | hold at the fast corner, worst slack | +20.2 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
-In the triple build the worst register-to-register paths end in `rdd_sig`'s
-registered pairwise differences and accumulators (+837.2 ps to +885.2 ps),
-so the compare moved ahead of `sig_cmp_*` fits the period, and no path
-through `stc_st_active` or `sig_cmp_*` is among the fifteen worst. The APB
-read path from `psel` to `prdata` is combinational by the protocol and is
-timed with the 40% budgets at both ends.
+In both builds the worst register-to-register paths end in `rdd_sig`'s
+accumulators and registered differences (+843.6 ps dual, +846.1 ps triple),
+so the compare moved ahead of `sig_cmp_*` fits the period. The APB read path
+from `psel` to `prdata` is combinational by the protocol and is timed with
+the 40% budgets at both ends.
 
-`make gls` runs `program_copysum` on the dual netlist, which passes, and checks
-in Icarus that the netlist, started from X, leaves reset with all 39 control
-outputs and 40 payload fields known, which holds for 500 cycles. The triple
-netlist has no gate-level run.
+`make gls` runs `program_copysum` on the dual netlist of commit 960bbde,
+which passes, and checks in Icarus that the netlist, started from X, leaves
+reset with all 39 control outputs known for 500 cycles and 40 payload fields
+known while valid, which holds. The triple netlist has no gate-level run.
 
 The block is far past 40,000 cells (the reduced build is 97,549), so
 `make pnr` lays it out unit by unit from the one config (`syn/config.mk`) and
@@ -340,12 +336,12 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | unit | RTL laid out | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|---|
 | ivl | 18cce02 | routed | +201.9 / +809.6 | +83.9 / +36.6 |
-| err | 6a329f0 | routed | +545.7 / +977.8 | +78.7 / +35.7 |
+| err | 960bbde | routed | +602.2 / +997.8 | +80.1 / +35.5 |
 | stc | release, earlier run | routed | +131.8 / +304.1 | +78.5 / +35.3 |
 | cmp | release, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
 | rbk | release, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
-| rcm | 00e08e5 | stopped for the CI run at 80% of the first detailed-routing pass (5,054 violations); the earlier attempt on a8a1277 stopped at 30% (1,866) | +80.1 slow after global routing, +94.2 after clock tree synthesis (+39.3 after global routing on a8a1277) | not measured |
-| rpl | 00e08e5 | stopped for the CI run at 50% of the first detailed-routing pass (1,194 violations) | +100.1 slow after global routing, +143.7 after clock tree synthesis | not measured |
+| rcm | 5c825c1 | routed | +95.2 / +286.8 | +84.1 / +35.4 |
+| rpl | 5c825c1 | routed | +157.1 / +803.5 | +84.3 / +34.7 |
 | cps_pool (4 macros) | 18cce02 | stopped for time in global routing | +223.8 slow after clock tree synthesis | not measured |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
