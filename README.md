@@ -337,9 +337,9 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 |---|---|---|---|---|
 | ivl | 18cce02 | routed | +201.9 / +809.6 | +83.9 / +36.6 |
 | err | 960bbde | routed | +602.2 / +997.8 | +80.1 / +35.5 |
-| stc | release, earlier run | routed | +131.8 / +304.1 | +78.5 / +35.3 |
-| cmp | release, earlier run | routed | +860.9 / +1121.5 | +67.0 / +30.7 |
-| rbk | release, earlier run | routed | +183.6 / +322.5 | +101.0 / +37.0 |
+| stc | 960bbde | routed | +93.5 / +291.7 | +80.4 / +35.4 |
+| cmp | 960bbde | routed | +1073.2 / +1210.5 | +68.3 / +30.6 |
+| rbk | 960bbde | routed | +192.9 / +327.0 | +80.2 / +35.9 |
 | rcm | 5c825c1 | routed | +95.2 / +286.8 | +84.1 / +35.4 |
 | rpl | 5c825c1 | routed | +157.1 / +803.5 | +84.3 / +34.7 |
 | cps_pool (4 macros) | 18cce02 | stopped for time in global routing | +223.8 slow after clock tree synthesis | not measured |
