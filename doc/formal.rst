@@ -675,17 +675,14 @@ Results of the triple proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each task was run alone on commit b80839d, on an 8-core machine shared with
-simulations at a load average near 15. The last column is from one
-``FORMAL_JOBS=3 make formal`` on commit 7969461 at a load average between 40
-and 50, before ``rdd_vsb_vote`` gained the check of every entry's tag and the
-clearing of an approval by a new store. In that run the rest of ``make formal`` passed except the three store
-buffer tasks (``rdd_vsb`` prove, ``rdd_vsb_merge`` prove and data), whose
-harnesses did not yet let the store buffer out of reset together with their
-models. With harnesses that do, ``rdd_vsb`` prove and ``rdd_vsb_merge`` prove
-passed when run alone. The data task was not run again. The two
-``rdd_rbk_triple`` rows were run again alone after the change to boot
-acknowledges (below), on a machine running simulations beside them, and
-``make formal`` was not run on that change.
+simulations at a load average near 15. The last column is from the
+``.ci/run`` on commit 061b8bd (``FORMAL_JOBS=3`` beside ``make test`` and
+``make mutants`` on eight cores), after the boot acknowledge, tag-room and
+vote-hold changes, in which every task of ``make formal`` passed. There the
+``rdd_vsb_vote`` prove closed at k = 6 and its cover reached all four covers
+by step 18. An earlier ``make formal`` on commit 7969461 had failed the three
+store buffer tasks, whose harnesses did not yet let the store buffer out of
+reset together with their models.
 
 .. list-table::
    :header-rows: 1
@@ -698,32 +695,31 @@ acknowledges (below), on a machine running simulations beside them, and
    * - ``rdd_vsb_vote`` prove
      - unbounded, k = 6
      - 39 s
-     - 346 s
+     - 33 s
    * - ``rdd_stg_vote`` prove
      - unbounded, k = 7
      - 21 s
-     - not run
+     - 27 s
    * - ``rdd_rbk_triple`` prove
      - unbounded, k = 10
      - 5 s
-     - not run
+     - 3 s
    * - ``rdd_vsb_vote`` cover
      - 4 covers reached, by step 19 of 30
      - 15 s
-     - 48 s
+     - 11 s
    * - ``rdd_stg_vote`` cover
      - 3 covers reached, by step 16 of 24
      - 12 s
-     - not run
+     - 12 s
    * - ``rdd_rbk_triple`` cover
      - 4 covers reached, by step 21 of 40
      - 8 s
-     - not run
+     - 4 s
 
 The two ``rdd_stg_vote`` rows are from a later run, after the vote block
 below was added to the harness and the vote hold to ``rdd_stg_fabric``. Each
-task ran alone with ``sby`` at a load average near 12, and ``make formal``
-was not run again for them.
+task ran alone with ``sby`` at a load average near 12.
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the

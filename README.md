@@ -272,25 +272,26 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit ceebf27 with an
-empty HOME, on eight cores with a triple-build synthesis beside it, and
-passed in 14 minutes (formal 13 min 10 s beside test 8 min 40 s and mutants 3 min 0 s). `make test` ran 26 unit tests, 45 full-build, 12
-reduced-build, 56 triple-build and 4 reduced-triple-build top-level tests:
-141 passed, none failed, and 2 are listed known failures (`top/merged` and
-`top3/outvote_at_head`, below). `make formal` ran 19 tasks: 12 properties
-proved unbounded by k-induction, among them the three triple-build proofs,
-and 7 cover tasks that reach every cover (`doc/formal.rst`). `make mutants`
-kills 39 of the 42 deliberate test bugs of `dv/mutants/mutants.tsv`, m34 is
-proved equivalent by a bounded miter (`dv/mutants/equiv`) and m17 and m20
-are waived on a written argument (`dv/mutants/waived.txt`). `make coverage`
-measures 99.8% of the RTL's lines (2,254 of 2,259), 99.8% of its
-branches (884 of 886) and 99.6% of its expression terms (2,838 of 2,849)
-after the exclusions of `dv/coverage/exclusions.txt`, every
-unit is above the 90% bars for lines and branches (98.1%, 97.7% and 94.5%
-for the whole RTL before the exclusions), and every cover point but
-the one waived is hit, the 38 of the triple build among them. `make model`
-(outside CI) checked `ivl_msg` (12,362,344 states in 177 s), `ivl_triple`
-(3,044,325 states in 61 s) and `ivl_cycle` (577,703 states in 181 s) with no
+On the current tree `.ci/run` ran on a clean clone of commit 061b8bd with an
+empty HOME, on eight cores with nothing beside it, and passed in 14 minutes
+(formal 12 min 18 s beside test 8 min 30 s and mutants 4 min 37 s).
+`make test` ran 29 unit tests, 55 full-build, 12 reduced-build, 89
+triple-build and 4 reduced-triple-build top-level tests: 187 passed, none
+failed, and 2 are listed known failures (`top/merged` and `unit/stg_head`,
+below). `make formal` ran 19 tasks: 12 properties proved unbounded by
+k-induction, among them the three triple-build proofs, and 7 cover tasks
+that reach every cover (`doc/formal.rst`). `make mutants` ran all 49 rows of
+`dv/mutants/mutants.tsv`: 44 killed, 5 proved equivalent by unbounded
+miters, none waived and none open (Known issues). `make coverage` measures
+100.0% of the RTL's lines (2,293 of 2,294), 99.9% of its branches (904 of
+905) and 98.3% of its expression terms (3,004 of 3,056) after the exclusions
+of `dv/coverage/exclusions.txt`, every unit is above the 90% bars for lines
+and branches (98.4%, 98.1% and 93.8% for the whole RTL before the
+exclusions), and every cover point but the one waived is hit, the 38 of the
+triple build among them. `make model` (outside CI) checked `ivl_msg`
+(12,362,344 states in 177 s), `ivl_triple` (3,044,325 states in 61 s) and
+`ivl_cycle` (577,703 states in 181 s, and again in 204 s after the tag-room
+change, which touched only a comment of that model) with no
 error, on a loaded machine. `make sweep` was not run again.
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
