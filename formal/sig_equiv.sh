@@ -44,15 +44,25 @@ else
 fi
 
 # Sequential equivalence
+# Only an unbounded proof counts, and a task passes only when its status file and its log both
+# say PASS. A failed or undecided proof, a timeout and a crash all fail.
+modes=$(awk '$1 == "mode" || $2 == "mode" { print $NF }' formal/rdd_sig_equiv.sby | sort -u)
+if [ "$modes" != prove ]; then
+  echo "FAIL  formal/rdd_sig_equiv.sby must run mode prove only, it has: ${modes:-no mode}"
+  exit 1
+fi
 for task in dual triple; do
+  rm -rf "${out:?}/$task"
   start=$(date +%s)
-  (cd formal && timeout 1800 sby -f -d "$out/$task" rdd_sig_equiv.sby "$task") \
+  (cd formal && TMPDIR=/tmp timeout 1800 sby -f -d "$out/$task" rdd_sig_equiv.sby "$task") \
     >"$out/$task.log" 2>&1
   took=$(($(date +%s) - start))
-  if grep -q 'DONE (PASS' "$out/$task.log"; then
+  result= code=
+  read -r result code _ 2>/dev/null <"$out/$task/status" || result=
+  if [ "$result" = PASS ] && [ "$code" = 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/$task.log"; then
     echo "PASS  $task (unbounded, abc scorr and pdr, $took s)"
   else
-    echo "FAIL  $task ($took s, see $out/$task.log)"
+    echo "FAIL  $task (${result:-no status, timeout or crash}, $took s, see $out/$task.log)"
     status=1
   fi
 done
