@@ -173,6 +173,10 @@ localparam [1:0] RDD_RAIL_ON = 2'b10;
 localparam [1:0] RDD_RAIL_OFF = 2'b01;
 
 // Fixed latencies and bounds
+// The trailing cores' stagger behind the main core. rdd_stg builds it from its
+// own delay registers, so these values must change together with that line.
+localparam RDD_CHK_STAGGER = 2;
+localparam RDD_THIRD_STAGGER = 3;
 localparam RDD_HALT_ACK_MAX = 64;
 localparam RDD_RESTORE_ACK_MAX = 64;
 localparam RDD_RCM_SETTLE = 4;

@@ -126,20 +126,33 @@ module rdd_rbk (
   localparam STEP_LIVE = RBK_CYCLES - 3;
   localparam STEP_W = $clog2(STEP_LIVE + 1);
 
-  // Acknowledge bounds, counted from the cycle halt or resume leaves rdd_rbk.
-  // The bundle adds one cycle, the checker's delay line two more and the
-  // acknowledge register at the port one.
-  localparam HALT_MAIN_LIMIT = RDD_HALT_ACK_MAX + 2;
-  localparam HALT_CHK_LIMIT = RDD_HALT_ACK_MAX + 4;
-  localparam RESTORE_MAIN_LIMIT = RDD_RESTORE_ACK_MAX + 2;
-  localparam RESTORE_CHK_LIMIT = RDD_RESTORE_ACK_MAX + 4;
-  localparam HALT_THIRD_LIMIT = RDD_HALT_ACK_MAX + 5;
-  localparam RESTORE_THIRD_LIMIT = RDD_RESTORE_ACK_MAX + 5;
+  // Cycles from halt or resume leaving rdd_rbk to the core's answer in its
+  // acknowledge register. The bundle and the acknowledge register at the port
+  // add one cycle each, and a trailing core's delay line adds its stagger.
+  localparam MAIN_ACK_LAG = 2;
+  localparam CHK_ACK_LAG = MAIN_ACK_LAG + RDD_CHK_STAGGER;
+  localparam THIRD_ACK_LAG = MAIN_ACK_LAG + RDD_THIRD_STAGGER;
+
+  // Acknowledge bounds, counted from the cycle halt or resume leaves rdd_rbk
+  localparam HALT_MAIN_LIMIT = RDD_HALT_ACK_MAX + MAIN_ACK_LAG;
+  localparam HALT_CHK_LIMIT = RDD_HALT_ACK_MAX + CHK_ACK_LAG;
+  localparam RESTORE_MAIN_LIMIT = RDD_RESTORE_ACK_MAX + MAIN_ACK_LAG;
+  localparam RESTORE_CHK_LIMIT = RDD_RESTORE_ACK_MAX + CHK_ACK_LAG;
+  localparam HALT_THIRD_LIMIT = RDD_HALT_ACK_MAX + THIRD_ACK_LAG;
+  localparam RESTORE_THIRD_LIMIT = RDD_RESTORE_ACK_MAX + THIRD_ACK_LAG;
   localparam HALT_LAST_LIMIT = (RDD_CORES == 3) ? HALT_THIRD_LIMIT : HALT_CHK_LIMIT;
   localparam RESTORE_LAST_LIMIT = (RDD_CORES == 3) ? RESTORE_THIRD_LIMIT : RESTORE_CHK_LIMIT;
   localparam TIMER_W = $clog2(
       (HALT_LAST_LIMIT > RESTORE_LAST_LIMIT ? HALT_LAST_LIMIT : RESTORE_LAST_LIMIT) + 1
   );
+
+  // Halt fall age, saturating at all ones, and the age from which each core's
+  // acknowledge register shows the core's answer to low halt
+  localparam AGE_W = $clog2(THIRD_ACK_LAG + 1);
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] MAIN_LOW_AGE = MAIN_ACK_LAG[AGE_W-1:0];
+  localparam [AGE_W-1:0] CHK_LOW_AGE = CHK_ACK_LAG[AGE_W-1:0];
+  localparam [AGE_W-1:0] THIRD_LOW_AGE = THIRD_ACK_LAG[AGE_W-1:0];
 
   // A resynchronization compares its own close in S+6, so its fixed schedule
   // starts no earlier than that cycle
@@ -169,7 +182,7 @@ module rdd_rbk (
   reg rdd_rbk_main_seen_old_q;
   reg rdd_rbk_main_owed_q;
   reg rdd_rbk_chk_owed_q;
-  reg [2:0] rdd_rbk_fall_age_q;
+  reg [AGE_W-1:0] rdd_rbk_fall_age_q;
   reg rdd_rbk_main_low_q;
   reg rdd_rbk_chk_low_q;
   reg rdd_rbk_halt_q;
@@ -203,9 +216,9 @@ module rdd_rbk (
   // The boot halt ends without a resume, and a core may hold its acknowledge
   // for a while after it. Once halt has fallen for the first time since reset,
   // a core's acknowledge counts only after it has been low at the core's port
-  // in or after the first cycle of low halt there. Here that is a low seen
-  // from fall age 2 for the main core, 4 for the checker and 5 for the third.
-  wire rdd_rbk_halt_held = (rdd_rbk_fall_age_q == 3'd0) & rbk_halt_req;
+  // in or after the first cycle of low halt there, which is a low seen from
+  // the core's acknowledge lag on.
+  wire rdd_rbk_halt_held = (rdd_rbk_fall_age_q == {AGE_W{1'b0}}) & rbk_halt_req;
   wire rdd_rbk_main_ack = stg_main_halt_ack_q & ~rdd_rbk_main_owed_q &
       (rdd_rbk_main_low_q | rdd_rbk_halt_held);
   wire rdd_rbk_chk_ack = stg_chk_halt_ack_q & ~rdd_rbk_chk_owed_q &
@@ -342,7 +355,7 @@ module rdd_rbk (
           if (rdd_rbk_state_next == ST_DEAD) third_owed_q <= 1'b0;
           else if (rdd_rbk_resume_now) third_owed_q <= 1'b1;
           else third_owed_q <= third_owed;
-          if (~stg_third_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd5)) third_low_q <= 1'b1;
+          if (~stg_third_halt_ack_q & (rdd_rbk_fall_age_q >= THIRD_LOW_AGE)) third_low_q <= 1'b1;
 
           if (rdd_rbk_enter_halt) resync_q <= err_resync_start & ~err_rollback_start;
           if (rdd_rbk_enter_halt) age_q <= 3'd1;
@@ -388,7 +401,7 @@ module rdd_rbk (
       rdd_rbk_main_owed_q <= 1'b0;
       rdd_rbk_chk_owed_q <= 1'b0;
       rdd_rbk_restore_timer_q <= {TIMER_W{1'b0}};
-      rdd_rbk_fall_age_q <= 3'd0;
+      rdd_rbk_fall_age_q <= {AGE_W{1'b0}};
       rdd_rbk_main_low_q <= 1'b0;
       rdd_rbk_chk_low_q <= 1'b0;
     end else begin
@@ -397,10 +410,10 @@ module rdd_rbk (
       rdd_rbk_main_seen_old_q <= rdd_rbk_seen_keep & rdd_rbk_main_seen_q;
 
       // Age of the first halt fall since reset, and a low acknowledge after it
-      if (((rdd_rbk_fall_age_q != 3'd0) | ~rbk_halt_req) & (rdd_rbk_fall_age_q != 3'd7))
-        rdd_rbk_fall_age_q <= rdd_rbk_fall_age_q + 3'd1;
-      if (~stg_main_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd2)) rdd_rbk_main_low_q <= 1'b1;
-      if (~stg_chk_halt_ack_q & (rdd_rbk_fall_age_q >= 3'd4)) rdd_rbk_chk_low_q <= 1'b1;
+      if (((rdd_rbk_fall_age_q != {AGE_W{1'b0}}) | ~rbk_halt_req) & (rdd_rbk_fall_age_q != AGE_MAX))
+        rdd_rbk_fall_age_q <= rdd_rbk_fall_age_q + 1'b1;
+      if (~stg_main_halt_ack_q & (rdd_rbk_fall_age_q >= MAIN_LOW_AGE)) rdd_rbk_main_low_q <= 1'b1;
+      if (~stg_chk_halt_ack_q & (rdd_rbk_fall_age_q >= CHK_LOW_AGE)) rdd_rbk_chk_low_q <= 1'b1;
 
       // err_rollback_start raises halt in its own cycle, a self-test one cycle later
       if (rdd_rbk_enter_halt) rdd_rbk_halt_timer_q <= {{(TIMER_W - 1) {1'b0}}, 1'b1};
