@@ -51,10 +51,11 @@ sweep:
 # Target figures from the top-level tests that measure them
 MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)|top3/(vote_.*|droop_.*|stall|program_.*)
 # The figures are printed even when a test fails, and the target then fails with it. A listed
-# known failure does not fail dv/run_tests.sh, so it does not fail this target either.
+# known failure does not fail dv/run_tests.sh, so it does not fail this target either. The logs
+# are globbed by the shell because make expands the recipe before the tests write them.
 measure:
 	@dv/run_tests.sh $(BUILD_DIR)/sim '$(MEASURE_TESTS)'; status=$$?; \
-	cat $(BUILD_DIR)/sim/top/*.log $(wildcard $(BUILD_DIR)/sim/top3/*.log) | awk '$$1 == "MEASURE" { n[$$2]++; v = $$3 + 0; \
+	cat $(BUILD_DIR)/sim/top/*.log $(BUILD_DIR)/sim/top3/*.log 2>/dev/null | awk '$$1 == "MEASURE" { n[$$2]++; v = $$3 + 0; \
 	  if (!($$2 in lo) || v < lo[$$2]) lo[$$2] = v; if (!($$2 in hi) || v > hi[$$2]) hi[$$2] = v } \
 	  END { if (length(n) == 0) { print "no measurement found"; exit 1 } \
 	  for (k in n) printf "%-20s runs %3d  min %8.2f  max %8.2f\n", k, n[k], lo[k], hi[k] }' || status=1; \
