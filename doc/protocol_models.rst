@@ -457,8 +457,10 @@ open, which the model allows since the continued-flag rule came in.
 Results
 -------
 
-Figures from one ``make model`` run on the current models, on a machine
-whose other jobs kept the load average between 26 and 45 on eight cores.
+Figures from one ``make model`` run on the current models, on the shared
+eight-core machine with a load average between 7.6 and 9.5 from other jobs.
+Each run time is the checker's own figure, and compiling each model's C took
+another 6 s to 7 s. The whole target took 2 min 58 s.
 
 .. list-table::
    :header-rows: 1
@@ -471,30 +473,28 @@ whose other jobs kept the load average between 26 and 45 on eight cores.
    * - ``ivl_msg.m``
      - 12,362,344
      - 38,224,787
-     - 177 s
+     - 64 s
      - no error, no stuck state
    * - ``ivl_triple`` (``ivl_msg.m`` with ``TRIPLE``)
      - 3,044,325
      - 10,199,776
-     - 61 s
+     - 15 s
      - no error, no stuck state
    * - ``ivl_cycle.m``
      - 577,703
      - 1,614,185
-     - 181 s, about 60 s of it the liveness proof
+     - 78 s, about 50 s of it the liveness proof
      - no error, liveness holds
 
-The tag-room change of the RTL changed only a comment in ``ivl_cycle.m``,
-because the model keeps its own ``ROOM_SPAN``. It was run again alone
-(``make -C model ivl_cycle``, eight threads, load average near 11) and reached
-the same 577,703 states and 1,614,185 rules in 204 s with no error, and the
-liveness property held. The other two models were not run again.
-
-Each model must finish within the 300 s that ``model/Makefile`` allows. Earlier
-runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for the previous
-``ivl_cycle.m`` (0.53 million states), depending on machine load, so both
-models have little margin on a loaded machine. In a scratch run, the
-continued-flag rules and the tag room alone gave 543,859 states, and letting a
-read start while an instruction is open added the rest.
+Each model must finish within the 300 s that ``model/Makefile`` allows, and
+the run times depend mostly on machine load. The same models took 177 s, 61 s
+and 181 s with a load average between 26 and 45. The tag-room change of the
+RTL changed only a comment in ``ivl_cycle.m``, because the model keeps its own
+``ROOM_SPAN``, and that model alone then took 204 s with a load average near
+11. Earlier runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for
+the previous ``ivl_cycle.m`` (0.53 million states), so both models have little
+margin on a heavily loaded machine. In a scratch run, the continued-flag rules
+and the tag room alone gave 543,859 states, and letting a read start while an
+instruction is open added the rest.
 
 The unit test ``unit/ivl`` runs the full build.

@@ -523,5 +523,6 @@ nor the simulator.
   5.052 does not count some terms in the body of a loop that picks a head
   (four such terms of `rdd_rpl` are excluded for that reason). Toggle coverage
   is not measured.
-- The cycle protocol model (`ivl_cycle`) took 124 s in the release run and
-  251 s on a more loaded machine before, against its 300 s limit.
+- The cycle protocol model (`ivl_cycle`) took 78 s in the `make model` run
+  of `doc/protocol_models.rst`, with a load average near 9 on eight cores, and
+  up to 251 s on a more loaded machine before, against its 300 s limit.
