@@ -294,7 +294,7 @@ class Converter:
             last.acc = {"lr": ACC_LR, "amo": ACC_AMO}.get(kind, ACC_DEVICE if device else ACC_LOAD)
             last.acc_addr, last.acc_size, last.acc_raw = loads[0], size, raw
             if device:
-                self.device_reads.append((loads[0], size & 0xF, raw))
+                self.device_reads.append((loads[0], size & 0xF, raw, False))
         if kind == "amo":
             last.acc_wdata = self.xregs_before(rs2, last)
             last.acc_op = AMO_OPCODE[funct5]
@@ -342,9 +342,24 @@ class Converter:
         status = self.mstatus & ~((3 << 11) | (1 << 7) | (1 << 3))
         status |= (mie << 7) | (3 << 11)
         self.mstatus = status
-        for index, value in ((8, epc), (9, cause), (10, tval), (1, status)):
-            self.emit(Record(handler, DST_CSR, index, value, FLAG_TRAP | FLAG_CONT))
-        self.records[-1].flags &= ~FLAG_CONT
+
+        # Spike faults a read of an address where no device answers. On the cores that read has
+        # gone out and come back with an error response, so it gets its boundary record, and the
+        # first trap record waits for the response and carries the device flag.
+        kind, size, _, _ = decode(self.memory.read(epc, 4))
+        bus_error = (cause == TRAP_CAUSE["trap_load_access_fault"] and kind == "load"
+                     and is_device(tval))
+        if bus_error:
+            self.emit(Record(epc, flags=FLAG_BOUNDARY))
+        records = [Record(handler, DST_CSR, index, value, FLAG_TRAP | FLAG_CONT)
+                   for index, value in ((8, epc), (9, cause), (10, tval), (1, status))]
+        records[-1].flags &= ~FLAG_CONT
+        if bus_error:
+            records[0].acc, records[0].acc_addr, records[0].acc_size = ACC_DEVICE, tval, size
+            records[0].flags |= FLAG_DEVICE
+            self.device_reads.append((tval, size & 0xF, 0, True))
+        for rec in records:
+            self.emit(rec)
         self.instructions += 1
 
 
@@ -435,15 +450,17 @@ def main():
     write_lines(args.prefix + ".mem", [note, "address data, one doubleword a line"],
                 ["%x %016x" % (a, d) for a, d in image])
     write_lines(args.prefix + ".dev", [note, "address size value, one device read a line"],
-                ["%x %x %x" % r for r in conv.device_reads])
+                ["%x %x %x%s" % (a, n, v, " error" if e else "")
+                 for a, n, v, e in conv.device_reads])
     write_lines(args.prefix + ".regs", [note, "entry value name"],
                 ["%d %x %s" % (n, state[e], entry_name(e))
                  for n, e in zip(numbers, entries + [PC_ENTRY])])
     final = [(a, d) for a, d in memory.doublewords() if not is_device(a)]
     write_lines(args.prefix + ".final", [note, "address data, one doubleword a line"],
                 ["%x %016x" % (a, d) for a, d in final])
-    print("%s: %d records, %d instructions, %d device reads" % (
-        args.prefix, len(conv.records), conv.instructions, len(conv.device_reads)))
+    print("%s: %d records, %d instructions, %d device reads, %d bus errors" % (
+        args.prefix, len(conv.records), conv.instructions, len(conv.device_reads),
+        sum(1 for r in conv.device_reads if r[3])))
 
 
 if __name__ == "__main__":

@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Builds the test programs, runs them on Spike and converts the commit logs.
-# usage: dv/tests/cases/generate.sh [BUILD_DIR], from anywhere; SPIKE names the simulator
+# usage: dv/tests/cases/generate.sh [BUILD_DIR [PROGRAM...]], from anywhere; SPIKE names the
+# simulator
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 build=${1:-$here/../../../build/cases}
+shift || true
 spike=${SPIKE:-spike}
 mkdir -p "$build"
 
@@ -11,7 +13,10 @@ cflags=(-march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O2
   -ffreestanding -fno-builtin -nostdlib -nostartfiles -I "$here/src"
   -T "$here/src/link.ld" -Wl,--no-warn-rwx-segments)
 
-for prog in copysum sort list lock mmio reduced; do
+programs=("$@")
+[ ${#programs[@]} -gt 0 ] || programs=(copysum sort list lock mmio reduced buserror)
+
+for prog in "${programs[@]}"; do
   src=$here/src/$prog.c
   [ -f "$src" ] || src=$here/src/$prog.S
 

@@ -141,7 +141,7 @@ _start:
 _halt:
   j _halt
 
-  # Only ecall is expected here. Step over it and keep M-mode on return.
+  # Ecalls and access faults come here. Step over the instruction and keep M-mode on return.
   .align 4
 trap_entry:
   csrrw t0, mscratch, t0
