@@ -286,6 +286,13 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
    * - ``excl_replay``
      - mismatch in the interval of an exclusive store
      - ``resume_excl`` predicted and seen
+   * - ``trap_replay``
+     - ``buserror`` program, whose device read gets SLVERR and traps with the
+       device flag on the trap's first record, a mismatch right after the
+       trap and one right after the next device read
+     - two rollbacks, the log answers the trapped read with SLVERR and the
+       next read from its own entry, each device read reaches the device
+       once, never uncorrectable
    * - ``close_at_mismatch``
      - mismatches in intervals closed by the boundary record of a fence
      - a close in the cycle a mismatch is classified, T+4 from a boundary
@@ -1371,6 +1378,9 @@ arranges on purpose.
    * - ``after_device_*``, ``outvote_at_close``, ``outvote_write_error``
      - outvotes in the interval after a device read, just before fences so
        a close meets the outvote, and beside a write error
+   * - ``trap_replay``
+     - the dual build's test of a device read that traps on SLVERR, with the
+       main core outvoted so that both recoveries are rollbacks
    * - ``outvote_at_head``
      - six outvotes of the checker on its acknowledge, placed so that their
        T+2 falls in turn on the head cycle A+4 of a compared read of the

@@ -12,6 +12,7 @@
 //   stall_cycles cycles with a record offered while ret_ready was low
 //   busy_cycles  cycles with a record offered
 //   irq_changes  changes seen on the irq lines
+//   bus_errors   error responses taken by accesses that the trace ends with a trap
 //   icache_misses      instruction cache misses
 //   wrong_path_fills   lines filled by the wrong path of a corrupted record
 //   tolerated_responses
@@ -294,6 +295,7 @@ module rdd_tb_core #(
   longint unsigned stall_cycles;
   longint unsigned busy_cycles;
   int irq_changes;
+  int bus_errors;
   logic [RDD_IRQ_W-1:0] irq_q;
   bit responses_changed;
   int changes_due;
@@ -1021,6 +1023,7 @@ module rdd_tb_core #(
     stall_cycles = 0;
     busy_cycles = 0;
     irq_changes = 0;
+    bus_errors = 0;
     responses_changed = 0;
     changes_due = 0;
     tolerated_responses = 0;
@@ -1181,10 +1184,20 @@ module rdd_tb_core #(
     end
     raw = 64'(rdata >> (8 * offset)) & size_mask(int'(rec.acc_size[3:0]));
     if (!rlast) wrong_response("single-beat read without RLAST");
+
+    // An access that the trace ends with a trap got a bus error, and its data means nothing
+    if (rresp[1] != rec.flags[RDD_FLAG_TRAP])
+      wrong_response($sformatf(
+           "read at %h answered with RRESP %0d, the trace %s",
+           rec.acc_addr,
+           rresp,
+           rec.flags[RDD_FLAG_TRAP] ? "takes a bus error" : "expects no error"
+           ));
+    else if (rresp[1]) bus_errors++;
     case (rec.acc)
       ACC_DEVICE, ACC_AMO: begin
         acc_result = extend(raw, rec.acc_size);
-        if (raw !== rec.acc_raw)
+        if (!rec.flags[RDD_FLAG_TRAP] && raw !== rec.acc_raw)
           wrong_response($sformatf(
                "%s at %h returned %h, trace has %h",
                rec.acc == ACC_AMO ? "atomic" : "device read",
@@ -1393,7 +1406,8 @@ module rdd_tb_core #(
         record_ready(k, lane, draw[1] >> (8 * lane), ready);
         if (!ready) break;
         rec = trace[k];
-        if (rec.acc == ACC_DEVICE || rec.acc == ACC_AMO || rec.acc == ACC_SC)
+        if ((rec.acc == ACC_DEVICE || rec.acc == ACC_AMO || rec.acc == ACC_SC) &&
+            !rec.flags[RDD_FLAG_TRAP])
           rec.value = acc_result;
         armed = armed_corruption();
         if (armed >= 0 && lane == 1 && corrupts[0] == armed) armed = -1;

@@ -92,6 +92,7 @@ module rdd_tb_fabric
   // Memory and device
   logic [RDD_AXI_DATA_W-1:0] mem[logic [RDD_GRAN_W-1:0]];
   logic [RDD_XLEN-1:0] dev_values[logic [RDD_PADDR_W-1:0]][$];
+  bit dev_errors[logic [RDD_PADDR_W-1:0]][$];
   int unsigned dev_reads[logic [RDD_PADDR_W-1:0]];
   int unsigned dev_scripted[logic [RDD_PADDR_W-1:0]];
   logic [RDD_PADDR_W-1:0] dev_write_addr[$];
@@ -105,6 +106,7 @@ module rdd_tb_fabric
   int unsigned read_count = 0;
   int unsigned atomic_count = 0;
   int unsigned excl_count = 0;
+  int unsigned error_reads = 0;
   int unsigned inv_sent = 0;
   logic [RDD_PADDR_W-1:0] wrerr_addr;
   bit wrerr_given = 0;
@@ -159,12 +161,13 @@ module rdd_tb_fabric
     return count;
   endfunction
 
-  // Lines of "address size value", one device read each, in order per address
+  // Lines of "address size value", one device read each, in order per address. A read whose
+  // line ends in "error" gets SLVERR.
   function automatic int load_device(string file);
     int fd, count;
     logic [63:0] addr, value;
     int size;
-    string line;
+    string line, marker;
     fd = $fopen(file, "r");
     if (fd == 0) return -1;
     count = 0;
@@ -173,7 +176,11 @@ module rdd_tb_fabric
     ) > 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
       if ($sscanf(line, "%h %d %h", addr, size, value) != 3) continue;
+      marker = "";
+      void'($sscanf(line, "%h %d %h %s", addr, size, value, marker));
+      if (marker != "" && marker != "error") $fatal(1, "fabric: bad device script line: %s", line);
       dev_values[addr[RDD_PADDR_W-1:0]].push_back(value);
+      dev_errors[addr[RDD_PADDR_W-1:0]].push_back(marker == "error");
       dev_scripted[addr[RDD_PADDR_W-1:0]] = dev_scripted.exists(addr[RDD_PADDR_W-1:0]) ?
           dev_scripted[addr[RDD_PADDR_W-1:0]] + 1 : 1;
       count++;
@@ -373,6 +380,10 @@ module rdd_tb_fabric
             value = dev_values[dword].pop_front();
             for (int b = 0; b < (1 << req.size) && b < 8; b++)
             beat.data[8*(dword[3:0]+b)+:8] = value[8*b+:8];
+            if (dev_errors[dword].pop_front()) begin
+              beat.resp = RESP_SLVERR;
+              error_reads++;
+            end
           end
         end else begin
           fail($sformatf("device read of 0x%0h, which has no script", dword));

@@ -222,6 +222,7 @@ module rdd_tb_refmodel
   int unsigned release_errors = 0;
   int unsigned core_requests = 0;
   int unsigned replay_answers = 0;
+  int unsigned replay_error_answers = 0;
   int unsigned empty_closes = 0;
   int unsigned selftests = 0;
   int unsigned restores = 0;
@@ -909,7 +910,7 @@ module rdd_tb_refmodel
     open_stores++;
   endfunction
 
-  // Special requests retire with their flag on the instruction record
+  // Kind of the logged request whose instruction a record ends
   function automatic int special_kind(record_t rec);
     if (rec.flags[RDD_FLAG_ATOMIC]) return RDD_RPL_ATOMIC;
     if (rec.flags[RDD_FLAG_EXCL] && rec.store) return RDD_RPL_EXCL;
@@ -944,25 +945,27 @@ module rdd_tb_refmodel
         fence_mark  = store_seq - 1;
         fence_cycle = main_cycle;
       end
-      kind = special_kind(rec);
-      if (kind != 0) begin
-        bit found;
-        found = 0;
-        foreach (replay_log[i]) begin
-          if (!found && !replay_log[i].retired) begin
-            found = 1;
-            replay_log[i].retired = 1;
-            replay_log[i].retire_interval = open_id;
-            if (replay_log[i].kind != kind)
-              fail($sformatf(
-                   "special record of kind %0d retired against log entry of kind %0d",
-                   kind,
-                   replay_log[i].kind
-                   ));
-          end
+    end
+
+    // Any one record of the instruction may carry its flag. A trap carries it on its first.
+    kind = rec.flags[RDD_FLAG_BOUNDARY] ? 0 : special_kind(rec);
+    if (kind != 0) begin
+      bit found;
+      found = 0;
+      foreach (replay_log[i]) begin
+        if (!found && !replay_log[i].retired) begin
+          found = 1;
+          replay_log[i].retired = 1;
+          replay_log[i].retire_interval = open_id;
+          if (replay_log[i].kind != kind)
+            fail($sformatf(
+                 "special record of kind %0d retired against log entry of kind %0d",
+                 kind,
+                 replay_log[i].kind
+                 ));
         end
-        if (!found) fail("device, atomic or exclusive instruction retired with no logged request");
       end
+      if (!found) fail("device, atomic or exclusive instruction retired with no logged request");
     end
     if (is_buffered_store(rec)) retire_store(rec, main_cycle);
   endfunction
@@ -2101,15 +2104,20 @@ module rdd_tb_refmodel
       return;
     end
     foreach (replay_log[i]) begin
-      if (!replay_log[i].retired && replay_log[i].has_r && replay_log[i].r_beat.data === core_in[MAIN].rdata) begin
+      if (!replay_log[i].retired && replay_log[i].has_r &&
+          replay_log[i].r_beat.data === core_in[MAIN].rdata &&
+          replay_log[i].r_beat.resp === core_in[MAIN].rresp &&
+          replay_log[i].r_beat.last === core_in[MAIN].rlast) begin
         replay_answers++;
+        if (core_in[MAIN].rresp[1]) replay_error_answers++;
         return;
       end
     end
     fail($sformatf(
-         "R to main core ID %0d data %h matches no fabric response or log entry",
+     "R to main core ID %0d data %h RRESP %0d matches no fabric response or log entry",
          id,
-         core_in[MAIN].rdata
+     core_in[MAIN].rdata,
+     core_in[MAIN].rresp
          ));
   endfunction
 

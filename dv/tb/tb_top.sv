@@ -631,6 +631,21 @@ module tb_top;
     return -1;
   endfunction
 
+  // Instruction number of the first trap that ends a device read, atomic or exclusive store.
+  // Its first record carries the flag.
+  function automatic longint first_special_trap();
+    longint unsigned count;
+    count = 0;
+    foreach (log_pc[i]) begin
+      if (log_flags[i][RDD_FLAG_TRAP] && (log_flags[i][RDD_FLAG_DEVICE] ||
+                                          log_flags[i][RDD_FLAG_ATOMIC] ||
+                                          log_flags[i][RDD_FLAG_EXCL]))
+        return count + 1;
+      if (!log_flags[i][RDD_FLAG_CONT] && !log_flags[i][RDD_FLAG_BOUNDARY]) count++;
+    end
+    return -1;
+  endfunction
+
   function automatic longint unsigned log_instructions();
     longint unsigned count = 0;
     foreach (log_flags[i])
@@ -1269,6 +1284,57 @@ module tb_top;
       fail("the re-executed device read was not answered from the log");
     wait_program_end();
     check_final();
+  endtask
+
+  // A device read that the fabric answers with a bus error, so the cores trap. A mismatch right
+  // after the trap rolls back to the boundary before the read, and the log answers the
+  // reissued read with the error. A second mismatch, after the next device read, rolls back to
+  // that read, which the log must answer from its own entry and not from the trapped one.
+  task automatic test_trap_replay();
+    longint trapped;
+    longint next;
+    int core;
+    core = corrupted_core();
+    trapped = first_special_trap();
+    next = (trapped < 0) ? -1 : first_instruction(RDD_FLAG_DEVICE, trapped);
+    if (trapped < 0 || next < 0) begin
+      fail("the program has no trapped device read with a device read after it");
+      return;
+    end
+    start();
+    corrupt_at[core].push_back(trapped + 1);
+    corrupt_at[core].push_back(next + 1);
+    for (int unsigned count = 1; count <= 2 && !u_model.uncorr_state; count++) begin
+      wait_recoveries(count);
+      check_restore_against_log();
+    end
+    if (u_model.uncorr_state) begin
+      fail("a replay after the trapped device read was declared uncorrectable");
+      return;
+    end
+    wait_program_end();
+    check_final();
+    if (u_model.rollbacks != 2) fail($sformatf("%0d rollbacks, expected 2", u_model.rollbacks));
+    expect_model_counts();
+    if (u_fabric.error_reads != 2)
+      fail($sformatf(
+           "the fabric answered %0d reads with an error, the program has 2", u_fabric.error_reads));
+    if (g_core[MAIN].u_core.bus_errors != 3 || g_core[CHK].u_core.bus_errors != 3)
+      fail($sformatf(
+           "the cores took %0d and %0d bus errors, expected 2 from the fabric and 1 replayed",
+           g_core[MAIN].u_core.bus_errors,
+           g_core[CHK].u_core.bus_errors
+           ));
+`ifdef RDD_TRIPLE
+    if (g_core[THIRD].u_core.bus_errors != 3)
+      fail($sformatf(
+           "the third core took %0d bus errors, expected 3", g_core[THIRD].u_core.bus_errors));
+`endif
+    if (u_fabric.error_reads == 0) missed("no device read got a bus error");
+    else if (u_model.replay_error_answers == 0)
+      missed("no rollback went back across the trapped device read");
+    if (u_model.replay_answers == u_model.replay_error_answers)
+      missed("no rollback went back across the device read after the trap");
   endtask
 
   // Exclusive store logged, then a rollback to the boundary before it
@@ -4251,6 +4317,7 @@ module tb_top;
       "device_replay": test_device_replay(0);
       "device_replay_repeat": test_device_replay(1);
       "excl_replay": test_excl_replay();
+      "trap_replay": test_trap_replay();
       "close_at_mismatch": test_close_at_mismatch();
       "write_error": test_write_error();
       "secded_single": test_secded(1);
