@@ -244,10 +244,17 @@ The cores must follow these rules. The testbench core models obey them.
    atomic or exclusive flag set. Exactly one record of such an instruction
    carries that flag, and the exclusive flag marks exclusive stores only,
    never an exclusive load.
-5. Stores leave only through retirement. The exclusive store and the atomic
+5. A trap taken after such a request has gone out on AXI (an access fault on
+   an error response, for example) ends that instruction. The trap's first
+   record retires after the response and carries the device, atomic or
+   exclusive flag. The replay log takes that record as the instruction's
+   retirement, and like the record of an instruction without a trap it is
+   the oldest of its cycle. A trap taken before the request is issued
+   carries none of these flags.
+6. Stores leave only through retirement. The exclusive store and the atomic
    also retire with their store fields (for the signature) but are not
    buffered, because they went out on AXI.
-6. A fence does not complete, and no younger load executes, until
+7. A fence does not complete, and no younger load executes, until
    ``st_drained`` is high. ``st_drained`` falls exactly three cycles after a
    buffered store's record is on the core's own retirement port (a main
    record in cycle P drops ``main_st_drained`` in P+3 and
@@ -261,7 +268,7 @@ The cores must follow these rules. The testbench core models obey them.
    record's cycle or later reaches the head six cycles after it at the
    earliest. A load answered from the core's own cache sees no such hold, so
    for it the core must keep the three-cycle rule.
-7. On halt the core stops retiring and issuing requests, abandons its
+8. On halt the core stops retiring and issuing requests, abandons its
    outstanding transactions (it takes no response from then until resume),
    and raises ``halt_ack`` within ``RDD_HALT_ACK_MAX`` (64) cycles. It keeps
    ``halt_ack`` high until resume. ``halt_ack`` rises only in answer to a
@@ -272,16 +279,16 @@ The cores must follow these rules. The testbench core models obey them.
    before the core acknowledges that halt, still within 64 cycles of it.
    A halted core keeps accepting invalidations. While halt is high the block flushes its response FIFOs,
    so ``rvalid`` and ``bvalid`` can fall without a handshake.
-8. On ``dc_inv`` the core invalidates its L1 data cache and puts every other
+9. On ``dc_inv`` the core invalidates its L1 data cache and puts every other
    state that is not restored but can change its outputs or timing
    (instruction cache, TLBs, branch predictors, replacement state) into a
    fixed state.
-9. Restore writes set the given entries. At ``resume`` the core restarts at
-   ``resume_pc`` with a clean bus interface and pulses ``restore_ack`` once
-   within ``RDD_RESTORE_ACK_MAX`` (64) cycles. With ``resume_excl`` set it
-   issues its next exclusive store on AXI whatever its local reservation
-   says, and takes the returned result.
-10. Boot code writes every restorable entry before relying on recovery. Until
+10. Restore writes set the given entries. At ``resume`` the core restarts at
+    ``resume_pc`` with a clean bus interface and pulses ``restore_ack`` once
+    within ``RDD_RESTORE_ACK_MAX`` (64) cycles. With ``resume_excl`` set it
+    issues its next exclusive store on AXI whatever its local reservation
+    says, and takes the returned result.
+11. Boot code writes every restorable entry before relying on recovery. Until
     a checkpoint holds every entry there is no recovery target, and a
     mismatch is uncorrectable.
 

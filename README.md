@@ -205,7 +205,7 @@ RTL faults that stood in its way, then to the triple-core build.
 - `rdd_rbk` counts a halt acknowledge after the boot halt only once
   `halt_ack` has been low at that core's port, so acknowledges left over from
   the boot halt no longer end the wait of a halt that follows within a few
-  cycles (interface, Core contract rule 7 and Rollback). This changes both
+  cycles (interface, Core contract rule 8 and Rollback). This changes both
   builds: a core must drop `halt_ack` for at least one cycle before it
   acknowledges the next halt. `unit/rbk_boot_ack` and
   `unit/rbk_boot_ack_triple` fail on the earlier RTL, and the `top/` and
@@ -241,6 +241,14 @@ RTL faults that stood in its way, then to the triple-core build.
   line that is gone). m48 and m51 are killed by new cases in `unit/rcm` and
   `unit/ivl`, and every survivor is proved equivalent by an unbounded
   SymbiYosys miter, so no row is waived (Known issues).
+- Core contract rule 5 is new and moves the later rules up by one. A trap
+  taken on the response to a device read, atomic or exclusive store carries
+  the instruction's flag on its first record, the one that retires after the
+  response. The RTL needed no change. The testbench fabric can answer a
+  scripted device read with SLVERR, the core models check RRESP, and the
+  reference model takes a special flag on any one record of an instruction
+  and compares RRESP and RLAST of a log answer as well as its data
+  (`buserror` program, `top/trap_replay`, `top3/trap_replay`).
 
 ## Measured results
 
@@ -432,14 +440,18 @@ nor the simulator.
   tested only in the unit tests (`unit/rpl_wait`, `unit/rpl`, `unit/stg`).
   `rdd_stg` starts a special request only with nothing outstanding, and the
   log never fills (below), so no top-level test reaches either case.
-- The interface does not say whether a trap taken after a logged request's
-  response (an access fault on an error response, say) carries the device,
-  atomic or exclusive flag. If no record does, `rdd_rpl` never marks that
-  entry retired. The next logged instruction's retirement marks it instead,
-  and from then on the log keeps one stale entry behind the newest. The next
-  rollback then compares the first replayed request with the stale entry and
-  declares the pair uncorrectable. No test drives an error response to a
-  special request, and the testbench cores take no traps.
+- A trap taken on the response to a device read, atomic or exclusive store
+  carries the instruction's flag on its first record (interface, Core
+  contract rule 5), so `rdd_rpl` marks the entry retired as it does for the
+  instruction itself. `top/trap_replay` and `top3/trap_replay` run the rule
+  with the `buserror` program, whose device reads at an address where nothing
+  answers get SLVERR and an access-fault trap. A rollback to the boundary
+  before such a read replays the error from the log, and a later rollback to
+  the next device read is answered from that read's own entry. No test takes
+  a trap on the response to an atomic or exclusive store. The interface does
+  not say what happens when a core leaves the flag out, so no test covers
+  it. In that case the log keeps a stale entry, and the next rollback that
+  replays a request declares the pair uncorrectable.
 - Several reduced-build streams are tuned to when the reduced build's
   retirement ready falls. `rdd_rcm_grant` reserves two slots for each of four
   retirement cycles in a parity group, and a reduced bank holds only four, so
@@ -464,7 +476,7 @@ nor the simulator.
   The stall close cannot fall there for pool slots in the full build, and the
   case with store-buffer space is not tested.
 - The core must not trust `st_drained` for 3 cycles after it retires a
-  buffered store (core contract rule 6). The testbench cores wait 8, so the
+  buffered store (core contract rule 7). The testbench cores wait 8, so the
   edge of that window is not exercised.
 - Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 49
   deliberate one-line faults and no row is waived. Five survivors (m17, m20,
