@@ -8,7 +8,7 @@ module rdd_tb_fabric
     input longint unsigned cycle,
 
     input  logic                      fab_awvalid,
-    output logic                      fab_awready,
+    output wire                       fab_awready,
     input  logic [  RDD_FAB_ID_W-1:0] fab_awid,
     input  logic [   RDD_PADDR_W-1:0] fab_awaddr,
     input  logic [ RDD_AXI_LEN_W-1:0] fab_awlen,
@@ -28,7 +28,7 @@ module rdd_tb_fabric
     output logic [  RDD_FAB_ID_W-1:0] fab_bid,
     output logic [               1:0] fab_bresp,
     input  logic                      fab_arvalid,
-    output logic                      fab_arready,
+    output wire                       fab_arready,
     input  logic [  RDD_FAB_ID_W-1:0] fab_arid,
     input  logic [   RDD_PADDR_W-1:0] fab_araddr,
     input  logic [ RDD_AXI_LEN_W-1:0] fab_arlen,
@@ -62,6 +62,7 @@ module rdd_tb_fabric
     logic lock;
     logic [3:0] cache;
     logic [RDD_AXI_USER_W-1:0] user;
+    bit gated;
   } request_t;
 
   typedef struct {
@@ -71,6 +72,7 @@ module rdd_tb_fabric
     logic last;
     longint unsigned due;
     int bresp_after;  // B to queue once this beat is taken, or -1
+    bit gated;
   } beat_t;
 
   typedef struct {
@@ -88,6 +90,23 @@ module rdd_tb_fabric
   bit watch = 0;
   logic [RDD_PADDR_W-1:0] watch_addr;
   bit quiet = 0;
+
+  // Request gates set by a test. While ar_gate (aw_gate) is set, arready (awready) follows
+  // ar_open (aw_open) alone, and a request accepted there gets gate_latency, when not negative,
+  // for its R beats or, for an exclusive store, its B.
+  bit ar_gate = 0;
+  bit ar_open = 0;
+  bit aw_gate = 0;
+  bit aw_open = 0;
+  int gate_latency = -1;
+  logic ar_ready_q;
+  logic aw_ready_q;
+  longint unsigned gate_accepts = 0;
+  longint unsigned gate_accept_cycle = 0;
+  logic [RDD_FAB_ID_W-1:0] gate_accept_id;
+  bit gate_accept_write;
+  longint unsigned gate_responses = 0;
+  longint unsigned gate_response_cycle = 0;
 
   // Memory and device
   logic [RDD_AXI_DATA_W-1:0] mem[logic [RDD_GRAN_W-1:0]];
@@ -245,14 +264,20 @@ module rdd_tb_fabric
     return cycle + 1 + longint'($urandom_range(latency_max, 0));
   endfunction
 
-  function automatic void queue_b(logic [RDD_FAB_ID_W-1:0] id, logic [1:0] resp);
+  function automatic longint unsigned gated_due(bit gated);
+    if (gated && gate_latency >= 0) return cycle + 1 + longint'(gate_latency);
+    return due_time();
+  endfunction
+
+  function automatic void queue_b(logic [RDD_FAB_ID_W-1:0] id, logic [1:0] resp, bit gated = 0);
     beat_t beat;
     beat.id = id;
     beat.data = '0;
     beat.resp = resp;
     beat.last = 1;
-    beat.due = due_time();
+    beat.due = gated_due(gated);
     beat.bresp_after = -1;
+    beat.gated = gated;
     b_queue.push_back(beat);
   endfunction
 
@@ -293,7 +318,7 @@ module rdd_tb_fabric
       rbeat.data = old_data;
       rbeat.resp = RESP_OKAY;
       rbeat.last = 1;
-      rbeat.due = due_time();
+      rbeat.due = gated_due(req.gated);
       rbeat.bresp_after = b_token;
       b_held[b_token] = '{
           id: req.id,
@@ -301,7 +326,8 @@ module rdd_tb_fabric
           resp: RESP_OKAY,
           last: 1,
           due: 0,
-          bresp_after: -1
+          bresp_after: -1,
+          gated: req.gated
       };
       b_token++;
       r_queue.push_back(rbeat);
@@ -319,7 +345,7 @@ module rdd_tb_fabric
         resp = RESP_OKAY;
       end
       reservation.delete(req.id);
-      queue_b(req.id, resp);
+      queue_b(req.id, resp, req.gated);
       return;
     end
 
@@ -381,18 +407,22 @@ module rdd_tb_fabric
       beat.last = (i == req.beats - 1);
       beat.due = due + i;
       beat.bresp_after = -1;
+      beat.gated = req.gated;
       r_queue.push_back(beat);
     end
     if (req.lock) reservation[req.id] = req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
     outstanding++;
   endfunction
 
+  assign fab_arready = ar_gate ? ar_open : ar_ready_q;
+  assign fab_awready = aw_gate ? aw_open : aw_ready_q;
+
   // Channel handshakes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fab_awready <= 0;
+      aw_ready_q <= 0;
       fab_wready <= 0;
-      fab_arready <= 0;
+      ar_ready_q <= 0;
       fab_bvalid <= 0;
       fab_rvalid <= 0;
       fab_inv_valid <= 0;
@@ -425,7 +455,14 @@ module rdd_tb_fabric
         req.lock = fab_awlock;
         req.cache = fab_awcache;
         req.user = fab_awuser;
+        req.gated = aw_gate;
         aw_queue.push_back(req);
+        if (aw_gate) begin
+          gate_accepts++;
+          gate_accept_cycle = cycle;
+          gate_accept_id = fab_awid;
+          gate_accept_write = 1;
+        end
       end
       if (fab_wvalid && fab_wready)
         w_queue.push_back('{data: fab_wdata, strb: fab_wstrb, last: fab_wlast});
@@ -438,8 +475,15 @@ module rdd_tb_fabric
         req.lock = fab_arlock;
         req.cache = fab_arcache;
         req.user = '0;
+        req.gated = ar_gate;
         ar_queue.push_back(req);
-        ar_due.push_back(due_time());
+        ar_due.push_back(gated_due(ar_gate));
+        if (ar_gate) begin
+          gate_accepts++;
+          gate_accept_cycle = cycle;
+          gate_accept_id = fab_arid;
+          gate_accept_write = 0;
+        end
       end
 
       // Complete writes in AW order
@@ -474,6 +518,10 @@ module rdd_tb_fabric
           b_queue.push_back(b);
         end
         if (taken.last) outstanding--;
+        if (taken.gated && taken.last && taken.bresp_after < 0) begin
+          gate_responses++;
+          gate_response_cycle = cycle;
+        end
         fab_rvalid <= 0;
       end
       if ((!fab_rvalid || fab_rready) && r_queue.size() > 0 && r_queue[0].due <= cycle) begin
@@ -486,7 +534,12 @@ module rdd_tb_fabric
 
       // B channel
       if (fab_bvalid && fab_bready) begin
-        void'(b_queue.pop_front());
+        beat_t taken;
+        taken = b_queue.pop_front();
+        if (taken.gated) begin
+          gate_responses++;
+          gate_response_cycle = cycle;
+        end
         fab_bvalid <= 0;
       end
       if ((!fab_bvalid || fab_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
@@ -496,9 +549,9 @@ module rdd_tb_fabric
       end
 
       // Random readies
-      fab_awready <= ($urandom_range(99, 0) < ready_pct);
+      aw_ready_q  <= ($urandom_range(99, 0) < ready_pct);
       fab_wready  <= ($urandom_range(99, 0) < ready_pct);
-      fab_arready <= ($urandom_range(99, 0) < ready_pct);
+      ar_ready_q  <= ($urandom_range(99, 0) < ready_pct);
 
       // Invalidations
       if (fab_inv_valid && fab_inv_ready) begin

@@ -201,7 +201,7 @@ module rdd_tb_refmodel
   } log_entry_t;
 
   typedef struct {
-    longint unsigned accept_cycle;
+    longint unsigned issue_cycle;
     bit special;
     bit is_write;
     bit atomic;
@@ -410,7 +410,7 @@ module rdd_tb_refmodel
   bit expect_rise[3];
   bit expect_rise_loose[3];
   longint unsigned halt_rise_cycle;
-  longint unsigned last_halt_rise;
+  longint unsigned last_halt_high;
   bit main_halt_q;
   bit chk_halt_q;
   longint unsigned main_ack_cycle;
@@ -652,7 +652,7 @@ module rdd_tb_refmodel
     foreach (hist_main_aw[i]) hist_main_aw[i] = 0;
     foreach (hist_halt[i]) hist_halt[i] = 1;
     foreach (hist_ready[i]) hist_ready[i] = 0;
-    last_halt_rise = 0;
+    last_halt_high = 0;
   endfunction
 
   // Known answer of the CRC on "123456789", the catalogue check value without its final XOR
@@ -1904,7 +1904,7 @@ module rdd_tb_refmodel
       entry.retire_interval = -1;
       replay_log.push_back(entry);
     end
-    out.accept_cycle = cycle;
+    out.issue_cycle = longint'(main_cycle);
     out.special = special;
     out.is_write = 0;
     out.atomic = 0;
@@ -1916,7 +1916,8 @@ module rdd_tb_refmodel
   function automatic void fabric_write(request_t req);
     outstanding_t out;
     log_entry_t   entry;
-    void'(take_compared(1, req));
+    int           main_cycle;
+    main_cycle = take_compared(1, req);
     core_requests++;
     if (req.user == RDD_AMO_NONE && !req.lock)
       fail($sformatf("core AW to 0x%0h is neither atomic nor exclusive", req.addr));
@@ -1929,7 +1930,7 @@ module rdd_tb_refmodel
     entry.retired = 0;
     entry.retire_interval = -1;
     replay_log.push_back(entry);
-    out.accept_cycle = cycle;
+    out.issue_cycle = longint'(main_cycle);
     out.special = 1;
     out.is_write = 1;
     out.atomic = (req.user != RDD_AMO_NONE);
@@ -2044,6 +2045,14 @@ module rdd_tb_refmodel
     end
   endfunction
 
+  // The cores abandon at a halt every request that the main core issued before it, so no
+  // response reaches them if halt was high at the main port in any cycle from the request's
+  // handshake there until now. The fabric may accept such a request as late as the cycle in
+  // which halt rises, or later while its AR or AW waits on the port.
+  function automatic bit abandoned(outstanding_t out);
+    return core_in[MAIN].halt || last_halt_high >= out.issue_cycle;
+  endfunction
+
   function automatic void fabric_core_r(int id);
     outstanding_t out;
     response_t beat;
@@ -2059,10 +2068,7 @@ module rdd_tb_refmodel
       replay_log[out.log_index].r_beat = beat;
       replay_log[out.log_index].has_r  = 1;
     end
-    // The block flushes its response FIFOs while halt is high. That also drops a beat whose
-    // request the fabric accepted in the cycle the halt rose, as in a requested self-test.
-    if (!boot_done || (out.accept_cycle >= last_halt_rise && !core_in[MAIN].halt))
-      deliver_r[id].push_back(beat);
+    if (!boot_done || !abandoned(out)) deliver_r[id].push_back(beat);
     if (fab_rlast) begin
       void'(fab_reads[id].pop_front());
       if (!out.atomic) begin
@@ -2083,8 +2089,7 @@ module rdd_tb_refmodel
       replay_log[out.log_index].bresp = fab_bresp;
       replay_log[out.log_index].has_b = 1;
     end
-    if (out.accept_cycle >= last_halt_rise && !core_in[MAIN].halt)
-      deliver_b[id].push_back(fab_bresp);
+    if (!abandoned(out)) deliver_b[id].push_back(fab_bresp);
     fab_core_outstanding--;
     special_outstanding = 0;
   endfunction
@@ -2534,9 +2539,9 @@ module rdd_tb_refmodel
       end
 
       // Halt, acknowledges, restore writes and resume
+      if (core_in[MAIN].halt) last_halt_high = cycle;
       if (core_in[MAIN].halt && !main_halt_q) begin
         halt_rise_cycle = cycle;
-        last_halt_rise  = cycle;
 
         // Beats still waiting for the main core answer requests accepted before the halt, and
         // the block flushes them while halt is high

@@ -1691,6 +1691,146 @@ module tb_top;
     if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
 
+  // A core read held at the fabric port until the cycle in which halt rises at the main port,
+  // then accepted there. +halt=selftest requests a self-test, and +halt=compare flips +core's
+  // halt_ack for one cycle, which starts a rollback, a resynchronization of a trailing core,
+  // or with +esc_count=1 the uncorrectable halt. +device holds a device read instead and lets
+  // cacheable reads through, and +atomic holds the AW of an atomic or exclusive store and lets
+  // released stores through. +gate_latency=N gives the held request's response that latency,
+  // and +arrive=high or low names the side of the halt fall on which that response must reach
+  // the fabric port.
+  task automatic test_halt_accept();
+    string halt_kind;
+    string arrive;
+    string which;
+    string held;
+    int core;
+    int latency;
+    bit device;
+    bit atomic;
+    bit uncorr;
+    int unsigned escalation;
+    longint unsigned started;
+    if (!$value$plusargs("halt=%s", halt_kind)) halt_kind = "selftest";
+    if (!$value$plusargs("arrive=%s", arrive)) arrive = "high";
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    if (!$value$plusargs("gate_latency=%d", latency)) latency = -1;
+    core   = core_number(which);
+    device = $test$plusargs("device");
+    atomic = $test$plusargs("atomic");
+    uncorr = $value$plusargs("esc_count=%d", escalation) && escalation == 1;
+    start();
+    if (uncorr) check_final_state = 0;
+    wait_until_recoverable();
+    wait_cycles(200);
+
+    // Hold requests off until one of the kind wanted waits on the port
+    u_fabric.gate_latency = latency;
+    u_fabric.ar_open = 0;
+    u_fabric.aw_open = 0;
+    started = cycle;
+    if (atomic) begin
+      while (!(fab_awvalid && fab_awid != RDD_FAB_ID_STORE) && cycle - started < 40000) begin
+        u_fabric.aw_gate = !fab_awvalid;
+        @(negedge clk);
+      end
+      u_fabric.aw_gate = 1;
+    end else begin
+      while (!(fab_arvalid && (!device || !fab_arcache[1])) && cycle - started < 40000) begin
+        u_fabric.ar_gate = !(fab_arvalid && fab_arcache[1]);
+        @(negedge clk);
+      end
+      u_fabric.ar_gate = 1;
+    end
+    if (!(atomic ? fab_awvalid : fab_arvalid)) begin
+      u_fabric.ar_gate = 0;
+      u_fabric.aw_gate = 0;
+      missed("no core request reached the fabric port");
+      return;
+    end
+
+    // Open the gate in the cycle halt rises
+    fork
+      begin
+        while (!core_in[MAIN].halt) @(negedge clk);
+        u_fabric.ar_open = 1;
+        u_fabric.aw_open = 1;
+        @(negedge clk);
+        u_fabric.ar_gate = 0;
+        u_fabric.aw_gate = 0;
+        u_fabric.ar_open = 0;
+        u_fabric.aw_open = 0;
+      end
+    join_none
+    if (halt_kind == "selftest") begin
+      apb_write(RDD_REG_CTRL, 32'h1);
+    end else begin
+      @(negedge clk);
+      flip[core].halt_ack = 1;
+      @(negedge clk);
+      flip[core].halt_ack = 0;
+    end
+    started = cycle;
+    while ((u_fabric.ar_gate || u_fabric.aw_gate) && cycle - started < 1000) @(negedge clk);
+    if (u_fabric.ar_gate || u_fabric.aw_gate) begin
+      u_fabric.ar_gate = 0;
+      u_fabric.aw_gate = 0;
+      fail("halt never rose");
+      return;
+    end
+    if (u_fabric.gate_accepts != 1 || u_fabric.gate_accept_cycle != halt_rose[MAIN] ||
+        u_fabric.gate_accept_write != atomic)
+      missed($sformatf("the held request was not accepted in the halt cycle %0d", halt_rose[MAIN]));
+    held = atomic ? "atomic or exclusive store" : device ? "device read" : "cacheable read";
+    $display("%s: %s id %0d accepted in %0d, halt rose in %0d", test_name, held,
+             u_fabric.gate_accept_id, u_fabric.gate_accept_cycle, halt_rose[MAIN]);
+
+    // Its response, while halt is high or after it falls
+    started = cycle;
+    while (u_fabric.gate_responses == 0 && cycle - started < 5000) @(negedge clk);
+    if (u_fabric.gate_responses == 0) begin
+      fail("the fabric never gave the held request's response");
+      return;
+    end
+    if (uncorr) begin
+      wait_cycles(200);
+      if (!u_model.uncorr_state) fail("the pair was never declared uncorrectable");
+      if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
+      if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after uncorrectable");
+      if (arrive != "high") fail("the halt of an uncorrectable pair never falls");
+      return;
+    end
+    $display("%s: response in %0d, halt fell in %0d", test_name, u_fabric.gate_response_cycle,
+             halt_fell[MAIN]);
+    if (arrive == "high" && (halt_fell[MAIN] > halt_rose[MAIN] &&
+                             u_fabric.gate_response_cycle >= halt_fell[MAIN]))
+      missed("the held request's response came after halt fell");
+    if (arrive != "high" && !(halt_fell[MAIN] > halt_rose[MAIN] &&
+                              u_fabric.gate_response_cycle >= halt_fell[MAIN]))
+      missed("the held request's response came while halt was high");
+
+    wait_program_end();
+    check_final();
+    if ((device || atomic) && u_model.replay_answers == 0)
+      fail("the request abandoned at the halt was not answered from the log");
+    if (halt_kind == "selftest") begin
+      if (g_core[MAIN].u_core.selftests != 1) fail("the core saw no self-test resume");
+      if (u_model.rollbacks != 0) fail("a rollback ran in a run with a self-test only");
+    end else begin
+`ifdef RDD_TRIPLE
+      if (u_model.rollbacks + u_model.resyncs != 1)
+        fail($sformatf(
+             "%0d rollbacks and %0d resynchronizations, expected one recovery",
+             u_model.rollbacks,
+             u_model.resyncs
+             ));
+      if (core != MAIN && u_model.resyncs != 1) fail("the trailing core was not resynchronized");
+`else
+      if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
+`endif
+    end
+  endtask
+
   // Block reset alone while the cores run, then a transfer on every port at once
   task automatic test_reset();
     logic [31:0] data;
@@ -4259,6 +4399,7 @@ module tb_top;
       "selftest": test_selftest(0);
       "selftest_device": test_selftest(1);
       "selftest_after_boot": test_selftest_after_boot();
+      "halt_accept": test_halt_accept();
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
