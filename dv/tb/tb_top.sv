@@ -1691,7 +1691,7 @@ module tb_top;
     if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
 
-  // A core read held at the fabric port until the cycle in which halt rises at the main port,
+  // A core request held at the fabric port until the cycle in which halt rises at the main port,
   // then accepted there. +halt=selftest requests a self-test, and +halt=compare flips +core's
   // halt_ack for one cycle, which starts a rollback, a resynchronization of a trailing core,
   // or with +esc_count=1 the uncorrectable halt. +device holds a device read instead and lets
