@@ -601,9 +601,13 @@ device stores, and their write responses return in order. These rules hold:
   cores goes out until its response has returned.
 - From a recoverable mismatch until resume no new core request goes out.
   Requests not yet sent are dropped at halt.
-- Responses to requests accepted before a halt are dropped (the block counts
-  what is outstanding per ID), except that device, atomic and exclusive
-  results are still logged.
+- The cores abandon every request that they issued before a halt (Core
+  contract, rule 7), so its response is dropped (the block counts what is
+  outstanding per ID). This holds whatever the cycle in which the fabric
+  accepts the request, including the cycle in which halt rises, and whether
+  the response arrives while halt is high or after halt falls. Device, atomic
+  and exclusive results are still logged, and reach the cores only as the
+  log's answer when they issue the request again.
 - After the pair has been declared uncorrectable nothing new starts, owed
   write beats are sent, and responses are accepted and dropped until the port
   is idle. Nothing new starts from the cycle in which ``fault_uncorr`` rises
@@ -1316,7 +1320,7 @@ work.
 A resynchronization starts in S = T+3 of the vote that outvoted a trailing
 core. From S on, the fabric port behaves as after a recoverable mismatch: no
 new core request goes out (the vote already blocked them from T+2), unsent
-core requests are dropped at the halt, and responses to requests accepted
+core requests are dropped at the halt, and responses to requests issued
 before the halt are dropped, except that device, atomic and exclusive results
 are still logged. A device read, atomic or exclusive store that was compared
 but not sent is issued again after the resume and goes out once.

@@ -31,9 +31,12 @@ after a rollback.
        reads (each read takes the next value, so a second read of one request
        shows), exclusive monitor, atomics (old value on R, then B), random
        ready and response latency on every channel, a write error on a chosen
-       released store, and an invalidation generator. It also fails a run in
-       which ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` falls, or its
-       payload changes, before the handshake, unless the block is in reset
+       released store, and an invalidation generator. A test can close the
+       AR or AW ready to hold a core request on the port, open it in a cycle
+       of its choice and give that request's response a fixed latency. The
+       model also fails a run in which ``fab_arvalid``, ``fab_awvalid`` or
+       ``fab_wvalid`` falls, or its payload changes, before the handshake,
+       unless the block is in reset
    * - ``rdd_tb_apb``
      - APB4 host tasks
    * - ``rdd_tb_fcu``
@@ -122,10 +125,10 @@ after its interval matched and the target passed it, and the ordering rules
 (line hold, fence, special requests alone at the target). It checks that
 responses, invalidations and interrupts reach the main core unchanged and in
 order, that abandoned responses are not delivered, and that replayed requests
-are answered from the log. A response is abandoned when the fabric port
-accepted its request before the main core's halt rose, or when it reaches the
-fabric port while that halt is high, because the block flushes its response
-FIFOs then. From T+3 of an uncorrectable classification no new
+are answered from the log. A response is abandoned when ``main_halt`` was
+high in any cycle from its request's handshake at the main core's port until
+the response reaches the fabric port, whenever the fabric accepted the
+request (Requests accepted as halt rises). From T+3 of an uncorrectable classification no new
 core request may start. Released stores that the fabric port had already
 queued may still go out, so the model accepts up to two of them (the AW queue
 depth) from T+3 on, each from an interval that the target had passed before
@@ -326,6 +329,12 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - the test waits for fresh acknowledges, passes, and resumes the pair
        with the live PC. Registers, records and counters untouched, Spike's
        final state
+   * - ``halt_accept_*``
+     - a core request held at the fabric port and accepted in the cycle
+       ``main_halt`` rises, its response returned while halt is high or
+       after it falls (below)
+     - the response never reaches the cores, a device, atomic or exclusive
+       result is answered from the log, Spike's final state
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -404,9 +413,74 @@ its second self-test the fabric port accepted a line fill in the cycle
 ``main_halt`` rose (cycle 2426 of the committed seed). The fill came back
 while halt was high and the block flushed it, as the interface requires, but
 the model kept it for the main core and expected every later fill one
-response late. The model now drops every beat that reaches the fabric port
-while the main core's halt is high, and all 20 lines pass (Triple build,
-Latest suite runs).
+response late. The model then dropped every beat that reached the fabric
+port while the main core's halt was high, and all 20 lines passed (Triple
+build, Latest suite runs). It still expected the response if it came back
+after halt fell, which the next section settles.
+
+Requests accepted as halt rises
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cores abandon every request they issued before a halt, so its response
+must never reach them, even when the fabric accepts the request in the cycle
+in which halt rises and the response comes back after halt falls
+(interface, Fabric port). The ``halt_accept_*`` lines of ``top`` and ``top3``
+build that case on purpose. The fabric model keeps its AR ready low (its AW
+ready with ``+atomic``) until a core request waits on the port and raises it
+in the first cycle in which ``main_halt`` is high, so the request is accepted
+there. ``+gate_latency`` then returns its response after 2 cycles, while halt
+is still high (``_high``), or after 400, once halt has fallen (``_low``). A
+line whose request is not accepted in the halt cycle, or whose response
+comes on the other side of the halt fall, ends as a miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - lines
+     - halt
+     - held request
+   * - ``st_high``, ``st_low``
+     - requested self-test
+     - line fill of ``sort``
+   * - ``rb_high``, ``rb_low``
+     - rollback, the checker's ``halt_ack`` flipped for a cycle (in ``top3``
+       the main core's)
+     - line fill of ``sort``
+   * - ``resync_high``, ``resync_low`` (``top3`` only)
+     - resynchronization, the checker's ``halt_ack`` flipped
+     - line fill of ``sort``
+   * - ``uncorr``
+     - uncorrectable, the checker's ``halt_ack`` flipped with ``ESC_COUNT`` 1.
+       Halt never falls, so only the response while halt is high exists
+     - line fill of ``sort``
+   * - ``dev_st_high``, ``dev_st_low``, ``dev_rb_low``, ``dev_resync_low``
+     - as above, the ``resync`` lines in ``top3`` only
+     - device read of ``mmio``
+   * - ``amo_st_high``, ``amo_st_low``, ``amo_rb_low``, ``amo_resync_low``
+     - as above, the ``resync`` lines in ``top3`` only
+     - an atomic or exclusive store of ``lock`` (its AW)
+
+The reference model takes such a response as abandoned (Reference model),
+so a device, atomic or exclusive result reaches the main core only as a log
+answer. It counts beats per ID, so a response that the block passes on
+anyway makes every later beat of that ID one response late and fails the
+run, and the core models fail a response that they do not expect.
+
+Before this rule the model expected the response of a request accepted in
+the halt cycle when it came back after halt fell. ``top3/halt_accept_st_low``,
+``_resync_low`` and ``_rb_low`` then failed with 1,047 to 1,094 model errors,
+about one for every later fill beat, while the core models found nothing and the
+program ended on Spike's state. So the block had dropped the late response,
+as the rule now says.
+
+With the model as it now stands, ``RDD_JOBS=1 RDD_COVERAGE=0 make test
+NAME='top3/.*'`` passed all 102 lines on commit 5210f0b (built with one
+comment of ``tb_top.sv`` already as in a393c5f), and the same
+command with ``NAME='top/.*|top3/halt_accept_.*_high|reduced/.*|reduced3/.*'``
+on commit a393c5f passed 86 lines, with ``top/merged`` as its one known
+failure. The unit tests, ``make coverage``, ``make formal``,
+``make mutants`` and ``make sweep`` were not run for this change.
 
 Unit pairs
 ~~~~~~~~~~
@@ -1393,6 +1467,10 @@ arranges on purpose.
    * - ``st_after_boot_1`` .. ``st_after_boot_10``
      - the dual build's test of a self-test requested right after boot, with
        the third core's acknowledge among those awaited
+   * - ``halt_accept_*``
+     - the dual build's lines of a request accepted as halt rises, with a
+       resynchronization of the checker and a rollback from the main core's
+       flipped acknowledge (Requests accepted as halt rises)
    * - ``registers``
      - the dual build's register test, and ``CNT_RESYNC``, ``CORES`` and
        ``ST_VOTE`` after boot, each read-only (``PSLVERR`` on a write, value

@@ -241,6 +241,20 @@ RTL faults that stood in its way, then to the triple-core build.
   line that is gone). m48 and m51 are killed by new cases in `unit/rcm` and
   `unit/ivl`, and every survivor is proved equivalent by an unbounded
   SymbiYosys miter, so no row is waived (Known issues).
+- The interface now settles what happens to a core request that the fabric
+  accepts in the cycle halt rises (interface, Fabric port). The cores have
+  abandoned it, so its response is dropped whether it arrives while halt is
+  high or after halt falls, and a device, atomic or exclusive result reaches
+  the cores only as the log's answer. The design already behaved this way in
+  every case the tests reach.
+  The reference model used to expect such a response when it arrived after
+  halt fell, and now drops the response of every request that the main core
+  issued before a halt. The `halt_accept_*` lines of `top/` and `top3/` hold
+  a line fill, a device read, or an atomic or exclusive store at the fabric
+  port until the cycle in which a requested self-test, a rollback, a
+  resynchronization or the uncorrectable halt raises halt, and return its
+  response while halt is high or after it falls (verification plan, Requests
+  accepted as halt rises).
 
 ## Measured results
 
@@ -506,12 +520,7 @@ nor the simulator.
   signal of its own, so it is checked through `CNT_VICTIM`, the rollback
   target, the target moves that store release depends on and the unmarked
   closes. A drop made a cycle late that changes none of these is not seen.
-  The model compares `CNT_AFTER` as zero or non-zero only. The
-  specification does not settle whether a request that the fabric accepts in
-  the cycle halt rises counts as accepted before the halt. It happens in a
-  requested self-test (`top3/st_after_boot_9`, seed 189). The model drops its
-  response when it arrives while halt is high, as the design does, and would
-  deliver it if it arrived after halt falls, which no test reaches.
+  The model compares `CNT_AFTER` as zero or non-zero only.
 - `STATUS[7:5]` is given as the number of pending intervals, which differs
   from the kept checkpoints after a short-pool drop. No test reads it in that
   state.
