@@ -607,7 +607,9 @@ device stores, and their write responses return in order. These rules hold:
   request is outstanding. It then goes out alone, and nothing else from the
   cores goes out until its response has returned.
 - From a recoverable mismatch until resume no new core request goes out.
-  Requests not yet sent are dropped at halt.
+  Core requests not yet sent are dropped at every halt (rollback,
+  resynchronization or self-test), and the cores issue them again after
+  resume.
 - The cores abandon every request that they issued before a halt (Core
   contract, rule 8), so its response is dropped (the block counts what is
   outstanding per ID). This holds whatever the cycle in which the fabric
