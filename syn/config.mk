@@ -42,11 +42,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# rdd_stg carries the cores' ports and the fabric port, so its die is sized by
-# the pin ring rather than by its cells. Pin placement needs 6,249 positions in
-# the dual build and 7,459 in the triple build, at two tracks apart on M4/M5.
-RDD_UTILIZATION_rdd_stg = 14
-RDD_UTILIZATION_rdd_stg_triple = 11
+# rdd_stg carries the cores' ports and the fabric port, 6,249 pins in the dual
+# build and 7,459 in the triple build. At the default two tracks apart they need
+# a die so large (14% utilization) that detailed routing ran past 14 GB, so its
+# pins go one track apart on a die sized for its cells.
+RDD_UTILIZATION_rdd_stg = 30
+RDD_PIN_ARGS_rdd_stg = -min_distance 1 -min_distance_in_tracks
 # The CRC accumulators and the store buffer's granule compare are XOR and
 # compare trees with wide fan-in, and detailed routing did not converge at the
 # default density, so both get more room.
@@ -54,8 +55,9 @@ RDD_UTILIZATION_rdd_sig = 28
 RDD_UTILIZATION_rdd_vsb = 30
 RDD_DENSITY_rdd_sig = 0.45
 RDD_DENSITY_rdd_vsb = 0.48
-export CORE_UTILIZATION ?= $(or $(RDD_UTILIZATION_$(RDD_TOP)_$(RDD_SIZE)),$(RDD_UTILIZATION_$(RDD_TOP)),40)
+export CORE_UTILIZATION ?= $(or $(RDD_UTILIZATION_$(RDD_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(RDD_DENSITY_$(RDD_TOP)),0.60)
+export PLACE_PINS_ARGS = $(RDD_PIN_ARGS_$(RDD_TOP))
 export MACRO_PLACE_HALO = 2 2
