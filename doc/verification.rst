@@ -1428,6 +1428,63 @@ arranges on purpose.
      - ``ESC_COUNT`` recoveries alternating a checker outvote
        (resynchronization) and a main core outvote (rollback). The last one
        is uncorrectable with source 16 and names the main core
+   * - ``resync_pair_sig_same``, ``resync_pair_sig_at_s``,
+       ``resync_pair_sig_last``, ``resync_pair_sig_close``
+     - the checker outvoted on its acknowledge while the third core's
+       signature of one interval differs, with that interval compared in
+       S-1 (one cycle outcome, no majority, rollback with source 5), in S,
+       in S+5 (the last marked close) or in S+6 (the resynchronization
+       close). From S on this is the first difference of the voting pair: a
+       rollback with a record of class 1, source 8 and core 3. Each try that
+       lands elsewhere is still a recovery that the model predicts, and the
+       line is a miss when no try of ``+tries`` reaches its offset
+   * - ``resync_pair_escalate``, ``resync_pair_repeat``,
+       ``resync_pair_after``
+     - the third core's acknowledge differs in S of a checker
+       resynchronization, so the pair differs in S+2. With ``ESC_COUNT`` 2
+       the rollback escalates (source 16), right after a main core rollback
+       it would return to that rollback's target (source 17), and a second
+       difference in S+5, before E, is an after-effect
+   * - ``resync_pair_selftest``
+     - a requested self-test's halt with the third core's last record
+       changed, and the checker's acknowledge different in L. The
+       resynchronization finds every acknowledge in (E is S+1), and its
+       close's compare in S+6 is the first difference of the pair, a
+       recoverable rollback although E has passed. The self-test runs after
+       it
+   * - ``resync_split_esc``, ``resync_split_pair``
+     - ``resync_split`` with ``ESC_COUNT`` 2 (the continued-flag rollback
+       does not raise the escalation count again), and with the third
+       core's acknowledge different in S, which counts the sequence twice in
+       ``CNT_ROLLBACK``
+   * - ``resync_st_before``, ``resync_st_during``, ``resync_st_restore``
+     - a self-test requested with its access phase in S-4, S+20 and S+58 of
+       a checker resynchronization. ``STATUS`` shows the request beside the
+       resynchronization, the self-test runs only after the resume and passes
+   * - ``resync_write_error``
+     - a write error response to a released store arrives between S and the
+       resume. The resynchronization is unchanged, the latest record is the
+       write error, ``FAULT`` reads 0x9 and the program ends on Spike's memory
+   * - ``resync_ack_timeout``
+     - the masked checker never acknowledges the halt: uncorrectable with
+       source 14, later than ``RDD_HALT_ACK_MAX`` cycles after halt reached
+       its port
+   * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
+       ``resync_mask_after_resume``
+     - the mask edges, counted in the cycle a difference is reported (its
+       T+2). The checker's acknowledge differs in three (two) cycles from the
+       outvote, so the later ones are reported in S and S+1 and are masked,
+       with ``ESC_COUNT`` 2 in the second line. A difference reported in the
+       cycle of ``main_resume`` is masked, and one reported in the cycle after
+       it meets the wait for the restore acknowledges and is uncorrectable
+   * - ``resync_masked_sig``, ``resync_masked_request``
+     - the masked checker retires wrong values up to its halt, so the
+       intervals compared during the mask differ in its signature alone and
+       match, and it presents reads of its own, which take no part in the
+       vote. One resynchronization, nothing executed again
+   * - ``resync_again_chk``
+     - the checker outvoted again right after its resynchronization ended:
+       a second resynchronization with its own record
 
 The main core's ``rready`` and ``bready`` pop the response FIFOs of all
 three cores, so flipping one of them changes the response stream of every

@@ -300,6 +300,16 @@ module rdd_tb_refmodel
   longint last_reexecuted = -1;
   longint unsigned retired_at_halt = 0;
 
+  // Latest classified vote event, and the first difference of the voting pair of the latest
+  // resynchronization, for the tests that aim at one of them
+  longint unsigned last_vote_cycle = 0;
+  int last_vote_core = NO_CORE;
+  bit last_vote_sig = 0;
+  longint unsigned pair_diff_cycle = 0;
+  bit pair_diff_sig = 0;
+  int pair_diff_rule = -1;
+  int unsigned cont_rollbacks = 0;
+
   // A vote event blocks new core requests from its T+2, but the model classifies it one cycle
   // later, so the core requests new at the fabric port are kept for a cycle
   longint unsigned vote_block_cycle = NEVER;
@@ -1244,6 +1254,9 @@ module rdd_tb_refmodel
     else if (last_rollback_valid && ivl[target_id].insns == ivl[last_rollback_target].insns)
       rule = RDD_SRC_REPEAT;
     else if (escalates(when)) rule = RDD_SRC_ESCALATE;
+    pair_diff_cycle = when;
+    pair_diff_sig   = (source == RDD_SRC_SIG);
+    pair_diff_rule  = rule;
     note_record(rule >= 0 ? RDD_CLS_UNCORR : RDD_CLS_RECOVERED, rule >= 0 ? rule : source, when, 3);
     if (rule >= 0) begin
       declare_uncorr(when);
@@ -1301,6 +1314,9 @@ module rdd_tb_refmodel
       return;
     end
     core = (outcome == RDD_VOTE_SPLIT) ? 3 : named;
+    last_vote_cycle = when;
+    last_vote_core = core;
+    last_vote_sig = sig;
     note_vote_block(when);
     if (uncorr_state) begin
       mismatches++;
@@ -1362,6 +1378,7 @@ module rdd_tb_refmodel
   function automatic void resync_to_rollback();
     resync_rolled = 1;
     resync_rollbacks++;
+    cont_rollbacks++;
     rollbacks++;
     if (verbose)
       $display("model, cycle %0d: main core stopped inside an instruction, rollback", cycle);

@@ -3287,10 +3287,15 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Checker outvoted while the main core pauses after the first record of a CSR instruction
+  // Checker outvoted while the main core pauses after the first record of a CSR instruction.
+  // With +pair the third core's acknowledge is also flipped in S, so the voting pair differs in
+  // a sequence that the continued flag has already made a rollback, which then counts twice.
   task automatic test_resync_split();
     int pauses;
     bit placed;
+    bit pair;
+    longint unsigned chk_flip;
+    pair = $test$plusargs("pair");
     if (g_core[MAIN].u_core.case_stream != "doorbell" || !g_core[MAIN].u_core.case_split) begin
       fail("give +case_stream=doorbell +case_split=1");
       return;
@@ -3306,6 +3311,7 @@ module tb_top;
           model_out[MAIN].ret_flags[newest*RDD_FLAGS_W+RDD_FLAG_CONT]) begin
         @(negedge clk);
         flip_group(CHK, RDD_GRP_ACK, 1);
+        chk_flip = cycle;
         @(negedge clk);
         clear_flips(CHK);
         placed = 1;
@@ -3315,15 +3321,35 @@ module tb_top;
       fail("the main core never paused inside an instruction");
       return;
     end
+    if (pair) begin
+      bit done;
+      flip_at(THIRD, RDD_GRP_ACK, chk_flip + LAG - core_lag(CHK) + 3, done);
+    end
     wait_recovered(1);
     if (u_model.uncorr_state) fail("the outvote was declared uncorrectable");
-    if (u_model.resync_rollbacks == 0)
+    if (u_model.cont_rollbacks == 0)
       missed("the main core's last record before the halt ended its instruction");
+    if (pair && !u_model.resync_pair_differed) missed("the voting pair never differed");
     wait_program_end();
     if (!g_core[MAIN].u_core.final_ok || !g_core[CHK].u_core.final_ok ||
         !g_core[THIRD].u_core.final_ok)
       fail("final registers differ from the stream");
-    expect_counts(u_model.resync_rollbacks, 1 - u_model.resync_rollbacks);
+    if (pair) begin
+      if (u_model.rollbacks != 2 || u_model.resyncs != 1)
+        fail($sformatf(
+             "%0d rollbacks and %0d resynchronizations, expected 2 and 1",
+             u_model.rollbacks,
+             u_model.resyncs
+             ));
+      apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'd2, "rollback count");
+      apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'd1, "resynchronization count");
+      apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+                 6'd0, 2'd3, 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_RECOVERED},
+                 "latest error record");
+      expect_model_counts();
+    end else begin
+      expect_counts(u_model.resync_rollbacks, 1 - u_model.resync_rollbacks);
+    end
     expect_releases();
   endtask
 
@@ -4208,6 +4234,709 @@ module tb_top;
     run_outvotes(planned);
     if (outvotes_dropped == 0) missed("no outvoted interval had lost its checkpoint");
   endtask
+
+  // Probes of outcomes that meet a resynchronization
+
+  // Recoveries so far, each resynchronization that became a rollback counted twice
+  function automatic int unsigned recoveries();
+    return u_model.rollbacks + u_model.resyncs;
+  endfunction
+
+  // Until the sequence that follows an outvote placed with BEFORE recoveries has ended
+  task automatic wait_sequence_end(int unsigned earlier_count, longint unsigned limit = 20000);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while ((recoveries() == earlier_count || u_model.roll_phase != 0) && !u_model.uncorr_state &&
+           !(&core_done)) begin
+      @(negedge clk);
+      if (cycle - start_cycle > limit) begin
+        fail("the sequence did not end");
+        return;
+      end
+    end
+  endtask
+
+  // Ready for the next outvote: the last sequence has ended, a rollback to the target would not
+  // repeat the previous one, and the target is recoverable
+  task automatic wait_outvote_ready();
+    do
+      @(negedge clk);
+    while (!(&core_done) && !u_model.uncorr_state &&
+           (u_model.roll_phase != 0 || !rollback_target_fresh() || !u_model.target_recoverable()));
+  endtask
+
+  // Instruction count at which the open interval closes on length, or 0 when the model has not
+  // taken the newest close yet
+  function automatic longint unsigned length_closing();
+    if (!u_model.ivl.exists(u_model.open_id - 1)) return 0;
+    if (u_model.ivl[u_model.open_id-1].count_cycle + 3 > cycle) return 0;
+    return u_model.ivl[u_model.open_id-1].insns + u_model.cfg_ivl_len;
+  endfunction
+
+  // The main core retires the last record of an interval in this cycle
+  function automatic bit main_closes_now();
+    longint unsigned closing;
+    longint unsigned count;
+    if (core_in[MAIN].halt || !core_in[MAIN].ret_ready) return 0;
+    if (boundary_lane() >= 0) return 1;
+    closing = length_closing();
+    if (closing == 0) return 0;
+    count = retired_count[MAIN];
+    for (int lane = 0; lane < 2; lane++)
+    if (model_out[MAIN].ret_valid[lane] &&
+        !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
+        !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY] &&
+        ++count
+        == closing)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit main_lane0_retires();
+    return !core_in[MAIN].halt && core_in[MAIN].ret_ready && model_out[MAIN].ret_valid[0];
+  endfunction
+
+  // A PC bit of the third core's lane 0 record in main cycle WHEN plus its lag, if that record
+  // is the main core's record of cycle WHEN. Only the third core's signature changes.
+  task automatic flip_third_record(longint unsigned when, logic [RDD_XLEN-1:0] pc, output bit done);
+    while (cycle < when + LAG) @(negedge clk);
+    done = model_out[THIRD].ret_valid[0] && core_in[THIRD].ret_ready &&
+        model_out[THIRD].ret_pc[RDD_XLEN-1:0] === pc;
+    if (!done) return;
+    flip[THIRD].ret_pc = (RDD_XLEN * 2)'(64'h4);
+    @(negedge clk);
+    flip[THIRD].ret_pc = '0;
+  endtask
+
+  // The checker outvoted on its acknowledge in cycle c, so S is c+4, and the third core's
+  // signature of the interval that holds the main record of cycle y changed. +offset=d aims
+  // the interval's compare at S+d: -1 is the outvote's own cycle (no majority), 0 to 5 a pending
+  // interval compared while the checker is masked, and 6 the resynchronization close. Each try
+  // that misses d is still a recovery that the model predicts, up to +tries.
+  task automatic test_resync_pair_sig();
+    int wanted;
+    int unsigned tries;
+    int lead;
+    int unsigned attempts;
+    int unsigned earlier_count;
+    int unsigned resyncs_before;
+    int reached;
+    bit hit;
+    bit chk_done;
+    bit third_done;
+    longint unsigned y;
+    longint unsigned c;
+    longint unsigned closing;
+    logic [RDD_XLEN-1:0] pc;
+    if (!$value$plusargs("offset=%d", wanted)) wanted = 6;
+    if (!$value$plusargs("tries=%d", tries)) tries = 40;
+    if (wanted < -1 || wanted > 6) begin
+      fail("+offset must be -1 to 6");
+      return;
+    end
+    lead = (wanted >= 6) ? 14 : wanted - 1;
+    start();
+    wait_until_recoverable();
+    hit = 0;
+    attempts = 0;
+    while (!hit && attempts < tries && !(&core_done) && !u_model.uncorr_state) begin
+      wait_outvote_ready();
+      if (&core_done || u_model.uncorr_state) break;
+
+      // A close seen now fixes c for the offsets up to 1. From 2 on the checker is flipped now,
+      // lead instructions before the open interval's length close.
+      if (wanted <= 1) begin
+        if (!main_closes_now() || !main_lane0_retires()) continue;
+        y = cycle;
+        c = longint'(y) + 1 - longint'(wanted);
+      end else begin
+        closing = length_closing();
+        if (closing == 0 || !main_lane0_retires() || boundary_lane() >= 0 ||
+            main_retired_now() >= closing || main_retired_now() + lead < closing)
+          continue;
+        y = cycle;
+        c = y;
+      end
+      pc = model_out[MAIN].ret_pc[RDD_XLEN-1:0];
+      attempts++;
+      earlier_count  = recoveries();
+      resyncs_before = u_model.resyncs;
+      fork
+        flip_at(CHK, RDD_GRP_ACK, c, chk_done);
+        flip_third_record(y, pc, third_done);
+      join
+      wait_sequence_end(earlier_count);
+      if (u_model.uncorr_state) begin
+        fail($sformatf("try %0d was declared uncorrectable", attempts));
+        break;
+      end
+      reached = -2;
+      if (u_model.resyncs == resyncs_before && u_model.last_vote_cycle == c + 3 &&
+          u_model.last_vote_core == 3 && u_model.last_vote_sig)
+        reached = -1;
+      else if (u_model.resyncs == resyncs_before + 1 && u_model.resync_pair_differed &&
+               u_model.pair_diff_sig)
+        reached = int'(u_model.pair_diff_cycle) - int'(u_model.resync_start);
+      $display("%s: try %0d, checker flipped in %0d, third core record of main cycle %0d %s, %s",
+               test_name, attempts, c, y, third_done ? "flipped" : "not flipped",
+               reached == -2 ? "no signature difference of the pair" : $sformatf
+               ("compare in S%s%0d", reached < 0 ? "-" : "+", reached < 0 ? -reached : reached));
+      if (reached == wanted) begin
+        hit = 1;
+        apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+                   6'd0,
+                   2'd3,
+                   11'd0,
+                   (wanted < 0) ? 5'(RDD_GRP_ACK) : 5'(RDD_SRC_SIG),
+                   4'd0,
+                   RDD_CLS_RECOVERED
+                   }, "latest error record");
+      end else if (wanted >= 2 && reached >= 0) begin
+        if (reached < wanted) lead++;
+        else if (lead > 1) lead--;
+      end
+    end
+    if (!hit)
+      missed(
+          $sformatf(
+          "no try gave the compare in S%s%0d in %0d tries", wanted < 0 ? "" : "+", wanted, attempts
+          ));
+    wait_program_end();
+    check_final();
+    expect_model_counts();
+    expect_releases();
+  endtask
+
+  // The voting pair differs in the drain of a resynchronization under a rollback rule:
+  // +rule=escalate with ESC_COUNT 2 (the outvote and the rollback reach it), +rule=repeat right
+  // after a main core outvote (the rollback would return to that rollback's target), or
+  // +rule=after, a second difference of the pair before E (an after-effect)
+  task automatic test_resync_pair_rule();
+    string rule;
+    longint unsigned at;
+    longint unsigned c;
+    bit done;
+    bit repeated;
+    int expected_rule;
+    if (!$value$plusargs("rule=%s", rule)) rule = "after";
+    if (!$value$plusargs("at=%d", at)) at = 700;
+    expected_rule = (rule == "escalate") ? RDD_SRC_ESCALATE : (rule == "repeat") ? RDD_SRC_REPEAT : -1;
+    if (expected_rule >= 0) check_final_state = 0;
+    start();
+    if (rule == "repeat") begin
+      corrupt_at[MAIN].push_back(at);
+      while ((u_model.rollbacks == 0 || u_model.roll_phase != 0) && !u_model.uncorr_state &&
+             !(&core_done))
+      @(negedge clk);
+      if (u_model.rollbacks != 1 || u_model.uncorr_state) begin
+        fail("the main core outvote did not roll back");
+        return;
+      end
+    end else begin
+      wait_until_recoverable();
+    end
+    repeated = u_model.last_rollback_valid &&
+        u_model.ivl[u_model.target_id].insns == u_model.ivl[u_model.last_rollback_target].insns;
+    if (rule == "repeat" && !repeated) missed("the target moved before the checker was outvoted");
+    c = cycle + 1;
+    flip_at(CHK, RDD_GRP_ACK, c, done);
+    flip_at(THIRD, RDD_GRP_ACK, c + 4, done);
+    if (rule == "after") flip_at(THIRD, RDD_GRP_ACK, c + 7, done);
+    while (!u_model.uncorr_state && u_model.roll_phase != 0 && !(&core_done)) @(negedge clk);
+    if (!u_model.resync_pair_differed || u_model.pair_diff_cycle != c + 6)
+      missed($sformatf("the pair difference of S+2 (%0d) was not classified", c + 6));
+    if (expected_rule >= 0) begin
+      if (u_model.pair_diff_rule != expected_rule)
+        missed($sformatf("the model took rule %0d for the pair difference", u_model.pair_diff_rule
+               ));
+      wait_cycles(200);
+      if (!u_model.uncorr_state) fail("the pair difference was not uncorrectable");
+      if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+      if (!core_in[MAIN].halt || !core_in[CHK].halt || !core_in[THIRD].halt)
+        fail("cores not halted after an uncorrectable fault");
+      if (!fabric_idle || !u_fabric.idle())
+        fail("fabric port not idle after an uncorrectable fault");
+      apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+                 6'd0, 2'd3, 11'd0, 5'(expected_rule), 4'd0, RDD_CLS_UNCORR},
+                 "latest error record");
+      expect_first(RDD_CLS_RECOVERED, (rule == "repeat") ? RDD_SRC_SIG : RDD_GRP_ACK,
+                   (rule == "repeat") ? MAIN : CHK);
+      expect_model_counts();
+      expect_releases();
+      return;
+    end
+    if (u_model.uncorr_state) begin
+      fail("a second difference of the voting pair before E was declared uncorrectable");
+      return;
+    end
+    if (u_model.after_events != 1) missed("the second difference was not an after-effect");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+               6'd0, 2'd3, 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_AFTER}, "latest error record");
+    wait_program_end();
+    check_final();
+    expect_counts(1, 0);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // A self-test requested with its access phase in S+offset of a resynchronization of the
+  // checker (+offset from -4 on). It must not run before the resynchronization's resume, and
+  // it runs and passes after it.
+  task automatic test_resync_st_request();
+    int offset;
+    int unsigned earlier;
+    longint unsigned c;
+    longint unsigned access;
+    bit done;
+    logic [31:0] status;
+    if (!$value$plusargs("offset=%d", offset)) offset = 10;
+    if (offset < -8) begin
+      fail("+offset must be -8 or more");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    wait_cycles(2000);
+    apb_write(RDD_REG_FAULT, 32'hF);
+    earlier = g_core[MAIN].u_core.selftests;
+    c = cycle + 12;
+    access = longint'(c) + 4 + offset;
+    fork
+      flip_at(CHK, RDD_GRP_ACK, c, done);
+      begin
+        while (cycle + 2 < access) @(negedge clk);
+        apb_write(RDD_REG_CTRL, 32'h1);
+        if (offset >= 0 && offset <= 40) begin
+          apb_read(RDD_REG_STATUS, status);
+          if (status[2:1] !== 2'b11)
+            fail($sformatf(
+                 "STATUS reads 0x%03h in S+%0d, expected the self-test request and the resynchronization",
+                 status,
+                 offset + 3
+                 ));
+        end
+      end
+    join
+    while (cycle < c + 5) @(negedge clk);
+    if (!u_model.resync || u_model.resync_start != c + 4) begin
+      missed($sformatf("no resynchronization started in %0d", c + 4));
+      wait_program_end();
+      return;
+    end
+    while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    if (u_model.uncorr_state) begin
+      fail("a self-test request beside a resynchronization made the pair uncorrectable");
+      return;
+    end
+    if (!u_model.resync) fail("the first resume after the outvote was not the resynchronization's");
+    if (g_core[MAIN].u_core.selftests != earlier)
+      fail("the self-test ran during the resynchronization");
+    expect_selftest_after(earlier);
+    apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
+    wait_program_end();
+    check_final();
+    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0)
+      fail($sformatf(
+           "recovered output rose %0d times, uncorrectable %0d times",
+           u_fcu.rise_count(
+               0
+           ),
+           u_fcu.rise_count(
+               1
+           )
+           ));
+    expect_counts(0, 1);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // Write error responses to released stores, by cycle
+  longint unsigned wrerr_cycles[$];
+
+  always @(posedge clk)
+    if (rst_n && fab_bvalid && fab_bready && fab_bid == RDD_FAB_ID_STORE && fab_bresp != 2'b00)
+      wrerr_cycles.push_back(cycle);
+
+  // The checker outvoted and the next released store given a write error from S on, so its
+  // response arrives while the resynchronization runs, up to +tries outvotes
+  task automatic test_resync_write_error();
+    int unsigned tries;
+    int unsigned outvotes;
+    longint unsigned c;
+    longint unsigned resync_start;
+    longint unsigned resume;
+    bit hit;
+    bit done;
+    if (!$value$plusargs("tries=%d", tries)) tries = 6;
+    u_fabric.latency_max = 4;
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    hit = 0;
+    outvotes = 0;
+    while (!hit && outvotes < tries && !(&core_done) && !u_model.uncorr_state) begin
+      wait_outvote_ready();
+      while (u_model.unacked_stores() < 2 && !(&core_done)) @(negedge clk);
+      if (&core_done) break;
+      c = cycle + 1;
+      flip_at(CHK, RDD_GRP_ACK, c, done);
+      outvotes++;
+      resync_start = c + 4;
+      while (cycle < resync_start) @(negedge clk);
+      u_fabric.wrerr_store_index = u_fabric.store_count;
+      while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+      resume = cycle;
+      u_fabric.wrerr_store_index = -1;
+      foreach (wrerr_cycles[i])
+      if (wrerr_cycles[i] >= resync_start && wrerr_cycles[i] <= resume) hit = 1;
+      $display("%s: outvote %0d, S %0d, resume %0d, %0d write errors so far", test_name, outvotes,
+               resync_start, resume, wrerr_cycles.size());
+      wait_sequence_end(outvotes - 1);
+    end
+    if (!hit) missed("no write error response arrived during a resynchronization");
+    wait_program_end();
+    check_final();
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h9, "fault status after an outvote and a write error");
+    apb_expect(RDD_REG_CNT_WRERR, 32'hFFFF_FFFF, wrerr_cycles.size(), "write error count");
+    if (hit) begin
+      apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_SRC_WRERR), 4'd0, RDD_CLS_WRERR},
+                 "latest error record");
+      apb_expect(RDD_REG_LAST_ADDR_LO, 32'hFFFF_FFFF, u_fabric.wrerr_addr[31:0],
+                 "latest record address");
+    end
+    expect_counts(0, outvotes);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // A core whose halt acknowledge the testbench hides
+  bit hide_halt_ack[RDD_CORES];
+
+  always @(negedge clk)
+    for (int core = 0; core < RDD_CORES; core++)
+      if (hide_halt_ack[core]) flip[core].halt_ack = model_out[core].halt_ack;
+
+  // The outvoted core (+core) never acknowledges the resynchronization's halt, which makes the
+  // pair uncorrectable at its deadline, RDD_HALT_ACK_MAX cycles after halt reaches its port
+  task automatic test_resync_ack_timeout();
+    string which;
+    int core;
+    longint unsigned c;
+    longint unsigned resync_start;
+    longint unsigned halt_at_port;
+    longint rise;
+    bit done;
+    if (!$value$plusargs("core=%s", which)) which = "chk";
+    core = core_number(which);
+    if (core == MAIN) begin
+      fail("only a trailing core is resynchronized");
+      return;
+    end
+    check_final_state = 0;
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    u_model.expect_uncorrectable();
+    c = cycle + 1;
+    flip_at(core, RDD_GRP_ACK, c, done);
+    resync_start = c + LAG - core_lag(core) + 3;
+    while (cycle < resync_start + 1) @(negedge clk);
+    hide_halt_ack[core] = 1;
+    if (!u_model.resync || u_model.resync_start != resync_start) begin
+      missed($sformatf("no resynchronization started in %0d", resync_start));
+      hide_halt_ack[core] = 0;
+      wait_program_end();
+      return;
+    end
+    halt_at_port = resync_start + 1 + core_lag(core);
+    while (!u_model.uncorr_state && cycle < halt_at_port + RDD_HALT_ACK_MAX + 200) @(negedge clk);
+    wait_cycles(200);
+    rise = u_fcu.last_rise(1);
+    $display("%s: halt at the %s port in %0d, uncorrectable output in %0d", test_name, which,
+             halt_at_port, rise);
+    if (rise < 0) fail("a missing halt acknowledge of the masked core was not uncorrectable");
+    else if (rise <= longint'(halt_at_port) + RDD_HALT_ACK_MAX)
+      fail($sformatf(
+           "uncorrectable %0d cycles after halt reached the core, inside its deadline",
+           rise - longint'(halt_at_port)
+           ));
+    if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+    if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_SRC_HALT_TO), 4'd0, RDD_CLS_UNCORR},
+               "latest error record");
+    apb_expect(RDD_REG_FAULT, 32'h3, 32'h3, "fault status");
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'd1, "resynchronization count");
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, core);
+    expect_releases();
+  endtask
+
+  // The checker outvoted on its acknowledge, then changed again so that the new difference is
+  // reported in main_resume plus +offset: up to 0 it is masked and ignored, from 1 it meets the
+  // wait for the restore acknowledges and is uncorrectable. +span=n changes the acknowledge in
+  // n cycles from c instead, all masked from the second on (mask start).
+  task automatic test_resync_mask_edge();
+    int offset;
+    int unsigned span;
+    longint unsigned c;
+    longint unsigned resync_start;
+    longint unsigned schedule;
+    longint unsigned resume;
+    longint unsigned flip_cycle;
+    bit done;
+    bit late;
+    if (!$value$plusargs("offset=%d", offset)) offset = 0;
+    if (!$value$plusargs("span=%d", span)) span = 1;
+    late = !$test$plusargs("span=") && offset >= 1;
+    if (late) check_final_state = 0;
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    c = cycle + 1;
+    for (int k = 0; k < span; k++) flip_at(CHK, RDD_GRP_ACK, c + k, done);
+    resync_start = c + 4;
+    while (cycle < resync_start + 1) @(negedge clk);
+    if (!u_model.resync || u_model.resync_start != resync_start) begin
+      missed($sformatf("no resynchronization started in %0d", resync_start));
+      wait_program_end();
+      return;
+    end
+    if ($test$plusargs("span=")) begin
+      wait_recovered(1);
+      if (u_model.masked_events < span - 1)
+        missed($sformatf("%0d masked differences, expected %0d", u_model.masked_events, span - 1));
+    end else begin
+      while (u_model.halt_wait_end() == NO_CYCLE && !u_model.uncorr_state) @(negedge clk);
+      schedule = resync_start + u_model.RESYNC_COMPARE;
+      if (u_model.halt_wait_end() > schedule) schedule = u_model.halt_wait_end();
+      resume = schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE;
+      flip_cycle = longint'(resume) + offset - 3;
+      if (flip_cycle <= cycle) begin
+        missed($sformatf(
+               "E in %0d leaves no time to flip in %0d", u_model.halt_wait_end(), flip_cycle));
+        wait_program_end();
+        return;
+      end
+      flip_at(CHK, RDD_GRP_ACK, flip_cycle, done);
+      while (!core_in[MAIN].resume && !u_model.uncorr_state) @(negedge clk);
+      $display("%s: S %0d, E %0d, resume predicted %0d, checker flipped in %0d", test_name,
+               resync_start, u_model.halt_wait_end(), resume, flip_cycle);
+      if (late) begin
+        wait_cycles(200);
+        if (!u_model.uncorr_state)
+          fail(
+              "a difference reported after the resume, before the restore acknowledges, was not uncorrectable");
+        if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+        apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+                   6'd0, 2'd1, 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_UNCORR},
+                   "latest error record");
+        apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'd1, "resynchronization count");
+        expect_releases();
+        return;
+      end
+      wait_recovered(1);
+      if (u_model.masked_events == 0) missed("the second difference was not masked");
+    end
+    if (u_model.uncorr_state) begin
+      fail("a masked difference made the pair uncorrectable");
+      return;
+    end
+    wait_program_end();
+    check_final();
+    expect_counts(0, 1);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // The checker outvoted on its acknowledge while its records from then to its halt carry wrong
+  // values, so every interval compared while it is masked differs in its signature alone. Those
+  // intervals match, and nothing is executed again.
+  task automatic test_resync_masked_sig();
+    longint unsigned c;
+    longint unsigned resync_start;
+    int unsigned masked_matches;
+    bit done;
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    c = cycle + 1;
+    // Two records of this cycle may still count, so the wrong values start in c or later
+    for (int k = 3; k <= 40; k++) corrupt_at[CHK].push_back(retired_count[CHK] + k);
+    flip_at(CHK, RDD_GRP_ACK, c, done);
+    resync_start = c + 4;
+    while (!core_in[CHK].halt && !(&core_done)) @(negedge clk);
+    corrupt_at[CHK].delete();
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("the outvote was declared uncorrectable");
+      return;
+    end
+    masked_matches = 0;
+    foreach (u_model.ivl[id])
+      if (u_model.ivl[id].sig_main_chk && !u_model.ivl[id].sig_main_third &&
+        u_model.ivl[id].result == 1 && u_model.ivl[id].result_cycle >= resync_start &&
+        u_model.ivl[id].result_cycle <= resync_start + u_model.RESYNC_COMPARE)
+        masked_matches++;
+    $display("%s: %0d intervals matched with the masked checker's signature different", test_name,
+             masked_matches);
+    if (masked_matches == 0)
+      missed(
+          "no interval with the checker's signature alone different was compared during the mask");
+    wait_program_end();
+    check_final();
+    expect_counts(0, 1);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // The checker outvoted, and right after its sequence ends (+core2) outvoted again: each is a
+  // resynchronization of its own and the mask of the first one is gone
+  task automatic test_resync_again();
+    string which;
+    int second;
+    longint unsigned c;
+    longint unsigned ended;
+    bit done;
+    if (!$value$plusargs("core2=%s", which)) which = "chk";
+    second = core_number(which);
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    c = cycle + 1;
+    flip_at(CHK, RDD_GRP_ACK, c, done);
+    wait_recovered(1);
+    ended = cycle;
+    flip_at(second, RDD_GRP_ACK, cycle + 1, done);
+    wait_recovered(2);
+    if (u_model.uncorr_state) begin
+      fail("an outvote right after a resynchronization was declared uncorrectable");
+      return;
+    end
+    $display("%s: first sequence ended in %0d, second S %0d", test_name, ended,
+             u_model.resync_start);
+    if (u_model.resyncs != 2 || u_model.resync_start > ended + 8)
+      missed("the second outvote did not start a resynchronization right after the first");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+               6'd0, 2'(second), 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_RECOVERED},
+               "latest error record");
+    wait_program_end();
+    check_final();
+    expect_counts(0, 2);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // The outvoted checker presents read requests of its own while it is masked, reported from
+  // S+2 on. They take no part in the vote and none reaches the fabric.
+  task automatic test_resync_masked_request();
+    longint unsigned c;
+    bit done;
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    c = cycle + 1;
+    flip_at(CHK, RDD_GRP_ACK, c, done);
+    while (cycle < c + 3) @(negedge clk);
+    for (int k = 0; k < 3; k++) begin
+      flip[CHK].arvalid = !model_out[CHK].arvalid;
+      flip[CHK].araddr  = 40'h40;
+      @(negedge clk);
+    end
+    flip[CHK].arvalid = 0;
+    flip[CHK].araddr  = '0;
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("requests of the masked core made the pair uncorrectable");
+      return;
+    end
+    if (u_model.masked_events == 0) missed("no masked difference of the checker's reads");
+    wait_program_end();
+    check_final();
+    expect_counts(0, 1);
+    expect_model_counts();
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    expect_releases();
+  endtask
+
+  // A requested self-test halts the cores while the third core's newest record before the halt
+  // carries a wrong PC, and the checker's acknowledge differs in L. The resynchronization that
+  // starts in L+1 finds every acknowledge in (E is S+1), and its close compares the open
+  // interval in S+6, where the third core differs from the main core. That is the first
+  // difference of the voting pair, recoverable although E has passed.
+  task automatic test_resync_pair_selftest();
+    int unsigned earlier;
+    longint unsigned retire_cycle;
+    longint unsigned halt;
+    longint unsigned flip_cycle;
+    logic [RDD_XLEN-1:0] retire_pc;
+    bit done;
+    start();
+    wait_until_recoverable();
+    wait_cycles(2000);
+    apb_write(RDD_REG_FAULT, 32'hF);
+    earlier = g_core[MAIN].u_core.selftests;
+    retire_cycle = 0;
+    fork
+      apb_write(RDD_REG_CTRL, 32'h1);
+      while (!core_in[MAIN].halt) begin
+        if (main_lane0_retires()) begin
+          retire_cycle = cycle;
+          retire_pc = model_out[MAIN].ret_pc[RDD_XLEN-1:0];
+        end
+        @(negedge clk);
+      end
+    join
+    halt = cycle;
+    if (retire_cycle + LAG < halt) begin
+      missed($sformatf(
+             "the main core's last record came in %0d, the halt in %0d", retire_cycle, halt));
+      wait_program_end();
+      return;
+    end
+
+    // The core models acknowledge at their own lag, so L is LAG + 3 cycles after the main
+    // core's acknowledge when no interval is still pending then
+    fork
+      begin
+        flip_third_record(retire_cycle, retire_pc, done);
+        if (!done) fail("the third core did not retire the main core's last record");
+      end
+      begin
+        while (!core_out[MAIN].halt_ack) @(negedge clk);
+        flip_cycle = cycle + 3 - 2 + core_lag(CHK);
+        while (cycle < flip_cycle) @(negedge clk);
+        flip_halted(CHK, RDD_GRP_ACK);
+        @(negedge clk);
+        flip_halted_clear(CHK);
+      end
+    join
+    while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
+    wait_cycles(2);
+    $display("%s: halt %0d, resynchronization start %0d, E %0d, pair difference %0d", test_name,
+             halt, u_model.resync_start, u_model.halt_wait_end(), u_model.pair_diff_cycle);
+    if (u_model.uncorr_state) begin
+      fail("the pair's signature difference after E was declared uncorrectable");
+      return;
+    end
+    if (u_model.resyncs != 1 || !u_model.resync_pair_differed || !u_model.pair_diff_sig ||
+        u_model.pair_diff_cycle != u_model.resync_start + u_model.RESYNC_COMPARE ||
+        u_model.halt_wait_end() >= u_model.pair_diff_cycle)
+      missed("the resynchronization close's compare did not differ after E");
+    wait_recovered(2);
+    expect_selftest_after(earlier);
+    wait_program_end();
+    check_final();
+    expect_counts(1, 0);
+    expect_model_counts();
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+               6'd0, 2'd3, 11'd0, 5'(RDD_SRC_SIG), 4'd0, RDD_CLS_RECOVERED}, "latest error record");
+    expect_releases();
+  endtask
 `endif
 
   initial begin
@@ -4293,6 +5022,16 @@ module tb_top;
       "reset_traffic": test_reset_traffic();
       "outvote_at_watermark": test_outvote_at_watermark();
       "dropped_resync": test_dropped_resync();
+      "resync_pair_sig": test_resync_pair_sig();
+      "resync_pair_rule": test_resync_pair_rule();
+      "resync_st_request": test_resync_st_request();
+      "resync_write_error": test_resync_write_error();
+      "resync_ack_timeout": test_resync_ack_timeout();
+      "resync_mask_edge": test_resync_mask_edge();
+      "resync_masked_sig": test_resync_masked_sig();
+      "resync_again": test_resync_again();
+      "resync_masked_request": test_resync_masked_request();
+      "resync_pair_selftest": test_resync_pair_selftest();
 `endif
       default: fail($sformatf("unknown test kind %s", kind));
     endcase

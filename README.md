@@ -417,6 +417,17 @@ nor the simulator.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
+- In the triple build the mask of an outvoted core is one cycle off the
+  interface at both ends. A difference of that core in the vote cycle after
+  the outvote, reported in S, is taken as the first difference of the voting
+  pair and rolls back, and a difference reported in the cycle after
+  `main_resume` is still masked, where the interface makes it
+  uncorrectable. A trailing-core fault that shows in two consecutive vote
+  cycles is therefore rolled back instead of resynchronized and counts twice
+  toward escalation, so with `ESC_COUNT` 2 it makes the pair uncorrectable.
+  `top3/resync_mask_start`, `top3/resync_mask_start_esc` and
+  `top3/resync_mask_after_resume` show it and are listed in
+  `dv/known_failures.txt`.
 - `top/merged` fails and is listed in `dv/known_failures.txt`. A pending
   interval lives only until its compare, two cycles after the checker's close,
   so the full build drops a checkpoint only behind a mismatch, where the
