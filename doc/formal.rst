@@ -728,8 +728,11 @@ Majority before issue (``rdd_stg_vote``)
     at reset. A main request with the watched word accepted in t counts as a
     majority compare in t+5, the release stage of the hold pipeline, when the
     checker drove the same word in t+2 or the third core in t+3 and that core
-    is not masked in t+4, the cycle in which ``rdd_cmp`` votes. The harness
-    computes this from the port copies, not from the comparator's flags.
+    is not masked in t+4, the cycle in which ``rdd_cmp`` votes. The mask is
+    ``rdd_cmp``'s input ``err_vote_mask_valid``, free except that it never
+    names the main core, so the proof holds whichever cycles ``rdd_err``
+    masks. The harness computes this from the port copies, not from the
+    comparator's flags.
     Each majority compare adds a credit and each request with the word takes
     one away, AR and AW at the fabric handshake with a core ID, and W when
     the fabric master queues a special write with its data, because the W

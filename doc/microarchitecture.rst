@@ -139,7 +139,7 @@ The three units take these steps, counted from the start S = T+3:
        in bits 25:24) and the counters follow as for a rollback.
    * - S
      - ``err_resync_start`` with ``err_resync_core``. ``err_mask_valid``
-       rises. ``rdd_rbk`` raises ``rbk_halt_req`` in this cycle, so
+       and ``err_vote_mask_valid`` rise. ``rdd_rbk`` raises ``rbk_halt_req`` in this cycle, so
        ``main_halt`` is high and retirement ready low in S+1. ``rdd_ivl``
        makes no held-read, idle or stall close decided in S.
    * - S+1
@@ -162,6 +162,8 @@ The three units take these steps, counted from the start S = T+3:
    * - F
      - the later of S+6 and E. ``rbk_discard`` in F+1, then the rollback's
        schedule, so ``rbk_resume`` is in F+55 and ``main_resume`` in F+56.
+   * - F+56
+     - ``err_vote_mask_valid`` falls, one cycle after ``rbk_resume``.
    * - F+57
      - ``err_mask_valid`` falls, one cycle after ``main_resume``.
 
@@ -768,10 +770,16 @@ Inter-unit signals
        always low in the dual build
    * - ``err_mask_valid``, ``err_mask_core``
      - err
-     - cmp, sig, stc
+     - sig, stc (the core also cmp)
      - reg
      - triple build: the outvoted core takes no part in any vote, from S up
        to the cycle of ``main_resume``
+   * - ``err_vote_mask_valid``
+     - err
+     - cmp
+     - reg
+     - triple build: the same mask one cycle shorter, from S up to the cycle
+       of ``rbk_resume``
    * - ``ivl_resync_rollback``
      - ivl
      - err
@@ -901,16 +909,18 @@ group and decodes the group outcomes into its flags, and ``rdd_sig`` has one
 for its compare. ``rdd_err`` joins the two outcomes with the cycle table of the interface,
 counting the signature as one more group.
 
-The mask reaches ``rdd_cmp`` and ``rdd_sig`` as ``err_mask_valid`` and
-``err_mask_core``, registered in ``rdd_err``, high from S to the cycle of
-``rbk_resume``. ``rdd_cmp`` applies it between its compare registers and its
-vote register, so a vote registered in cycle x is masked when the mask was
-high in x-1, that is from S+1 to the cycle of ``main_resume``. ``rdd_sig``
-applies it in its vote in T+2. The vote that ``rdd_err`` classifies in S
-itself was made without the mask, so ``rdd_err`` reads it with the masked core
-left out: an outcome that is equal, or that names only the masked core, is no
-event, and every other outcome is a difference between the voting cores (no
-majority). The three-way outcome is enough for this. When the masked core
+The interface masks the votes reported from S up to the cycle of
+``main_resume``. ``rdd_sig`` votes in the reported cycle itself, so it takes
+``err_mask_valid``, which is high exactly in those cycles. ``rdd_cmp`` applies
+its mask between its compare registers and its vote register, so a vote
+reported in cycle x is masked when the mask was high in x-1. It gets
+``err_vote_mask_valid``, high from S to the cycle of ``rbk_resume``, which
+masks the votes reported from S+1 to the cycle of ``main_resume``. Both masks
+are registers in ``rdd_err`` and share ``err_mask_core``. The output vote that
+``rdd_err`` classifies in S itself was made without the mask, so ``rdd_err``
+reads it with the masked core left out: an outcome that is equal, or that
+names only the masked core, is no event, and every other outcome is a
+difference between the voting cores (no majority). The three-way outcome is enough for this. When the masked core
 alone differs, the other two agree in every group. In every other outcome,
 some group has the main core or the unmasked trailing core outvoted, or no
 majority, and in that group the voting pair differs.
@@ -1098,10 +1108,16 @@ Triple build signals
        (the checker in the dual build)
    * - ``err_mask_valid``, ``err_mask_core``
      - err
-     - cmp, sig, stc
+     - sig, stc (the core also cmp)
      - reg
      - the outvoted core is left out of every vote, from S to the
-       ``rbk_resume`` cycle
+       ``main_resume`` cycle
+   * - ``err_vote_mask_valid``
+     - err
+     - cmp
+     - reg
+     - the same mask from S to the ``rbk_resume`` cycle, because ``rdd_cmp``
+       votes one cycle ahead of the reported cycle
    * - ``cmp_mismatch_q``, ``cmp_main_out_q``
      - cmp
      - err, stg, stc

@@ -810,7 +810,7 @@ module rdd_stg_formal (
       .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject({RDD_CMP_GROUPS{1'b0}}),
       .stc_cmp_inject_core(RDD_CORE_MAIN),
-      .err_mask_valid(err_mask_valid),
+      .err_vote_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),

@@ -7,7 +7,7 @@ module rdd_cmp_chk (
     input logic [288:0] stg_cmp_third,
     input logic [6:0] stc_cmp_inject,
     input logic [1:0] stc_cmp_inject_core,
-    input logic err_mask_valid,
+    input logic err_vote_mask_valid,
     input logic [1:0] err_mask_core,
     input logic [6:0] cmp_mismatch_q,
     input logic [6:0] cmp_main_out_q,
@@ -90,7 +90,7 @@ module rdd_cmp_chk (
       group_core[g] = Main;
       if (Cores == 2) begin
         group_vote[g] = same_main_chk_1[g] ? Equal : Split;
-      end else if (err_mask_valid && err_mask_core inside {Main, Chk, Third}) begin
+      end else if (err_vote_mask_valid && err_mask_core inside {Main, Chk, Third}) begin
         bit pair_same;
         case (err_mask_core)
           Main: pair_same = same_chk_third_1[g];
@@ -174,7 +174,7 @@ module rdd_cmp_chk (
       expect_main_out_2 <= expect_main_out_1;
       expect_vote_2 <= expect_vote_1;
       expect_core_2 <= expect_core_1;
-      mask_valid_1 <= err_mask_valid;
+      mask_valid_1 <= err_vote_mask_valid;
       mask_core_1 <= err_mask_core;
     end
   end
@@ -238,7 +238,7 @@ module rdd_cmp_chk (
   if (Cores == 3) begin : g_mask
     a_mask_trailing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        err_mask_valid |-> err_mask_core inside {Chk, Third});
+        err_vote_mask_valid |-> err_mask_core inside {Chk, Third});
   end
 
   // The dual build reports every difference as no majority

@@ -13,6 +13,8 @@ module rdd_err_chk (
     input wire err_resync_start,
     input wire [1:0] err_resync_core,
     input wire err_mask_valid,
+    input wire err_vote_mask_valid,
+    input wire rbk_resume,
     input wire [1:0] err_mask_core,
     input wire [3:0] err_fault_status,
     input wire [31:0] err_first_info,
@@ -83,6 +85,14 @@ module rdd_err_chk (
   ));
   ast_mask_only_triple :
   assert property (@(posedge clk) disable iff (!rst_n) RDD_CORES == 3 || !err_mask_valid);
+  // rdd_cmp votes a cycle ahead of the reported cycle, so its mask ends in the cycle of
+  // rbk_resume and the reported mask one cycle later, at the main core's resume
+  ast_vote_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> err_vote_mask_valid == (err_mask_valid && !$past(
+      rbk_resume
+  )));
 
   ast_uncorr_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) err_uncorr |=> err_uncorr);
@@ -140,6 +150,8 @@ bind rdd_err rdd_err_chk u_err_chk (
     .err_resync_start(err_resync_start),
     .err_resync_core(err_resync_core),
     .err_mask_valid(err_mask_valid),
+    .err_vote_mask_valid(err_vote_mask_valid),
+    .rbk_resume(rbk_resume),
     .err_mask_core(err_mask_core),
     .err_fault_status(err_fault_status),
     .err_first_info(err_first_info),

@@ -11,7 +11,7 @@ module rdd_cmp (
     stg_cmp_third,
     stc_cmp_inject,
     stc_cmp_inject_core,
-    err_mask_valid,
+    err_vote_mask_valid,
     err_mask_core,
     cmp_mismatch_q,
     cmp_main_out_q,
@@ -28,7 +28,7 @@ module rdd_cmp (
   input wire [RDD_CMP_W-1:0] stg_cmp_third;
   input wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   input wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
-  input wire err_mask_valid;
+  input wire err_vote_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
   output wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   output wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
@@ -179,7 +179,7 @@ module rdd_cmp (
             .differ_main_chk(differ[g]),
             .differ_main_third(differ_third[g]),
             .differ_chk_third(differ_trail[g]),
-            .mask_valid(err_mask_valid),
+            .mask_valid(err_vote_mask_valid),
             .mask_core(err_mask_core),
             .vote(group_vote),
             .vote_core(group_core)
@@ -246,7 +246,7 @@ module rdd_cmp (
       assign cmp_vote_q = (|mismatch_q) ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;
       assign cmp_vote_core_q = RDD_CORE_MAIN;
 
-      wire unused = ^{stg_cmp_third, stc_cmp_inject_core, err_mask_valid, err_mask_core};
+      wire unused = ^{stg_cmp_third, stc_cmp_inject_core, err_vote_mask_valid, err_mask_core};
     end
   endgenerate
 

@@ -50,6 +50,7 @@ module rdd_err (
     err_resync_start,
     err_resync_core,
     err_mask_valid,
+    err_vote_mask_valid,
     err_mask_core,
     err_fault_status,
     err_first_info,
@@ -127,6 +128,7 @@ module rdd_err (
   output wire err_resync_start;
   output wire [RDD_CORE_W-1:0] err_resync_core;
   output wire err_mask_valid;
+  output wire err_vote_mask_valid;
   output wire [RDD_CORE_W-1:0] err_mask_core;
   output wire [3:0] err_fault_status;
   output wire [31:0] err_first_info;
@@ -213,6 +215,7 @@ module rdd_err (
       .err_resync_start(err_resync_start),
       .err_resync_core(err_resync_core),
       .err_mask_valid(err_mask_valid),
+      .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
       .rdd_err_set(rdd_err_set),
       .rdd_err_evt_valid_q(rdd_err_evt_valid_q),

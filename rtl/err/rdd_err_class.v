@@ -57,6 +57,7 @@ module rdd_err_class (
     err_resync_start,
     err_resync_core,
     err_mask_valid,
+    err_vote_mask_valid,
     err_mask_core,
     rdd_err_set,
     rdd_err_evt_valid_q,
@@ -127,6 +128,7 @@ module rdd_err_class (
   output wire err_resync_start;
   output wire [RDD_CORE_W-1:0] err_resync_core;
   output wire err_mask_valid;
+  output wire err_vote_mask_valid;
   output wire [RDD_CORE_W-1:0] err_mask_core;
   output wire [3:0] rdd_err_set;
   output reg rdd_err_evt_valid_q;
@@ -151,6 +153,7 @@ module rdd_err_class (
   reg rdd_err_esc_hit_q;
 
   // Terms of the triple build, constant in the dual build
+  wire [RDD_CMP_GROUPS-1:0] rdd_err_cmp_groups;
   wire rdd_err_sig_hit;
   wire rdd_err_trail;
   wire [RDD_CORE_W-1:0] rdd_err_vote_field;
@@ -169,7 +172,7 @@ module rdd_err_class (
   wire rdd_err_st_masked = stc_st_active & ~rdd_err_st_given_back;
 
   // Compare detections, ignored while self-test drives them
-  wire rdd_err_cmp_hit = |cmp_mismatch_q;
+  wire rdd_err_cmp_hit = |rdd_err_cmp_groups;
   wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked;
 
   // Match of the oldest pending interval, taken under the same terms as in
@@ -192,7 +195,7 @@ module rdd_err_class (
     rdd_err_det_src = RDD_SRC_SIG;
     rdd_err_det_tag = sig_cmp_tag;
     for (group = RDD_CMP_GROUPS - 1; group >= 0; group = group - 1) begin
-      if (cmp_mismatch_q[group]) begin
+      if (rdd_err_cmp_groups[group]) begin
         rdd_err_det_src = group[4:0];
         rdd_err_det_tag = rdd_err_target_tag;
       end
@@ -260,25 +263,36 @@ module rdd_err_class (
       reg conv_q;
       reg [2:0] age_q;
       reg mask_q;
+      reg vote_mask_q;
       reg [RDD_CORE_W-1:0] mask_core_q;
       reg resume_q;
       reg inc_resync_q;
       reg inc_conv_q;
       reg inc_cont_q;
 
+      // Output vote reported in S
+      // rdd_cmp formed it in S-1, before our mask reached it, so we leave the masked core out
+      // here. Only that core outvoted alone is then no difference, and every other outcome is a
+      // difference of the voting pair.
+      wire cmp_late = begin_q & (cmp_vote_q == RDD_VOTE_TRAIL) & (cmp_vote_core_q == mask_core_q);
+      wire [1:0] cmp_vote = cmp_late ? RDD_VOTE_EQUAL
+          : (begin_q & (cmp_vote_q != RDD_VOTE_EQUAL)) ? RDD_VOTE_SPLIT : cmp_vote_q;
+      wire [RDD_CORE_W-1:0] cmp_vote_core = begin_q ? RDD_CORE_MAIN : cmp_vote_core_q;
+      assign rdd_err_cmp_groups = cmp_mismatch_q & {RDD_CMP_GROUPS{~cmp_late}};
+
       // The signature vote joins the output vote as one more group
       wire sig_event = sig_cmp_valid & ~sig_cmp_test & (sig_cmp_vote != RDD_VOTE_EQUAL);
       always @(*) begin
         if (~sig_event) begin
-          vote = cmp_vote_q;
-          vote_core = cmp_vote_core_q;
-        end else if (cmp_vote_q == RDD_VOTE_EQUAL) begin
+          vote = cmp_vote;
+          vote_core = cmp_vote_core;
+        end else if (cmp_vote == RDD_VOTE_EQUAL) begin
           vote = sig_cmp_vote;
           vote_core = sig_cmp_vote_core;
-        end else if ((cmp_vote_q == sig_cmp_vote) & ((cmp_vote_q != RDD_VOTE_TRAIL)
-            | (cmp_vote_core_q == sig_cmp_vote_core))) begin
-          vote = cmp_vote_q;
-          vote_core = cmp_vote_core_q;
+        end else if ((cmp_vote == sig_cmp_vote) & ((cmp_vote != RDD_VOTE_TRAIL)
+            | (cmp_vote_core == sig_cmp_vote_core))) begin
+          vote = cmp_vote;
+          vote_core = cmp_vote_core;
         end else begin
           vote = RDD_VOTE_SPLIT;
           vote_core = RDD_CORE_MAIN;
@@ -309,6 +323,7 @@ module rdd_err_class (
           conv_q <= 1'b0;
           age_q <= 3'd0;
           mask_q <= 1'b0;
+          vote_mask_q <= 1'b0;
           mask_core_q <= RDD_CORE_MAIN;
           resume_q <= 1'b0;
           inc_resync_q <= 1'b0;
@@ -322,9 +337,12 @@ module rdd_err_class (
           if (begin_q) age_q <= 3'd1;
           else if (run_q & (age_q != 3'd7)) age_q <= age_q + 3'd1;
 
-          // masked from the start up to the main core's resume at its port
+          // Masks of the reported cycles S to the main core's resume at its port
+          // rdd_sig votes in the reported cycle and rdd_cmp a cycle before it, so the mask of
+          // rdd_cmp ends one cycle earlier. Its start in S-1 is made up for above.
           resume_q <= rbk_resume;
-          mask_q   <= rdd_err_resync_evt | (mask_q & ~resume_q);
+          mask_q <= rdd_err_resync_evt | (mask_q & ~resume_q);
+          vote_mask_q <= (rdd_err_resync_evt | vote_mask_q) & ~rbk_resume;
           if (rdd_err_resync_evt) mask_core_q <= vote_core;
 
           inc_resync_q <= rdd_err_resync_evt;
@@ -336,10 +354,12 @@ module rdd_err_class (
       assign err_resync_start = begin_q;
       assign err_resync_core = core_q;
       assign err_mask_valid = mask_q;
+      assign err_vote_mask_valid = vote_mask_q;
       assign err_mask_core = mask_core_q;
       assign rdd_err_inc_resync_q = inc_resync_q;
       assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q} + {1'b0, inc_conv_q} + {1'b0, inc_cont_q};
     end else begin : g_dual
+      assign rdd_err_cmp_groups = cmp_mismatch_q;
       assign rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
       assign rdd_err_trail = 1'b0;
       assign rdd_err_vote_field = {RDD_CORE_W{1'b0}};
@@ -350,6 +370,7 @@ module rdd_err_class (
       assign err_resync_start = 1'b0;
       assign err_resync_core = RDD_CORE_MAIN;
       assign err_mask_valid = 1'b0;
+      assign err_vote_mask_valid = 1'b0;
       assign err_mask_core = RDD_CORE_MAIN;
       assign rdd_err_inc_resync_q = 1'b0;
       assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q};

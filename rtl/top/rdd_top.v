@@ -672,6 +672,7 @@ module rdd_top (
   wire [31:0] err_cnt_close;
   wire ivl_resync_rollback;
   wire err_mask_valid;
+  wire err_vote_mask_valid;
   wire [RDD_CORE_W-1:0] err_mask_core;
   wire [31:0] err_cnt_resync;
   // The outvoted core reaches the other units through the mask
@@ -1008,7 +1009,7 @@ module rdd_top (
       .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
-      .err_mask_valid(err_mask_valid),
+      .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
@@ -1281,6 +1282,7 @@ module rdd_top (
       .err_resync_start(err_resync_start),
       .err_resync_core(err_resync_core),
       .err_mask_valid(err_mask_valid),
+      .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),

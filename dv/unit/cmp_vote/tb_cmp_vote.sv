@@ -73,7 +73,7 @@ module tb_cmp_vote;
       .stg_cmp_third(third_vec),
       .stc_cmp_inject(inject),
       .stc_cmp_inject_core(inject_core),
-      .err_mask_valid(mask_valid),
+      .err_vote_mask_valid(mask_valid),
       .err_mask_core(mask_core),
       .cmp_mismatch_q(mismatch),
       .cmp_main_out_q(main_out),
