@@ -543,14 +543,18 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        uncorrectable and drops the request. After a recovery the test starts
        by the same rule, and nothing it injects is counted
    * - ``unit/resync``
-     - triple build: ``rdd_ivl``, ``rdd_err`` and ``rdd_rbk`` with models of
-       three staggered restore ports, the pool reads and the signature
-       compares of each close. A checker and a third core outvoted on an
-       output with prompt, late and already seen halt acknowledges, a
+     - triple build: ``rdd_ivl``, ``rdd_err``, ``rdd_rbk`` and ``rdd_cmp`` with
+       models of three staggered restore ports, the pool reads and the
+       signature compares of each close. A checker and a third core outvoted
+       on an output with prompt, late and already seen halt acknowledges, a
        continued record on the main port in S, a no-majority signature of a
        pending interval in S+2, a difference after the halt wait, the main
        core outvoted, no majority, an outvote without target, two trailing
-       cores outvoted in one cycle, and two outvotes with ``ESC_COUNT`` 2
+       cores outvoted in one cycle, and two outvotes with ``ESC_COUNT`` 2.
+       The mask edges with ``rdd_cmp`` voting on three copies: the checker's
+       AW copy differs in votes reported in S-1, S and S+1 (and S-1 and S with
+       ``ESC_COUNT`` 2), in S-1 and S beside a no-majority signature in S, and
+       from S+12 on through the resume
      - resynchronization start in T+3 naming the core, the mask from S to
        the main resume, the close in S+2 and the target on it, 62 cycles
        counted as the interface says (resume in S+62 when the acknowledges
@@ -558,7 +562,12 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        the first difference recorded with core 3 and counted as a rollback
        with an after-effect behind it, uncorrectable after the wait, a
        rollback for the main core outvoted, no majority or two trailing
-       cores, source 18 without a target and source 16 on the second outvote
+       cores, source 18 without a target and source 16 on the second outvote.
+       On the edges, one vote event and one resynchronization with nothing
+       else counted, the signature alone as the first difference in S
+       (source 8, core 3), and the first classified vote reported in the
+       cycle after ``main_resume``, uncorrectable with core 1. The output
+       mask reaches ``rdd_cmp`` from S to the cycle before ``main_resume``
    * - ``unit/ivl_vsb``, ``unit/ivl_vsb_reduced``
      - ``rdd_ivl`` and ``rdd_vsb`` in the full and the reduced build. A run of
        8 to 39 retirement cycles that each retire a fence and the next

@@ -23,7 +23,12 @@ module tb_resync;
   always #5 clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
 
-  // Stimulus of the vote and the configuration
+  // Stimulus of the vote and the configuration. A test either drives the output
+  // vote itself or lets rdd_cmp vote on three copies under the unit's mask.
+  bit from_cmp;
+  logic [RDD_CMP_W-1:0] copy_main;
+  logic [RDD_CMP_W-1:0] copy_chk;
+  logic [RDD_CMP_W-1:0] copy_third;
   logic [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   logic [1:0] cmp_vote_q;
   logic [RDD_CORE_W-1:0] cmp_vote_core_q;
@@ -72,6 +77,7 @@ module tb_resync;
   wire err_resync_start;
   wire [RDD_CORE_W-1:0] err_resync_core;
   wire err_mask_valid;
+  wire err_vote_mask_valid;
   wire [RDD_CORE_W-1:0] err_mask_core;
   wire [3:0] err_fault_status;
   wire [31:0] err_first_info;
@@ -178,12 +184,38 @@ module tb_resync;
       .ivl_tag_room(ivl_tag_room)
   );
 
+  // Comparator
+  wire [RDD_CMP_GROUPS-1:0] unit_mismatch_q;
+  wire [RDD_CMP_GROUPS-1:0] unit_main_out_q;
+  wire [1:0] unit_vote_q;
+  wire [RDD_CORE_W-1:0] unit_vote_core_q;
+
+  rdd_cmp u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stg_cmp_main_h2(copy_main),
+      .stg_cmp_chk(copy_chk),
+      .stg_cmp_third(copy_third),
+      .stc_cmp_inject({RDD_CMP_GROUPS{1'b0}}),
+      .stc_cmp_inject_core(RDD_CORE_MAIN),
+      .err_vote_mask_valid(err_vote_mask_valid),
+      .err_mask_core(err_mask_core),
+      .cmp_mismatch_q(unit_mismatch_q),
+      .cmp_main_out_q(unit_main_out_q),
+      .cmp_vote_q(unit_vote_q),
+      .cmp_vote_core_q(unit_vote_core_q)
+  );
+
+  wire [RDD_CMP_GROUPS-1:0] err_cmp_mismatch = from_cmp ? unit_mismatch_q : cmp_mismatch_q;
+  wire [1:0] err_cmp_vote = from_cmp ? unit_vote_q : cmp_vote_q;
+  wire [RDD_CORE_W-1:0] err_cmp_vote_core = from_cmp ? unit_vote_core_q : cmp_vote_core_q;
+
   rdd_err u_err (
       .clk(clk),
       .rst_n(rst_n),
-      .cmp_mismatch_q(cmp_mismatch_q),
-      .cmp_vote_q(cmp_vote_q),
-      .cmp_vote_core_q(cmp_vote_core_q),
+      .cmp_mismatch_q(err_cmp_mismatch),
+      .cmp_vote_q(err_cmp_vote),
+      .cmp_vote_core_q(err_cmp_vote_core),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(1'b0),
@@ -229,6 +261,7 @@ module tb_resync;
       .err_resync_start(err_resync_start),
       .err_resync_core(err_resync_core),
       .err_mask_valid(err_mask_valid),
+      .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
@@ -434,6 +467,9 @@ module tb_resync;
   int rst_writes;
   int mask_first;
   int mask_last;
+  int vote_mask_first;
+  int vote_mask_last;
+  int uncorr_cycle;
   logic [RDD_CORE_W-1:0] mask_core_seen;
   int ack_seen_cycle[3];
   logic [2:0] ack_prev;
@@ -454,6 +490,11 @@ module tb_resync;
         mask_last <= cyc;
         mask_core_seen <= err_mask_core;
       end
+      if (err_vote_mask_valid) begin
+        if (vote_mask_first < 0) vote_mask_first <= cyc;
+        vote_mask_last <= cyc;
+      end
+      if (err_uncorr && uncorr_cycle < 0) uncorr_cycle <= cyc;
       for (int c = 0; c < 3; c++) if (halt_ack_q[c] && !ack_prev[c]) ack_seen_cycle[c] <= cyc;
     end
   end
@@ -467,6 +508,9 @@ module tb_resync;
     rst_writes = 0;
     mask_first = -1;
     mask_last = -1;
+    vote_mask_first = -1;
+    vote_mask_last = -1;
+    uncorr_cycle = -1;
   endtask
 
   task automatic fail(input string what);
@@ -495,6 +539,10 @@ module tb_resync;
     bad_vote = RDD_VOTE_EQUAL;
     bad_core = RDD_CORE_MAIN;
     cfg_esc_count = 8'd0;
+    from_cmp = 0;
+    copy_main = '0;
+    copy_chk = '0;
+    copy_third = '0;
     for (int c = 0; c < 3; c++) begin
       halt_delay[c] = 2 + c;
       restore_delay[c] = 3;
@@ -612,6 +660,9 @@ module tb_resync;
     end
     expect_eq("mask first cycle", mask_first, s);
     expect_eq("mask to the main resume", mask_last, resume_port_cycle);
+    expect_eq("output vote mask first cycle", vote_mask_first, s);
+    expect_eq("output vote mask up to the cycle before the main resume", vote_mask_last,
+              resume_port_cycle - 1);
     expect_eq("mask core", mask_core_seen, core);
     expect_eq("no rollback counted", cnt_rollback, rollbacks);
     expect_eq("no uncorrectable", err_uncorr, 0);
@@ -758,6 +809,105 @@ module tb_resync;
     wait_done();
   endtask
 
+  // Copies for rdd_cmp: the checker's copy of the AW group differs for n cycles
+  // from now, so the votes are reported from two cycles later
+  task automatic checker_differs(input int n);
+    for (int k = 0; k < n; k++) begin
+      copy_chk = '0;
+      copy_chk[RDD_CMP_AW_LSB] = 1'b1;
+      tick(1);
+    end
+    copy_chk = '0;
+  endtask
+
+  // The checker differs in the votes reported in S-1, S and S+1. Only the
+  // first is classified, the later two are masked.
+  task automatic test_mask_start(input int esc_count, input int cycles);
+    int s;
+    int resyncs;
+    int rollbacks;
+    int mismatches;
+    do_reset();
+    cfg_esc_count = 8'(esc_count);
+    from_cmp = 1;
+    run_until_target();
+    clear_log();
+    resyncs = cnt_resync;
+    rollbacks = cnt_rollback;
+    mismatches = cnt_mismatch;
+    checker_differs(cycles);
+    tick(3 - cycles);
+    s = cyc;
+    expect_eq("mask start: resync start", err_resync_start, 1);
+    tick(4);
+    expect_eq("mask start: one vote event counted", cnt_mismatch, mismatches + 1);
+    expect_eq("mask start: one resync", cnt_resync, resyncs + 1);
+    wait_done();
+    expect_eq("mask start: no rollback counted", cnt_rollback, rollbacks);
+    expect_eq("mask start: no after-effect", cnt_after, 0);
+    expect_eq("mask start: no uncorrectable", err_uncorr, 0);
+    expect_eq("mask start: no freeze", err_freeze, 0);
+    expect_eq("mask start: resync S", resync_cycle, s);
+    check_length("mask start", s);
+  endtask
+
+  // The checker differs in the votes reported in S-1 and S, and the third core's
+  // signature differs from the main core's in S. The checker's vote in S is
+  // masked, so the first difference of the voting pair is the signature alone.
+  task automatic test_mask_start_signature();
+    int s;
+    int rollbacks;
+    do_reset();
+    from_cmp = 1;
+    run_until_target();
+    while (ivl_close_r2 == RDD_CLOSE_NONE) tick(1);
+    clear_log();
+    rollbacks = cnt_rollback;
+    bad_compare_at = cyc + 3;
+    bad_vote = RDD_VOTE_SPLIT;
+    checker_differs(2);
+    tick(1);
+    s = cyc;
+    expect_eq("signature in S: resync start", err_resync_start, 1);
+    tick(2);
+    expect_eq("signature in S: record class", err_last_info[3:0], RDD_CLS_RECOVERED);
+    expect_eq("signature in S: record source", err_last_info[12:8], RDD_SRC_SIG);
+    expect_eq("signature in S: record core", err_last_info[25:24], 3);
+    expect_eq("signature in S: counted as a rollback", cnt_rollback, rollbacks + 1);
+    wait_done();
+    expect_eq("signature in S: no uncorrectable", err_uncorr, 0);
+  endtask
+
+  // The checker differs from S+10 on through the resume. The votes reported up
+  // to the main core's resume are masked, and the one reported in the cycle
+  // after it is a difference during the restore, so uncorrectable.
+  task automatic test_mask_end();
+    int s;
+    int mismatches;
+    do_reset();
+    from_cmp = 1;
+    run_until_target();
+    clear_log();
+    checker_differs(1);
+    tick(2);
+    s = cyc;
+    expect_eq("mask end: resync start", err_resync_start, 1);
+    tick(10);
+    mismatches = cnt_mismatch;
+    copy_chk[RDD_CMP_AW_LSB] = 1'b1;
+    while (resume_port_cycle < 0 && cyc < s + 400) tick(1);
+    tick(4);
+    copy_chk = '0;
+    expect_eq("mask end: classified in the cycle after the main resume", uncorr_cycle,
+              resume_port_cycle + 2);
+    tick(1);
+    expect_eq("mask end: record class", err_last_info[3:0], RDD_CLS_UNCORR);
+    expect_eq("mask end: record core", err_last_info[25:24], RDD_CORE_CHK);
+    expect_eq("mask end: record source", err_last_info[12:8], RDD_SRC_CMP_AW);
+    expect_eq("mask end: counted from the cycle after the main resume", cnt_mismatch,
+              mismatches + 4);
+  endtask
+
   // Rollbacks and resynchronizations count together toward escalation
   task automatic test_escalation();
     do_reset();
@@ -787,6 +937,10 @@ module tb_resync;
     test_after_wait();
     test_classes();
     test_escalation();
+    test_mask_start(0, 3);
+    test_mask_start(2, 2);
+    test_mask_start_signature();
+    test_mask_end();
     tick(3);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d check errors", errors);
