@@ -1411,9 +1411,12 @@ The masked core
 ~~~~~~~~~~~~~~~
 
 From S up to and including the cycle in which ``main_resume`` is high, the
-outvoted core is masked. Its outputs and its signatures take no part in any
-vote, none of its differences is counted or recorded, and its records reach
-no unit except its own accumulator. Its port group keeps its stagger: it
+outvoted core is masked. The cycles meant are those in which a vote is
+reported (T+2 of an output vote, the compare cycle of a signature), so a
+difference of the outvoted core reported in S is masked, and one reported in
+the cycle after ``main_resume`` is not. Its outputs and its signatures take no
+part in any vote, none of its differences is counted or recorded, and its
+records reach no unit except its own accumulator. Its port group keeps its stagger: it
 sees the bundle three (or two) cycles after the main core, including halt,
 ``dc_inv``, the restore writes and resume, and its handshakes are made
 against its delayed readies as before. A masked core that misses a halt or

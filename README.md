@@ -263,6 +263,17 @@ RTL faults that stood in its way, then to the triple-core build.
   resynchronization or the uncorrectable halt raises halt, and return its
   response while halt is high or after it falls (verification plan, Requests
   accepted as halt rises).
+- In the triple build the outvoted core is now masked in exactly the votes
+  reported from S up to the cycle of `main_resume` (interface, The masked
+  core). The output vote used to be masked one cycle late at both edges, so a
+  difference of the outvoted core reported in S rolled the pair back (or
+  reached `ESC_COUNT`), and one reported in the cycle after `main_resume` was
+  not counted where the interface makes it uncorrectable. `rdd_cmp` takes a
+  mask of its own, `err_vote_mask_valid`, which ends a cycle before
+  `err_mask_valid`, and `rdd_err` leaves the masked core out of the output
+  vote reported in S (`unit/resync`, `top3/resync_mask_start`,
+  `top3/resync_mask_start_esc`, `top3/resync_mask_after_resume`). The
+  signature vote and `CORES` already had the interface's edges.
 
 ## Measured results
 
