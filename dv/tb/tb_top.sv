@@ -2842,6 +2842,10 @@ module tb_top;
         return;
       end
       done_groups++;
+
+      // Pending intervals can match during the self-test's wait and move the target past the
+      // one seen at the request, so the next group measures from the target restored here
+      target_insns = u_model.ivl[u_model.target_id].insns;
       apb_read(RDD_REG_LAST_INFO, info);
       $display("self-test start: group %0d, L %0d, record 0x%08h", g, start_cycle, info);
       expect_selftest_after(earlier);
