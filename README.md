@@ -394,8 +394,17 @@ nor the simulator.
   interval does not reach 32 buffered stores before the halt). It runs in the
   reduced triple build (`reduced3/watermark_at_outvote`), whose cases, like
   those of `reduced/`, are reached with the committed seeds but not with
-  every seed (the watermark close meets an outvote with 2 of 12 seeds, the
-  dropped checkpoint with 7 of 24).
+  every seed (with the committed seeds the watermark close meets 2 of the 12
+  outvotes, and `reduced3/dropped_resync` reaches its dropped checkpoint in 7
+  of its 24).
+- Two tuned triple-build lines reach their case with only some seeds and end
+  with `TEST MISSED` with the others. `top3/outvote_at_close` missed with 21
+  of 40 seeds in `make sweep SEEDS=40 NAME='top3/outvote_at_close'`, and
+  `reduced3/watermark_at_outvote` with 3 of 8 in `make sweep SEEDS=8
+  NAME='reduced3/.*'`, because with those three seeds slot-stall closes cut
+  nearly every store group (0 to 2 store-watermark closes in the run, against
+  26 to 31 with the other seeds). Every other `top3/` and `reduced3/` line
+  passed with all 8 seeds of `make sweep SEEDS=8`.
 - The triple rumur model (`ivl_triple`) leaves out checkpoint drops and
   boundary records, and with them special requests and the replay log,
   uncorrectable paths and self-test, to stay under five minutes
