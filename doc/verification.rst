@@ -1155,12 +1155,13 @@ Seed sweep
 
 CI runs every top-level line with the one ``+seed`` it lists. ``make sweep``
 (outside CI) runs the same lines again with other seeds, to look for hangs and
-data corruption that the fixed seeds do not reach. It builds the full and the
-reduced configuration once each and runs every selected line of
-``dv/top/tests.txt`` and ``dv/top/tests_reduced.txt`` ``SEEDS`` more times (10
-by default). Run k of a line with ``+seed=S`` gets seed S*1000+k and is named
-``NAME@SEED``, so the third run of ``sig_chk`` is ``top/sig_chk@21003``.
-``NAME`` selects lines as in ``make test``, and the unit tests are not run::
+data corruption that the fixed seeds do not reach. It builds each of the four
+configurations that has a selected line once and runs every selected line of
+``dv/top/tests.txt``, ``tests_reduced.txt``, ``tests_triple.txt`` and
+``tests_triple_reduced.txt`` ``SEEDS`` more times (10 by default). Run k of
+a line with ``+seed=S`` gets seed S*1000+k and is named ``NAME@SEED``, so the
+third run of ``sig_chk`` is ``top/sig_chk@21003``. ``NAME`` selects lines as
+in ``make test``, and the unit tests are not run::
 
     RDD_JOBS=2 make sweep SEEDS=50 NAME='reduced/.*' BUILD_DIR=build
 
@@ -1172,9 +1173,20 @@ instructions before the end of the stream. For example ``sig_chk``
 (``+at=700``) corrupts an instruction between 350 and 1050, and ``no_target``
 (``+at=20``) one between 10 and 30, which is still ahead of the first complete
 checkpoint. Every other plusarg keeps its listed value. The first line of each
-log (``build/sweep/top/NAME@SEED.log``) holds the plusargs of that run. To
-repeat it, give them to ``build/sweep/top/obj/sim`` with ``+test=NAME`` and
+log (``build/sweep/SUITE/NAME@SEED.log``, SUITE being ``top``, ``reduced``,
+``top3`` or ``reduced3``) holds the plusargs of that run. To repeat it, give
+them to ``build/sweep/SUITE/obj/sim`` with ``+test=NAME`` and
 ``+verilator+rand+reset+2``.
+
+The sweep does not cover the unit tests, the gate-level run, and the
+parameters that keep their listed value. These are the compare group and
+injection cycle of ``cmp_*`` (the first cycle a difference can show), the
+self-test request of ``selftest`` (3,000 cycles), the reset point of
+``reset``, the fence chosen in ``merge_burst``, the fabric's ready and
+latency limits, ``IVL_LEN``, ``RESERVE`` and the shape of every synthetic and
+case stream. In the triple suites they also include the group, offset, count
+and spacing of the placed outvotes (``+group``, ``+offset``, ``+count``,
+``+spacing``).
 
 Missed cases
 ~~~~~~~~~~~~
@@ -1186,7 +1198,8 @@ decide from the stimulus and the reference model, never from the design,
 whether the case was reached. When it was not, the test prints ``MISSED`` with
 the reason and ends with ``TEST MISSED`` (and ``$fatal``) instead of ``TEST
 PASSED``. All other checks of the run still apply, so a run that misses its
-case and fails a check is a failure.
+case and fails a check is a failure. The table lists the main ones and names
+the dual full build's lines without their suite.
 
 .. list-table::
    :header-rows: 1
@@ -1219,6 +1232,29 @@ case and fails a check is a failure.
        both instruction caches equal
    * - ``program_idle_close``
      - no unmarked close was made
+   * - ``top3/outvote_at_close``
+     - no close fell in the cycle of an outvote
+   * - ``top3/outvote_at_head``
+     - no outvote met a head read that only the vote could hold
+   * - ``top3/sweep_*``
+     - a group named in ``+require`` was never voted at one of the offsets -3
+       to +3
+   * - ``top3/st_start_*``, ``top3/resync_selftest``
+     - the self-test's start cycle L or the recovery start was not the cycle
+       that the testbench aimed at
+   * - most ``top3/resync_*`` lines
+     - the outvote started no resynchronization in the cycle aimed at, or the
+       request, response or second difference placed against it did not meet
+       it
+   * - ``reduced3/program``
+     - no store-watermark close, or no checkpoint dropped by a short pool
+   * - ``reduced3/reset``
+     - the block was not reset while the program ran
+   * - ``reduced3/watermark_at_outvote``
+     - no store-watermark close counted in the classification cycle of an
+       outvote
+   * - ``reduced3/dropped_resync``
+     - no outvoted interval had lost its checkpoint
 
 ``dv/run_tests.sh`` reports each run with one of four outcomes:
 
@@ -1246,9 +1282,152 @@ which is non-zero on any ``FAIL``.
 Sweep results
 ~~~~~~~~~~~~~
 
-The run below was made with ``RDD_JOBS=2 make sweep SEEDS=50``, 50 seeds for
-each of the 41 full-build and 9 reduced-build lines. It took 2,738 s of wall time, both
-builds included.
+The latest sweeps ran one command at a time with ``RDD_JOBS=1 make sweep``,
+on commit 5a20435 and, after the testbench fix described below, on 16e409e,
+which changes only ``dv/tb/tb_top.sv``. That tree has 55 ``top``, 89 ``top3``
+and 4 ``reduced3`` lines. The times are wall time.
+
+.. list-table:: Latest runs of ``make sweep``
+   :header-rows: 1
+   :widths: 32 10 8 8 8 8 8 18
+
+   * - ``SEEDS``, ``NAME``
+     - commit
+     - runs
+     - passed
+     - failed
+     - missed
+     - known
+     - time
+   * - 3, ``top3/.*``
+     - 5a20435
+     - 267
+     - 265
+     - 0
+     - 2
+     - 0
+     - 20 min 24 s
+   * - 3, ``reduced3/.*``
+     - 5a20435
+     - 12
+     - 12
+     - 0
+     - 0
+     - 0
+     - 7 min 10 s
+   * - 2, ``top/.*``
+     - 5a20435
+     - 110
+     - 108
+     - 0
+     - 0
+     - 2
+     - 8 min 13 s
+   * - 40, ``top3/outvote_at_close``
+     - 5a20435
+     - 40
+     - 19
+     - 0
+     - 21
+     - 0
+     - 1 min 3 s
+   * - 8, ``top3/.*``
+     - 5a20435
+     - 712
+     - 707
+     - 1
+     - 4
+     - 0
+     - 35 min 25 s
+   * - 8, ``top3/.*``
+     - 16e409e
+     - 712
+     - 708
+     - 0
+     - 4
+     - 0
+     - 39 min 12 s
+   * - 8, ``reduced3/.*``
+     - 16e409e
+     - 32
+     - 29
+     - 0
+     - 3
+     - 0
+     - 7 min 6 s
+
+The one failure was a testbench fault, in ``top3/st_start_cmp_main`` with
+seed 177007. The test measured its wait before each self-test request from
+the target that it saw at the request. With this seed a pending interval
+matched during the wait, so the rollback restored a newer target, the next
+request came before the target moved again, and its rollback repeated the
+target, which is uncorrectable. The test now measures the wait from the
+target that each recovery restored. After the fix the ``st_start`` lines
+passed 48 of 48 runs with ``SEEDS=8``, and the whole ``top3`` suite had no
+failure. The two known runs are ``top/merged`` with its listed reason. No
+hang and no data corruption was seen.
+
+Two lines missed their case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - line
+     - misses
+     - reason
+   * - ``top3/outvote_at_close``
+     - 2 of 3 (``SEEDS=3``), 21 of 40 (``SEEDS=40``), 4 of 8 (``SEEDS=8`` on
+       16e409e)
+     - no close fell in the cycle of an outvote
+   * - ``reduced3/watermark_at_outvote``
+     - 0 of 3 (``SEEDS=3``), 3 of 8 (``SEEDS=8``, seeds 203005, 203006 and
+       203008)
+     - slot-stall closes cut nearly every store group, so these runs had 0
+       to 2 store-watermark closes against 26 to 31 with the other seeds
+
+Every figure that these runs printed met its target:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - figure
+     - target
+     - measured
+   * - ``stagger_slip``, ``third_stagger_slip``
+     - 0
+     - 0
+   * - ``mismatch_to_fault``, ``vote_to_fault``
+     - 3
+     - 3
+   * - ``retire_to_rollback``, ``retire_to_recovery``
+     - 4
+     - 4
+   * - ``rollback_length``
+     - 56
+     - 56
+   * - ``resync_length``
+     - 62 (18 reduced)
+     - 62, 18 in ``reduced3``
+   * - ``resync_reexecuted``
+     - 0
+     - 0
+   * - ``stall_percent``
+     - under 3
+     - 2.41 to 2.69 (``SEEDS=3``, ``top3/.*``)
+
+The tree has changed since 16e409e. Six RTL files and the testbench changed,
+and 12 ``top`` and 38 ``top3`` lines were added, so these runs do not cover
+the current RTL or the new lines. The dual ``reduced`` lines and the unit
+tests were not swept in this round.
+
+Earlier sweep of the dual build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the triple build, the dual suites ran with ``RDD_JOBS=2 make sweep
+SEEDS=50``, 50 seeds for each of the 41 full-build and 9 reduced-build lines.
+It took 2,738 s of wall time, both builds included.
 
 .. list-table:: Figures of ``make sweep SEEDS=50``
    :header-rows: 1
@@ -1330,13 +1509,6 @@ after an early fault point had made the mismatch uncorrectable
 (``reduced/older_target`` seeds 29004 and 29010), which ended in its drain
 time-out. No design failure was found.
 
-The sweep does not cover the unit tests, the gate-level run, and the
-parameters that keep their listed value. These are the compare group and
-injection cycle of ``cmp_*`` (the first cycle a difference can show), the
-self-test request of ``selftest`` (3,000 cycles), the reset point of
-``reset``, the fence chosen in ``merge_burst``, the fabric's ready and
-latency limits, ``IVL_LEN``, ``RESERVE`` and the shape of every synthetic and
-case stream.
 
 Triple build
 ------------

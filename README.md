@@ -325,7 +325,9 @@ triple build among them. `make model` (outside CI) checked `ivl_msg`
 (12,362,344 states in 177 s), `ivl_triple` (3,044,325 states in 61 s) and
 `ivl_cycle` (577,703 states in 181 s, and again in 204 s after the tag-room
 change, which touched only a comment of that model) with no
-error, on a loaded machine. `make sweep` was not run again.
+error, on a loaded machine. `make sweep` ran later on the `top`, `top3` and
+`reduced3` lines of commits 5a20435 and 16e409e, which are older than this
+tree (`doc/verification.rst`, Sweep results).
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
@@ -437,7 +439,8 @@ nor the simulator.
   NAME='reduced3/.*'`, because with those three seeds slot-stall closes cut
   nearly every store group (0 to 2 store-watermark closes in the run, against
   26 to 31 with the other seeds). Every other `top3/` and `reduced3/` line
-  passed with all 8 seeds of `make sweep SEEDS=8`.
+  of commit 16e409e (89 and 4 lines) passed with all 8 seeds of `make sweep
+  SEEDS=8`. The 38 `top3/` lines added since then have not been swept.
 - The triple rumur model (`ivl_triple`) leaves out checkpoint drops and
   boundary records, and with them special requests and the replay log,
   uncorrectable paths and self-test, to stay under five minutes
