@@ -1362,8 +1362,10 @@ the target that it saw at the request. With this seed a pending interval
 matched during the wait, so the rollback restored a newer target, the next
 request came before the target moved again, and its rollback repeated the
 target, which is uncorrectable. The test now measures the wait from the
-target that each recovery restored. After the fix the ``st_start`` lines
-passed 48 of 48 runs with ``SEEDS=8``, and the whole ``top3`` suite had no
+target that each recovery restored. After the fix the six lines that use the
+changed task (``top/st_start_cmp``, ``top/st_start_late`` and
+``top3/st_start_cmp``, ``_cmp_third``, ``_cmp_main``, ``_late``) passed 48 of
+48 runs with ``SEEDS=8``, and the whole ``top3`` suite had no
 failure. The two known runs are ``top/merged`` with its listed reason. No
 hang and no data corruption was seen.
 
