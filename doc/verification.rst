@@ -1566,6 +1566,21 @@ arranges on purpose.
      - the masked checker never acknowledges the halt: uncorrectable with
        source 14, later than ``RDD_HALT_ACK_MAX`` cycles after halt reached
        its port
+   * - ``resync_restore_timeout_chk``, ``resync_restore_timeout_third``
+     - the masked core never acknowledges the restore. Its missing pulse is
+       an acknowledge group difference reported after the resume, so the pair
+       is uncorrectable from that vote (class 2, source 5, the masked core
+       named), before ``RDD_RESTORE_ACK_MAX`` cycles have passed. The latest
+       record is read again after the deadline and printed, since the
+       interface does not say whether a timeout after uncorrectable is
+       recorded
+   * - ``outvote_wrerr_before``, ``outvote_wrerr_same``,
+       ``outvote_wrerr_after``
+     - the testbench holds a write error response to a released store so
+       that it is taken one cycle before, in, or one cycle after T+2 of a
+       checker outvote. In the shared cycle the records take the recovered
+       outvote, before it the first record is the write error and after it
+       the latest record is. ``CNT_WRERR`` counts the error every time
    * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
        ``resync_mask_after_resume``
      - the mask edges, counted in the cycle a difference is reported (its
