@@ -1740,6 +1740,14 @@ arranges on purpose.
      - the masked checker never acknowledges the halt: uncorrectable with
        source 14, later than ``RDD_HALT_ACK_MAX`` cycles after halt reached
        its port
+   * - ``resync_restore_timeout_chk``, ``resync_restore_timeout_third``
+     - the masked core never acknowledges the restore. Its missing pulse is
+       an acknowledge group difference reported after the resume, so the pair
+       is uncorrectable from that vote (class 2, source 5, the masked core
+       named), before ``RDD_RESTORE_ACK_MAX`` cycles have passed. The latest
+       record is read again after the deadline and printed, since the
+       interface does not say whether a timeout after uncorrectable is
+       recorded
    * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
        ``resync_mask_after_resume``
      - the mask edges, counted in the cycle a difference is reported (its
