@@ -99,12 +99,6 @@ module rdd_tb_fabric
   bit aw_gate = 0;
   bit aw_open = 0;
   int gate_latency = -1;
-
-  // While b_error_gate is set, an error response at the head of the B queue waits for
-  // b_error_open, so a test can place it in a chosen cycle
-  bit b_error_gate = 0;
-  bit b_error_open = 0;
-
   logic ar_ready_q;
   logic aw_ready_q;
   longint unsigned gate_accepts = 0;
@@ -559,8 +553,7 @@ module rdd_tb_fabric
         end
         fab_bvalid <= 0;
       end
-      if ((!fab_bvalid || fab_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle &&
-          (!b_error_gate || b_error_open || b_queue[0].resp == RESP_OKAY)) begin
+      if ((!fab_bvalid || fab_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
         fab_bvalid <= 1;
         fab_bid <= b_queue[0].id;
         fab_bresp <= b_queue[0].resp;
