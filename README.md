@@ -274,6 +274,16 @@ RTL faults that stood in its way, then to the triple-core build.
   vote reported in S (`unit/resync`, `top3/resync_mask_start`,
   `top3/resync_mask_start_esc`, `top3/resync_mask_after_resume`). The
   signature vote and `CORES` already had the interface's edges.
+- The interface now says that core requests not yet sent are dropped at
+  every halt, not only after a recoverable mismatch. The design already did
+  so.
+- `rdd_stg` and `rdd_cps_pool` of the dual build and `rdd_ivl`, `rdd_rbk`,
+  `rdd_err` and `rdd_cmp` of the triple build are routed clean (layout
+  table). `rdd_stg` places its pins one track apart, because at the default
+  spacing its 6,249 pins needed a die on which detailed routing ran out of
+  memory. `syn/rtl_equiv.sh` proves a unit's RTL equivalent to an earlier
+  commit with Yosys, which carries the dual err, cmp and rbk layouts over
+  the mask change and the named constants of `rdd_rbk`.
 
 ## Measured results
 
@@ -378,30 +388,43 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk | 960bbde | routed | +192.9 / +327.0 | +80.2 / +35.9 |
 | rcm | 5c825c1 | routed | +95.2 / +286.8 | +84.1 / +35.4 |
 | rpl | 5c825c1 | routed | +157.1 / +803.5 | +84.3 / +34.7 |
-| cps_pool (4 macros) | 18cce02 | stopped for time in global routing | +223.8 slow after clock tree synthesis | not measured |
+| cps_pool (4 macros) | 5a20435 | routed (0 violations after five detailed-routing passes) | +196.4 / +777.7 | +65.6 / +11.0 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
 | cps (reduced) | 368073a | first attempt stopped for time in the second detailed-routing pass (3,759 violations after the first) | +508.5 slow after global routing | not measured |
-| stg | 18cce02 | stopped for time during placement | +66.3 slow after global routing of an RTL before the release | not measured |
-| cmp (triple) | 960bbde | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
+| stg | 5a20435 | routed (pins one track apart, 30% utilization) | +142.2 / +285.2 | +43.0 / +11.0 |
+| cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
 | stc (triple) | 960bbde | routed | +116.5 / +297.2 | +79.1 / +35.0 |
-| err (triple) | 960bbde | routed | +435.9 / +936.6 | +82.0 / +35.4 |
+| err (triple) | 2203be1 | routed | +340.6 / +885.6 | +68.2 / +30.1 |
+| ivl (triple) | 5a20435 | routed | +251.0 / +838.3 | +71.1 / +31.4 |
+| rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
+| sig (triple) | 3de0a5a | first attempt stopped for time in the first detailed-routing pass | -0.6 slow after global routing, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-Every routed row is of the RTL of this tree (commit 960bbde, or 5c825c1 for
-rcm and rpl, whose RTL has not changed since). The triple rows are laid out
-from `rtl/triple.f` (`RDD_UNITS="cmp:triple stc:triple err:triple"`). rcm
-and rpl are routed for the first time. Their earlier attempts were stopped
-for time or by a machine stop in detailed routing.
-The rows of sig, vsb, cps, cps_pool and stg give the best stage of earlier
-attempts, on older RTL, and have no run of this tree. sig's second attempt ran
-at 28% utilization and 0.45 placement density (`syn/config.mk`) and vsb's at
-30% and 0.48. The vsb failure is a recovery check of the synchronized reset,
-which a unit laid out alone took as an input with the 40% input budget, into
-`u_rel.vsb_wr_err_addr[24]` through three levels of placement buffers. Every
-unit now drives its reset tree from a reset stage of its own
-(microarchitecture, Reset), so a unit laid out alone takes `rst_n` into that
-one flop only, but vsb has not been laid out again since. The triple build's
-`rdd_sig`, `rdd_stg`, `rdd_ivl`, `rdd_vsb` and `rdd_rbk` have no layout.
+Every routed row is of the RTL of this tree. The RTL of err, cmp and rbk has
+changed since 960bbde only where the layout of the dual build cannot see it
+(the triple build's mask, a renamed port, named constants), and
+`syn/rtl_equiv.sh 960bbde full err err_vote_mask_valid=`, `... full cmp
+err_mask_valid=err_vote_mask_valid`, `... full rbk` and `... triple rbk`
+prove each unit equivalent to that commit with Yosys, so their dual rows and
+the triple rbk row stand. The rows of stg, cps_pool, ivl (triple) and rbk
+(triple) are laid out on 5a20435 and those of err and cmp (triple) on
+2203be1, with the same unit RTL as this tree. The triple rows come from
+`rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
+The rows of sig, vsb and cps give the best stage of earlier attempts, on
+older RTL. The triple sig row is of this tree's RTL, stopped for time. sig's second attempt ran at 28% utilization and 0.45 placement
+density (`syn/config.mk`) and vsb's at 30% and 0.48. The vsb failure is a
+recovery check of the synchronized reset, which a unit laid out alone took
+as an input with the 40% input budget, into `u_rel.vsb_wr_err_addr[24]`
+through three levels of placement buffers. Every unit now drives its reset
+tree from a reset stage of its own (microarchitecture, Reset), so a unit laid
+out alone takes `rst_n` into that one flop only, but vsb has not been laid
+out again since. rdd_stg carries 6,249 pins in the dual build and 7,459 in
+the triple build. At the default spacing of two tracks, pin placement
+needed a die of 14% utilization, where detailed routing passed 14 GB in its
+first pass and was stopped to keep the other layout alive, so `syn/config.mk`
+places its pins one track apart on a die of 30% utilization. The triple
+build's `rdd_stg` and `rdd_vsb` have no layout (a run of the triple `rdd_stg`
+stopped at pin placement, 7,459 pins for 6,424 positions at 18%).
 
 The test programs' commit logs come from Spike, taken from the PyPI package
 `spike`, which ships a Spike binary. They are generated by
@@ -411,10 +434,15 @@ nor the simulator.
 ## Known issues
 
 - The triple build has no release number. A release also passes `make pnr`,
-  and of the units that differ in the triple build only `rdd_cmp`, `rdd_stc`
-  and `rdd_err` are routed (layout table). `rdd_sig`, `rdd_stg`, `rdd_ivl`,
-  `rdd_vsb` and `rdd_rbk` of the triple build have no layout, and their
-  paths are timed only by `make synth RDD_SIZE=triple`, before placement.
+  and of the units that differ in the triple build `rdd_cmp`, `rdd_stc`,
+  `rdd_err`, `rdd_ivl` and `rdd_rbk` are routed (layout table). `rdd_sig`,
+  `rdd_stg` and `rdd_vsb` of the triple build have no routed layout, and
+  their paths are timed only by `make synth RDD_SIZE=triple`, before
+  placement. The first attempt at the triple `rdd_sig` was stopped for time
+  in detailed routing, after global routing had left -0.6 ps at the slow
+  corner from the input `stg_chk_rec_r1` through the checker's CRC update. That synthesis ran on 960bbde, before the change to the mask of
+  the outvoted core in `rdd_err` and `rdd_cmp` (Since release 1.0), whose
+  routed triple layouts are the figures for that change.
 - In the dual build a core read that the fabric master loaded in T+1 of a
   checker mismatch still appears on `fab_arvalid` in T+2, because that load
   was decided before the mismatch flags reach `rdd_stg`. The triple build
@@ -446,33 +474,21 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp, rbk, rcm and rpl are routed clean on the RTL of
-  this tree. sig has had two attempts that did not converge in detailed
-  routing (best 686 violations after three passes in the release attempt,
-  3,378 after the first pass of the second) and has not been laid out since
-  its CRC restructure and registered compare. vsb at reduced size has had two
-  attempts (best: global routing with a -75.9 ps reset recovery check, before
-  the unit reset stage that is its fix). cps at reduced size (one attempt,
-  3,759 violations after the first pass), cps_pool (one attempt, stopped in
-  global routing) and stg (one attempt, stopped in placement) have no routed
-  run. Detailed routing of a 24,000 to 31,000-cell unit needs up to 9 GB and
-  more than an hour here. The paths between units are timed only through the
-  SDC's port budgets (40% of the period on each side), and the block as a
-  whole only by `make synth` before placement.
+  runs, ivl, err, stc, cmp, rbk, rcm, rpl and cps_pool are routed clean on
+  the RTL of this tree. stg is routed on its second attempt of this tree, with its pins one track apart (layout table). sig has had two attempts that did
+  not converge in detailed routing (best 686 violations after three passes in
+  the release attempt, 3,378 after the first pass of the second) and has not
+  been laid out since its CRC restructure and registered compare. vsb at
+  reduced size has had two attempts (best: global routing with a -75.9 ps
+  reset recovery check, before the unit reset stage that is its fix). cps at
+  reduced size has had one attempt (3,759 violations after the first pass)
+  and no routed run. Detailed routing of a 24,000 to 68,000-cell unit needs 8
+  to 14 GB and one to two hours here. The paths between units are timed only
+  through the SDC's port budgets (40% of the period on each side), and the
+  block as a whole only by `make synth` before placement.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
-- In the triple build the mask of an outvoted core is one cycle off the
-  interface at both ends. A difference of that core in the vote cycle after
-  the outvote, reported in S, is taken as the first difference of the voting
-  pair and rolls back, and a difference reported in the cycle after
-  `main_resume` is still masked, where the interface makes it
-  uncorrectable. A trailing-core fault that shows in two consecutive vote
-  cycles is therefore rolled back instead of resynchronized and counts twice
-  toward escalation, so with `ESC_COUNT` 2 it makes the pair uncorrectable.
-  `top3/resync_mask_start`, `top3/resync_mask_start_esc` and
-  `top3/resync_mask_after_resume` show it and are listed in
-  `dv/known_failures.txt`.
 - `top/merged` fails and is listed in `dv/known_failures.txt`. A pending
   interval lives only until its compare, two cycles after the checker's close,
   so the full build drops a checkpoint only behind a mismatch, where the
