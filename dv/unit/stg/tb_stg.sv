@@ -136,7 +136,7 @@ module tb_stg;
       .stg_cmp_third(stg_cmp_third),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(RDD_CORE_CHK),
-      .err_mask_valid(1'b0),
+      .err_vote_mask_valid(1'b0),
       .err_mask_core(RDD_CORE_CHK),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
