@@ -551,7 +551,7 @@ test or run that shows it.
      - low
      - Every simulation runs once in a coverage build, ``make coverage``
        reads its data, and builds and mutant runs share job tokens.
-     - ``.ci/run`` on a clean clone, 14 minutes on eight cores (README)
+     - ``.ci/run`` on a clean clone, 18 minutes on eight cores (README)
    * - 5.9
      - ``make coverage`` counted only the dual suites, so the triple tests
        were never read and ``rdd_cmp`` stood at 68.3% of its lines.

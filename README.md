@@ -315,29 +315,29 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 061b8bd with an
-empty HOME, on eight cores with nothing beside it, and passed in 14 minutes
-(formal 12 min 18 s beside test 8 min 30 s and mutants 4 min 37 s).
-`make test` ran 29 unit tests, 55 full-build, 12 reduced-build, 89
-triple-build and 4 reduced-triple-build top-level tests: 187 passed, none
+On the current tree `.ci/run` ran on a clean clone of commit 40070e9 with an
+empty HOME, on eight cores with nothing beside it, and passed in 18 minutes
+(formal 11 min 11 s beside test 12 min 55 s, then mutants 4 min 37 s).
+`make test` ran 29 unit tests, 67 full-build, 12 reduced-build, 129
+triple-build and 4 reduced-triple-build top-level tests: 239 passed, none
 failed, and 2 are listed known failures (`top/merged` and `unit/stg_head`,
 below). `make formal` ran 19 tasks: 12 properties proved unbounded by
 k-induction, among them the three triple-build proofs, and 7 cover tasks
 that reach every cover (`doc/formal.rst`). `make mutants` ran all 49 rows of
 `dv/mutants/mutants.tsv`: 44 killed, 5 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measures
-100.0% of the RTL's lines (2,293 of 2,294), 99.9% of its branches (904 of
-905) and 98.3% of its expression terms (3,004 of 3,056) after the exclusions
+100.0% of the RTL's lines (2,298 of 2,299), 99.9% of its branches (910 of
+911) and 98.4% of its expression terms (3,019 of 3,068) after the exclusions
 of `dv/coverage/exclusions.txt`, every unit is above the 90% bars for lines
-and branches (98.4%, 98.1% and 93.8% for the whole RTL before the
-exclusions), and every cover point but the one waived is hit, the 38 of the
-triple build among them. `make model` (outside CI) checked `ivl_msg`
-(12,362,344 states in 177 s), `ivl_triple` (3,044,325 states in 61 s) and
-`ivl_cycle` (577,703 states in 181 s, and again in 204 s after the tag-room
-change, which touched only a comment of that model) with no
-error, on a loaded machine. `make sweep` ran later on the `top`, `top3` and
-`reduced3` lines of commits 5a20435 and 16e409e, which are older than this
-tree (`doc/verification.rst`, Sweep results).
+and branches (98.4%, 98.1% and 93.9% for the whole RTL before the
+exclusions), and every cover point but the one waived is hit. `make model`
+(outside CI) checked `ivl_msg` (12,362,344 states in 64 s), `ivl_triple`
+(3,044,325 states in 15 s) and `ivl_cycle` (577,703 states in 78 s) with no
+error, on 5a20435, whose models are those of this tree. `make measure`
+passed its 52 tests there, with every figure as in the table above.
+`make sweep` ran later on the `top`, `top3` and `reduced3` lines of commits
+5a20435 and 16e409e, which are older than this tree (`doc/verification.rst`,
+Sweep results).
 
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
@@ -565,7 +565,7 @@ nor the simulator.
   against a model of `rdd_stg`'s request sequence, not the `rdd_stg` RTL. The
   store merging proof draws granules from four addresses, checks data only
   where the strobe is set, and its data task holds only together with the
-  control task of the same harness. Its data task took 753 s in the last
+  control task of the same harness. Its data task took 671 s in the last
   `.ci/run` and up to 1,200 s on a loaded machine, so `formal/run.sh` allows
   30 minutes a task. The triple proofs exclude self-test, the uncorrectable
   state, atomics and exclusive stores (`doc/formal.rst`, Triple build).
