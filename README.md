@@ -438,11 +438,12 @@ nor the simulator.
   `rdd_err`, `rdd_ivl` and `rdd_rbk` are routed (layout table). `rdd_sig`,
   `rdd_stg` and `rdd_vsb` of the triple build have no routed layout, and
   their paths are timed only by `make synth RDD_SIZE=triple`, before
-  placement. The first attempt at the triple `rdd_sig` was stopped for time
-  in detailed routing, after global routing had left -0.6 ps at the slow
-  corner from the input `stg_chk_rec_r1` through the checker's CRC update. That synthesis ran on 960bbde, before the change to the mask of
+  placement. That synthesis ran on 960bbde, before the change to the mask of
   the outvoted core in `rdd_err` and `rdd_cmp` (Since release 1.0), whose
   routed triple layouts are the figures for that change.
+  The first attempt at the triple `rdd_sig` was stopped for time in
+  detailed routing, after global routing had left -0.6 ps at the slow corner
+  from the input `stg_chk_rec_r1` through the checker's CRC update.
 - In the dual build a core read that the fabric master loaded in T+1 of a
   checker mismatch still appears on `fab_arvalid` in T+2, because that load
   was decided before the mismatch flags reach `rdd_stg`. The triple build
@@ -475,15 +476,16 @@ nor the simulator.
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
   runs, ivl, err, stc, cmp, rbk, rcm, rpl and cps_pool are routed clean on
-  the RTL of this tree. stg is routed on its second attempt of this tree, with its pins one track apart (layout table). sig has had two attempts that did
-  not converge in detailed routing (best 686 violations after three passes in
+  the RTL of this tree, stg on its second attempt with its pins one track
+  apart. sig has had two attempts that did not converge in detailed routing
+  (best 686 violations after three passes in
   the release attempt, 3,378 after the first pass of the second) and has not
   been laid out since its CRC restructure and registered compare. vsb at
   reduced size has had two attempts (best: global routing with a -75.9 ps
   reset recovery check, before the unit reset stage that is its fix). cps at
   reduced size has had one attempt (3,759 violations after the first pass)
-  and no routed run. Detailed routing of a 24,000 to 68,000-cell unit needs 8
-  to 14 GB and one to two hours here. The paths between units are timed only
+  and no routed run. Detailed routing of a unit of 24,000 to 80,000
+  instances needs 8 to 14 GB and one to two hours here. The paths between units are timed only
   through the SDC's port budgets (40% of the period on each side), and the
   block as a whole only by `make synth` before placement.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
