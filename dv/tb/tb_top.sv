@@ -743,6 +743,17 @@ module tb_top;
     end
   endtask
 
+  // Waits to S+1 of an outvote, and a run whose model started no resynchronization in S is a
+  // miss that runs to its end
+  task automatic expect_resync_start(longint unsigned resync_start, output bit started);
+    while (cycle < resync_start + 1) @(negedge clk);
+    started = u_model.resync && u_model.resync_start == resync_start;
+    if (!started) begin
+      missed($sformatf("no resynchronization started in %0d", resync_start));
+      wait_program_end();
+    end
+  endtask
+
   // Program runs until both cores are done and every store has drained
   task automatic wait_program_end();
     longint unsigned start;
@@ -4699,6 +4710,7 @@ module tb_top;
     longint unsigned c;
     longint unsigned access;
     bit done;
+    bit started;
     logic [31:0] status;
     if (!$value$plusargs("offset=%d", offset)) offset = 10;
     if (offset < -8) begin
@@ -4728,12 +4740,8 @@ module tb_top;
         end
       end
     join
-    while (cycle < c + 5) @(negedge clk);
-    if (!u_model.resync || u_model.resync_start != c + 4) begin
-      missed($sformatf("no resynchronization started in %0d", c + 4));
-      wait_program_end();
-      return;
-    end
+    expect_resync_start(c + 4, started);
+    if (!started) return;
     while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (u_model.uncorr_state) begin
       fail("a self-test request beside a resynchronization made the pair uncorrectable");
@@ -4839,6 +4847,7 @@ module tb_top;
     longint unsigned halt_at_port;
     longint rise;
     bit done;
+    bit started;
     if (!$value$plusargs("core=%s", which)) which = "chk";
     core = core_number(which);
     if (core == MAIN) begin
@@ -4853,14 +4862,9 @@ module tb_top;
     c = cycle + 1;
     flip_at(core, RDD_GRP_ACK, c, done);
     resync_start = c + LAG - core_lag(core) + 3;
-    while (cycle < resync_start + 1) @(negedge clk);
+    expect_resync_start(resync_start, started);
+    if (!started) return;
     hide_halt_ack[core] = 1;
-    if (!u_model.resync || u_model.resync_start != resync_start) begin
-      missed($sformatf("no resynchronization started in %0d", resync_start));
-      hide_halt_ack[core] = 0;
-      wait_program_end();
-      return;
-    end
     halt_at_port = resync_start + 1 + core_lag(core);
     while (!u_model.uncorr_state && cycle < halt_at_port + RDD_HALT_ACK_MAX + 200) @(negedge clk);
     wait_cycles(200);
@@ -4908,6 +4912,7 @@ module tb_top;
     longint rise;
     logic [31:0] info;
     bit done;
+    bit started;
     if (!$value$plusargs("core=%s", which)) which = "chk";
     core = core_number(which);
     if (core == MAIN) begin
@@ -4921,12 +4926,8 @@ module tb_top;
     c = cycle + 1;
     flip_at(core, RDD_GRP_ACK, c, done);
     resync_start = c + LAG - core_lag(core) + 3;
-    while (cycle < resync_start + 1) @(negedge clk);
-    if (!u_model.resync || u_model.resync_start != resync_start) begin
-      missed($sformatf("no resynchronization started in %0d", resync_start));
-      wait_program_end();
-      return;
-    end
+    expect_resync_start(resync_start, started);
+    if (!started) return;
     while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (!core_in[MAIN].resume) begin
       fail("the resynchronization never resumed");
@@ -4984,6 +4985,7 @@ module tb_top;
     longint unsigned resume;
     longint unsigned flip_cycle;
     bit done;
+    bit started;
     bit late;
     if (!$value$plusargs("offset=%d", offset)) offset = 0;
     if (!$value$plusargs("span=%d", span)) span = 1;
@@ -4995,12 +4997,8 @@ module tb_top;
     c = cycle + 1;
     for (int k = 0; k < span; k++) flip_at(CHK, RDD_GRP_ACK, c + k, done);
     resync_start = c + 4;
-    while (cycle < resync_start + 1) @(negedge clk);
-    if (!u_model.resync || u_model.resync_start != resync_start) begin
-      missed($sformatf("no resynchronization started in %0d", resync_start));
-      wait_program_end();
-      return;
-    end
+    expect_resync_start(resync_start, started);
+    if (!started) return;
     if ($test$plusargs("span=")) begin
       wait_recovered(1);
       if (u_model.masked_events < span - 1)
