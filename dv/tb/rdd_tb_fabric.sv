@@ -276,6 +276,13 @@ module rdd_tb_fabric
     return due_time();
   endfunction
 
+  function automatic void note_gate_accept(logic [RDD_FAB_ID_W-1:0] id, bit write);
+    gate_accepts++;
+    gate_accept_cycle = cycle;
+    gate_accept_id = id;
+    gate_accept_write = write;
+  endfunction
+
   function automatic void queue_b(logic [RDD_FAB_ID_W-1:0] id, logic [1:0] resp, bit gated = 0);
     beat_t beat;
     beat.id = id;
@@ -468,12 +475,7 @@ module rdd_tb_fabric
         req.user = fab_awuser;
         req.gated = aw_gate;
         aw_queue.push_back(req);
-        if (aw_gate) begin
-          gate_accepts++;
-          gate_accept_cycle = cycle;
-          gate_accept_id = fab_awid;
-          gate_accept_write = 1;
-        end
+        if (aw_gate) note_gate_accept(fab_awid, 1);
       end
       if (fab_wvalid && fab_wready)
         w_queue.push_back('{data: fab_wdata, strb: fab_wstrb, last: fab_wlast});
@@ -489,12 +491,7 @@ module rdd_tb_fabric
         req.gated = ar_gate;
         ar_queue.push_back(req);
         ar_due.push_back(gated_due(ar_gate));
-        if (ar_gate) begin
-          gate_accepts++;
-          gate_accept_cycle = cycle;
-          gate_accept_id = fab_arid;
-          gate_accept_write = 0;
-        end
+        if (ar_gate) note_gate_accept(fab_arid, 0);
       end
 
       // Complete writes in AW order
