@@ -606,10 +606,20 @@ device stores, and their write responses return in order. These rules hold:
   boundary), every store before it has its write response, and no other core
   request is outstanding. It then goes out alone, and nothing else from the
   cores goes out until its response has returned.
-- From a recoverable mismatch until resume no new core request goes out.
-  Core requests not yet sent are dropped at every halt (rollback,
-  resynchronization or self-test), and the cores issue them again after
-  resume.
+- From T+2 of every difference that is classified (every output or
+  signature mismatch outside self-test, whether it is recovered, an
+  after-effect or uncorrectable) until resume, no new core request is
+  presented on the fabric port. A core request that the fabric master took
+  in before that cycle but had not yet presented is held off the port and
+  withdrawn at the halt. The triple build applies the same rule to every
+  classified vote event (see Output vote). Core requests not yet sent are
+  dropped at every halt (rollback, resynchronization or self-test), and the
+  cores issue them again after resume.
+
+  This is a change from release 1.0 in the dual build, which gave this rule
+  no cycle. There a core request that the fabric master loaded in T+1 of a
+  mismatch could still appear on ``fab_arvalid`` (or ``fab_awvalid`` and
+  ``fab_wvalid``) in T+2.
 - The cores abandon every request that they issued before a halt (Core
   contract, rule 8), so its response is dropped (the block counts what is
   outstanding per ID). This holds whatever the cycle in which the fabric
