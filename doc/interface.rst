@@ -188,10 +188,11 @@ them in either order.
    * - port
      - meaning
    * - ``fab_aw*``, ``fab_w*``, ``fab_b*``, ``fab_ar*``, ``fab_r*``
-     - AXI4 master, 40-bit address, 128-bit data, 5-bit ID, ``fab_awuser``
-       [3:0]
-   * - ``fab_inv_valid``, ``fab_inv_addr``, ``fab_inv_ready`` (out)
-     - invalidations from the fabric
+     - AXI4 master, 40-bit address, 128-bit data, 6-bit ID (see Fabric port
+       in split mode), ``fab_awuser`` [3:0]
+   * - ``fab_inv_valid``, ``fab_inv_addr``, ``fab_inv_core`` [1:0],
+       ``fab_inv_ready`` (out)
+     - invalidations from the fabric, with the core mask of split mode
    * - ``irq_lines`` [15:0]
      - interrupt inputs
    * - ``psel``, ``penable``, ``pwrite``, ``paddr`` [11:0], ``pwdata``,
@@ -203,6 +204,9 @@ them in either order.
      - interrupt, high while an enabled fault status bit is set
    * - ``fabric_idle``
      - no fabric transaction is outstanding and no write beat is owed
+   * - ``mode_split``
+     - dual-rail pair {p, n}, 10 while the pair is not in lockstep, from
+       S+1 of a switch to split until R of the switch back (see Split mode)
 
 Stagger
 -------
@@ -591,7 +595,7 @@ Fabric port
 -----------
 
 The fabric port carries compared core requests and released stores. Core
-traffic uses ID {0, core ID}. Released stores use ID 16 (``5'b10000``), are
+traffic uses ID {00, core ID}. Released stores use ID 32 (``6'b10_0000``), are
 single-beat 16-byte writes (``awsize`` 4, ``awlen`` 0, ``awburst`` INCR) with
 the buffer's byte mask in ``wstrb``, ``awcache`` 0011 for normal and 0000 for
 device stores, and their write responses return in order. These rules hold:
@@ -926,7 +930,8 @@ would be set in the cycle after the clear's access phase is kept.
      - IRQ_EN
      - RW
      - 0xF
-     - [3:0] interrupt enable per fault status bit
+     - [4:0] interrupt enable per fault status bit (reset value 0xF, so
+       bit 4 is 0)
    * - 0x020
      - STATUS
      - RO
@@ -934,12 +939,13 @@ would be set in the cycle after the clear's access phase is kept.
      - [0] running, [1] rollback active, [2] self-test active, [3]
        uncorrectable, [4] recovery target present, [7:5] pending intervals,
        [8] fabric idle, [9] self-test done, [10] last self-test passed, [11]
-       lock
+       lock, [12] split mode, [13] switch requested or running
    * - 0x024
      - FAULT
      - W1C
      - 0
-     - [0] recovered, [1] uncorrectable, [2] latent, [3] write error
+     - [0] recovered, [1] uncorrectable, [2] latent, [3] write error, [4]
+       switch done
    * - 0x028
      - ST_RESULT
      - RO
@@ -950,7 +956,8 @@ would be set in the cycle after the clear's access phase is kept.
      - RO
      - 0
      - [3:0] class, [12:8] source, [19:16] interval tag, [25:24] core
-       (triple build, 0 in the dual build)
+       (triple build; in the dual build 1 for a write error on a checker
+       store in split mode, otherwise 0)
    * - 0x034, 0x044
      - FIRST_ADDR_LO, LAST_ADDR_LO
      - RO
@@ -987,6 +994,32 @@ would be set in the cycle after the clear's access phase is kept.
      - triple build only: [6:0] main core's copy of each compare group
        detected and named, [7] main accumulator detected and named, [14:8]
        third core's copy of each group, [15] third core's accumulator
+   * - 0x078
+     - SPLIT_CFG
+     - RW
+     - 0
+     - [0] split mode enable (configuration)
+   * - 0x07C
+     - SPLIT_PC_LO
+     - RW
+     - 0
+     - [31:0] checker's split start address [31:0], bit 0 zero
+       (configuration)
+   * - 0x080
+     - SPLIT_PC_HI
+     - RW
+     - 0
+     - [31:0] checker's split start address [63:32] (configuration)
+   * - 0x084
+     - MODE
+     - RW
+     - 0
+     - [0] requested mode, 1 split (see Split mode)
+   * - 0x088
+     - CNT_SWITCH
+     - RO
+     - 0
+     - saturating counter of completed switches, both directions
 
 Record classes are 1 recovered, 2 uncorrectable, 3 latent, 4 write error and
 5 after-effect. Record sources are 0 to 6 for the compare groups in the order
@@ -1005,6 +1038,262 @@ of the full build. Records with destinations outside its entries must not be
 driven. A parity group has 8 slots and its prefetch queues count 8, so the
 pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as
 specified above. Its rollback takes 12 cycles.
+
+Split mode
+----------
+
+The dual build can switch at run time between lockstep and split mode. In
+split mode the two cores run programs of their own as two unprotected cores
+behind the one fabric port, for work that does not need the safety
+mechanism. The block leaves reset in lockstep, and every switch in either
+direction is made without reset. The triple build has no split mode (see
+Registers of split mode).
+
+The main core keeps the whole recovery bookkeeping of lockstep in split mode.
+Its records still close intervals at the same points, checkpoints are still
+taken, its device reads, atomics and exclusive stores are still logged, and
+its stores still wait in the buffer for their interval. Only the compare is
+gone. No output difference is reported, and every close of the main stream
+is reported as a match in the cycle in which the compare of that interval
+would count in lockstep (four cycles after the main core's closing record is
+on its port). The target therefore follows the main core's closes, the main
+core's stores are released soon after their interval closes, and a device
+read, atomic or exclusive store of the main core goes out under the same
+rule as in lockstep. This is what lets the switch back restore both cores
+from a recent boundary of the main core.
+
+The checker core is an independent core without recovery in split mode. Its
+requests are not compared, and they reach the fabric through a request path
+of their own. Its retirement ready, responses, invalidations, interrupts,
+``st_drained`` and restore port are formed from its own state and reach its
+ports in the cycle in which the main core's equivalents reach theirs, without
+the two-cycle delay. Its records still reach the signature accumulator,
+which ignores them. The stagger rule of the Stagger section holds in
+lockstep only: from the cycle in which the mode changes to split until the
+cycle in which it changes back, ``chk_`` outputs follow the checker's own
+state.
+
+Modes and switches
+~~~~~~~~~~~~~~~~~~
+
+Software requests a mode by writing ``MODE`` bit 0 (1 split, 0 lockstep).
+The pair switches whenever the requested mode differs from the mode it is
+in and no rollback or self-test runs or is waiting to start. A switch to
+split needs ``SPLIT_CFG`` bit 0, which is a configuration field and so can
+only be set before the lock, and a recovery target. A write of 1 to
+``MODE`` bit 0 returns ``PSLVERR`` in the triple build, while ``SPLIT_CFG``
+bit 0 is 0, or while there is no recovery target (``STATUS`` bit 4 is 0).
+Writes of 0 are always accepted. While the pair is uncorrectable a write to
+``MODE`` is accepted and changes nothing. A write that requests the mode the
+pair is already in or switching to has no effect, and a request that is
+withdrawn before its switch starts starts no switch.
+
+Both switches use the rollback sequence without a fault. They differ from a
+rollback and from each other in how they start, in the waits before the
+discard and in the resume. Let W be the access phase of the ``MODE`` write.
+The switch starts in S = W+2, or, when a rollback or a self-test is running
+or starting in that cycle, in the second cycle after that sequence's resume
+(a rollback that starts in S itself wins, and the switch waits for it). A
+switch never starts while the pair is uncorrectable.
+
+.. list-table:: Lockstep to split
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - event
+   * - S
+     - switch start. ``mode_split`` is asserted from S+1
+   * - S+1
+     - ``halt`` rises at the main core's port, two cycles later at the
+       checker's, as for a requested self-test. Retirement stops and unsent
+       core requests are dropped. The open interval is not closed, and every
+       pending interval is left to resolve
+   * - A
+     - the later of the cycle in which the second halt acknowledge counts
+       (as under Rollback) and the compare cycle of the last interval
+       pending at S
+   * - A+1
+     - everything after the target is discarded, as in rollback step 2
+   * - D
+     - the store buffer is empty and every write response is in. D is A+1
+       when that already holds, otherwise the second cycle after the last
+       write response handshake of a released store. The mode changes to
+       split at the end of D, and both halves of the buffer start from their
+       bases
+   * - D+1 on
+     - rollback steps 3 to 5 follow with the rollback's timing. Both cores
+       are written the target's 96 entries in the same cycles, without the
+       stagger. ``resume`` pulses at both ports in the same cycle R, with the
+       target's PC at the main core and the 64-bit ``SPLIT_PC`` at the
+       checker (``chk_resume_excl`` is 0)
+
+Signature results of the pending intervals still count during the halt, so
+their matches move the target. A pending interval that mismatches is
+recoverable whatever the acknowledge timing. The first difference
+classified from S up to A, a signature mismatch or an output difference, is
+recorded as recovered (class 1), sets ``FAULT`` bit 0 and adds one to
+``CNT_MISMATCH`` and ``CNT_ROLLBACK``. Results of younger pending intervals
+are then discarded, and the switch goes on from the target as it stands.
+Later differences up to A are after-effects. A difference after A, while
+the mode is still lockstep, is uncorrectable, as between halted cores in a
+rollback. A switch is not a rollback for the escalation window or the
+repeated-target rule, and a mismatch during its halt opens no window.
+
+.. list-table:: Split to lockstep
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - event
+   * - S
+     - switch start
+   * - S+1
+     - ``halt`` rises at both cores' ports in the same cycle. A device read,
+       atomic or exclusive store of the main core that is outstanding is
+       logged as in any rollback and answered from the log when the main core
+       issues it again. The checker's outstanding requests are abandoned
+       and their responses dropped
+   * - A
+     - the latest of the cycle in which the second halt acknowledge counts,
+       the compare cycle of the last interval pending at S, and the cycle in
+       which no core request of either core is outstanding (every response
+       received or dropped)
+   * - A+1
+     - everything after the target (the main core's last close) is
+       discarded
+   * - D
+     - the whole buffer, both halves, is empty and every write response is
+       in, as above. The mode changes to lockstep at the end of D, and the
+       ring starts from its base
+   * - D+1 on
+     - rollback steps 3 to 5 with the stagger: both cores are written the
+       target's entries, the checker two cycles after the main core, and
+       ``resume`` pulses at the main core's port in R and at the checker's in
+       R+2, both with the target's PC and ``resume_excl`` from the log as
+       after a rollback. ``mode_split`` is deasserted from R
+
+The checker core's split-mode program is abandoned at this halt, so
+software must have parked it before the request. The main core re-executes
+from its last close in lockstep, with the usual replay. The restored
+checkpoint is a recovery target from the first cycle of lockstep, as the
+boot state is, so a mismatch in the first interval rolls back to it. Output
+differences are not reported for outputs driven before D+2. From D+2 until R
+the halted cores are compared, and a difference is uncorrectable.
+
+A switch's length is the number of cycles from S to R, less A-S and less the
+drain wait D-A-1. It is the rollback length, 56 cycles (12 in the reduced
+build), for every switch in either direction, and ``make measure`` prints it.
+Halt and restore acknowledges have the deadlines of a rollback, and a
+missing one, a SECDED double error or a replay request that differs from its
+log entry makes the pair uncorrectable, as in a rollback. A SECDED single
+error is latent. The uncorrectable state halts both cores in either mode
+(in split mode in the same cycle) and holds until reset, and a switch that
+it interrupts never completes.
+
+From S+1 until R the block accepts the fabric's invalidations and drops them,
+and the invalidation FIFOs are emptied, so ``inv_valid`` is low at both cores
+from the cycle halt rises at each. This is safe because the switch
+invalidates both L1 data caches and a halted core cannot refill, and it keeps
+a write response that the fabric holds until an invalidation is taken from
+blocking the drain.
+
+``STATUS`` bit 13 is high from the cycle after the access phase of a
+``MODE`` write that requests the other mode until R of the switch, or until
+the request is withdrawn. Bit 12 shows the mode, and changes at the end of
+D. Bit 1 is high from S to R as during a rollback. ``FAULT`` bit 4 (switch
+done) and ``CNT_SWITCH`` are set and counted in R+1 of every switch.
+
+Self-test and rollback in split mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE``
+bit 0 is 1, that is in split mode and while a switch to split is requested
+or running. A request made during a switch to lockstep waits for it and
+starts by the rule of the Self-test section after R. A switch requested
+during a self-test waits for its resume. No difference is detected in split
+mode, so no rollback starts there.
+
+Fabric port in split mode
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fabric ID has six bits in every build. Bit 5 marks a released store,
+bit 4 names the core (0 main, 1 checker), and bits 3 to 0 carry the core's
+own ID for core traffic and are zero for released stores. In lockstep and in
+the triple build bit 4 is always 0, so core traffic uses ID {00, core ID}
+and released stores ID 32 (``6'b10_0000``). In split mode the checker's
+requests use {01, core ID} and its released stores ID 48 (``6'b11_0000``).
+Responses are routed by bit 4 to that core, and a response with bit 4 set
+in lockstep is outside this specification.
+
+The rules of the Fabric port section hold for each core against its own
+stores and requests in split mode:
+
+- Each core's released stores leave in that core's program order, each
+  exactly once. Write responses of each core's stores return in order, by
+  AXI ordering per ID.
+- A core read whose line holds a buffered store of the same core waits
+  until that store has been released and its write response has returned.
+  A buffered store of the other core does not hold it.
+- After a fence of a core retires, that core's later reads wait for every
+  store of that core before the fence.
+- A device read, atomic or exclusive store of the main core waits as in
+  lockstep, and then goes out alone among the main core's requests. One of
+  the checker waits until every earlier store of the checker has its write
+  response and no other request of the checker is outstanding, then goes
+  out alone among the checker's requests. It is not logged. Each core may
+  have one such request outstanding, and nothing orders one core's accesses
+  against the other's.
+- The requests and released stores of the two cores share the port with
+  fair arbitration, so none waits forever.
+
+Invalidations carry a core mask, ``fab_inv_core`` (bit 0 main, bit 1
+checker). In lockstep every invalidation goes to both cores with the
+stagger, whatever its mask. In split mode it goes to the cores its mask
+names, each through an invalidation FIFO of its own, and ``fab_inv_ready``
+is high when every named core's FIFO has space. An invalidation with mask
+00 is accepted and dropped. The triple build ignores the mask.
+
+Store buffer in split mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In split mode the buffer's 64 entries form two halves of 32 (4 in the
+reduced build), one per core. The main core's half keeps the tags and
+releases on match as in lockstep, and the main core's store close comes at
+16 buffered entries (2 in the reduced build) instead of 32. The checker's
+half has no tag and releases in program order as soon as the fabric takes
+its stores. A checker store merges into the checker's tail entry under the
+rule of the Store buffer section, without the interval condition, and that
+tail closes as soon as the release side could take it, at every boundary
+record the checker retires and at halt. How many of the checker's stores
+merge is therefore free, but a store followed by a fence, a load loop or
+WFI always leaves. Each core's retirement ready falls when its own half
+could not take the stores that may arrive before the ready change takes
+effect, and each core's ``st_drained`` covers its own half with the timing
+of Core contract rule 7. A write error on a checker store is recorded with
+core 1 in ``INFO`` bits [25:24], and on a main store with core 0.
+
+Registers of split mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Split mode adds ``SPLIT_CFG``, ``SPLIT_PC_LO`` and ``SPLIT_PC_HI``, which
+are configuration registers (checked and locked like ``IVL_LEN``), and
+``MODE`` and ``CNT_SWITCH``, given in the register table. ``MODE`` stays
+writable after the lock, like the self-test request. ``SPLIT_CFG`` values
+other than 0 and 1 are out of range, and so is 1 in the triple build.
+``SPLIT_PC_LO`` bit 0 must be 0. ``FAULT`` gains bit 4, switch done, and
+``IRQ_EN`` bit 4, which is 0 at reset, so ``fault_irq`` stays as in release
+1.0 until software enables it. ``MODE`` bits [31:1] are reserved and
+ignored. A ``MODE`` read returns the requested mode in bit 0.
+
+Changes from release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Split mode changes the dual build's ports: the fabric IDs ``fab_awid``,
+``fab_bid``, ``fab_arid`` and ``fab_rid`` have six bits instead of five, and
+released stores use ID 32 instead of 16. ``fab_inv_core`` and
+``mode_split`` are new. With ``SPLIT_CFG`` at its reset value the block
+behaves as in release 1.0 apart from these IDs, in both builds.
 
 Triple build
 ------------

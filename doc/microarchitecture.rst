@@ -1148,3 +1148,114 @@ Triple build signals
      - the resynchronization close was not made because the newest main
        record carries the continued flag
 
+
+Split mode
+----------
+
+Split mode reuses the rollback sequencer for both switches, so the new logic
+sits mostly at the edges: a second request path and a second bundle half in
+``rdd_stg``, two halves in ``rdd_vsb``, and the switch control in ``rdd_err``
+and ``rdd_rbk``. The mode itself is one register, ``rbk_split_q``, in
+``rdd_rbk``. It changes only at the end of cycle D of a switch, while both
+cores are halted, the delay line carries nothing but the halt and the store
+buffer is empty, so no unit ever sees a transfer that straddles the change.
+
+``rdd_err`` decides the switch start in S from the requested mode, as it
+decides a rollback start, so the two never start in one cycle. ``rdd_rbk``
+runs the rollback sequence with two more waits before the discard (pending
+results and, going back to lockstep, the outstanding core requests) and one
+after it (the drain), and drives ``mode_split`` from two registers of its
+own. During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
+classified difference, so ``rdd_ivl`` goes on taking the pending results.
+
+In split mode ``rdd_stg`` forms the checker's bundle fields in the same
+bundle register as the main core's and selects them behind the last delay
+register, so the checker's outputs are a mux after a register in either
+mode. The checker's requests take a request path of their own, with their
+own read queue, special-request state and outstanding counts, and its
+released stores and responses are told apart by ID bit 4.
+
+Split mode signals
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 10 44
+
+   * - signal
+     - from
+     - to
+     - timing
+     - meaning
+   * - ``stc_mode_req``, ``cfg_split_en``, ``cfg_split_pc``
+     - stc
+     - err, rbk
+     - reg
+     - ``MODE`` bit 0 as accepted, ``SPLIT_CFG`` bit 0 and ``SPLIT_PC``
+   * - ``err_switch_start``, ``err_switch_split``
+     - err
+     - rbk, stc, stg, ivl
+     - reg, S
+     - switch start pulse and its direction (1 to split)
+   * - ``rbk_split_q``
+     - rbk
+     - stg, cmp, sig, ivl, vsb, err, stc
+     - reg
+     - the pair is in split mode; changes at the end of D
+   * - ``rbk_switch_busy``
+     - rbk
+     - err, stg, stc, vsb
+     - reg
+     - a switch runs, from S+1 up to R
+   * - ``rbk_switch_done``
+     - rbk
+     - stc
+     - reg, R+1
+     - a switch has resumed; sets ``FAULT`` bit 4 and counts ``CNT_SWITCH``
+   * - ``rbk_chk_resume_pc``
+     - rbk
+     - stg
+     - comb, with the restore fields
+     - the checker's resume PC, ``SPLIT_PC`` when the switch goes to split
+   * - ``stg_core_idle``
+     - stg
+     - rbk
+     - reg
+     - no core request of either core is outstanding at the fabric
+   * - ``stg_chk_rec_r1``
+     - stg
+     - vsb (also sig)
+     - r1
+     - the checker's records, taken by the checker's half in split mode
+   * - ``vsb_chk_space_ok``, ``vsb_chk_drained``, ``vsb_chk_fence_hold``
+     - vsb
+     - stg
+     - reg
+     - the checker half's equivalents of ``vsb_space_ok``, ``vsb_drained``
+       and ``vsb_fence_hold``; in split mode the main signals cover the main
+       half only
+   * - ``vsb_all_drained``
+     - vsb
+     - rbk
+     - reg
+     - both halves and the record pipeline empty, every write response in
+   * - ``stg_chk_lookup_line`` / ``vsb_chk_lookup_hit``
+     - stg / vsb
+     - vsb / stg
+     - reg / comb
+     - line lookup of the checker's oldest waiting read in the checker half
+   * - ``vsb_rel_core``
+     - vsb
+     - stg
+     - with ``vsb_rel_*``
+     - core of the released granule, ID bit 4
+   * - ``stg_rel_bvalid_chk``, ``stg_rel_berr_chk``
+     - stg
+     - vsb
+     - reg
+     - write response of the checker half's oldest released store
+   * - ``vsb_wr_err_core``
+     - vsb
+     - err
+     - reg
+     - core of the store of ``vsb_wr_err_valid``

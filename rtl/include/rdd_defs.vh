@@ -222,6 +222,12 @@ localparam [11:0] RDD_REG_CNT_CLOSE = 12'h068;
 localparam [11:0] RDD_REG_CNT_RESYNC = 12'h06C;
 localparam [11:0] RDD_REG_CORES = 12'h070;
 localparam [11:0] RDD_REG_ST_VOTE = 12'h074;
+// Split mode
+localparam [11:0] RDD_REG_SPLIT_CFG = 12'h078;
+localparam [11:0] RDD_REG_SPLIT_PC_LO = 12'h07C;
+localparam [11:0] RDD_REG_SPLIT_PC_HI = 12'h080;
+localparam [11:0] RDD_REG_MODE = 12'h084;
+localparam [11:0] RDD_REG_CNT_SWITCH = 12'h088;
 localparam [31:0] RDD_ID_VALUE = 32'h5244_4C01;
 
 // Register reset values and limits
@@ -237,3 +243,15 @@ localparam RDD_FAULT_RECOVERED = 0;
 localparam RDD_FAULT_UNCORR = 1;
 localparam RDD_FAULT_LATENT = 2;
 localparam RDD_FAULT_WRERR = 3;
+localparam RDD_FAULT_SWITCH = 4;
+localparam RDD_FAULT_BITS = 5;
+
+// Status bits of split mode
+localparam RDD_STATUS_SPLIT = 12;
+localparam RDD_STATUS_SWITCH = 13;
+
+// Modes and the store buffer halves of split mode
+localparam RDD_MODE_LOCKSTEP = 1'b0;
+localparam RDD_MODE_SPLIT = 1'b1;
+localparam RDD_VSB_HALF = RDD_VSB_ENTRIES / 2;
+localparam RDD_VSB_SPLIT_CLOSE_STORES = RDD_VSB_CLOSE_STORES / 2;
