@@ -143,10 +143,7 @@ module rdd_stg_fabric (
   output wire stg_rel_berr;
   input wire err_uncorr;
   input wire dropping;
-  // Read only in the triple build
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire vote_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire core_withdraw;
   input wire resp_flush;
   input wire ans_r_push;
@@ -348,60 +345,46 @@ module rdd_stg_fabric (
   assign {fab_wdata, fab_wstrb, fab_wlast} = w_head;
 
   // Vote hold
-  // The issue stage decides a cycle before a vote reaches this unit, so a core request loaded in
-  // T+1 would first show in T+2 of a vote in T. In the triple build we keep such a request off
-  // the port from that cycle on and withdraw it at the halt that follows every classified vote,
-  // with its outstanding counts. A core write only enters empty AW and W queues, so it is the
-  // head of both in the cycle after it enters.
-  generate
-    if (RDD_CORES == 3) begin : g_vote_hold
-      reg  ar_shown_q;
-      reg  ar_held_q;
-      reg  wr_fresh_q;
-      reg  wr_held_q;
+  // The issue stage decides a cycle before a mismatch or vote event reaches this unit, so a core
+  // request loaded in T+1 would first show in T+2 of a difference in T. In both builds we keep
+  // such a request off the port from that cycle on and withdraw it, with its outstanding counts,
+  // at the halt that follows every classified difference. A core write only enters empty AW and W
+  // queues, so it is the head of both in the cycle after it enters.
+  reg  ar_shown_q;
+  reg  ar_held_q;
+  reg  wr_fresh_q;
+  reg  wr_held_q;
 
-      wire ar_hide = ar_held_q | (!ar_shown_q & vote_hold);
-      wire wr_hide = wr_held_q | (wr_fresh_q & vote_hold);
+  wire ar_hide = ar_held_q | (!ar_shown_q & vote_hold);
+  wire wr_hide = wr_held_q | (wr_fresh_q & vote_hold);
 
-      assign fab_arvalid = ar_valid_q & !ar_hide;
-      assign fab_awvalid = !aw_empty & !wr_hide;
-      assign fab_wvalid = !w_empty & !wr_hide;
-      assign ar_done = fab_arvalid & fab_arready;
-      assign ar_withdraw = dropping & ar_valid_q & ar_hide;
-      assign wr_withdraw = dropping & wr_hide;
-      assign aw_pop = (fab_awready & !wr_hide) | wr_withdraw;
-      assign w_pop = (fab_wready & !wr_hide) | wr_withdraw;
-      assign core_aw_space = aw_empty & w_empty;
+  assign fab_arvalid = ar_valid_q & !ar_hide;
+  assign fab_awvalid = !aw_empty & !wr_hide;
+  assign fab_wvalid = !w_empty & !wr_hide;
+  assign ar_done = fab_arvalid & fab_arready;
+  assign ar_withdraw = dropping & ar_valid_q & ar_hide;
+  assign wr_withdraw = dropping & wr_hide;
+  assign aw_pop = (fab_awready & !wr_hide) | wr_withdraw;
+  assign w_pop = (fab_wready & !wr_hide) | wr_withdraw;
+  assign core_aw_space = aw_empty & w_empty;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ar_shown_q <= 1'b0;
-          ar_held_q  <= 1'b0;
-          wr_fresh_q <= 1'b0;
-          wr_held_q  <= 1'b0;
-        end else begin
-          if (ar_load) begin
-            ar_shown_q <= 1'b0;
-          end else if (fab_arvalid) begin
-            ar_shown_q <= 1'b1;
-          end
-          ar_held_q  <= ar_valid_q & ar_hide & !ar_withdraw;
-          wr_fresh_q <= core_aw_fire;
-          wr_held_q  <= wr_hide & !wr_withdraw;
-        end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_shown_q <= 1'b0;
+      ar_held_q  <= 1'b0;
+      wr_fresh_q <= 1'b0;
+      wr_held_q  <= 1'b0;
+    end else begin
+      if (ar_load) begin
+        ar_shown_q <= 1'b0;
+      end else if (fab_arvalid) begin
+        ar_shown_q <= 1'b1;
       end
-    end else begin : g_no_hold
-      assign fab_arvalid = ar_valid_q;
-      assign fab_awvalid = !aw_empty;
-      assign fab_wvalid = !w_empty;
-      assign ar_done = fab_arready;
-      assign ar_withdraw = 1'b0;
-      assign wr_withdraw = 1'b0;
-      assign aw_pop = fab_awready;
-      assign w_pop = fab_wready;
-      assign core_aw_space = 1'b1;
+      ar_held_q  <= ar_valid_q & ar_hide & !ar_withdraw;
+      wr_fresh_q <= core_aw_fire;
+      wr_held_q  <= wr_hide & !wr_withdraw;
     end
-  endgenerate
+  end
 
   // A withdrawn write is always the head of both queues
   wire [RDD_CORE_ID_W-1:0] head_aw_id = aw_head[AW_REQ_W-1-:RDD_CORE_ID_W];

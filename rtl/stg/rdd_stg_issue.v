@@ -153,10 +153,7 @@ module rdd_stg_issue (
   output wire core_aw_want;
   input wire core_aw_ready;
   input wire core_idle;
-  // Only the triple build withdraws a request
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire core_withdraw;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire vote_hold;
   input wire rd_room;
   input wire r_space;
@@ -471,26 +468,19 @@ module rdd_stg_issue (
   assign stg_rpl_resp = rpl_resp_q;
 
   // Log entry of a special request
-  // In the triple build the fabric master can still withdraw a special request in the cycle
-  // after its send, so we tell the log one cycle later and only when the request showed.
-  generate
-    if (RDD_CORES == 3) begin : g_vote_hold
-      reg rpl_shown_q;
+  // The fabric master can still withdraw a special request in the cycle after its send, so we
+  // tell the log one cycle later and only when the request showed.
+  reg rpl_shown_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rpl_shown_q <= 1'b0;
-        end else begin
-          rpl_shown_q <= rpl_issue_q & !vote_hold;
-        end
-      end
-
-      assign stg_rpl_issue = rpl_shown_q;
-      assign sp_withdrawn  = core_withdraw;
-    end else begin : g_no_hold
-      assign stg_rpl_issue = rpl_issue_q;
-      assign sp_withdrawn  = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rpl_shown_q <= 1'b0;
+    end else begin
+      rpl_shown_q <= rpl_issue_q & !vote_hold;
     end
-  endgenerate
+  end
+
+  assign stg_rpl_issue = rpl_shown_q;
+  assign sp_withdrawn  = core_withdraw;
 
 endmodule
