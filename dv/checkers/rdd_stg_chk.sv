@@ -200,9 +200,11 @@ module rdd_stg_chk (
     input logic aw_push,
     input logic aw_pop,
     input logic aw_full,
+    input logic aw_empty,
     input logic w_push,
     input logic w_pop,
     input logic w_full,
+    input logic w_empty,
     input logic r_push,
     input logic r_pop,
     input logic r_full,
@@ -638,33 +640,57 @@ module rdd_stg_chk (
       err_resync_start || resync_run_q || resync_resume_q |-> !fab_ar_load && !fab_core_aw_fire)
   else $error("rdd_stg: core request sent during a resynchronization");
 
-  // A classified vote event holds back every core request that has not yet shown on the fabric
-  // port, from the cycle in which the event reaches this unit (T+2)
+`endif
+
+  // Vote block: a classified difference outside self-test (a group mismatch, a signature mismatch
+  // or a signature vote other than equal) blocks every new core request at the fabric port from
+  // the cycle in which it reaches this unit (T+2) through the main core's resume. A request is new
+  // when its valid was not up and waiting for ready in the previous cycle. A core write enters
+  // only empty AW and W queues, so its W beat is the head of the W queue until it leaves.
   logic fab_ar_owed_q;
   logic fab_aw_owed_q;
+  logic fab_w_owed_q;
+  logic w_core_q;
+  logic vote_block_q;
+
+  wire vote_event = !stc_st_active && (cmp_mismatch_q != '0 ||
+      (sig_cmp_valid && !sig_cmp_test && (sig_cmp_mismatch || sig_cmp_vote != 2'b00)));
+  wire vote_block = vote_event || vote_block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_ar_owed_q <= 1'b0;
       fab_aw_owed_q <= 1'b0;
+      fab_w_owed_q <= 1'b0;
+      w_core_q <= 1'b0;
+      vote_block_q <= 1'b0;
     end else begin
       fab_ar_owed_q <= fab_arvalid && !fab_arready;
       fab_aw_owed_q <= fab_awvalid && !fab_awready;
+      fab_w_owed_q <= fab_wvalid && !fab_wready;
+      if (fab_core_aw_fire) w_core_q <= 1'b1;
+      else if (w_pop) w_core_q <= 1'b0;
+      vote_block_q <= vote_block && !main_resume;
     end
   end
 
-  wire vote_event = (cmp_mismatch_q != '0 && !stc_st_active) ||
-      (sig_cmp_valid && !sig_cmp_test && (sig_cmp_mismatch || sig_cmp_vote != 2'b00));
-
+  a_core_write_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_core_aw_fire |-> aw_empty && w_empty)
+  else $error("rdd_stg: core write queued behind another write");
   a_vote_no_new_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vote_event |-> !(fab_arvalid && !fab_arid[4] && !fab_ar_owed_q))
-  else $error("rdd_stg: core read %h first shown in T+2 of a vote event", fab_araddr);
+      vote_block |-> !(fab_arvalid && !fab_arid[4] && !fab_ar_owed_q))
+  else $error("rdd_stg: core read %h first shown between T+2 of a mismatch and the resume",
+              fab_araddr);
   a_vote_no_new_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vote_event |-> !(fab_awvalid && !fab_awid[4] && !fab_aw_owed_q))
-  else $error("rdd_stg: core write %h first shown in T+2 of a vote event", fab_awaddr);
-`endif
+      vote_block |-> !(fab_awvalid && !fab_awid[4] && !fab_aw_owed_q))
+  else $error("rdd_stg: core write %h first shown between T+2 of a mismatch and the resume",
+              fab_awaddr);
+  a_vote_no_new_w :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vote_block |-> !(fab_wvalid && w_core_q && !fab_w_owed_q))
+  else $error("rdd_stg: core write data first shown between T+2 of a mismatch and the resume");
 
   // Fabric channels: valid held until ready, payload stable
   a_fab_ar_hold :
@@ -779,9 +805,11 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .aw_push(u_fabric.u_aw_queue.push),
     .aw_pop(u_fabric.u_aw_queue.pop),
     .aw_full(u_fabric.u_aw_queue.full),
+    .aw_empty(u_fabric.u_aw_queue.empty),
     .w_push(u_fabric.u_w_queue.push),
     .w_pop(u_fabric.u_w_queue.pop),
     .w_full(u_fabric.u_w_queue.full),
+    .w_empty(u_fabric.u_w_queue.empty),
     .r_push(u_fabric.u_r_queue.push),
     .r_pop(u_fabric.u_r_queue.pop),
     .r_full(u_fabric.u_r_queue.full),
