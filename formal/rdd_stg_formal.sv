@@ -3,6 +3,9 @@
 `define RDD_FORMAL_CREDIT
 `endif
 `ifdef RDD_FORMAL_VOTE
+`define RDD_FORMAL_HOLD
+`endif
+`ifdef RDD_FORMAL_HOLD
 `define RDD_FORMAL_CREDIT
 `endif
 module rdd_stg_formal (
@@ -1307,18 +1310,42 @@ module rdd_stg_formal (
   end
 `endif
 
-`ifdef RDD_FORMAL_VOTE
-  // Neighbours of the vote proof. rdd_rbk holds halt from reset through the
-  // boot self-test, the main core is never the masked one, and from a
-  // resynchronization start to the main core's resume rdd_rbk keeps halt or
-  // busy up (the rdd_rbk_triple proof shows this).
+`ifdef RDD_FORMAL_HOLD
+  // Neighbours of both hold proofs. rdd_rbk holds halt from reset through
+  // the boot self-test, and the dual build's rdd_err never starts a
+  // resynchronization.
 
   localparam [2:0] BOOT_HALT = 3'd6;
+
+  reg [2:0] boot_cycles_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_cycles_q <= 3'd0;
+    end else if (boot_cycles_q != BOOT_HALT) begin
+      boot_cycles_q <= boot_cycles_q + 3'd1;
+    end
+  end
+
+  always @(*) begin
+    if (reset_done) begin
+      if (boot_cycles_q != BOOT_HALT) assume (rbk_halt_req);
+`ifndef RDD_TRIPLE
+      assume (!err_resync_start);
+`endif
+    end
+  end
+`endif
+
+`ifdef RDD_FORMAL_VOTE
+  // Neighbours of the vote proof. The main core is never the masked one, and
+  // from a resynchronization start to the main core's resume rdd_rbk keeps
+  // halt or busy up (the rdd_rbk_triple proof shows this).
+
   localparam [1:0] RESYNC_IDLE = 2'd0;
   localparam [1:0] RESYNC_RUN = 2'd1;
   localparam [1:0] RESYNC_RESUME = 2'd2;
 
-  reg [2:0] boot_cycles_q;
   reg [1:0] resync_q;
   reg resync_done_q;
 
@@ -1326,13 +1353,9 @@ module rdd_stg_formal (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      boot_cycles_q <= 3'd0;
       resync_q <= RESYNC_IDLE;
       resync_done_q <= 1'b0;
     end else begin
-      if (boot_cycles_q != BOOT_HALT) begin
-        boot_cycles_q <= boot_cycles_q + 3'd1;
-      end
       if (resync_q == RESYNC_RUN && rbk_resume) begin
         resync_q <= RESYNC_RESUME;
       end else if (err_resync_start || resync_q == RESYNC_RUN) begin
@@ -1348,7 +1371,6 @@ module rdd_stg_formal (
 
   always @(*) begin
     if (reset_done) begin
-      if (boot_cycles_q != BOOT_HALT) assume (rbk_halt_req);
       if (err_mask_valid) assume (err_mask_core != RDD_CORE_MAIN);
       if (resync_q != RESYNC_IDLE) assume (rbk_halt_req || rbk_busy);
     end
@@ -1376,22 +1398,33 @@ module rdd_stg_formal (
   end
 `endif
 
-`ifdef RDD_FORMAL_VOTE
-  // Vote block. A classified vote event (any outcome but equal, outside
-  // self-test) blocks new core requests at the fabric port from its T+2, the
-  // cycle in which rdd_err classifies it, through the main core's resume. A
-  // request is new on the port when its valid was not already up and waiting
-  // for ready in the previous cycle.
+`ifdef RDD_FORMAL_HOLD
+  // Hold block. A classified difference outside self-test blocks new core
+  // requests at the fabric port from its T+2, the cycle in which rdd_err
+  // classifies it, through the main core's resume. In the triple build that
+  // is any vote outcome but equal, in the dual build any group mismatch or
+  // signature mismatch. A request is new on the port when its valid was not
+  // already up and waiting for ready in the previous cycle. A W beat counts
+  // as a core request while the W queue's head is the beat of a core write.
 
+`ifdef RDD_FORMAL_VOTE
   wire sig_vote_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
   wire vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_vote_event);
+`else
+  wire sig_vote_event = sig_cmp_valid && !sig_cmp_test && sig_cmp_mismatch;
+  wire vote_event = !stc_st_active && ((cmp_mismatch_q != {RDD_CMP_GROUPS{1'b0}}) ||
+                                       sig_vote_event);
+`endif
   reg vote_block_q;
   wire vote_block = vote_event || vote_block_q;
 
   reg fab_ar_stalled_q;
   reg fab_aw_stalled_q;
+  reg fab_w_stalled_q;
+  reg w_core_q;
   wire fab_ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !fab_ar_stalled_q;
   wire fab_aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !fab_aw_stalled_q;
+  wire fab_w_new = fab_wvalid && w_core_q && !fab_w_stalled_q;
 
   reg head_read_q;
   wire head_read = u_stg.u_issue.slot_valid_q && !u_stg.u_issue.slot_special &&
@@ -1402,20 +1435,46 @@ module rdd_stg_formal (
       vote_block_q <= 1'b0;
       fab_ar_stalled_q <= 1'b0;
       fab_aw_stalled_q <= 1'b0;
+      fab_w_stalled_q <= 1'b0;
+      w_core_q <= 1'b0;
       head_read_q <= 1'b0;
     end else begin
       vote_block_q <= vote_block && !main_resume;
       fab_ar_stalled_q <= fab_arvalid && !fab_arready;
       fab_aw_stalled_q <= fab_awvalid && !fab_awready;
+      fab_w_stalled_q <= fab_wvalid && !fab_wready;
+      if (u_stg.u_fabric.core_aw_fire) begin
+        w_core_q <= 1'b1;
+      end else if (u_stg.u_fabric.w_pop) begin
+        w_core_q <= 1'b0;
+      end
       head_read_q <= head_read;
     end
   end
 
-  // Induction invariant: a core write enters only empty AW and W queues, so
-  // the second entry of the AW queue is always a released store
+  // Induction invariants. The W queue keeps its count within depth and its
+  // pointers consistent with it. A core write enters only empty AW and W
+  // queues, so the second entry of the AW queue is always a released store,
+  // and its W beat stays at the head of the W queue until it leaves. The
+  // beat is fresh, held, or was shown in the previous cycle without being
+  // taken.
   always @(*) begin
-    if (reset_done && u_stg.u_fabric.u_aw_queue.count_q == 2'd2) begin
-      assert (u_stg.u_fabric.u_aw_queue.mem_q[!u_stg.u_fabric.u_aw_queue.rd_ptr_q][AW_REQ_W]);
+    if (reset_done) begin
+      assert (u_stg.u_fabric.u_w_queue.count_q <= 3'd4);
+      assert (u_stg.u_fabric.u_w_queue.wr_ptr_q ==
+              u_stg.u_fabric.u_w_queue.rd_ptr_q + u_stg.u_fabric.u_w_queue.count_q[1:0]);
+      if (u_stg.u_fabric.u_aw_queue.count_q == 2'd2) begin
+        assert (u_stg.u_fabric.u_aw_queue.mem_q[!u_stg.u_fabric.u_aw_queue.rd_ptr_q][AW_REQ_W]);
+      end
+      if (u_stg.u_fabric.wr_fresh_q || u_stg.u_fabric.wr_held_q) begin
+        assert (w_core_q);
+      end
+      if (w_core_q) begin
+        assert (u_stg.u_fabric.u_w_queue.count_q != 3'd0);
+      end
+      if (w_core_q && !u_stg.u_fabric.wr_fresh_q && !u_stg.u_fabric.wr_held_q) begin
+        assert (fab_w_stalled_q);
+      end
     end
   end
 
@@ -1426,10 +1485,14 @@ module rdd_stg_formal (
     if (reset_done && vote_block_q) assume (rbk_halt_req || rbk_busy);
   end
 
-  // Cover: a vote event in the cycle after the compared read at the head of
-  // the issue was loaded into the fabric AR register
+  // Covers: an event in the cycle after the compared read at the head of the
+  // issue was loaded into the fabric AR register, and one in the cycle after
+  // a special write entered the AW and W queues
   always @(*) begin
-    if (reset_done) cover (vote_event && head_read_q);
+    if (reset_done) begin
+      cover (vote_event && head_read_q);
+      cover (vote_event && u_stg.u_fabric.wr_fresh_q);
+    end
   end
 `endif
 
@@ -1457,12 +1520,14 @@ module rdd_stg_formal (
         assert (!u_stg.u_fabric.ar_load);
         assert (!(u_stg.u_fabric.core_aw_valid && u_stg.u_fabric.core_aw_ready));
       end
-
-      // No new core request at the fabric port from the T+2 of a vote event
-      // to the main core's resume
+`endif
+`ifdef RDD_FORMAL_HOLD
+      // No new core request at the fabric port from the T+2 of a classified
+      // difference to the main core's resume
       if (vote_block) begin
         assert (!fab_ar_new);
         assert (!fab_aw_new);
+        assert (!fab_w_new);
       end
 `endif
 `ifdef RDD_FORMAL_CLEAN

@@ -10,8 +10,9 @@ cd formal
 # FILE or FILE:TASK, longest first
 tasks=(rdd_vsb_merge:data rdd_vsb_merge:prove rdd_rcm:prove rdd_vsb:prove rdd_vsb_vote:prove
   rdd_stg_vote:prove rdd_stg_clean:prove rdd_rcm:cover rdd_stg_vote:cover rdd_vsb_vote:cover
-  rdd_stg_clean:cover rdd_vsb:cover rdd_vsb_merge:cover rdd_stg_stagger rdd_stg_stagger_triple
-  rdd_rbk_triple:prove rdd_rbk_triple:cover rdd_rbk rdd_rpl)
+  rdd_stg_vote_dual:cover rdd_stg_clean:cover rdd_vsb:cover rdd_vsb_merge:cover
+  rdd_stg_vote_dual:prove rdd_stg_stagger rdd_stg_stagger_triple rdd_rbk_triple:prove
+  rdd_rbk_triple:cover rdd_rbk rdd_rpl)
 
 # Option KEY of TASK in FILE; a "task: key value" line wins over "key value"
 option() {

@@ -1,0 +1,33 @@
+# Dual build: no new core request shows on the fabric port from the T+2 of a classified mismatch to the resume
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 7
+cover: mode cover
+cover: depth 24
+vcd_sim on
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I . -D RDD_FORMAL_HOLD --top rdd_stg_formal rdd_rst_stage.v rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
+prep -top rdd_stg_formal
+flatten
+memory_map
+
+[files]
+../rtl/lib/rdd_rst_stage.v
+../rtl/include/rdd_defs.vh
+../rtl/include/reduced/rdd_cfg.vh
+../rtl/lib/rdd_fifo.v
+../rtl/stg/rdd_stg_ret.v
+../rtl/stg/rdd_stg_bundle.v
+../rtl/stg/rdd_stg_hold.v
+../rtl/stg/rdd_stg_issue.v
+../rtl/stg/rdd_stg_fabric.v
+../rtl/stg/rdd_stg.v
+rdd_stg_formal.sv
