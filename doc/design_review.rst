@@ -610,3 +610,23 @@ test or run that shows it.
      - ``formal/sig_equiv.sh`` (dual and triple builds against the earlier
        source, unbounded), ``unit/sig``, ``unit/sig_vote``, ``top/`` and
        ``top3/``. No layout of the new ``rdd_sig`` has run
+   * - 5.14
+     - In the dual build a core request that the fabric master loaded in
+       T+1 of a checker mismatch still appeared on ``fab_arvalid`` (or
+       ``fab_awvalid`` and ``fab_wvalid`` for a special write) in T+2,
+       because the load was decided before the mismatch flags reached
+       ``rdd_stg``. The triple build already held such a request, so the two
+       builds followed different rules from one source (``unit/stg_head``,
+       a listed known failure).
+     - medium
+     - The vote hold of ``rdd_stg_fabric`` and ``rdd_stg_issue`` runs in both
+       builds on one code path. A request loaded in T+1 is held off the port
+       from T+2 and withdrawn at the halt with its outstanding counts, a
+       core write enters only empty AW and W queues, and the replay-log
+       issue comes only once the request has shown. The interface gives the
+       cycle for both builds (Fabric port).
+     - ``unit/stg_head`` (passes, off the known-failures list),
+       ``rdd_stg_vote_dual`` prove (a bounded run fails at step 15 on the
+       old RTL), ``a_vote_no_new_ar``, ``a_vote_no_new_aw`` and
+       ``a_vote_no_new_w`` in every dual and triple simulation, mutants m54,
+       m55 and m57 (killed by ``unit/stg``) and m56 (proved equivalent)

@@ -152,6 +152,15 @@ above.
      - unbounded (k = 5)
      - held read sent, step 11
      - 13 s, 8 s
+   * - ``rdd_stg_vote_dual``
+     - in the dual build, no new core request (AR, AW or the W beat of a
+       core write) shows on the fabric port from the T+2 of a classified
+       mismatch to the main core's resume
+     - smtbmc bitwuzla
+     - unbounded (k = 7)
+     - mismatch after the head read was loaded, step 15; after a special
+       write was queued, step 17
+     - 21 s, 15 s
    * - ``rdd_vsb``
      - releases are verified, in order and exactly once, and a verified
        store at the head goes out
@@ -192,7 +201,8 @@ above.
      - 5 s
 
 Where two times are given, the first is the proof and the second its cover
-task. The covers are these:
+task. The ``rdd_stg_vote_dual`` row was added later and is from its own run
+(see Fabric port hold below). The covers are these:
 
 - ``rdd_rcm`` hands out a slot that it has handed out before, so the slot was
   freed and queued again in between. A freed slot joins the back of its
@@ -280,6 +290,60 @@ Compare before issue (``rdd_stg``)
     (``microarchitecture.rst``): a special write is offered only with
     ``core_aw_want``, and an AR and an atomic are never accepted in one cycle.
     Both follow from the special engine's state without extra invariants.
+
+Fabric port hold (``rdd_stg_vote_dual``)
+    The harness of the compare-before-issue proof, with its comparator model,
+    checks in the dual build the rule of the interface (Fabric port) that a
+    classified difference keeps new core requests off the fabric port from
+    its T+2 through the resume. The event is any flag of ``cmp_mismatch_q``,
+    or a signature mismatch on a compare that is not a self-test compare, in
+    a cycle in which ``stc_st_active`` is low. Everything else is shared with
+    the triple build's vote block (Triple build, below): the end of the block
+    at ``main_resume``, what counts as a new request on AR, AW and W, the
+    assumption of halt or busy from T+3, the boot halt and the invariants.
+    The dual task also holds ``err_resync_start`` low, as the dual
+    ``rdd_err`` ties it, and it proves the credit invariants of the
+    compare-before-issue proof along the way.
+
+    On the dual RTL before the change, a bounded run of the harness from
+    reset (``mode bmc``, depth 18, on a scratch copy whose harness leaves out
+    the invariants that name the hold registers, which that RTL lacks)
+    fails at step 15 on the read assertion after 13 s. The read at the head
+    of the issue is loaded into the AR register in step 14, a signature
+    mismatch is classified in step 15, and the read first shows on
+    ``fab_arvalid`` in step 15. With the hold the proof passes at k = 7 and
+    the cover task reaches both covers: a mismatch in the cycle after the
+    head read was loaded (step 15), with the read kept off the port, and one
+    in the cycle after a special write entered the AW and W queues (step
+    17). A scratch copy of the RTL whose ``fab_wvalid`` ignores the hold
+    fails a bounded run (depth 19) at step 17 on the W assertion after 18 s,
+    with the special write queued in step 16. The two tasks of the committed
+    harness ran alone with ``sby``, one after the other, on the 8-core
+    machine beside two layout runs and mutant builds (load average near 27).
+    They took 21 s and 15 s there, and 10 s and 14 s in an earlier run at a
+    load average near 10.
+
+    The same rule is concurrent SVA in ``rdd_stg_chk`` for both builds, so
+    it runs in every unit and top-level simulation that binds the checker:
+    ``a_vote_no_new_ar``, ``a_vote_no_new_aw`` and ``a_vote_no_new_w``, with
+    the event, the end of the block and new requests defined as in the
+    proof, and ``a_core_write_alone`` for the rule that a core write enters
+    only empty AW and W queues. The event also takes a signature vote other
+    than equal, which only the triple build reports.
+
+    On the dual RTL before the change, ``unit/stg_head`` fails on
+    ``a_vote_no_new_ar`` in cycle 485, the cycle of the testbench's own
+    check. With the change and the checker, these passed with ``RDD_JOBS=2``
+    and no coverage: the unit tests ``stg``, ``stg_head``, ``stg_fabric``,
+    ``stg_fabric_idle`` and ``stg_triple``, 28 ``top/`` lines (``cmp_*``,
+    ``halt_accept_*``, ``program_mmio``, ``program_lock``,
+    ``device_replay``, ``device_replay_repeat``, ``excl_replay``,
+    ``after_effect``, ``fault_in_rollback``, ``selftest_device``,
+    ``st_start_cmp`` and ``no_target``), 28 ``top3/`` lines
+    (``outvote_at_head``, ``vote_*`` and ``after_device_*``), and
+    ``reduced/held_dropped``, ``reduced/doorbell_dropped``,
+    ``reduced/watermark_at_mismatch``, ``reduced3/program`` and
+    ``reduced3/watermark_at_outvote``. No assertion fired.
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
@@ -642,13 +706,14 @@ cases listed with it.
      - no core request reaches the fabric from a cycle in which the main core
        was not in the majority of the request's group, and none from a
        resynchronization start to the main core's resume. No new core request
-       shows on the fabric port from the T+2 of a classified vote event to
-       the main core's resume
+       (AR, AW or the W beat of a core write) shows on the fabric port from
+       the T+2 of a classified vote event to the main core's resume
      - smtbmc bitwuzla
      - unbounded (k = 7)
      - read dropped at the release stage, step 13; read sent after a
        resynchronization, step 16; vote event in the cycle after the head
-       read was loaded into the AR register, step 16
+       read was loaded into the AR register, step 16; vote event in the
+       cycle after a special write was queued, step 18
    * - ``rdd_vsb_vote``
      - a store buffer entry turns verified only on a signature vote with the
        main core in the majority, every store released carries that
@@ -719,7 +784,13 @@ reset together with their models.
 
 The two ``rdd_stg_vote`` rows are from a later run, after the vote block
 below was added to the harness and the vote hold to ``rdd_stg_fabric``. Each
-task ran alone with ``sby`` at a load average near 12.
+task ran alone with ``sby`` at a load average near 12. After the W beat
+check, its invariants and the special write cover were added, the two tasks
+ran again alone with ``sby`` at a load average near 27. The proof passed at
+k = 7 in 31 s, and the cover task reached its four covers by step 18 of 24
+in 25 s. The other tasks of the harness passed in the same run
+(``rdd_stg_clean`` prove 15 s and cover 9 s, ``rdd_stg_stagger`` and
+``rdd_stg_stagger_triple`` 6 s each).
 
 Majority before issue (``rdd_stg_vote``)
     The harness is the one of the compare-before-issue proof, run on the
@@ -747,28 +818,35 @@ Majority before issue (``rdd_stg_vote``)
     address, and the watched data word waiting there is covered by a credit.
 
 Vote block (``rdd_stg_vote``)
-    The same harness checks the rule of the interface (Triple build, Output
-    vote) that a classified vote event blocks new core requests at the
-    fabric port from its T+2. The event is taken in T+2 from the registered
-    cycle vote of ``rdd_cmp`` and from the signature vote inputs: any outcome
-    but equal, on the output vote or on a real signature compare, while
-    ``stc_st_active`` is low. The block lasts from that cycle through the
-    cycle of ``main_resume``. A core request (ID bit 4 clear) is new on
+    The same harness checks the rule of the interface (Fabric port, and Triple
+    build, Output vote) that a classified vote event blocks new core requests
+    at the fabric port from its T+2. The event is taken in T+2 from the
+    registered cycle vote of ``rdd_cmp`` and from the signature vote inputs:
+    any outcome but equal, on the output vote or on a real signature compare,
+    while ``stc_st_active`` is low. The block lasts from that cycle through
+    the cycle of ``main_resume``. A core request (ID bit 4 clear) is new on
     ``fab_arvalid`` or ``fab_awvalid`` when the same valid was not already up
     and waiting for ready in the previous cycle, because AXI requires a valid
     to stay up until its handshake. So a read that was shown in T+1 may still
     be taken in T+2, but one that first shows in T+2 is an error. This is the
     case of the top-level test ``outvote_at_head``, where the head read is
-    loaded into the AR register in T+1.
+    loaded into the AR register in T+1. A W beat carries no ID, so the harness
+    marks the head of the W queue as a core write's beat from the cycle in
+    which the fabric master queues a special write until the W queue pops it.
+    Such a beat is new on ``fab_wvalid`` by the same rule.
 
     From T+3 on, the harness assumes ``rbk_halt_req`` or ``rbk_busy`` until
     the block ends. Every classified event starts a rollback or a
     resynchronization in T+3, makes the pair uncorrectable (and
     ``rdd_rbk`` raises ``rbk_halt_req`` with ``err_uncorr``), or falls
-    inside a recovery that is already running. The induction needs one more
-    invariant: when the AW queue holds two entries, the younger one is a
-    released store. It holds because a core write enters only empty AW and W
-    queues.
+    inside a recovery that is already running. The induction needs a few
+    more invariants. When the AW queue holds two entries, the younger one is
+    a released store, which holds because a core write enters only empty AW
+    and W queues. The W queue keeps its count within depth and its pointers
+    consistent with it. A fresh or held core write has its beat at the head
+    of the W queue, the queue is not empty while it does, and a core beat
+    there that is neither fresh nor held was shown in the previous cycle
+    without being taken.
 
     On the RTL before the vote hold, a bounded run of the harness from reset
     (``mode bmc``, depth 17, from a scratch copy) fails at step 16 on the
@@ -788,14 +866,11 @@ Vote block (``rdd_stg_vote``)
     in the harness, so the one cycle in which ``rdd_err`` classifies while
     ``stc_st_active`` is high (a requested self-test given back because a
     recovery has just started) is not checked, and halt is up there anyway.
-    The W channel is not checked, because W beats follow their AW and the
-    beats owed to an AW that was shown before the block still go out.
-    Released stores (ID 16) are not core requests. The withdrawal of a held
-    request at the halt, its outstanding counts and the later notice to the
-    replay log are not checked by this proof. The dual build is not covered.
-    There the issue still presents a read loaded in T+1 in T+2 of a checker
-    mismatch, which ``unit/stg_head`` shows and ``dv/known_failures.txt``
-    lists.
+    Released stores (ID 16) are not core requests, and their W beats are
+    not checked. The withdrawal of a held request at the halt, its
+    outstanding counts and the later notice to the replay log are not
+    checked by this proof. The dual build has its own task,
+    ``rdd_stg_vote_dual`` (Fabric port hold, above).
 
 Release on a majority vote (``rdd_vsb_vote``)
     The harness drives the ``rdd_ivl`` and ``rdd_vsb`` RTL together. The
@@ -975,7 +1050,9 @@ runs in every simulation that compiles the checker:
 - ``rdd_stg_chk``: ``a_vote_ar``, ``a_vote_aw`` and ``a_vote_w`` (every core
   request and write data word at the fabric was accepted from the main core
   in a cycle whose checker copy two cycles later or third core copy three
-  cycles later was the same word) and ``a_resync_no_request``.
+  cycles later was the same word) and ``a_resync_no_request``. Its vote
+  block assertions ``a_vote_no_new_*`` now cover both builds (Fabric port
+  hold, above).
 - ``rdd_top_chk``: ``a_verify_on_majority`` and ``a_release_on_majority``,
   with the same tag votes and approvals as the proof, and ``a_vote_blocks_ar``
   and ``a_vote_blocks_aw`` (the vote block, with the event, the end of the

@@ -673,8 +673,9 @@ Inter-unit signals
      - stg
      - rpl
      - reg
-     - the request presented last was sent to the fabric; log it at the tail.
-       The triple build gives it one cycle later (see Fabric port hold)
+     - the request presented last was shown on the fabric port; log it at the
+       tail. It comes in the cycle after the request first shows (see Fabric
+       port hold)
    * - ``stg_rpl_resp_valid``, ``stg_rpl_resp``
      - stg
      - rpl
@@ -928,57 +929,60 @@ majority, and in that group the voting pair differs.
 Fabric port hold
 ~~~~~~~~~~~~~~~~
 
-Every classified vote event must keep new core requests off the fabric port
-from its T+2. The flags of a vote in T reach ``rdd_stg`` in T+2
+Every classified difference must keep new core requests off the fabric port
+from its T+2: a checker mismatch in the dual build and a vote event in the
+triple build. The flags of a difference in T reach ``rdd_stg`` in T+2
 (``cmp_mismatch_q`` from registers, ``sig_cmp_*`` a few gates after
 registers), and ``rdd_stg_issue`` stops loading requests into the fabric master
 in that cycle. A request loaded in T+1, though, was loaded before the flags
-arrived and would first show on the port in T+2. For example, a read whose
-third-core AR handshake is in cycle 100 is the head read in 104, is loaded
-into the AR register in 104 and shows on ``fab_arvalid`` in 105. A vote in
-103 flags in 105, too late to stop the load.
+arrived and would first show on the port in T+2. For example, in the triple
+build a read whose third-core AR handshake is in cycle 100 is the head read in
+104, is loaded into the AR register in 104 and shows on ``fab_arvalid`` in
+105. A vote in 103 flags in 105, too late to stop the load. A checker
+mismatch of the dual build leaves the same gap.
 
-We do not add a cycle to every request. Instead the triple build gates the
-fabric valids with the vote flag of the issue stage (``vote_hold``, the term
-that already blocks issue: a group flag outside self-test, a signature vote
-other than equal outside self-test, or ``err_resync_start``). A core request
+We do not add a cycle to every request. Instead both builds gate the fabric
+valids with the flag of the issue stage that already blocks issue
+(``vote_hold``: a group flag outside self-test, a signature mismatch or vote
+other than equal on a compare that is not a self-test compare, or
+``err_resync_start``, which the dual build never raises). A core request
 that has not yet shown on the port is kept off it in a cycle in which
 ``vote_hold`` is high, and stays off from then on. A request that has shown
 stays valid until its handshake, as AXI requires. The halt that every
-classified vote leads to (``rbk_halt_req`` from T+3), or the uncorrectable
-state, withdraws a held request. The AR register, or the AW and W queue
-heads, are cleared without a handshake and the request's read and write
-counts are taken back, so ``core_idle``, ``rd_room`` and the per-ID drop
-counts stay right. In the triple build a core write enters the AW and W
-queues only when both are empty. That costs nothing, because a special write
-goes out only after every store before it has its write response. A held
-write is therefore the head of both queues and shows its AW and W together.
+classified difference leads to (``rbk_halt_req`` from T+3), or the
+uncorrectable state, withdraws a held request. The AR register, or the AW
+and W queue heads, are cleared without a handshake and the request's read
+and write counts are taken back, so ``core_idle``, ``rd_room`` and the
+per-ID drop counts stay right. A core write enters the AW and W queues only
+when both are empty. That costs nothing, because a special write goes out
+only after every store before it has its write response. A held write is
+therefore the head of both queues and shows its AW and W together. One code
+path serves both builds, with no generate on the core count.
 
 The path added to the port is ``vote_hold`` into
 ``fab_arvalid = ar_valid_q & !ar_held_q & (ar_shown_q | !vote_hold)``, and
 likewise into ``fab_awvalid`` and ``fab_wvalid`` with the queue empty flags.
 From ``cmp_mismatch_q`` that is the OR of seven flags, the self-test gate, a
-three-input OR and the final AND-OR, about six gate levels. The signature
-term adds the equal test of ``sig_cmp_vote`` and its gating to what
-``rdd_sig`` has after its registers. The AR register's free signal, and with
-it ``core_ar_ready``, now also depends on ``vote_hold``, which stays inside
-the unit.
+three-input OR and the final AND-OR, about six gate levels. In the triple
+build the signature term adds the equal test of ``sig_cmp_vote`` and its
+gating to what ``rdd_sig`` has after its registers. The AR register's free
+signal, and with it ``core_ar_ready``, now also depends on ``vote_hold``,
+which stays inside the unit.
 
-A special request needs its log entry to agree. In the dual build
-``stg_rpl_issue`` is a register set by the send, high in the cycle the
-request first shows. In the triple build it comes one cycle later and only
-when ``vote_hold`` was low in that first cycle, so a withdrawn request leaves
-no entry waiting for a response that will never come. The special engine
-goes from its wait state back to idle when the fabric master withdraws its
-request. After the resume the cores issue the request again and it goes out
-once, like any request dropped at a halt. The response still reaches the
-log after ``stg_rpl_issue``. The earliest fabric response comes in the cycle
-after the handshake and is registered once more before
-``stg_rpl_resp_valid``.
+A special request needs its log entry to agree. ``stg_rpl_issue`` comes in
+the cycle after the request first shows, and only when ``vote_hold`` was low
+in that first cycle, so a withdrawn request leaves no entry waiting for a
+response that will never come. The special engine goes from its wait state
+back to idle when the fabric master withdraws its request. After the resume
+the cores issue the request again and it goes out once, like any request
+dropped at a halt. The response still reaches the log after
+``stg_rpl_issue``. The earliest fabric response comes in the cycle after the
+handshake and is registered once more before ``stg_rpl_resp_valid``.
 
-The dual build keeps the release logic, with the gate and the withdraw
-generated to constants. It has the same one-cycle gap after a mismatch: a read
-loaded in T+1 shows in T+2 (``unit/stg_head``, a listed known failure).
+In release 1.0 the dual build generated the gate and the withdraw to
+constants and gave ``stg_rpl_issue`` in the cycle the request first showed.
+A read loaded in T+1 of a checker mismatch then still showed in T+2
+(``unit/stg_head``).
 
 Resynchronization timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
