@@ -333,17 +333,17 @@ Fabric port hold (``rdd_stg_vote_dual``)
 
     On the dual RTL before the change, ``unit/stg_head`` fails on
     ``a_vote_no_new_ar`` in cycle 485, the cycle of the testbench's own
-    check. With the change and the checker, these passed with ``RDD_JOBS=2``
+    check. Every ``top/`` line but ``top/merged`` passed on that RTL with
+    the new checker, so none of them loads a core request in T+1 of a
+    mismatch. With the change and the checker, these passed with ``RDD_JOBS=2``
     and no coverage: the unit tests ``stg``, ``stg_head``, ``stg_fabric``,
-    ``stg_fabric_idle`` and ``stg_triple``, 28 ``top/`` lines (``cmp_*``,
-    ``halt_accept_*``, ``program_mmio``, ``program_lock``,
-    ``device_replay``, ``device_replay_repeat``, ``excl_replay``,
-    ``after_effect``, ``fault_in_rollback``, ``selftest_device``,
-    ``st_start_cmp`` and ``no_target``), 28 ``top3/`` lines
-    (``outvote_at_head``, ``vote_*`` and ``after_device_*``), and
-    ``reduced/held_dropped``, ``reduced/doorbell_dropped``,
-    ``reduced/watermark_at_mismatch``, ``reduced3/program`` and
-    ``reduced3/watermark_at_outvote``. No assertion fired.
+    ``stg_fabric_idle`` and ``stg_triple``, every ``top/`` line but the
+    listed known failure ``top/merged`` (66 lines), 72 ``top3/`` lines
+    (``outvote_*``, ``vote_*``, ``after_device_*``, ``resync_*``,
+    ``program_*`` and ``reset*``), and ``reduced/held_dropped``,
+    ``reduced/doorbell_dropped``, ``reduced/watermark_at_mismatch``,
+    ``reduced3/program`` and ``reduced3/watermark_at_outvote``. No assertion
+    fired.
 
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
