@@ -826,8 +826,7 @@ load did happen in T+1. The request must not show in T+2, must go out exactly
 once after the resume, must reach the core once, must make exactly one replay
 log entry when it is special, and the port must be idle afterwards. The dual
 build has the same case in ``unit/stg_head``, which runs ``tb_stg`` with only
-a checker mismatch placed the same way. The dual build still shows the read in
-T+2, so that test is a listed known failure.
+a checker mismatch placed the same way.
 
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the

@@ -216,7 +216,17 @@ RTL faults that stood in its way, then to the triple-core build.
   the vote's T+1 off `fab_*valid` from T+2 and withdraws it at the halt, so
   no request goes out in T+2 of a vote event (`top3/outvote_at_head` passes
   and left the known failures, `rdd_stg_vote` proof, the `top3/sweep_*`
-  lines). The dual build keeps its release behaviour (Known issues).
+  lines).
+- The dual build now holds requests off the port from the same cycle, on the
+  same code path. This changes release 1.0's behaviour: there a core request
+  that the fabric master loaded in T+1 of a mismatch still appeared on
+  `fab_arvalid` (or `fab_awvalid` and `fab_wvalid`) in T+2, after the pair
+  had been found diverged, so a request left the block that the rollback then
+  sent again. The interface now gives the rule a cycle for both builds
+  (Fabric port). `unit/stg_head` passes and left the known failures,
+  `rdd_stg_vote_dual` proves the rule on the reduced dual build, and the
+  bound checker asserts it in every dual top-level test (release review row
+  5.14).
 - Tag room stops retirement when the open tag leads the target by more than
   2^RDD_TAG_W - 7 (9) instead of 10. An unmarked close after the last closes
   that tag room let through made the lead 15, one more than the interface
@@ -444,15 +454,6 @@ nor the simulator.
   The first attempt at the triple `rdd_sig` was stopped for time in
   detailed routing, after global routing had left -0.6 ps at the slow corner
   from the input `stg_chk_rec_r1` through the checker's CRC update.
-- In the dual build a core read that the fabric master loaded in T+1 of a
-  checker mismatch still appears on `fab_arvalid` in T+2, because that load
-  was decided before the mismatch flags reach `rdd_stg`. The triple build
-  holds such a request off the port from the vote's T+2 (Since release 1.0),
-  and its interface section says a vote blocks requests "as a mismatch does
-  in the dual build". The dual build is kept as released, because its own
-  Fabric port rule gives no cycle. The read was compared and its response is
-  dropped at the halt. `unit/stg_head` shows the case and is a listed known
-  failure.
 - The store-watermark close in the cycle of an outvote cannot happen in the
   full triple build, for the same reason as in the dual build (a full-build
   interval does not reach 32 buffered stores before the halt). It runs in the
