@@ -46,6 +46,7 @@ module rdd_top_chk (
     ivl_head_ckpt,
     cps_ckpt_complete,
     cmp_vote_q,
+    cmp_mismatch_q,
     stc_st_active,
     rbk_busy,
     main_resume,
@@ -108,6 +109,7 @@ module rdd_top_chk (
   input wire [RDD_CKPT_W-1:0] ivl_head_ckpt;
   input wire [RDD_CKPTS-1:0] cps_ckpt_complete;
   input wire [1:0] cmp_vote_q;
+  input wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   input wire stc_st_active;
   input wire rbk_busy;
   input wire main_resume;
@@ -282,47 +284,45 @@ module rdd_top_chk (
     end
   endgenerate
 
-  // Vote block of the triple build. A classified vote event (any outcome but
-  // equal, outside self-test) blocks new core requests at the fabric port from
-  // its T+2 through the main core's resume. A request is new when its valid
-  // was not already up and waiting for ready in the previous cycle.
-  generate
-    if (RDD_CORES == 3) begin : g_vote_block
-      logic block_q;
-      logic ar_stalled_q;
-      logic aw_stalled_q;
+  // Request block. A classified difference (an output or signature mismatch in
+  // the dual build, any vote outcome but equal in the triple build, outside
+  // self-test) blocks new core requests at the fabric port from its T+2 through
+  // the main core's resume. A request is new when its valid was not already up
+  // and waiting for ready in the previous cycle.
+  logic block_q;
+  logic ar_stalled_q;
+  logic aw_stalled_q;
 
-      wire  sig_event = sig_cmp_valid && !sig_cmp_test && (sig_cmp_vote != RDD_VOTE_EQUAL);
-      wire  vote_event = !stc_st_active && ((cmp_vote_q != RDD_VOTE_EQUAL) || sig_event);
-      wire  block = vote_event || block_q;
-      wire  ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !ar_stalled_q;
-      wire  aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !aw_stalled_q;
+  wire sig_event = sig_cmp_valid && !sig_cmp_test &&
+      ((RDD_CORES == 3) ? (sig_cmp_vote != RDD_VOTE_EQUAL) : sig_cmp_mismatch);
+  wire vote_event = !stc_st_active && ((cmp_mismatch_q != '0) || sig_event);
+  wire block = vote_event || block_q;
+  wire ar_new = fab_arvalid && !fab_arid[RDD_FAB_ID_W-1] && !ar_stalled_q;
+  wire aw_new = fab_awvalid && !fab_awid[RDD_FAB_ID_W-1] && !aw_stalled_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          block_q <= 1'b0;
-          ar_stalled_q <= 1'b0;
-          aw_stalled_q <= 1'b0;
-        end else begin
-          block_q <= block && !main_resume;
-          ar_stalled_q <= fab_arvalid && !fab_arready;
-          aw_stalled_q <= fab_awvalid && !fab_awready;
-        end
-      end
-
-      a_vote_blocks_ar :
-      assert property (@(posedge clk) disable iff (!rst_n) block |-> !ar_new)
-      else $error("rdd_stg: new core read on the fabric port inside a vote block");
-      a_vote_blocks_aw :
-      assert property (@(posedge clk) disable iff (!rst_n) block |-> !aw_new)
-      else $error("rdd_stg: new core write on the fabric port inside a vote block");
-
-      // What the rdd_stg_vote proof assumes of rdd_err and rdd_rbk
-      a_vote_halts :
-      assert property (@(posedge clk) disable iff (!rst_n) block_q |-> rbk_halt_req || rbk_busy)
-      else $error("rdd_rbk: halt and busy both low inside a vote block");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q <= 1'b0;
+      ar_stalled_q <= 1'b0;
+      aw_stalled_q <= 1'b0;
+    end else begin
+      block_q <= block && !main_resume;
+      ar_stalled_q <= fab_arvalid && !fab_arready;
+      aw_stalled_q <= fab_awvalid && !fab_awready;
     end
-  endgenerate
+  end
+
+  a_vote_blocks_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) block |-> !ar_new)
+  else $error("rdd_stg: new core read on the fabric port inside a request block");
+  a_vote_blocks_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) block |-> !aw_new)
+  else $error("rdd_stg: new core write on the fabric port inside a request block");
+
+  // What the rdd_stg_vote proof assumes of rdd_err and rdd_rbk
+  a_vote_halts :
+  assert property (@(posedge clk) disable iff (!rst_n) block_q |-> rbk_halt_req || rbk_busy)
+  else $error("rdd_rbk: halt and busy both low inside a request block");
 
   // Unit reset stages
   // Every unit leaves reset in the same cycle, one clock after the synchronizer, and enters it
@@ -399,6 +399,7 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .ivl_head_ckpt(u_ivl.u_track.rdd_ivl_pend_ckpt_q[RDD_CKPT_W-1:0]),
     .cps_ckpt_complete(cps_ckpt_complete),
     .cmp_vote_q(cmp_vote_q),
+    .cmp_mismatch_q(cmp_mismatch_q),
     .stc_st_active(stc_st_active),
     .rbk_busy(rbk_busy),
     .main_resume(main_resume),

@@ -311,15 +311,34 @@ module rdd_tb_refmodel
   int pair_diff_rule = -1;
   int unsigned cont_rollbacks = 0;
 
-  // A vote event blocks new core requests from its T+2, but the model classifies it one cycle
-  // later, so the core requests new at the fabric port are kept for a cycle
-  longint unsigned vote_block_cycle = NEVER;
-  int unsigned vote_blocks = 0;
-  int unsigned vote_blocks_waiting = 0;
+  // A classified difference (a vote event in the triple build) blocks new core requests from
+  // its T+2, but the model classifies it one cycle later, so each cycle's fabric requests are
+  // kept and checked in the next one
+  longint unsigned block_cycle = NEVER;
+  int unsigned blocks = 0;
+  int unsigned blocks_waiting = 0;
   bit core_ar_new_q;
   bit core_aw_new_q;
   logic [RDD_PADDR_W-1:0] core_ar_addr_q;
   logic [RDD_PADDR_W-1:0] core_aw_addr_q;
+  bit core_blocked_q;
+  bit aw_new_q;
+  bit aw_core_q;
+  int unsigned aw_beats_q;
+  bit w_new_q;
+
+  // AWs on the fabric port in order, with the W beats each still owes, and W beats that came
+  // ahead of their AW, for the rule that a core write beat goes out in a block only when its AW
+  // went out before the block
+  typedef struct {
+    bit core;
+    bit blocked;
+    longint unsigned cycle;
+    int unsigned beats;
+  } aw_shown_t;
+  aw_shown_t aw_shown[$];
+  longint unsigned w_early[$];
+  bit w_early_blocked[$];
 
   // Configuration as written over APB. Interval length, idle count and reserve keep the cycle
   // of each write's access phase, because each applies at its own lag.
@@ -478,6 +497,8 @@ module rdd_tb_refmodel
   logic prev_fab_arready;
   logic prev_fab_awvalid;
   logic prev_fab_awready;
+  logic prev_fab_wvalid;
+  logic prev_fab_wready;
 
   function automatic void fail(string what);
     errors++;
@@ -627,9 +648,15 @@ module rdd_tb_refmodel
     map_ids.delete();
     referenced = '{0, 0};
     stop_cycle = NEVER;
-    vote_block_cycle = NEVER;
+    block_cycle = NEVER;
     core_ar_new_q = 0;
     core_aw_new_q = 0;
+    core_blocked_q = 0;
+    aw_new_q = 0;
+    w_new_q = 0;
+    aw_shown.delete();
+    w_early.delete();
+    w_early_blocked.delete();
     read_queue.delete();
     main_r_waiting = 0;
     ivl_len_writes.delete();
@@ -1161,6 +1188,16 @@ module rdd_tb_refmodel
 `endif
   endfunction
 
+  // New core requests are blocked from T+2 of every classified difference, and of every
+  // classified vote event in the triple build. Events of one cycle make one block. A head read
+  // that no store holds in T+2 shows that the block was needed.
+  function automatic void note_block(longint unsigned when);
+    if (block_cycle == when) return;
+    block_cycle = when;
+    blocks++;
+    if (head_read(when) >= 0 && !read_held(when)) blocks_waiting++;
+  endfunction
+
 `ifdef RDD_TRIPLE
   // Vote of one group or signature. A masked core takes no part, so the other two are a pair
   // and any difference between them has no majority.
@@ -1192,14 +1229,6 @@ module rdd_tb_refmodel
     vote = vote_of(vote_main_chk[group], vote_main_third[group], vote_chk_third[group],
                    mask_at(cycle), who);
     return vote == RDD_VOTE_EQUAL || vote == RDD_VOTE_TRAIL;
-  endfunction
-
-  // New core requests are blocked from T+2 of every classified vote event. A head read that
-  // no store holds in T+2 shows that the block was needed.
-  function automatic void note_vote_block(longint unsigned when);
-    vote_block_cycle = when;
-    vote_blocks++;
-    if (head_read(when) >= 0 && !read_held(when)) vote_blocks_waiting++;
   endfunction
 
   // The mask holds for events classified from S to the main core's resume
@@ -1320,7 +1349,7 @@ module rdd_tb_refmodel
     last_vote_cycle = when;
     last_vote_core = core;
     last_vote_sig = sig;
-    note_vote_block(when);
+    note_block(when);
     if (uncorr_state) begin
       mismatches++;
       return;
@@ -1578,6 +1607,7 @@ module rdd_tb_refmodel
         if (ivl[id].kept) move_target(id, when);
       end else begin
         last_retire_to_halt = -1;
+        note_block(when);
         classify(when, 0, RDD_SRC_SIG);
       end
     end
@@ -1587,6 +1617,7 @@ module rdd_tb_refmodel
       if (in_selftest(item.when)) continue;
       if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
+      note_block(item.when);
       classify(item.when, 1, item.source);
     end
   endfunction
@@ -2159,6 +2190,44 @@ module rdd_tb_refmodel
       end
     end
     fail($sformatf("B to main core ID %0d matches no fabric response or log entry", id));
+  endfunction
+
+  // AW and W beats first presented in the previous cycle, which was inside a block when
+  // blocked is set. A W beat pairs with the AWs in their order. The beat of a core write may go
+  // out in a block only when its AW went out before the block.
+  function automatic void write_beats_blocked(bit blocked);
+    if (aw_new_q) begin
+      aw_shown.push_back('{aw_core_q, blocked, cycle - 1, aw_beats_q});
+      while (w_early.size() > 0 && aw_shown[$].beats > 0) begin
+        longint unsigned early;
+        bit early_blocked;
+        early = w_early.pop_front();
+        early_blocked = w_early_blocked.pop_front();
+        aw_shown[$].beats--;
+        if (aw_core_q && early_blocked)
+          fail($sformatf(
+               "core write beat presented in cycle %0d inside a block, ahead of its AW to 0x%0h",
+               early,
+               core_aw_addr_q
+               ));
+      end
+    end
+    if (w_new_q) begin
+      while (aw_shown.size() > 0 && aw_shown[0].beats == 0) void'(aw_shown.pop_front());
+      if (aw_shown.size() == 0) begin
+        w_early.push_back(cycle - 1);
+        w_early_blocked.push_back(blocked);
+      end else begin
+        if (aw_shown[0].core && blocked && aw_shown[0].blocked)
+          fail($sformatf(
+               "core write beat presented in cycle %0d inside a block, its AW in cycle %0d too",
+               cycle - 1,
+               aw_shown[0].cycle
+               ));
+        aw_shown[0].beats--;
+      end
+    end
+    while (aw_shown.size() > 0 && aw_shown[0].beats == 0) void'(aw_shown.pop_front());
   endfunction
 
   // Core requests are barred from the rollback start to the resume
@@ -2762,22 +2831,33 @@ module rdd_tb_refmodel
           ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) ||
            (stopped() && (fab_awid != RDD_FAB_ID_STORE || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
-`ifdef RDD_TRIPLE
-      // Core requests first presented in the classification cycle of a vote event
-      if (vote_block_cycle == cycle - 1) begin
+      // Core requests first presented in T+2 of a classified difference, in either build
+      if (block_cycle == cycle - 1) begin
         if (core_ar_new_q)
-          fail($sformatf("new core read to 0x%0h presented in cycle %0d, T+2 of a vote event",
-                         core_ar_addr_q, cycle - 1));
+          fail($sformatf(
+               "new core read to 0x%0h presented in cycle %0d, T+2 of a classified difference",
+               core_ar_addr_q,
+               cycle - 1
+               ));
         if (core_aw_new_q)
-          fail($sformatf("new core write to 0x%0h presented in cycle %0d, T+2 of a vote event",
-                         core_aw_addr_q, cycle - 1));
+          fail($sformatf(
+               "new core write to 0x%0h presented in cycle %0d, T+2 of a classified difference",
+               core_aw_addr_q,
+               cycle - 1
+               ));
       end
+      write_beats_blocked(core_blocked_q || block_cycle == cycle - 1);
       core_ar_new_q = fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready);
       core_ar_addr_q = fab_araddr;
-      core_aw_new_q = fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
-          !fab_awid[RDD_FAB_ID_W-1];
+      aw_new_q = fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready);
+      aw_core_q = !fab_awid[RDD_FAB_ID_W-1];
+      aw_beats_q = int'(fab_awlen) + 1;
+      core_aw_new_q = aw_new_q && aw_core_q;
       core_aw_addr_q = fab_awaddr;
-`endif
+      w_new_q = fab_wvalid && !(prev_fab_wvalid && !prev_fab_wready);
+      core_blocked_q = rollback_blocks() || stopped();
+      prev_fab_wvalid = fab_wvalid;
+      prev_fab_wready = fab_wready;
       prev_fab_arvalid = fab_arvalid;
       prev_fab_arready = fab_arready;
       prev_fab_awvalid = fab_awvalid;
@@ -2876,9 +2956,7 @@ module rdd_tb_refmodel
         fail($sformatf("%0d buffered stores never released or acknowledged", unacked_stores()));
     end
     if (irq_delay_ok == 0) fail("interrupt lines reach the main core with no fixed delay");
-`ifdef RDD_TRIPLE
-    $display("model: %0d vote events blocked core requests from T+2, %0d with a free head read",
-             vote_blocks, vote_blocks_waiting);
-`endif
+    $display("model: %0d classified events blocked core requests from T+2, %0d with a free head read",
+             blocks, blocks_waiting);
   endfunction
 endmodule

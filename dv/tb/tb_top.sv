@@ -3993,8 +3993,8 @@ module tb_top;
     wait_program_end();
     check_final();
     $display("%s: %0d outvotes, %0d with a free head read in T+2", test_name, done,
-             u_model.vote_blocks_waiting);
-    if (u_model.vote_blocks_waiting == 0)
+             u_model.blocks_waiting);
+    if (u_model.blocks_waiting == 0)
       missed("no outvote met a head read that only the vote could hold");
     expect_counts(0, done);
     expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
@@ -4075,9 +4075,9 @@ module tb_top;
 
   always @(negedge clk)
     if (sweep_on) begin
-      if (u_model.vote_blocks != votes_seen) begin
-        votes_seen = u_model.vote_blocks;
-        vote_cycles.push_back(u_model.vote_block_cycle);
+      if (u_model.blocks != votes_seen) begin
+        votes_seen = u_model.blocks;
+        vote_cycles.push_back(u_model.block_cycle);
       end
       while (vote_cycles.size() > 0 && vote_cycles[0] + 64 < cycle) void'(vote_cycles.pop_front());
       if (sweep_handshake()) sweep_heads.push_back(cycle + LAG + 4);
