@@ -1908,6 +1908,332 @@ module tb_top;
     end
   endtask
 
+  // Core requests loaded into the fabric master in T+1 of a mismatch
+  // The interface gives a read's head cycle (A+4 for a checker handshake in A) but not the
+  // cycles that the fabric master then takes, so the test measures them first. The fewest
+  // cycles from the main core's handshake h to the request's first show at the fabric port, over
+  // the first HOLD_SAMPLES requests of the kind, is the lead d. Each try has the checker drive a
+  // difference in another group in T = h+d-2, so the request is loaded in T+1 and would show in
+  // T+2, the first cycle of the block.
+  localparam int HOLD_SAMPLES = 4;
+  localparam int HOLD_BEFORE_RESUME = 0;
+  localparam int HOLD_RESUMED = 1;
+  localparam int HOLD_REISSUED = 2;
+  localparam int HOLD_ANSWERED = 3;
+
+  string hold_request = "read";
+  bit hold_measure = 0;
+  longint unsigned hold_sample_cycle[$];
+  logic [RDD_PADDR_W-1:0] hold_sample_addr[$];
+  int hold_leads[$];
+  longint unsigned hold_shown_cycle = 0;
+  bit hold_watch = 0;
+  int hold_state = 0;
+  logic [RDD_PADDR_W-1:0] hold_addr;
+  logic [RDD_CORE_ID_W-1:0] hold_id;
+  longint unsigned hold_from;
+  longint unsigned hold_reissue;
+  int unsigned hold_early = 0;
+  int unsigned hold_sent = 0;
+  bit hold_ar_busy;
+  bit hold_aw_busy;
+
+  function automatic bit hold_write();
+    return hold_request == "atomic" || hold_request == "excl";
+  endfunction
+
+  // A request of the wanted kind on a core request channel
+  function automatic bit hold_kind_matches(bit write, logic [3:0] cache, logic lock,
+                                           logic [RDD_AXI_USER_W-1:0] user);
+    case (hold_request)
+      "read": return !write && cache[1];
+      "device": return !write && !cache[1];
+      "atomic": return write && user != RDD_AMO_NONE;
+      default: return write && user == RDD_AMO_NONE && lock;
+    endcase
+  endfunction
+
+  function automatic bit hold_main_handshake();
+    if (core_in[MAIN].halt) return 0;
+    if (hold_write())
+      return model_out[MAIN].awvalid && core_in[MAIN].awready &&
+          hold_kind_matches(1, model_out[MAIN].awcache, model_out[MAIN].awlock,
+                            model_out[MAIN].awuser);
+    return model_out[MAIN].arvalid && core_in[MAIN].arready &&
+        hold_kind_matches(0, model_out[MAIN].arcache, model_out[MAIN].arlock, '0);
+  endfunction
+
+  function automatic logic [RDD_PADDR_W-1:0] hold_main_addr();
+    return hold_write() ? model_out[MAIN].awaddr : model_out[MAIN].araddr;
+  endfunction
+
+  // Leads of the first requests of the kind, then the held request's shows at the fabric port:
+  // before the resume, and from its reissue at the main port to the main core's response
+  always @(posedge clk) begin
+    bit shown;
+    logic [RDD_PADDR_W-1:0] shown_addr;
+    logic [RDD_FAB_ID_W-1:0] shown_id;
+    if (hold_write()) begin
+      shown = fab_awvalid && !hold_aw_busy && !fab_awid[RDD_FAB_ID_W-1] &&
+          hold_kind_matches(1, fab_awcache, fab_awlock, fab_awuser);
+      shown_addr = fab_awaddr;
+      shown_id = fab_awid;
+    end else begin
+      shown = fab_arvalid && !hold_ar_busy && hold_kind_matches(0, fab_arcache, fab_arlock, '0);
+      shown_addr = fab_araddr;
+      shown_id = fab_arid;
+    end
+    if (rst_n && shown) hold_shown_cycle = cycle;
+    if (rst_n && hold_measure) begin
+      if (core_in[MAIN].halt) begin
+        hold_sample_cycle.delete();
+        hold_sample_addr.delete();
+      end
+      if (shown && hold_sample_cycle.size() > 0 && shown_addr == hold_sample_addr[0]) begin
+        hold_leads.push_back(int'(cycle - hold_sample_cycle.pop_front()));
+        void'(hold_sample_addr.pop_front());
+      end
+      if (hold_main_handshake()) begin
+        hold_sample_cycle.push_back(cycle);
+        hold_sample_addr.push_back(hold_main_addr());
+      end
+    end
+    if (rst_n && hold_watch && cycle >= hold_from) begin
+      shown = shown && shown_addr == hold_addr && shown_id == {1'b0, hold_id};
+      if (shown && hold_state == HOLD_BEFORE_RESUME) begin
+        hold_early++;
+        $display("%s: the held request to 0x%0h shows at the fabric port in cycle %0d", test_name,
+                 hold_addr, cycle);
+      end
+      if (shown && hold_state == HOLD_REISSUED) hold_sent++;
+      if (hold_state == HOLD_BEFORE_RESUME && core_in[MAIN].resume) begin
+        hold_state = HOLD_RESUMED;
+      end else if (hold_state == HOLD_RESUMED && hold_main_handshake() &&
+                   hold_main_addr() == hold_addr) begin
+        hold_state   = HOLD_REISSUED;
+        hold_reissue = cycle;
+      end else if (hold_state == HOLD_REISSUED) begin
+        if (hold_write() ? core_in[MAIN].bvalid && core_out[MAIN].bready &&
+                core_in[MAIN].bid == hold_id :
+                core_in[MAIN].rvalid && core_out[MAIN].rready && core_in[MAIN].rlast &&
+                core_in[MAIN].rid == hold_id)
+          hold_state = HOLD_ANSWERED;
+      end
+    end
+    hold_ar_busy <= rst_n && fab_arvalid && !fab_arready;
+    hold_aw_busy <= rst_n && fab_awvalid && !fab_awready;
+  end
+
+  // The compared read of checker handshake a may be loaded in s by the head rule: every older
+  // compared read already shown, and no buffered store of its line or fence holding it in its
+  // head cycle or in s. Called in s+1, when the model has taken the port up to s.
+  function automatic bit hold_read_due(longint unsigned a, longint unsigned s);
+    int index;
+    logic [RDD_LINE_W-1:0] line;
+    index = -1;
+    foreach (u_model.read_queue[i])
+    if (index < 0 && u_model.read_queue[i].handshake == a && u_model.read_queue[i].addr == hold_addr)
+      index = i;
+    if (index < 0 || u_model.read_queue[index].sent) return 0;
+    for (int i = 0; i < index; i++) if (!u_model.read_queue[i].sent) return 0;
+    if (!u_model.read_queue[index].cache[1]) return 1;
+    line = hold_addr[RDD_PADDR_W-1:RDD_LINE_LSB];
+    foreach (u_model.stores[j]) begin
+      if (u_model.stores[j].acked && u_model.stores[j].ack_cycle + 1 < a + 4) continue;
+      if (u_model.stores[j].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] == line &&
+          u_model.stores[j].retire_cycle + 1 <= s)
+        return 0;
+      if (u_model.fence_seen && u_model.fence_cycle < a - LAG &&
+          u_model.stores[j].seq <= u_model.fence_mark)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // The compared atomic or exclusive store of checker handshake a is the oldest one waiting
+  function automatic bit hold_write_due(longint unsigned a);
+    return u_model.chk_aw_queue.size() > 0 && u_model.chk_aw_queue[0].cycle == a &&
+        u_model.chk_aw_queue[0].addr == hold_addr;
+  endfunction
+
+  // A device read, atomic or exclusive store may go out: target at the boundary before it,
+  // every store acknowledged, no core request outstanding and no logged answer waiting
+  function automatic bit hold_special_free();
+    if (u_model.fab_core_outstanding != 0 || u_model.special_outstanding) return 0;
+    if (u_model.unacked_stores() != 0) return 0;
+    foreach (u_model.replay_log[i]) if (!u_model.replay_log[i].retired) return 0;
+    return u_model.at_boundary_target();
+  endfunction
+
+  function automatic bit hold_target_fresh();
+    if (!u_model.last_rollback_valid) return 1;
+    return u_model.ivl[u_model.target_id].insns != u_model.ivl[u_model.last_rollback_target].insns;
+  endfunction
+
+  function automatic bit hold_group_live(int group);
+    case (group)
+      RDD_GRP_RESP: return core_in[CHK].rvalid;
+      RDD_GRP_RET: return model_out[CHK].ret_valid != 0 && core_in[CHK].ret_ready;
+      RDD_GRP_INV: return core_in[CHK].inv_valid;
+      default: return group == RDD_GRP_ACK;
+    endcase
+  endfunction
+
+  function automatic void hold_flip(int group, bit on);
+    case (group)
+      RDD_GRP_RESP: flip[CHK].rready = on;
+      RDD_GRP_RET: flip[CHK].ret_valid = on ? model_out[CHK].ret_valid : '0;
+      RDD_GRP_INV: flip[CHK].inv_ready = on;
+      default: flip[CHK].halt_ack = on;
+    endcase
+  endfunction
+
+  task automatic test_request_hold();
+    int group;
+    int lead;
+    int unsigned tries;
+    int unsigned planted;
+    bit reached;
+    longint unsigned started;
+    void'($value$plusargs("request=%s", hold_request));
+    if (!$value$plusargs("group=%d", group)) group = RDD_GRP_ACK;
+    if (!$value$plusargs("tries=%d", tries)) tries = 40;
+    if (group == RDD_GRP_INV) begin
+      for (int line = 0; line < 64; line++)
+      u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
+      u_fabric.inv_pct = 30;
+    end
+    start();
+    wait_until_recoverable();
+
+    // Lead of an unhindered request
+    hold_measure = 1;
+    started = cycle;
+    while (hold_leads.size() < HOLD_SAMPLES && !(&core_done) && cycle - started < 100000)
+      @(negedge clk);
+    hold_measure = 0;
+    if (hold_leads.size() < HOLD_SAMPLES) begin
+      fail($sformatf("only %0d %s requests reached the fabric port to measure their lead",
+                     hold_leads.size(), hold_request));
+      return;
+    end
+    lead = hold_leads.min()[0];
+    begin
+      string leads;
+      leads = "";
+      foreach (hold_leads[i]) leads = {leads, $sformatf(" %0d", hold_leads[i])};
+      $display("%s: leads of the first %s requests:%s, %0d cycles taken", test_name, hold_request,
+               leads, lead);
+    end
+    if (lead < LAG + 2) begin
+      fail($sformatf("a %s request showed %0d cycles after its main handshake, too early to place a mismatch before it",
+                     hold_request, lead));
+      return;
+    end
+
+    reached = 0;
+    planted = 0;
+    while (!reached && planted < tries && !(&core_done) && !u_model.uncorr_state) begin
+      longint unsigned handshake;
+      longint unsigned t;
+      longint unsigned head;
+      bit live;
+      bit port_free;
+      bit due;
+      bit free;
+      bit classified;
+      string note;
+
+      @(negedge clk);
+      if (u_model.roll_phase != 0 || !u_model.target_recoverable() || !hold_target_fresh() ||
+          !hold_main_handshake())
+        continue;
+      handshake = cycle;
+      hold_addr = hold_main_addr();
+      hold_id = hold_write() ? model_out[MAIN].awid : model_out[MAIN].arid;
+      t = handshake + lead - 2;
+      head = handshake + LAG + 4;
+      live = 0;
+      free = 0;
+      port_free = 0;
+      due = 0;
+
+      // A special request must be free by its head cycle, which the model has taken in head+1
+      while (cycle < t + 2) begin
+        @(negedge clk);
+        if (cycle == ((head + 1 < t + 1) ? head + 1 : t + 1))
+          free = hold_request == "read" || hold_special_free();
+        if (cycle == t) begin
+          live = u_model.roll_phase == 0 && hold_group_live(group);
+          if (live) hold_flip(group, 1);
+        end
+        if (cycle == t + 1) begin
+          hold_flip(group, 0);
+          port_free = hold_write() ? !(fab_awvalid && !fab_awready) :
+              !(fab_arvalid && !fab_arready);
+        end
+      end
+      if (!live) continue;
+      planted++;
+      due = hold_shown_cycle < handshake &&
+          (hold_write() ? hold_write_due(handshake + LAG) : hold_read_due(handshake + LAG, t + 1));
+      if (due && free && port_free) begin
+        hold_from  = t + 2;
+        hold_state = HOLD_BEFORE_RESUME;
+        hold_early = 0;
+        hold_sent  = 0;
+        hold_watch = 1;
+      end
+      @(negedge clk);
+      @(negedge clk);
+      classified = u_model.block_cycle == t + 2;
+      reached = due && free && port_free && classified;
+      note = due ? "due in T+1" : "not due in T+1";
+      if (!free) note = {note, ", held by the special rules"};
+      if (!port_free) note = {note, ", port busy in T+1"};
+      note = {note, classified ? ", classified in T+2" : ", not classified in T+2"};
+      $display("%s: try %0d, %s to 0x%0h id %0d at the main port in %0d, T %0d: %s", test_name,
+               planted, hold_request, hold_addr, hold_id, handshake, t, note);
+      if (!reached) hold_watch = 0;
+      wait_rollback_done(planted, 400000);
+      if (u_model.uncorr_state) begin
+        fail("a mismatch was declared uncorrectable");
+        return;
+      end
+    end
+    if (planted == 0) begin
+      fail($sformatf("no %s request met a live %0d group after the first target", hold_request,
+                     group));
+      return;
+    end
+    if (!reached) begin
+      missed($sformatf("no %s request was due for the fabric port in T+1 in %0d tries",
+                       hold_request, planted));
+      wait_program_end();
+      return;
+    end
+
+    // The held request never shows before the resume, and its reissue reaches the fabric once
+    started = cycle;
+    while (hold_state != HOLD_ANSWERED && cycle - started < 20000 && !(&core_done)) @(negedge clk);
+    hold_watch = 0;
+    if (hold_early != 0)
+      fail($sformatf("the held request showed at the fabric port %0d times before the resume",
+                     hold_early));
+    if (hold_state != HOLD_ANSWERED)
+      fail($sformatf("the main core never reissued the held request or got no answer (step %0d)",
+                     hold_state));
+    else if (hold_sent != 1)
+      fail($sformatf("the reissue of cycle %0d reached the fabric port %0d times", hold_reissue,
+                     hold_sent));
+    wait_program_end();
+    check_final();
+    if (u_model.rollbacks != planted)
+      fail($sformatf("%0d rollbacks, expected %0d", u_model.rollbacks, planted));
+    apb_expect(RDD_REG_FIRST_INFO, 32'h1F0F, {19'd0, 5'(group), 4'd0, RDD_CLS_RECOVERED},
+               "first error record");
+  endtask
+
   // Block reset alone while the cores run, then a transfer on every port at once
   task automatic test_reset();
     logic [31:0] data;
@@ -5286,6 +5612,7 @@ module tb_top;
       "selftest_device": test_selftest(1);
       "selftest_after_boot": test_selftest_after_boot();
       "halt_accept": test_halt_accept();
+      "request_hold": test_request_hold();
       "reset": test_reset();
       "traffic": test_traffic();
       "stall": test_stall();
