@@ -134,6 +134,20 @@ queued may still go out, so the model accepts up to two of them (the AW queue
 depth) from T+3 on, each from an interval that the target had passed before
 T+3, and fails a third.
 
+From T+2 of every classified difference (an output or signature mismatch
+outside self-test, whether recovered, an after-effect or uncorrectable) up to
+the resume no new core request may be presented. The model classifies a
+difference one cycle after its T+2, so it keeps the core read and the core
+write first presented in each cycle and fails the run when one of them was
+presented in the T+2 of a classified difference. From T+3 the rollback or
+the uncorrectable state keeps the port blocked. A W beat pairs with the AWs
+in their order, and the beat of a core write may go out inside the block
+only when its AW went out before the block. Every run prints how many
+differences blocked the port and in how many a head read that no store held
+was kept back in T+2. ``rdd_top_chk`` checks the same block in both builds
+(``a_vote_blocks_ar``, ``a_vote_blocks_aw``), taking the event from
+``cmp_mismatch_q`` and the signature mismatch in the dual build.
+
 The model follows the interface on two drop rules that are easy to misread.
 A close drops a checkpoint only when the kept pending checkpoints
 fill the list after the match of its cycle, whatever the number of pending
@@ -342,6 +356,12 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        after it falls (below)
      - the response never reaches the cores, a device, atomic or exclusive
        result is answered from the log, Spike's final state
+   * - ``hold_fill``, ``hold_device``, ``hold_atomic``, ``hold_excl``
+     - a line fill, device read, atomic or exclusive store loaded into the
+       fabric master in T+1 of a checker mismatch in the acknowledgement or
+       invalidation group (below)
+     - the request never shows at the fabric port before the resume, its
+       reissue reaches the fabric once, Spike's final state
    * - ``reset``
      - block and cores reset alone while the fabric is idle, then an APB read,
        an invalidation and interrupts in the first cycles
@@ -488,6 +508,64 @@ command with ``NAME='top/.*|top3/halt_accept_.*_high|reduced/.*|reduced3/.*'``
 on commit a393c5f passed 86 lines, with ``top/merged`` as its one known
 failure. The unit tests, ``make coverage``, ``make formal``,
 ``make mutants`` and ``make sweep`` were not run for this change.
+
+Requests loaded in T+1 of a mismatch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No new core request may be presented at the fabric port from T+2 of a
+classified difference until the resume (interface, Fabric port). The hardest
+case is a request that the fabric master loads in T+1, where the load was
+decided before the mismatch flags reach it. The ``hold_*`` lines of ``top``
+build that case for a line fill of ``copysum``, a device read of ``mmio``,
+and an atomic and an exclusive store of ``lock``.
+
+The interface gives a read's head cycle (A+4 for a checker handshake in A)
+but not the cycles that the fabric master takes after it, and none for a
+special request, so the test measures them first. Before any fault it takes
+the first four requests of the kind and keeps the fewest cycles from the
+main core's handshake h to the first show at the fabric port as the lead d.
+Each try then waits for the next request of the kind with a target that a
+rollback may return to, and flips the checker's ``halt_ack`` (``hold_fill``,
+``hold_excl``) or its ``inv_ready`` while an invalidation is valid
+(``hold_device``, ``hold_atomic``) in T = h+d-2. The retirement valids are
+never live then, because the request does not retire before its response,
+and the core has no other request in flight for the AR, AW or W groups. A
+try counts as the case when all of these hold:
+
+- the request has not shown by T+1 and, for a read, every older compared
+  read has, with no store or fence holding it in its head cycle or in T+1;
+- for a device read, atomic or exclusive store, the model has the target at
+  the boundary before it, every store acknowledged, no core request
+  outstanding and no logged answer waiting by its head cycle;
+- the AR (or AW) port is not stalled in T+1;
+- the model classifies the difference in T+2.
+
+Other tries are plain rollbacks, and after 40 of them the line is a miss.
+
+The reference model fails a request shown in T+2 (Reference model). The test
+also counts the request's shows at the fabric port from T+2 up to the resume,
+which must be none, and from its reissue at the main port to the main core's
+response, which must be one, and the program must end on Spike's state.
+
+On the RTL of commit 91a00d6 the first try of every line was the case, with
+leads of 7 (fill), 10 (device read) and 9 cycles (atomic, exclusive store),
+and all four lines failed. The request showed in T+2, so the model reported
+a new core read or write presented in T+2 of a classified difference,
+``a_vote_blocks_ar`` or ``a_vote_blocks_aw`` fired in the same cycle and
+stopped the run. With ``+verilator+error+limit+1000`` the runs went on. The
+device read, atomic and exclusive store were logged when they showed, so
+the reissue was answered from the log and never reached the fabric, the fill
+went out a second time after the resume, and every program still ended on
+Spike's state. These lines are not in ``dv/known_failures.txt`` and wait for
+the fabric master to hold such a request.
+
+With the block checked in the dual build, ``RDD_JOBS=2 RDD_COVERAGE=0
+dv/run_tests.sh`` on the same RTL passed every other line of ``top`` (66,
+with ``top/merged`` as its known failure), all 12 lines of ``reduced``, the
+``vote_*`` lines and ``outvote_at_head`` of ``top3`` (26) and all 4 lines of
+``reduced3``. No existing line presents a core request in T+2 of a classified
+difference. The other ``top3`` lines, the unit tests, ``make formal`` and
+``make mutants`` were not run for this change.
 
 Unit pairs
 ~~~~~~~~~~
@@ -1570,14 +1648,11 @@ own count of main records at the port.
 
 Fabric requests are queued from the main core's handshakes in the third
 core's cycle, so a request at the fabric before its vote fails. Every
-classified vote event blocks new core requests from its T+2. The model
-classifies an event one cycle after its T+2, so it keeps the core read and
-the core write first presented at the fabric port in each cycle and fails the
-run when one of them was presented in the T+2 of a vote event. From T+3 the
-rollback or resynchronization keeps the port blocked up to the resume. Each
-triple run prints how many vote events it had and in how many of them a head
-read that no store held was kept back in T+2, which only ``outvote_at_head``
-arranges on purpose.
+classified vote event blocks new core requests from its T+2, checked as a
+classified difference of the dual build is (Reference model). From T+3 the
+rollback or resynchronization keeps the port blocked up to the resume. Of
+the triple lines only ``outvote_at_head`` arranges on purpose that a head read
+that no store held is kept back in T+2.
 
 .. list-table:: Triple-build tests (``top3``)
    :header-rows: 1
