@@ -1056,8 +1056,10 @@ runs in every simulation that compiles the checker:
 - ``rdd_top_chk``: ``a_verify_on_majority`` and ``a_release_on_majority``,
   with the same tag votes and approvals as the proof, and ``a_vote_blocks_ar``
   and ``a_vote_blocks_aw`` (the vote block, with the event, the end of the
-  block and new requests defined as in the proof). These sit in a generate
-  on the core count and are left out of the dual build.
+  block and new requests defined as in the proof). The majority checks sit
+  in a generate on the core count and are left out of the dual build. The
+  vote block assertions run in both builds, in the dual build with the
+  event taken from ``cmp_mismatch_q`` and ``sig_cmp_mismatch``.
 - ``rdd_rbk_chk``: ``ast_resync_length``, ``ast_triple_rollback_length`` and
   ``ast_recovery_halts``.
 
