@@ -90,14 +90,20 @@ module rdd_rbk_formal (
       .rst_n(rst_n),
       .err_rollback_start(err_rollback_start),
       .err_resync_start(err_resync_start),
+      .err_switch_start(1'b0),
+      .err_switch_split(1'b0),
       .err_uncorr(1'b0),
+      .err_freeze(1'b0),
       .stg_main_halt_ack_q(main_ack_q),
       .stg_chk_halt_ack_q(chk_ack_q),
       .stg_third_halt_ack_q(third_ack_q),
       .stg_main_restore_ack_q(main_rack_q),
       .stg_chk_restore_ack_q(chk_rack_q),
       .stg_third_restore_ack_q(third_rack_q),
+      .stg_core_idle(1'b1),
       .ivl_target_valid(1'b1),
+      .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
+      .vsb_all_drained(1'b1),
       .cps_wr_idle(1'b1),
       .cps_live_pc(cps_live_pc),
       .cps_rd_valid(rd_valid_pipe[RDD_CPS_RD_LAT-1]),
@@ -106,6 +112,7 @@ module rdd_rbk_formal (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(self_test_pick && test_ok),
       .stc_boot_done(boot_done_q),
+      .cfg_split_pc({RDD_XLEN{1'b0}}),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -125,7 +132,12 @@ module rdd_rbk_formal (
       .rbk_halted(rbk_halted),
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
-      .rbk_done(rbk_done)
+      .rbk_done(rbk_done),
+      .rbk_split_q(),
+      .rbk_switch_busy(),
+      .rbk_switch_done(),
+      .rbk_chk_resume_pc(),
+      .mode_split()
   );
 
   // Restore reads come back RDD_CPS_RD_LAT cycles later
@@ -431,16 +443,16 @@ module rdd_rbk_formal (
 
   // Induction invariants
 
-  localparam [2:0] ST_BOOT = 3'd0;
-  localparam [2:0] ST_IDLE = 3'd1;
-  localparam [2:0] ST_HALT = 3'd2;
-  localparam [2:0] ST_RESTORE = 3'd3;
-  localparam [2:0] ST_RESUME = 3'd4;
-  localparam [2:0] ST_ACK_WAIT = 3'd5;
-  localparam [2:0] ST_TEST_HALT = 3'd6;
-  localparam [2:0] ST_DEAD = 3'd7;
+  localparam [3:0] ST_BOOT = 4'd0;
+  localparam [3:0] ST_IDLE = 4'd1;
+  localparam [3:0] ST_HALT = 4'd2;
+  localparam [3:0] ST_RESTORE = 4'd3;
+  localparam [3:0] ST_RESUME = 4'd4;
+  localparam [3:0] ST_ACK_WAIT = 4'd5;
+  localparam [3:0] ST_TEST_HALT = 4'd6;
+  localparam [3:0] ST_DEAD = 4'd7;
 
-  wire [2:0] state = u_rbk.rdd_rbk_state_q;
+  wire [3:0] state = u_rbk.rdd_rbk_state_q;
   wire [6:0] halt_timer = u_rbk.rdd_rbk_halt_timer_q;
   wire [6:0] restore_timer = u_rbk.rdd_rbk_restore_timer_q;
   wire halt_wait = (state == ST_HALT) || (state == ST_TEST_HALT);
@@ -450,6 +462,11 @@ module rdd_rbk_formal (
   always @(*) begin
     if (reset_done) begin
       assert (state != ST_DEAD);
+
+      // No switch starts here, so the switch state and the mode stay at reset
+      assert (state <= ST_TEST_HALT);
+      assert (!u_rbk.rdd_rbk_switch_q && !u_rbk.rdd_rbk_split_q && !u_rbk.rdd_rbk_sw_busy_q);
+      assert (!u_rbk.rdd_rbk_mode_p_q && u_rbk.rdd_rbk_mode_n_q);
 
       // Acknowledges after the first halt fall
       assert ((u_rbk.rdd_rbk_fall_age_q == 3'd0) == !fallen_q);

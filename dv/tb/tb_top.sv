@@ -74,6 +74,7 @@ module tb_top;
   logic [1:0] fault_latent;
   logic fault_irq;
   logic fabric_idle;
+  logic [1:0] mode_split;
 
   // Core ports of the block. The testbench can flip any core output for a cycle.
   wire core_in_t core_in[RDD_CORES];

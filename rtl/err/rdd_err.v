@@ -1,4 +1,4 @@
-// Error classification, fault outputs, records and counters
+// Error classification, switch start, fault outputs, records and counters
 module rdd_err (
     clk,
     rst_n,
@@ -38,12 +38,18 @@ module rdd_err (
     rpl_mismatch,
     vsb_wr_err_valid,
     vsb_wr_err_addr,
+    vsb_wr_err_core,
     stc_st_active,
+    stc_st_halt,
     stc_st_miss,
     stc_fault_clear,
+    stc_mode_req,
+    cfg_split_en,
     cfg_esc_count,
     cfg_esc_window,
     cfg_irq_en,
+    rbk_split_q,
+    rbk_switch_busy,
     err_rollback_start,
     err_uncorr,
     err_freeze,
@@ -52,6 +58,8 @@ module rdd_err (
     err_mask_valid,
     err_vote_mask_valid,
     err_mask_core,
+    err_switch_start,
+    err_switch_split,
     err_fault_status,
     err_first_info,
     err_first_addr,
@@ -116,12 +124,18 @@ module rdd_err (
   input wire rpl_mismatch;
   input wire vsb_wr_err_valid;
   input wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+  input wire vsb_wr_err_core;
   input wire stc_st_active;
+  input wire stc_st_halt;
   input wire stc_st_miss;
   input wire [3:0] stc_fault_clear;
+  input wire stc_mode_req;
+  input wire cfg_split_en;
   input wire [7:0] cfg_esc_count;
   input wire [31:0] cfg_esc_window;
   input wire [3:0] cfg_irq_en;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
   output wire err_rollback_start;
   output wire err_uncorr;
   output wire err_freeze;
@@ -130,6 +144,8 @@ module rdd_err (
   output wire err_mask_valid;
   output wire err_vote_mask_valid;
   output wire [RDD_CORE_W-1:0] err_mask_core;
+  output wire err_switch_start;
+  output wire err_switch_split;
   output wire [3:0] err_fault_status;
   output wire [31:0] err_first_info;
   output wire [RDD_PADDR_W-1:0] err_first_addr;
@@ -205,10 +221,16 @@ module rdd_err (
       .rpl_mismatch(rpl_mismatch),
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core(vsb_wr_err_core),
       .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
       .stc_st_miss(stc_st_miss),
+      .stc_mode_req(stc_mode_req),
+      .cfg_split_en(cfg_split_en),
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .err_freeze(err_freeze),
@@ -217,6 +239,8 @@ module rdd_err (
       .err_mask_valid(err_mask_valid),
       .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
+      .err_switch_start(err_switch_start),
+      .err_switch_split(err_switch_split),
       .rdd_err_set(rdd_err_set),
       .rdd_err_evt_valid_q(rdd_err_evt_valid_q),
       .rdd_err_evt_first_q(rdd_err_evt_first_q),

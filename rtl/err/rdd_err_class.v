@@ -11,6 +11,10 @@
 // and written into records and counters one cycle later. In the triple build a
 // trailing core outvoted alone starts a resynchronization instead of a rollback,
 // and we mask that core from the start until the main core's resume.
+// The dual build also starts the switches between lockstep and split mode here.
+// A switch keeps its pending intervals, so the first difference classified in
+// its halt wait is recovered without a rollback start, and the rollback's
+// window, escalation and repeat rules leave it alone.
 module rdd_err_class (
     clk,
     rst_n,
@@ -47,10 +51,16 @@ module rdd_err_class (
     rpl_mismatch,
     vsb_wr_err_valid,
     vsb_wr_err_addr,
+    vsb_wr_err_core,
     stc_st_active,
+    stc_st_halt,
     stc_st_miss,
+    stc_mode_req,
+    cfg_split_en,
     cfg_esc_count,
     cfg_esc_window,
+    rbk_split_q,
+    rbk_switch_busy,
     err_rollback_start,
     err_uncorr,
     err_freeze,
@@ -59,6 +69,8 @@ module rdd_err_class (
     err_mask_valid,
     err_vote_mask_valid,
     err_mask_core,
+    err_switch_start,
+    err_switch_split,
     rdd_err_set,
     rdd_err_evt_valid_q,
     rdd_err_evt_first_q,
@@ -108,9 +120,7 @@ module rdd_err_class (
   input wire rbk_halt_timeout;
   input wire rbk_restore_timeout;
   input wire rbk_done;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire rbk_resume;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire cps_rd_valid;
   input wire [RDD_PAIR_W-1:0] cps_rd_pair;
   input wire [1:0] cps_rd_sbe;
@@ -118,10 +128,16 @@ module rdd_err_class (
   input wire rpl_mismatch;
   input wire vsb_wr_err_valid;
   input wire [RDD_PADDR_W-1:0] vsb_wr_err_addr;
+  input wire vsb_wr_err_core;
   input wire stc_st_active;
+  input wire stc_st_halt;
   input wire stc_st_miss;
+  input wire stc_mode_req;
+  input wire cfg_split_en;
   input wire [7:0] cfg_esc_count;
   input wire [31:0] cfg_esc_window;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
   output wire err_rollback_start;
   output wire err_uncorr;
   output wire err_freeze;
@@ -130,6 +146,8 @@ module rdd_err_class (
   output wire err_mask_valid;
   output wire err_vote_mask_valid;
   output wire [RDD_CORE_W-1:0] err_mask_core;
+  output wire err_switch_start;
+  output wire err_switch_split;
   output wire [3:0] rdd_err_set;
   output reg rdd_err_evt_valid_q;
   output reg rdd_err_evt_first_q;
@@ -151,6 +169,13 @@ module rdd_err_class (
   reg [31:0] rdd_err_esc_timer_q;
   reg rdd_err_esc_open_q;
   reg rdd_err_esc_hit_q;
+  reg rdd_err_seq_q;
+  reg rdd_err_resume_q;
+  reg rdd_err_sw_start_q;
+  reg rdd_err_sw_split_q;
+  reg rdd_err_sw_run_q;
+  reg rdd_err_sw_diff_q;
+  reg rdd_err_sw_rec_q;
 
   // Terms of the triple build, constant in the dual build
   wire [RDD_CMP_GROUPS-1:0] rdd_err_cmp_groups;
@@ -171,9 +196,10 @@ module rdd_err_class (
       (rdd_err_start_q | err_mask_valid | rdd_err_uncorr_q);
   wire rdd_err_st_masked = stc_st_active & ~rdd_err_st_given_back;
 
-  // Compare detections, ignored while self-test drives them
+  // Compare detections, ignored while self-test drives them. Split mode has no
+  // compare, so anything reported there is dropped too.
   wire rdd_err_cmp_hit = |rdd_err_cmp_groups;
-  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked;
+  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked & ~rbk_split_q;
 
   // Match of the oldest pending interval, taken under the same terms as in
   // rdd_ivl. Our freeze stops its compares only until the rollback's discard.
@@ -204,9 +230,16 @@ module rdd_err_class (
 
   // Mismatch class
   // Our own start pulse stands in for rbk_busy and rbk_window in the one cycle
-  // before rdd_rbk has registered them.
-  wire rdd_err_in_window = rbk_window | rdd_err_start_q | rdd_err_resync_begin_q;
-  wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q | rdd_err_resync_begin_q;
+  // before rdd_rbk has registered them. During a switch rbk_window covers its
+  // halt wait up to A, and the first difference from S to A is recovered.
+  wire rdd_err_in_window = (rbk_window & ~rdd_err_sw_run_q) | rdd_err_start_q |
+      rdd_err_resync_begin_q;
+  wire rdd_err_in_rollback = rbk_busy | rdd_err_start_q | rdd_err_resync_begin_q |
+      rdd_err_sw_start_q;
+  wire rdd_err_sw_window = rdd_err_sw_start_q | (rdd_err_sw_run_q & rbk_window);
+  wire rdd_err_sw_first = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_sw_window &
+      ~rdd_err_sw_diff_q;
+  wire rdd_err_sw_rec = rdd_err_sw_first & rdd_err_target_recoverable;
   // A match in this cycle is applied before the mismatch, so a target that
   // advances now is a new one for the repeat rule.
   wire rdd_err_same_target = rdd_err_last_valid_q & (ivl_target_id == rdd_err_last_id_q);
@@ -214,8 +247,8 @@ module rdd_err_class (
   wire rdd_err_esc_fresh = cfg_esc_count == 8'd1;
   wire rdd_err_escalate = rdd_err_esc_open_q ? rdd_err_esc_hit_q : rdd_err_esc_fresh;
 
-  wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q & rdd_err_in_window
-      & ~rdd_err_first_diff;
+  wire rdd_err_mm_after = rdd_err_mismatch & ~rdd_err_uncorr_q &
+      ((rdd_err_in_window & ~rdd_err_first_diff) | (rdd_err_sw_window & rdd_err_sw_diff_q));
   wire rdd_err_mm_rec = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
       ~rdd_err_trail & rdd_err_target_recoverable & ~rdd_err_repeat & ~rdd_err_escalate;
   wire rdd_err_mm_resync = rdd_err_mismatch & ~rdd_err_uncorr_q & ~rdd_err_in_rollback &
@@ -223,7 +256,7 @@ module rdd_err_class (
   wire rdd_err_mm_conv = rdd_err_first_diff & rdd_err_target_recoverable & ~rdd_err_repeat &
       ~rdd_err_escalate;
   wire rdd_err_mm_unc = rdd_err_mismatch & ~rdd_err_mm_after & ~rdd_err_mm_rec &
-      ~rdd_err_mm_resync & ~rdd_err_mm_conv;
+      ~rdd_err_mm_resync & ~rdd_err_mm_conv & ~rdd_err_sw_rec;
 
   // A resynchronization restores the majority's own state, so the repeat rule
   // leaves it alone. The first difference of one is a rollback and takes it.
@@ -234,6 +267,8 @@ module rdd_err_class (
     else if (~rdd_err_target_recoverable) rdd_err_unc_src = RDD_SRC_NO_TARGET;
     else if (rdd_err_repeat & ~rdd_err_trail) rdd_err_unc_src = RDD_SRC_REPEAT;
     else rdd_err_unc_src = RDD_SRC_ESCALATE;
+    // The first difference of a switch is uncorrectable only without a target
+    if (rdd_err_sw_first) rdd_err_unc_src = RDD_SRC_NO_TARGET;
   end
 
   // Other detections
@@ -246,8 +281,9 @@ module rdd_err_class (
   wire rdd_err_latent_evt = rdd_err_sbe | stc_st_miss;
   wire rdd_err_recovered = rdd_err_rec_evt | rdd_err_resync_evt | rdd_err_conv_evt;
   wire rdd_err_rollback_evt = rdd_err_rec_evt | rdd_err_conv_evt;
+  wire rdd_err_sw_rec_evt = rdd_err_sw_rec & ~rdd_err_other_unc;
 
-  assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_recovered;
+  assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_recovered | rdd_err_sw_rec_evt;
   assign rdd_err_set[RDD_FAULT_UNCORR] = rdd_err_unc_evt;
   assign rdd_err_set[RDD_FAULT_LATENT] = rdd_err_latent_evt;
   assign rdd_err_set[RDD_FAULT_WRERR] = vsb_wr_err_valid;
@@ -357,7 +393,8 @@ module rdd_err_class (
       assign err_vote_mask_valid = vote_mask_q;
       assign err_mask_core = mask_core_q;
       assign rdd_err_inc_resync_q = inc_resync_q;
-      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q} + {1'b0, inc_conv_q} + {1'b0, inc_cont_q};
+      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q | rdd_err_sw_rec_q} + {1'b0, inc_conv_q} +
+          {1'b0, inc_cont_q};
     end else begin : g_dual
       assign rdd_err_cmp_groups = cmp_mismatch_q;
       assign rdd_err_sig_hit = sig_cmp_valid & sig_cmp_mismatch & ~sig_cmp_test;
@@ -373,7 +410,7 @@ module rdd_err_class (
       assign err_vote_mask_valid = 1'b0;
       assign err_mask_core = RDD_CORE_MAIN;
       assign rdd_err_inc_resync_q = 1'b0;
-      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q};
+      assign rdd_err_inc_rollback = {1'b0, rdd_err_start_q | rdd_err_sw_rec_q};
     end
   endgenerate
 
@@ -409,7 +446,7 @@ module rdd_err_class (
       rdd_err_evt_addr = rdd_err_ecc_addr;
     end else if (rpl_mismatch) begin
       rdd_err_evt_src = RDD_SRC_REPLAY;
-    end else if (rdd_err_mm_rec | rdd_err_mm_resync | rdd_err_mm_conv) begin
+    end else if (rdd_err_mm_rec | rdd_err_mm_resync | rdd_err_mm_conv | rdd_err_sw_rec) begin
       rdd_err_evt_class = RDD_CLS_RECOVERED;
       rdd_err_evt_tag   = rdd_err_det_tag;
     end else if (rdd_err_mm_after) begin
@@ -439,13 +476,47 @@ module rdd_err_class (
     rdd_err_evt_tag4[RDD_TAG_W-1:0] = rdd_err_evt_tag;
   end
 
-  // Vote events name the core in bits 25:24, every other record leaves them 0
+  // Vote events and write errors name the core in bits 25:24, every other
+  // record leaves them 0
   wire rdd_err_evt_vote = rdd_err_mm_unc | (~rdd_err_other_unc & rdd_err_mismatch);
+  wire rdd_err_evt_wrerr = rdd_err_evt_valid & (rdd_err_evt_class == RDD_CLS_WRERR);
   wire [RDD_CORE_W-1:0] rdd_err_evt_core = rdd_err_evt_vote ? rdd_err_vote_field
-      : {RDD_CORE_W{1'b0}};
+      : rdd_err_evt_wrerr ? {{(RDD_CORE_W - 1) {1'b0}}, vsb_wr_err_core} : {RDD_CORE_W{1'b0}};
   wire [31:0] rdd_err_evt_info = {
     6'd0, rdd_err_evt_core, 4'd0, rdd_err_evt_tag4, 3'd0, rdd_err_evt_src, 4'd0, rdd_err_evt_class
   };
+
+  // Switch start
+  // A switch starts when the requested mode differs from the mode and nothing
+  // else runs or is about to start. A rollback or self-test holds it off until
+  // the second cycle after that sequence's resume, and a rollback classified in
+  // this cycle wins. The triple build has no split mode.
+  wire rdd_err_sw_want = (RDD_CORES == 2) &
+      (stc_mode_req ? (~rbk_split_q & cfg_split_en) : rbk_split_q);
+  wire rdd_err_sw_block = rdd_err_uncorr_q | rdd_err_unc_evt | rdd_err_rec_evt |
+      rdd_err_start_q | rdd_err_seq_q | rdd_err_resume_q | stc_st_halt | stc_st_active |
+      rdd_err_sw_start_q | rbk_switch_busy;
+  wire rdd_err_sw_begin = rdd_err_sw_want & ~rdd_err_sw_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_err_seq_q <= 1'b0;
+      rdd_err_resume_q <= 1'b0;
+      rdd_err_sw_start_q <= 1'b0;
+      rdd_err_sw_split_q <= 1'b0;
+      rdd_err_sw_run_q <= 1'b0;
+      rdd_err_sw_diff_q <= 1'b0;
+      rdd_err_sw_rec_q <= 1'b0;
+    end else begin
+      rdd_err_seq_q <= rdd_err_rec_evt | stc_st_halt | (rdd_err_seq_q & ~rbk_resume);
+      rdd_err_resume_q <= rbk_resume;
+      rdd_err_sw_start_q <= rdd_err_sw_begin;
+      if (rdd_err_sw_begin) rdd_err_sw_split_q <= stc_mode_req;
+      rdd_err_sw_run_q  <= rdd_err_sw_start_q | (rdd_err_sw_run_q & ~rbk_done);
+      rdd_err_sw_diff_q <= ~rdd_err_sw_begin & (rdd_err_sw_diff_q | rdd_err_sw_first);
+      rdd_err_sw_rec_q  <= rdd_err_sw_rec_evt;
+    end
+  end
 
   // Classification state
   always @(posedge clk or negedge rst_n) begin
@@ -460,8 +531,10 @@ module rdd_err_class (
       rdd_err_st_prev_q <= stc_st_active;
       rdd_err_start_q <= rdd_err_rec_evt;
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
+      // A switch can start while the rollback before it still waits for its
+      // restore acknowledges, and its pending results must count again
       rdd_err_freeze_q <= rdd_err_rollback_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
-          (rdd_err_freeze_q & ~rbk_done);
+          rdd_err_sw_first | (rdd_err_freeze_q & ~rbk_done & ~rdd_err_sw_begin);
       // The target id wraps, so we forget the last target as soon as it
       // advances. A later wrap back to the same id is then a new target.
       if (rdd_err_rollback_evt) begin
@@ -528,5 +601,7 @@ module rdd_err_class (
   assign err_rollback_start = rdd_err_start_q;
   assign err_uncorr = rdd_err_uncorr_q;
   assign err_freeze = rdd_err_freeze_q;
+  assign err_switch_start = rdd_err_sw_start_q;
+  assign err_switch_split = rdd_err_sw_split_q;
 
 endmodule

@@ -6,20 +6,29 @@
 // replay rewind) before it resumes at the restored PC, so only the
 // acknowledge waits change its length. In the triple build a
 // resynchronization runs the same schedule on all three cores, starting no
-// earlier than the compare of its own close in S+6.
+// earlier than the compare of its own close in S+6. A switch between lockstep
+// and split mode runs the rollback schedule too, with waits for the pending
+// results, the cores' outstanding requests and the store-buffer drain, and we
+// hold the mode register that every other unit follows.
 module rdd_rbk (
     clk,
     rst_n,
     err_rollback_start,
     err_resync_start,
+    err_switch_start,
+    err_switch_split,
     err_uncorr,
+    err_freeze,
     stg_main_halt_ack_q,
     stg_chk_halt_ack_q,
     stg_third_halt_ack_q,
     stg_main_restore_ack_q,
     stg_chk_restore_ack_q,
     stg_third_restore_ack_q,
+    stg_core_idle,
     ivl_target_valid,
+    ivl_pending_cnt,
+    vsb_all_drained,
     cps_wr_idle,
     cps_live_pc,
     cps_rd_valid,
@@ -28,6 +37,7 @@ module rdd_rbk (
     rpl_head_excl,
     stc_st_halt,
     stc_boot_done,
+    cfg_split_pc,
     rbk_halt_req,
     rbk_dc_inv,
     rbk_rst_we,
@@ -47,7 +57,12 @@ module rdd_rbk (
     rbk_halted,
     rbk_halt_timeout,
     rbk_restore_timeout,
-    rbk_done
+    rbk_done,
+    rbk_split_q,
+    rbk_switch_busy,
+    rbk_switch_done,
+    rbk_chk_resume_pc,
+    mode_split
 );
 
   `include "rdd_defs.vh"
@@ -55,7 +70,10 @@ module rdd_rbk (
   input wire clk;
   input wire rst_n;
   input wire err_rollback_start;
+  input wire err_switch_start;
+  input wire err_switch_split;
   input wire err_uncorr;
+  input wire err_freeze;
   input wire stg_main_halt_ack_q;
   input wire stg_chk_halt_ack_q;
   input wire stg_main_restore_ack_q;
@@ -76,6 +94,10 @@ module rdd_rbk (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire cps_wr_idle;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire stg_core_idle;
+  input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  input wire vsb_all_drained;
+  input wire [RDD_XLEN-1:0] cfg_split_pc;
   input wire [RDD_XLEN-1:0] cps_live_pc;
   input wire cps_rd_valid;
   input wire [RDD_PAIR_W-1:0] cps_rd_pair;
@@ -103,6 +125,11 @@ module rdd_rbk (
   output wire rbk_halt_timeout;
   output wire rbk_restore_timeout;
   output wire rbk_done;
+  output wire rbk_split_q;
+  output wire rbk_switch_busy;
+  output wire rbk_switch_done;
+  output wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
+  output wire [1:0] mode_split;
 
   // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
   wire rdd_rbk_rst_n;
@@ -161,17 +188,18 @@ module rdd_rbk (
   localparam integer PAIR_LAST = RDD_PAIRS - 1;
 
   // States
-  localparam [2:0] ST_BOOT = 3'd0;
-  localparam [2:0] ST_IDLE = 3'd1;
-  localparam [2:0] ST_HALT = 3'd2;
-  localparam [2:0] ST_RESTORE = 3'd3;
-  localparam [2:0] ST_RESUME = 3'd4;
-  localparam [2:0] ST_ACK_WAIT = 3'd5;
-  localparam [2:0] ST_TEST_HALT = 3'd6;
-  localparam [2:0] ST_DEAD = 3'd7;
+  localparam [3:0] ST_BOOT = 4'd0;
+  localparam [3:0] ST_IDLE = 4'd1;
+  localparam [3:0] ST_HALT = 4'd2;
+  localparam [3:0] ST_RESTORE = 4'd3;
+  localparam [3:0] ST_RESUME = 4'd4;
+  localparam [3:0] ST_ACK_WAIT = 4'd5;
+  localparam [3:0] ST_TEST_HALT = 4'd6;
+  localparam [3:0] ST_DEAD = 4'd7;
+  localparam [3:0] ST_DRAIN = 4'd8;
 
-  reg [2:0] rdd_rbk_state_q;
-  reg [2:0] rdd_rbk_state_next;
+  reg [3:0] rdd_rbk_state_q;
+  reg [3:0] rdd_rbk_state_next;
   reg rdd_rbk_test_q;
   reg [STEP_W-1:0] rdd_rbk_step_q;
   reg [STEP_W-1:0] rdd_rbk_step_next;
@@ -199,6 +227,14 @@ module rdd_rbk (
   reg rdd_rbk_halt_to_q;
   reg rdd_rbk_restore_to_q;
   reg [RDD_XLEN-1:0] rdd_rbk_resume_pc_q;
+  reg rdd_rbk_switch_q;
+  reg rdd_rbk_to_split_q;
+  reg rdd_rbk_split_q;
+  reg rdd_rbk_sw_busy_q;
+  reg rdd_rbk_sw_done_q;
+  reg rdd_rbk_resumed_q;
+  reg rdd_rbk_mode_p_q;
+  reg rdd_rbk_mode_n_q;
 
   // Terms that differ in the triple build
   wire rdd_rbk_start;
@@ -228,10 +264,17 @@ module rdd_rbk (
   wire rdd_rbk_main_seen = (rdd_rbk_main_seen_q & rbk_halt_req) | rdd_rbk_main_ack;
   wire rdd_rbk_chk_seen = (rdd_rbk_chk_seen_q & rbk_halt_req) | rdd_rbk_chk_ack;
 
+  // In split mode halt and resume reach both cores in the same cycle, so the
+  // checker's deadlines are the main core's
+  wire [TIMER_W-1:0] rdd_rbk_halt_chk_limit = rdd_rbk_split_q ?
+      HALT_MAIN_LIMIT[TIMER_W-1:0] : HALT_CHK_LIMIT[TIMER_W-1:0];
+  wire [TIMER_W-1:0] rdd_rbk_restore_chk_limit = rdd_rbk_split_q ?
+      RESTORE_MAIN_LIMIT[TIMER_W-1:0] : RESTORE_CHK_LIMIT[TIMER_W-1:0];
+
   wire rdd_rbk_halt_wait = (rdd_rbk_state_q == ST_HALT) | (rdd_rbk_state_q == ST_TEST_HALT);
   wire rdd_rbk_halt_late = rdd_rbk_halt_wait &
       (((rdd_rbk_halt_timer_q == HALT_MAIN_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_main_seen) |
-       ((rdd_rbk_halt_timer_q == HALT_CHK_LIMIT[TIMER_W-1:0]) & ~rdd_rbk_chk_seen))
+       ((rdd_rbk_halt_timer_q == rdd_rbk_halt_chk_limit) & ~rdd_rbk_chk_seen))
       | rdd_rbk_third_halt_late;
 
   // Restore acknowledges
@@ -239,8 +282,26 @@ module rdd_rbk (
   wire rdd_rbk_chk_owed = rdd_rbk_chk_owed_q & ~stg_chk_restore_ack_q;
   wire rdd_rbk_restore_late = (rdd_rbk_state_q != ST_DEAD) &
       (((rdd_rbk_restore_timer_q == RESTORE_MAIN_LIMIT[TIMER_W-1:0]) & rdd_rbk_main_owed) |
-       ((rdd_rbk_restore_timer_q == RESTORE_CHK_LIMIT[TIMER_W-1:0]) & rdd_rbk_chk_owed)
+       ((rdd_rbk_restore_timer_q == rdd_rbk_restore_chk_limit) & rdd_rbk_chk_owed)
       | rdd_rbk_third_restore_late);
+
+  // Switch waits
+  // rdd_err starts a switch only while no rollback or self-test runs or waits,
+  // which leaves us idle or waiting for the restore acknowledges of the sequence
+  // before. A switch to split keeps its pending intervals, so the wait also ends
+  // only once none is pending or rdd_err has classified a difference, after which
+  // the younger results no longer count. Going back to lockstep it also waits
+  // until no core request is outstanding. The split-mode halt reaches both cores
+  // at once, so there the two-cycle rule of the lockstep halt wait does not apply.
+  wire rdd_rbk_sw_start = err_switch_start & (RDD_CORES == 2) &
+      ((rdd_rbk_state_q == ST_IDLE) | (rdd_rbk_state_q == ST_ACK_WAIT));
+  wire rdd_rbk_sw_acks = rdd_rbk_split_q ? (rdd_rbk_main_seen & rdd_rbk_chk_seen) :
+      rdd_rbk_halt_settled;
+  wire rdd_rbk_sw_results = (ivl_pending_cnt == {RDD_PEND_CNT_W{1'b0}}) | err_freeze;
+  wire rdd_rbk_sw_settled = rdd_rbk_sw_acks & rdd_rbk_sw_results &
+      (rdd_rbk_to_split_q | stg_core_idle);
+  wire rdd_rbk_settled = rdd_rbk_switch_q ? rdd_rbk_sw_settled : rdd_rbk_halt_settled;
+  wire rdd_rbk_drain_wait = rdd_rbk_switch_q & ~vsb_all_drained;
 
   // A self-test resume gives way to a rollback started in the same cycle
   wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~rdd_rbk_start & ~err_uncorr;
@@ -255,22 +316,30 @@ module rdd_rbk (
         if (stc_boot_done) rdd_rbk_state_next = ST_IDLE;
       end
       ST_IDLE: begin
-        if (rdd_rbk_start) rdd_rbk_state_next = ST_HALT;
+        if (rdd_rbk_start | rdd_rbk_sw_start) rdd_rbk_state_next = ST_HALT;
         else if (stc_st_halt) rdd_rbk_state_next = ST_TEST_HALT;
       end
       ST_HALT: begin
-        if (rdd_rbk_halt_settled) rdd_rbk_state_next = ST_RESTORE;
+        if (rdd_rbk_settled) rdd_rbk_state_next = ST_RESTORE;
       end
       ST_RESTORE: begin
         if (rdd_rbk_step_q == STEP_LIVE[STEP_W-1:0]) rdd_rbk_state_next = ST_RESUME;
+        else if ((rdd_rbk_step_q == STEP_DISCARD[STEP_W-1:0]) & rdd_rbk_drain_wait)
+          rdd_rbk_state_next = ST_DRAIN;
         else rdd_rbk_step_next = rdd_rbk_step_q + 1'b1;
+      end
+      ST_DRAIN: begin
+        if (vsb_all_drained) begin
+          rdd_rbk_state_next = ST_RESTORE;
+          rdd_rbk_step_next  = STEP_INV[STEP_W-1:0];
+        end
       end
       ST_RESUME: begin
         if (rdd_rbk_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
         else rdd_rbk_state_next = ST_ACK_WAIT;
       end
       ST_ACK_WAIT: begin
-        if (rdd_rbk_start & rdd_rbk_test_q) rdd_rbk_state_next = ST_HALT;
+        if ((rdd_rbk_start & rdd_rbk_test_q) | rdd_rbk_sw_start) rdd_rbk_state_next = ST_HALT;
         else if (~rdd_rbk_any_owed) rdd_rbk_state_next = ST_IDLE;
       end
       ST_TEST_HALT: begin
@@ -285,7 +354,8 @@ module rdd_rbk (
 
   wire rdd_rbk_halting_next = (rdd_rbk_state_next == ST_BOOT) |
       (rdd_rbk_state_next == ST_HALT) | (rdd_rbk_state_next == ST_RESTORE) |
-      (rdd_rbk_state_next == ST_TEST_HALT) | (rdd_rbk_state_next == ST_DEAD);
+      (rdd_rbk_state_next == ST_DRAIN) | (rdd_rbk_state_next == ST_TEST_HALT) |
+      (rdd_rbk_state_next == ST_DEAD);
   // The acknowledges are kept through a resume cycle, which a rollback
   // started in that same cycle cancels. They are also kept from the boot halt
   // into a recovery started in the first cycle after it, because halt then
@@ -301,7 +371,7 @@ module rdd_rbk (
   wire rdd_rbk_done_next = (rdd_rbk_state_q == ST_ACK_WAIT) &
       (rdd_rbk_state_next == ST_IDLE) & ~rdd_rbk_test_q;
   wire rdd_rbk_rollback_next = (rdd_rbk_state_next == ST_HALT) |
-      (rdd_rbk_state_next == ST_RESTORE) |
+      (rdd_rbk_state_next == ST_RESTORE) | (rdd_rbk_state_next == ST_DRAIN) |
       (((rdd_rbk_state_next == ST_RESUME) | (rdd_rbk_state_next == ST_ACK_WAIT)) &
        ~rdd_rbk_test_next);
 
@@ -486,6 +556,47 @@ module rdd_rbk (
     end
   end
 
+  // Mode and switch status
+  // The mode changes at the end of the drain wait, with both cores halted and
+  // the store buffer empty. Its dual-rail copy rises with the switch to split
+  // and falls when the switch back resumes the main core.
+  wire rdd_rbk_drain_end = rdd_rbk_switch_q & vsb_all_drained & (rdd_rbk_state_next != ST_DEAD) &
+      (((rdd_rbk_state_q == ST_RESTORE) & (rdd_rbk_step_q == STEP_DISCARD[STEP_W-1:0])) |
+       (rdd_rbk_state_q == ST_DRAIN));
+  wire rdd_rbk_mode_set = rdd_rbk_sw_start & err_switch_split;
+  wire rdd_rbk_mode_clear = rdd_rbk_resume_now & rdd_rbk_switch_q & ~rdd_rbk_to_split_q;
+
+  always @(posedge clk or negedge rdd_rbk_rst_n) begin
+    if (!rdd_rbk_rst_n) begin
+      rdd_rbk_switch_q <= 1'b0;
+      rdd_rbk_to_split_q <= 1'b0;
+      rdd_rbk_split_q <= RDD_MODE_LOCKSTEP;
+      rdd_rbk_resumed_q <= 1'b0;
+      rdd_rbk_sw_busy_q <= 1'b0;
+      rdd_rbk_sw_done_q <= 1'b0;
+      rdd_rbk_mode_p_q <= 1'b0;
+      rdd_rbk_mode_n_q <= 1'b1;
+    end else begin
+      if (rdd_rbk_sw_start) begin
+        rdd_rbk_switch_q   <= 1'b1;
+        rdd_rbk_to_split_q <= err_switch_split;
+      end else if (rdd_rbk_state_next == ST_IDLE) begin
+        rdd_rbk_switch_q <= 1'b0;
+      end
+      if (rdd_rbk_drain_end) rdd_rbk_split_q <= rdd_rbk_to_split_q;
+
+      // The main core sees the resume one cycle after us, in R
+      rdd_rbk_resumed_q <= rdd_rbk_resume_now;
+      rdd_rbk_sw_busy_q <= rdd_rbk_sw_start | (rdd_rbk_sw_busy_q & ~rdd_rbk_resumed_q);
+      rdd_rbk_sw_done_q <= rdd_rbk_sw_busy_q & rdd_rbk_resumed_q;
+
+      if (rdd_rbk_mode_set | rdd_rbk_mode_clear) begin
+        rdd_rbk_mode_p_q <= rdd_rbk_mode_set;
+        rdd_rbk_mode_n_q <= ~rdd_rbk_mode_set;
+      end
+    end
+  end
+
   // Restore writes
   localparam [7:0] FP_BASE = RDD_FP_BASE[7:0];
   localparam [7:0] CSR_BASE = RDD_CSR_BASE[7:0];
@@ -515,7 +626,7 @@ module rdd_rbk (
   assign rbk_rst_value = cps_rd_value;
 
   // Restore port
-  assign rbk_halt_req = rdd_rbk_halt_q | rdd_rbk_start | err_uncorr;
+  assign rbk_halt_req = rdd_rbk_halt_q | rdd_rbk_start | rdd_rbk_sw_start | err_uncorr;
   assign rbk_dc_inv = rdd_rbk_dc_inv_q & ~err_uncorr;
   assign rbk_resume = rdd_rbk_resume_now;
   assign rbk_resume_pc = rdd_rbk_resume_pc_q;
@@ -533,5 +644,13 @@ module rdd_rbk (
   assign rbk_halt_timeout = rdd_rbk_halt_to_q;
   assign rbk_restore_timeout = rdd_rbk_restore_to_q;
   assign rbk_done = rdd_rbk_done_q;
+
+  // Split mode
+  assign rbk_split_q = rdd_rbk_split_q;
+  assign rbk_switch_busy = rdd_rbk_sw_busy_q;
+  assign rbk_switch_done = rdd_rbk_sw_done_q;
+  assign rbk_chk_resume_pc = (rdd_rbk_switch_q & rdd_rbk_to_split_q) ? cfg_split_pc :
+      rdd_rbk_resume_pc_q;
+  assign mode_split = {rdd_rbk_mode_p_q, rdd_rbk_mode_n_q};
 
 endmodule

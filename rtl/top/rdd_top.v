@@ -247,7 +247,8 @@ module rdd_top (
     fault_uncorr,
     fault_latent,
     fault_irq,
-    fabric_idle
+    fabric_idle,
+    mode_split
 );
 
   `include "rdd_defs.vh"
@@ -516,6 +517,7 @@ module rdd_top (
   output wire [1:0] fault_latent;
   output wire fault_irq;
   output wire fabric_idle;
+  output wire [1:0] mode_split;
 
   // Synchronized reset
   wire rst_sync_n;
@@ -1188,19 +1190,36 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch)
   );
 
+  // Split mode switch, from rdd_err and rdd_rbk
+  wire err_switch_start;
+  wire err_switch_split;
+  wire rbk_split_q;
+  wire rbk_switch_busy;
+  // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rbk_switch_done;
+  wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rdd_rbk u_rbk (
       .clk(clk),
       .rst_n(rst_sync_n),
       .err_rollback_start(err_rollback_start),
       .err_resync_start(err_resync_start),
+      .err_switch_start(err_switch_start),
+      .err_switch_split(err_switch_split),
       .err_uncorr(err_uncorr),
+      .err_freeze(err_freeze),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
       .stg_third_halt_ack_q(stg_third_halt_ack_q),
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
       .stg_third_restore_ack_q(stg_third_restore_ack_q),
+      .stg_core_idle(1'b1),
       .ivl_target_valid(ivl_target_valid),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .vsb_all_drained(1'b1),
       .cps_wr_idle(cps_wr_idle),
       .cps_live_pc(cps_live_pc),
       .cps_rd_valid(cps_rd_valid),
@@ -1209,6 +1228,7 @@ module rdd_top (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
+      .cfg_split_pc({RDD_XLEN{1'b0}}),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -1228,7 +1248,12 @@ module rdd_top (
       .rbk_halted(rbk_halted),
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
-      .rbk_done(rbk_done)
+      .rbk_done(rbk_done),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_switch_done(rbk_switch_done),
+      .rbk_chk_resume_pc(rbk_chk_resume_pc),
+      .mode_split(mode_split)
   );
 
   rdd_err u_err (
@@ -1270,12 +1295,18 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch),
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core(1'b0),
       .stc_st_active(stc_st_active),
+      .stc_st_halt(stc_st_halt),
       .stc_st_miss(stc_st_miss),
       .stc_fault_clear(stc_fault_clear),
+      .stc_mode_req(1'b0),
+      .cfg_split_en(1'b0),
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .err_freeze(err_freeze),
@@ -1284,6 +1315,8 @@ module rdd_top (
       .err_mask_valid(err_mask_valid),
       .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
+      .err_switch_start(err_switch_start),
+      .err_switch_split(err_switch_split),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
       .err_first_addr(err_first_addr),

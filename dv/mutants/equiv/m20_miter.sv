@@ -19,7 +19,14 @@ module m20_miter (
     cps_rd_value,
     rpl_head_excl,
     stc_st_halt,
-    stc_boot_done
+    stc_boot_done,
+    err_switch_start,
+    err_switch_split,
+    err_freeze,
+    stg_core_idle,
+    ivl_pending_cnt,
+    vsb_all_drained,
+    cfg_split_pc
 );
 
   `include "rdd_defs.vh"
@@ -44,6 +51,13 @@ module m20_miter (
   input wire rpl_head_excl;
   input wire stc_st_halt;
   input wire stc_boot_done;
+  input wire err_switch_start;
+  input wire err_switch_split;
+  input wire err_freeze;
+  input wire stg_core_idle;
+  input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
+  input wire vsb_all_drained;
+  input wire [RDD_XLEN-1:0] cfg_split_pc;
 
   wire orig_rbk_halt_req;
   wire orig_rbk_dc_inv;
@@ -65,6 +79,11 @@ module m20_miter (
   wire orig_rbk_halt_timeout;
   wire orig_rbk_restore_timeout;
   wire orig_rbk_done;
+  wire orig_rbk_split_q;
+  wire orig_rbk_switch_busy;
+  wire orig_rbk_switch_done;
+  wire [RDD_XLEN-1:0] orig_rbk_chk_resume_pc;
+  wire [1:0] orig_mode_split;
 
   wire mut_rbk_halt_req;
   wire mut_rbk_dc_inv;
@@ -86,6 +105,11 @@ module m20_miter (
   wire mut_rbk_halt_timeout;
   wire mut_rbk_restore_timeout;
   wire mut_rbk_done;
+  wire mut_rbk_split_q;
+  wire mut_rbk_switch_busy;
+  wire mut_rbk_switch_done;
+  wire [RDD_XLEN-1:0] mut_rbk_chk_resume_pc;
+  wire [1:0] mut_mode_split;
 
   rdd_rbk u_orig (
       .clk(clk),
@@ -108,6 +132,13 @@ module m20_miter (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
+      .err_switch_start(err_switch_start),
+      .err_switch_split(err_switch_split),
+      .err_freeze(err_freeze),
+      .stg_core_idle(stg_core_idle),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .vsb_all_drained(vsb_all_drained),
+      .cfg_split_pc(cfg_split_pc),
       .rbk_halt_req(orig_rbk_halt_req),
       .rbk_dc_inv(orig_rbk_dc_inv),
       .rbk_rst_we(orig_rbk_rst_we),
@@ -127,7 +158,12 @@ module m20_miter (
       .rbk_halted(orig_rbk_halted),
       .rbk_halt_timeout(orig_rbk_halt_timeout),
       .rbk_restore_timeout(orig_rbk_restore_timeout),
-      .rbk_done(orig_rbk_done)
+      .rbk_done(orig_rbk_done),
+      .rbk_split_q(orig_rbk_split_q),
+      .rbk_switch_busy(orig_rbk_switch_busy),
+      .rbk_switch_done(orig_rbk_switch_done),
+      .rbk_chk_resume_pc(orig_rbk_chk_resume_pc),
+      .mode_split(orig_mode_split)
   );
 
   rdd_rbk_m20 u_mut (
@@ -151,6 +187,13 @@ module m20_miter (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
+      .err_switch_start(err_switch_start),
+      .err_switch_split(err_switch_split),
+      .err_freeze(err_freeze),
+      .stg_core_idle(stg_core_idle),
+      .ivl_pending_cnt(ivl_pending_cnt),
+      .vsb_all_drained(vsb_all_drained),
+      .cfg_split_pc(cfg_split_pc),
       .rbk_halt_req(mut_rbk_halt_req),
       .rbk_dc_inv(mut_rbk_dc_inv),
       .rbk_rst_we(mut_rbk_rst_we),
@@ -170,7 +213,12 @@ module m20_miter (
       .rbk_halted(mut_rbk_halted),
       .rbk_halt_timeout(mut_rbk_halt_timeout),
       .rbk_restore_timeout(mut_rbk_restore_timeout),
-      .rbk_done(mut_rbk_done)
+      .rbk_done(mut_rbk_done),
+      .rbk_split_q(mut_rbk_split_q),
+      .rbk_switch_busy(mut_rbk_switch_busy),
+      .rbk_switch_done(mut_rbk_switch_done),
+      .rbk_chk_resume_pc(mut_rbk_chk_resume_pc),
+      .mode_split(mut_mode_split)
   );
 
   // Reset in the first cycle, free after it
@@ -206,6 +254,11 @@ module m20_miter (
     assert (orig_rbk_halt_timeout == mut_rbk_halt_timeout);
     assert (orig_rbk_restore_timeout == mut_rbk_restore_timeout);
     assert (orig_rbk_done == mut_rbk_done);
+    assert (orig_rbk_split_q == mut_rbk_split_q);
+    assert (orig_rbk_switch_busy == mut_rbk_switch_busy);
+    assert (orig_rbk_switch_done == mut_rbk_switch_done);
+    assert (orig_rbk_chk_resume_pc == mut_rbk_chk_resume_pc);
+    assert (orig_mode_split == mut_mode_split);
   end
 
   // Strengthening, proved with the outputs. Every flop of the two copies is equal in every
@@ -240,6 +293,14 @@ module m20_miter (
     assert (u_orig.rdd_rbk_halt_to_q == u_mut.rdd_rbk_halt_to_q);
     assert (u_orig.rdd_rbk_restore_to_q == u_mut.rdd_rbk_restore_to_q);
     assert (u_orig.rdd_rbk_resume_pc_q == u_mut.rdd_rbk_resume_pc_q);
+    assert (u_orig.rdd_rbk_switch_q == u_mut.rdd_rbk_switch_q);
+    assert (u_orig.rdd_rbk_to_split_q == u_mut.rdd_rbk_to_split_q);
+    assert (u_orig.rdd_rbk_split_q == u_mut.rdd_rbk_split_q);
+    assert (u_orig.rdd_rbk_resumed_q == u_mut.rdd_rbk_resumed_q);
+    assert (u_orig.rdd_rbk_sw_busy_q == u_mut.rdd_rbk_sw_busy_q);
+    assert (u_orig.rdd_rbk_sw_done_q == u_mut.rdd_rbk_sw_done_q);
+    assert (u_orig.rdd_rbk_mode_p_q == u_mut.rdd_rbk_mode_p_q);
+    assert (u_orig.rdd_rbk_mode_n_q == u_mut.rdd_rbk_mode_n_q);
   end
 
   generate

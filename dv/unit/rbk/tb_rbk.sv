@@ -134,14 +134,20 @@ module tb_rbk;
       .rst_n(rst_n),
       .err_rollback_start(err_rollback_start),
       .err_resync_start(1'b0),
+      .err_switch_start(1'b0),
+      .err_switch_split(1'b0),
       .err_uncorr(err_uncorr),
+      .err_freeze(1'b0),
       .stg_main_halt_ack_q(stg_main_halt_ack_q),
       .stg_chk_halt_ack_q(stg_chk_halt_ack_q),
       .stg_third_halt_ack_q(1'b0),
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
       .stg_third_restore_ack_q(1'b0),
+      .stg_core_idle(1'b1),
       .ivl_target_valid(ivl_target_valid),
+      .ivl_pending_cnt('0),
+      .vsb_all_drained(1'b1),
       .cps_wr_idle(cps_wr_idle),
       .cps_live_pc(cps_live_pc),
       .cps_rd_valid(cps_rd_valid),
@@ -150,6 +156,7 @@ module tb_rbk;
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
+      .cfg_split_pc('0),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -169,7 +176,12 @@ module tb_rbk;
       .rbk_halted(rbk_halted),
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
-      .rbk_done(rbk_done)
+      .rbk_done(rbk_done),
+      .rbk_split_q(),
+      .rbk_switch_busy(),
+      .rbk_switch_done(),
+      .rbk_chk_resume_pc(),
+      .mode_split()
   );
 
   initial clk = 1'b0;

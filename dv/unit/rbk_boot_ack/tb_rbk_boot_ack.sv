@@ -149,14 +149,20 @@ module tb_rbk_boot_ack;
       .rst_n(rst_n),
       .err_rollback_start(err_rollback_start),
       .err_resync_start(err_resync_start),
+      .err_switch_start(1'b0),
+      .err_switch_split(1'b0),
       .err_uncorr(1'b0),
+      .err_freeze(1'b0),
       .stg_main_halt_ack_q(halt_ack_q[0]),
       .stg_chk_halt_ack_q(halt_ack_q[1]),
       .stg_third_halt_ack_q(halt_ack_q[2]),
       .stg_main_restore_ack_q(restore_ack_q[0]),
       .stg_chk_restore_ack_q(restore_ack_q[1]),
       .stg_third_restore_ack_q(restore_ack_q[2]),
+      .stg_core_idle(1'b1),
       .ivl_target_valid(1'b1),
+      .ivl_pending_cnt('0),
+      .vsb_all_drained(1'b1),
       .cps_wr_idle(1'b1),
       .cps_live_pc(64'h8000_2468),
       .cps_rd_valid(cps_rd_valid),
@@ -165,6 +171,7 @@ module tb_rbk_boot_ack;
       .rpl_head_excl(1'b0),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
+      .cfg_split_pc('0),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -184,7 +191,12 @@ module tb_rbk_boot_ack;
       .rbk_halted(rbk_halted),
       .rbk_halt_timeout(rbk_halt_timeout),
       .rbk_restore_timeout(rbk_restore_timeout),
-      .rbk_done(rbk_done)
+      .rbk_done(rbk_done),
+      .rbk_split_q(),
+      .rbk_switch_busy(),
+      .rbk_switch_done(),
+      .rbk_chk_resume_pc(),
+      .mode_split()
   );
 
   // Target map reads
