@@ -28,7 +28,13 @@ module rdd_err_chk (
     input wire [31:0] err_cnt_close,
     input wire [1:0] fault_recovered,
     input wire [1:0] fault_uncorr,
-    input wire [1:0] fault_latent
+    input wire [1:0] fault_latent,
+    input wire err_switch_start,
+    input wire err_switch_split,
+    input wire rbk_split_q,
+    input wire rbk_switch_busy,
+    input wire stc_st_halt,
+    input wire stc_st_active
 );
 
   `include "rdd_defs.vh"
@@ -103,6 +109,66 @@ module rdd_err_chk (
       err_uncorr
   ) |-> err_fault_status[RDD_FAULT_UNCORR]);
 
+  // Switch start: a pulse towards the other mode, never beside a rollback start, a self-test
+  // or a running switch, and never while uncorrectable
+  ast_switch_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) err_switch_start |=> !err_switch_start);
+  ast_switch_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_switch_start |-> !err_rollback_start && !err_uncorr && !rbk_switch_busy && !stc_st_active
+      && !$past(
+      stc_st_halt
+  ));
+  ast_switch_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_switch_start |-> err_switch_split != rbk_split_q);
+  ast_switch_dual :
+  assert property (@(posedge clk) disable iff (!rst_n) RDD_CORES == 2 || !err_switch_start);
+  ast_switch_no_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbk_switch_busy || rbk_split_q |-> !err_rollback_start);
+
+  // During a switch the pending results count until the first classified difference, so
+  // err_freeze stays low until then. Counters move two cycles after the detection and the
+  // freeze one cycle after it.
+  logic sw_run_q;
+  logic [31:0] sw_mismatch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_run_q <= 1'b0;
+      sw_mismatch_q <= 32'd0;
+    end else begin
+      if (err_switch_start) begin
+        sw_run_q <= 1'b1;
+        sw_mismatch_q <= err_cnt_mismatch;
+      end else if (!rbk_switch_busy) begin
+        sw_run_q <= 1'b0;
+      end
+    end
+  end
+
+  ast_switch_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_run_q && $past(
+      sw_run_q
+  ) && !err_uncorr && err_cnt_mismatch == sw_mismatch_q &&
+      sw_mismatch_q != 32'hFFFF_FFFF |-> !$past(
+      err_freeze
+  ))
+  else $error("rdd_err: freeze during a switch before any difference was classified");
+
+  // Split mode has no compare, so no difference is classified there
+  ast_split_no_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, 2
+  ) && $past(
+      rbk_split_q, 2
+  ) && $past(
+      rbk_split_q
+  ) |-> err_cnt_mismatch == $past(
+      err_cnt_mismatch
+  ));
+
   // The repeat rule takes the head's id as the target a match makes, which
   // counts one up exactly when the head's interval retired an instruction
   ast_head_id :
@@ -165,5 +231,11 @@ bind rdd_err rdd_err_chk u_err_chk (
     .err_cnt_close(err_cnt_close),
     .fault_recovered(fault_recovered),
     .fault_uncorr(fault_uncorr),
-    .fault_latent(fault_latent)
+    .fault_latent(fault_latent),
+    .err_switch_start(err_switch_start),
+    .err_switch_split(err_switch_split),
+    .rbk_split_q(rbk_split_q),
+    .rbk_switch_busy(rbk_switch_busy),
+    .stc_st_halt(stc_st_halt),
+    .stc_st_active(stc_st_active)
 );

@@ -31,7 +31,21 @@ module rdd_rbk_chk (
     input wire stg_chk_restore_ack_q,
     input wire stg_third_restore_ack_q,
     input wire dead_next,
-    input wire halt_req
+    input wire halt_req,
+    input wire err_switch_start,
+    input wire err_switch_split,
+    input wire err_freeze,
+    input wire stg_core_idle,
+    input wire [2:0] ivl_pending_cnt,
+    input wire vsb_all_drained,
+    input wire [63:0] cfg_split_pc,
+    input wire [63:0] rbk_resume_pc,
+    input wire [63:0] rbk_chk_resume_pc,
+    input wire rbk_split_q,
+    input wire rbk_switch_busy,
+    input wire rbk_switch_done,
+    input wire [1:0] mode_split,
+    input wire drain_end
 );
 
   `include "rdd_defs.vh"
@@ -45,9 +59,16 @@ module rdd_rbk_chk (
 
   reg boot_seen_q;
   reg dead_q;
+  // Schedule offsets count from the discard, or from the end of a switch's
+  // drain wait when it comes later
   reg [7:0] since_discard_q;
   reg [7:0] window_age_q;
   reg [7:0] since_resync_q;
+  // A switch runs from S+1 to its end, in the direction sw_split_q, and waits for the
+  // drain from its discard
+  logic sw_q;
+  logic sw_split_q;
+  logic sw_drain_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,7 +82,7 @@ module rdd_rbk_chk (
       else if (since_resync_q != 8'hFF) since_resync_q <= since_resync_q + 8'd1;
       if (stc_boot_done) boot_seen_q <= 1'b1;
       if (err_uncorr | rbk_halt_timeout | rbk_restore_timeout) dead_q <= 1'b1;
-      if (rbk_discard) since_discard_q <= 8'd1;
+      if (rbk_discard || drain_end) since_discard_q <= 8'd1;
       else if (since_discard_q != 8'hFF) since_discard_q <= since_discard_q + 8'd1;
       window_age_q <= rbk_window ? window_age_q + 8'd1 : 8'd0;
     end
@@ -139,7 +160,7 @@ module rdd_rbk_chk (
       rbk_restore_live |-> since_discard_q == AT_LIVE);
   ast_resume_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_discard_q == AT_RESUME && live && rbk_busy |-> rbk_resume);
+      since_discard_q == AT_RESUME && live && rbk_busy && !sw_drain_q |-> rbk_resume);
 
   // A recovery holds halt or busy from its start to the main core's resume
   // at its port, which is what keeps rdd_stg from sending core requests
@@ -151,7 +172,7 @@ module rdd_rbk_chk (
       recovery_q <= 1'b0;
       resumed_q  <= 1'b0;
     end else begin
-      if (err_rollback_start || err_resync_start) recovery_q <= 1'b1;
+      if (err_rollback_start || err_resync_start || err_switch_start) recovery_q <= 1'b1;
       else if (rbk_resume) recovery_q <= 1'b0;
       resumed_q <= recovery_q && rbk_resume;
     end
@@ -159,7 +180,8 @@ module rdd_rbk_chk (
 
   ast_recovery_halts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_rollback_start || err_resync_start || recovery_q || resumed_q |-> rbk_halt_req || rbk_busy)
+      err_rollback_start || err_resync_start || err_switch_start || recovery_q || resumed_q
+      |-> rbk_halt_req || rbk_busy)
   else $error("rdd_rbk: halt and busy both low between a recovery start and the resume");
 
   // rdd_err starts a recovery only while none runs
@@ -285,6 +307,163 @@ module rdd_rbk_chk (
   else $error("rdd_rbk: rollback took %0d cycles after its halt wait", rollback_length);
 `endif
 
+  // Switches between lockstep and split mode, which the triple build never starts. S is the cycle of err_switch_start, A the last
+  // cycle of the halt wait (rbk_window), D the last cycle of the drain wait from A+1 on and R
+  // the main core's resume at its port, one cycle after rbk_resume. The length from S to R,
+  // less A-S and less D-A-1, is the rollback's.
+  localparam integer SwitchCycles = RDD_PAIRS + RDD_CPS_RD_LAT + 5;
+
+  // Halt acknowledges as they count, from the ports. An acknowledge counts once the core has
+  // answered the previous resume and, after the first halt fall since reset, once it has been
+  // low at the core's port in or after the first cycle of low halt there. The main core sees
+  // halt one cycle after rdd_rbk and the checker three, and the acknowledges are registered
+  // once more. Each age counts the cycles the acknowledge has counted, saturating at 7.
+  logic sw_main_owed_q;
+  logic sw_chk_owed_q;
+  logic sw_fallen_q;
+  logic [3:0] sw_fallen_line_q;
+  logic sw_main_low_q;
+  logic sw_chk_low_q;
+  logic [2:0] sw_main_age_q;
+  logic [2:0] sw_chk_age_q;
+
+  wire sw_held = !sw_fallen_q && halt_req;
+  wire sw_main_fresh = stg_main_halt_ack_q && !sw_main_owed_q && (sw_main_low_q || sw_held);
+  wire sw_chk_fresh = stg_chk_halt_ack_q && !sw_chk_owed_q && (sw_chk_low_q || sw_held);
+  wire [2:0] sw_main_age = !sw_main_fresh ? 3'd0 : (sw_main_age_q == 3'd7) ? 3'd7 :
+      sw_main_age_q + 3'd1;
+  wire [2:0] sw_chk_age = !sw_chk_fresh ? 3'd0 : (sw_chk_age_q == 3'd7) ? 3'd7 :
+      sw_chk_age_q + 3'd1;
+
+  // In lockstep the checker's acknowledge is compared with the main core's of two cycles
+  // before, in split mode halt reaches both cores in one cycle
+  wire sw_acks = (sw_chk_age != 3'd0) && (rbk_split_q ? (sw_main_age != 3'd0) :
+      (sw_main_age >= 3'd3));
+
+  logic sw_busy_q;
+  logic sw_resumed_q;
+  logic mode_q;
+  int sw_since_d_q;
+
+  wire sw_results = ivl_pending_cnt == 3'd0 || err_freeze;
+  wire sw_idle = sw_split_q || stg_core_idle;
+  wire sw_draining = sw_q && (rbk_discard || sw_drain_q);
+  wire sw_abort = err_uncorr || dead_q || dead_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_main_owed_q <= 1'b0;
+      sw_chk_owed_q <= 1'b0;
+      sw_fallen_q <= 1'b0;
+      sw_fallen_line_q <= 4'd0;
+      sw_main_low_q <= 1'b0;
+      sw_chk_low_q <= 1'b0;
+      sw_main_age_q <= 3'd0;
+      sw_chk_age_q <= 3'd0;
+      sw_q <= 1'b0;
+      sw_split_q <= 1'b0;
+      sw_drain_q <= 1'b0;
+      sw_busy_q <= 1'b0;
+      sw_resumed_q <= 1'b0;
+      mode_q <= 1'b0;
+      sw_since_d_q <= 0;
+    end else begin
+      sw_main_owed_q <= rbk_resume || (sw_main_owed_q && !stg_main_restore_ack_q);
+      sw_chk_owed_q <= rbk_resume || (sw_chk_owed_q && !stg_chk_restore_ack_q);
+      sw_fallen_q <= sw_fallen_q || !halt_req;
+      sw_fallen_line_q <= {sw_fallen_line_q[2:0], sw_fallen_q};
+      if (sw_fallen_line_q[0] && !stg_main_halt_ack_q) sw_main_low_q <= 1'b1;
+      if (sw_fallen_line_q[2] && !stg_chk_halt_ack_q) sw_chk_low_q <= 1'b1;
+      sw_main_age_q <= sw_main_age;
+      sw_chk_age_q  <= sw_chk_age;
+
+      if (err_switch_start) begin
+        sw_q <= 1'b1;
+        sw_split_q <= err_switch_split;
+      end else if (rbk_done || sw_abort) begin
+        sw_q <= 1'b0;
+      end
+      sw_drain_q <= sw_draining && !drain_end && !sw_abort;
+      sw_resumed_q <= rbk_resume;
+      sw_busy_q <= err_switch_start || (sw_busy_q && !sw_resumed_q);
+      if (err_switch_start && err_switch_split) mode_q <= 1'b1;
+      else if (sw_q && !sw_split_q && rbk_resume) mode_q <= 1'b0;
+      if (drain_end) sw_since_d_q <= 1;
+      else sw_since_d_q <= sw_since_d_q + 1;
+    end
+  end
+
+  // Start from an idle sequencer or one waiting for the restore acknowledges of the resume
+  // before, towards the other mode
+  ast_switch_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) err_switch_start |-> !$past(
+      halt_req
+  ) && !rbk_switch_busy && !sw_busy_q && !err_uncorr)
+  else $error("rdd_rbk: switch start while the pair is halted or a switch runs");
+  ast_switch_start_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_switch_start |-> err_switch_split != rbk_split_q);
+
+  // The halt wait ends in the first cycle in which the acknowledges count, no interval is
+  // pending or a difference has been classified, and going back to lockstep no core request
+  // is outstanding
+  ast_switch_wait_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_q && rbk_window && sw_acks && sw_results && sw_idle && !sw_abort |=> rbk_discard || sw_abort)
+  else $error("rdd_rbk: switch halt wait went on with everything in");
+  ast_switch_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_q && rbk_discard |-> $past(
+      rbk_window && sw_acks && sw_results && sw_idle
+  ))
+  else $error("rdd_rbk: switch discarded before its waits ended");
+
+  // The drain wait ends in the first cycle from the discard on with the buffer drained, and
+  // the mode changes at its end, with both cores halted
+  ast_switch_drain_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_draining && vsb_all_drained && !sw_abort |-> drain_end);
+  ast_switch_drain_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_end |-> sw_draining && vsb_all_drained && rbk_halted && rbk_halt_req);
+  ast_mode_change :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && rbk_split_q != $past(
+      rbk_split_q
+  ) |-> $past(
+      drain_end && vsb_all_drained && rbk_halted && rbk_halt_req && sw_main_fresh && sw_chk_fresh
+  ))
+  else $error("rdd_rbk: mode changed outside the drain end of a switch with both cores halted");
+  ast_mode_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_end |=> rbk_split_q == sw_split_q);
+
+  // Fixed length: the main core's resume at its port is RDD_PAIRS + RDD_CPS_RD_LAT + 4 cycles
+  // after D
+  ast_switch_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_q && rbk_resume |-> sw_since_d_q == SwitchCycles - 2)
+  else $error("rdd_rbk: switch resumed %0d cycles after its drain end", sw_since_d_q);
+
+  // Resume addresses
+  ast_switch_chk_pc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sw_q && rbk_resume |-> rbk_chk_resume_pc == (sw_split_q ? cfg_split_pc : rbk_resume_pc));
+
+  // Switch status and the dual-rail mode output
+  ast_switch_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_switch_busy == sw_busy_q);
+  ast_switch_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> rbk_switch_done == $past(
+      sw_busy_q && sw_resumed_q
+  ));
+  ast_mode_rails :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_split == 2'b10 || mode_split == 2'b01)
+  else $error("rdd_rbk: mode_split rails %b", mode_split);
+  ast_mode_split :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_split[1] == mode_q);
+
   // Rollback status
   ast_busy_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -327,6 +506,20 @@ bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .stg_main_restore_ack_q(stg_main_restore_ack_q),
     .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
     .stg_third_restore_ack_q(stg_third_restore_ack_q),
-    .dead_next(rdd_rbk_state_next == 3'd7),
-    .halt_req(rbk_halt_req)
+    .dead_next(rdd_rbk_state_next == 4'd7),
+    .halt_req(rbk_halt_req),
+    .err_switch_start(err_switch_start),
+    .err_switch_split(err_switch_split),
+    .err_freeze(err_freeze),
+    .stg_core_idle(stg_core_idle),
+    .ivl_pending_cnt(3'(ivl_pending_cnt)),
+    .vsb_all_drained(vsb_all_drained),
+    .cfg_split_pc(64'(cfg_split_pc)),
+    .rbk_resume_pc(64'(rbk_resume_pc)),
+    .rbk_chk_resume_pc(64'(rbk_chk_resume_pc)),
+    .rbk_split_q(rbk_split_q),
+    .rbk_switch_busy(rbk_switch_busy),
+    .rbk_switch_done(rbk_switch_done),
+    .mode_split(mode_split),
+    .drain_end(rdd_rbk_drain_end)
 );

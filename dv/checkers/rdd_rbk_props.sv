@@ -109,8 +109,9 @@ bind rdd_rbk rdd_rbk_props u_rdd_rbk_props (
     .clk(clk),
     // Port reset too, because the stage flop can power up high in simulation
     .rst_n(rst_n && rdd_rbk_rst_n),
-    .start(rdd_rbk_enter_halt),
-    .abort(err_uncorr | (rdd_rbk_state_next == 3'd7)),
+    // A switch has waits of its own, rdd_rbk_chk checks its length
+    .start(rdd_rbk_enter_halt & ~rdd_rbk_sw_start),
+    .abort(err_uncorr | (rdd_rbk_state_next == 4'd7)),
     .rbk_resume(rbk_resume),
     .main_ack(stg_main_halt_ack_q),
     .chk_ack(stg_chk_halt_ack_q),
