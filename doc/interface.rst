@@ -1091,10 +1091,17 @@ withdrawn before its switch starts starts no switch.
 Both switches use the rollback sequence without a fault. They differ from a
 rollback and from each other in how they start, in the waits before the
 discard and in the resume. Let W be the access phase of the ``MODE`` write.
-The switch starts in S = W+2, or, when a rollback or a self-test is running
-or starting in that cycle, in the second cycle after that sequence's resume
-(a rollback that starts in S itself wins, and the switch waits for it). A
-switch never starts while the pair is uncorrectable.
+The switch starts in S = W+2. When a rollback, a self-test or a switch in the
+other direction is running or starting in that cycle, or a self-test
+requested before the ``MODE`` write still waits, the switch starts in R+2
+instead, where R is the cycle in which
+that sequence's resume reaches the main core's port. A rollback that starts
+in S itself wins, and the switch waits for it. A ``MODE`` write made during a
+switch that requests the other mode again therefore starts the switch back in
+R+2 of the running switch. The restore acknowledges of that resume may still
+be outstanding in S, and a core's halt acknowledge then counts only after its
+``restore_ack``, as under Rollback. A switch never starts while the pair is
+uncorrectable.
 
 .. list-table:: Lockstep to split
    :header-rows: 1
@@ -1110,9 +1117,12 @@ switch never starts while the pair is uncorrectable.
        core requests are dropped. The open interval is not closed, and every
        pending interval is left to resolve
    * - A
-     - the later of the cycle in which the second halt acknowledge counts
-       (as under Rollback) and the compare cycle of the last interval
-       pending at S
+     - the later of the cycle in which the after-effect window of a
+       rollback would close (the checker's halt acknowledge counts and the
+       main core's counted at least two cycles earlier, as under Rollback)
+       and the first cycle from S+1 on in which no interval is pending. The
+       intervals that the main core's last records close, counting in S or
+       S+1, are waited for as well
    * - A+1
      - everything after the target is discarded, as in rollback step 2
    * - D
@@ -1135,10 +1145,15 @@ classified from S up to A, a signature mismatch or an output difference, is
 recorded as recovered (class 1), sets ``FAULT`` bit 0 and adds one to
 ``CNT_MISMATCH`` and ``CNT_ROLLBACK``. Results of younger pending intervals
 are then discarded, and the switch goes on from the target as it stands.
-Later differences up to A are after-effects. A difference after A, while
-the mode is still lockstep, is uncorrectable, as between halted cores in a
-rollback. A switch is not a rollback for the escalation window or the
-repeated-target rule, and a mismatch during its halt opens no window.
+From the cycle after that difference on, A no longer waits for pending
+intervals. Later differences up to A are after-effects. A difference after
+A, while the mode is still lockstep, is uncorrectable, as between halted
+cores in a rollback. A switch is not a rollback for the escalation window or
+the repeated-target rule, and a mismatch during its halt opens no window.
+For example, when the acknowledges of a switch to split would close the
+after-effect window in S+6 and the one pending interval mismatches in S+9,
+A is S+10, the discard comes in S+11, and an output difference reported in
+S+10 is an after-effect.
 
 .. list-table:: Split to lockstep
    :header-rows: 1
@@ -1155,8 +1170,10 @@ repeated-target rule, and a mismatch during its halt opens no window.
        issues it again. The checker's outstanding requests are abandoned
        and their responses dropped
    * - A
-     - the latest of the cycle in which the second halt acknowledge counts,
-       the compare cycle of the last interval pending at S, and the cycle in
+     - the latest of the first cycle in which both halt acknowledges count
+       (halt reached both cores in S+1, so the two-cycle rule of Rollback
+       does not apply), the first cycle from S+1 on in which no interval is
+       pending (as above, with the matches of split mode), and the cycle in
        which no core request of either core is outstanding (every response
        received or dropped)
    * - A+1
@@ -1184,9 +1201,16 @@ the halted cores are compared, and a difference is uncorrectable.
 A switch's length is the number of cycles from S to R, less A-S and less the
 drain wait D-A-1. It is the rollback length, 56 cycles (12 in the reduced
 build), for every switch in either direction, and ``make measure`` prints it.
-Halt and restore acknowledges have the deadlines of a rollback, and a
-missing one, a SECDED double error or a replay request that differs from its
-log entry makes the pair uncorrectable, as in a rollback. A SECDED single
+The steps after D keep the offsets that a rollback has from its discard, with
+D in the place of the discard cycle, so R is D+55 (D+11 in the reduced
+build).
+Halt and restore acknowledges have the deadlines of a rollback, counted from
+the cycle halt or resume reaches each core's port. Halt reaches the
+checker's port in S+1 when the switch starts in split mode, and resume
+reaches it in R when the switch goes to split, so there its deadlines are
+the main core's. A missing acknowledge, a SECDED double error or a replay
+request that differs from its log entry makes the pair uncorrectable, as in
+a rollback. A SECDED single
 error is latent. The uncorrectable state halts both cores in either mode
 (in split mode in the same cycle) and holds until reset, and a switch that
 it interrupts never completes.

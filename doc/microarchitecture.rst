@@ -837,13 +837,13 @@ Inter-unit signals
      - rbk
      - all
      - reg
-     - rollback steps 2 and 5 and the end of a rollback
+     - rollback steps 2 and 5 and the end of a rollback or a switch
    * - ``rbk_busy``, ``rbk_window``, ``rbk_halted``
      - rbk
      - err, stg, stc
      - reg
-     - rollback running; after-effect window; every halt acknowledge that
-       counts has been seen
+     - rollback or switch running; after-effect window (a switch's halt wait
+       up to A); every halt acknowledge that counts has been seen
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
      - rbk, stg, vsb, ivl, stc
@@ -1161,12 +1161,37 @@ cores are halted, the delay line carries nothing but the halt and the store
 buffer is empty, so no unit ever sees a transfer that straddles the change.
 
 ``rdd_err`` decides the switch start in S from the requested mode, as it
-decides a rollback start, so the two never start in one cycle. ``rdd_rbk``
-runs the rollback sequence with two more waits before the discard (pending
-results and, going back to lockstep, the outstanding core requests) and one
-after it (the drain), and drives ``mode_split`` from two registers of its
-own. During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
-classified difference, so ``rdd_ivl`` goes on taking the pending results.
+decides a rollback start, so the two never start in one cycle. It registers
+the start when ``stc_mode_req`` differs from ``rbk_split_q`` and nothing else
+holds it: a rollback classified in the same cycle, the uncorrectable state, a
+self-test that ``stc_st_halt`` or ``stc_st_active`` shows, a switch already
+started or still before its resume (``rbk_switch_busy``), and a rollback or
+requested self-test from its start through the cycle after its
+``rbk_resume``, so the registered start comes in R+2.
+``rdd_rbk`` accepts the start while idle or in the restore acknowledge wait
+of the resume before.
+
+``rdd_rbk`` runs the rollback sequence with two more waits before the discard
+(pending results and, going back to lockstep, the outstanding core requests)
+and one after it (the drain), and drives ``mode_split`` from two registers of
+its own. ``rbk_busy`` and ``rbk_window`` cover a switch as they cover a
+rollback, so ``rdd_stg`` keeps retirement and core requests stopped and
+``rdd_stc`` waits with a self-test until ``rbk_done``. The halt wait takes
+``ivl_pending_cnt`` as it stands, which covers the intervals that the main
+core's records of S close in S+1, and ends early once ``err_freeze`` rises.
+
+During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
+classified difference, so ``rdd_ivl`` goes on taking the pending results. A
+switch can start while the rollback before it still waits for its restore
+acknowledges, so ``rdd_err`` also clears a freeze left from that rollback at
+the switch start. Its own switch window is its start pulse in S and
+``rbk_window`` after it. There the first difference is recovered without a
+rollback start (``FAULT`` bit 0, the record and both counters, but neither
+the escalation count nor the repeated-target memory), and later ones are
+after-effects. After the window ``rbk_busy`` makes a difference
+uncorrectable, as after a rollback's halt wait. ``rdd_err`` drops every
+difference reported while ``rbk_split_q`` is high, whatever ``rdd_cmp`` and
+``rdd_sig`` report, so a stray one can never start a rollback in split mode.
 
 In split mode ``rdd_stg`` forms the checker's bundle fields in the same
 bundle register as the main core's and selects them behind the last delay
@@ -1206,7 +1231,8 @@ Split mode signals
      - rbk
      - err, stg, stc, vsb
      - reg
-     - a switch runs, from S+1 up to R
+     - a switch runs, from S+1 to R (the main core's resume at its port),
+       both included
    * - ``rbk_switch_done``
      - rbk
      - stc
@@ -1258,4 +1284,4 @@ Split mode signals
      - vsb
      - err
      - reg
-     - core of the store of ``vsb_wr_err_valid``
+     - core of the store of ``vsb_wr_err_valid``, one bit (1 for the checker)

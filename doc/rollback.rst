@@ -158,9 +158,10 @@ Status outputs
    * - signal
      - high
    * - ``rbk_busy``
-     - from S+1 to D of a rollback. Not during a self-test or after a timeout
+     - from S+1 to D of a rollback, and from S+1 to ``rbk_done`` of a
+       switch. Not during a self-test or after a timeout
    * - ``rbk_window``
-     - from S+1 to E, the after-effect window
+     - from S+1 to E, the after-effect window, and from S+1 to A in a switch
    * - ``rbk_halted``
      - from the cycle after both halt acknowledges have been seen until the
        resume cycle, for a rollback, a self-test halt, the boot halt and the
@@ -207,6 +208,75 @@ stays high until reset. Restore writes, ``rbk_dc_inv`` and ``rbk_resume`` are
 suppressed from that cycle, and restore reads stop in the next. A rollback in
 progress never resumes.
 
+Switches
+--------
+
+A switch between lockstep and split mode runs the same schedule, started by
+``err_switch_start`` in S instead of ``err_rollback_start``, with
+``err_switch_split`` giving the direction. ``rdd_rbk`` takes it while idle or
+while it waits for the restore acknowledges of the resume before, because
+``rdd_err`` may start a switch two cycles after that resume reaches the main
+core. ``rbk_halt_req`` rises in S as for a rollback. The halt wait (``rbk_window``
+from S+1 to A) ends in the first cycle A that meets three conditions:
+
+- the acknowledges: in lockstep the rule of the halt wait above, in split mode
+  both acknowledges seen, because halt reaches both cores in the same cycle;
+- the pending results: ``ivl_pending_cnt`` is 0 or ``err_freeze`` is high,
+  which ``rdd_err`` raises in the cycle after the first difference it
+  classifies during the switch;
+- going back to lockstep, ``stg_core_idle``.
+
+The discard follows in A+1. From there a drain state waits for
+``vsb_all_drained``, and D is the first cycle from A+1 on in which it is high.
+``rbk_split_q`` takes the new mode at the end of D, and the rest of the
+schedule keeps its offsets with D in the place of the discard cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - cycle
+     - what ``rdd_rbk`` does in a switch
+   * - S
+     - ``err_switch_start``, ``rbk_halt_req`` rises
+   * - S+1 to A
+     - halt wait, ``rbk_window`` is high. ``rbk_busy`` and
+       ``rbk_switch_busy`` are high from S+1
+   * - A+1
+     - ``rbk_discard``
+   * - A+1 to D
+     - drain wait, empty when ``vsb_all_drained`` is already high in A+1.
+       ``rbk_split_q`` changes at the end of D
+   * - D+1
+     - ``rbk_dc_inv``
+   * - D+2 to D+49
+     - restore reads, writes from D+5 to D+52
+   * - D+53
+     - ``rbk_restore_live`` and ``rbk_rewind``
+   * - D+54
+     - ``rbk_resume``, so the main core resumes at its port in D+55.
+       ``rbk_chk_resume_pc`` is ``cfg_split_pc`` in a switch to split and
+       ``rbk_resume_pc`` otherwise, and ``rdd_stg`` gives it to the checker
+       with the resume
+   * - D+55
+     - last cycle of ``rbk_switch_busy``. ``mode_split`` falls here in a switch
+       to lockstep, and it rose in S+1 of the switch to split
+   * - D+56
+     - ``rbk_switch_done``
+   * - after the restore acknowledges
+     - ``rbk_done``, as after a rollback, and ``rbk_busy`` falls after it
+
+In split mode the checker's halt and restore acknowledges have the main
+core's deadlines in the table of the halt wait, because its halt and resume
+no longer pass the delay line. The mode decides: a switch that starts in
+split mode halts both cores at once, and a switch to split resumes both at
+once. A timeout, ``err_uncorr`` or a
+double-bit error ends a switch like a rollback: the mode stays as it is,
+nothing resumes and ``mode_split`` keeps its value. A switch started in the
+restore acknowledge wait of a rollback or of another switch leaves that
+sequence without ``rbk_done``. ``rdd_err`` clears its freeze at the switch
+start instead, and ``rbk_done`` comes once, at the end of the switch.
+
 Verification
 ------------
 
@@ -219,6 +289,10 @@ for self-test, self-test halt and resume, boot release, an uncorrectable error
 during the restore and while idle, and a reset in the middle of a rollback. The
 bound checker ``rdd_rbk_chk`` asserts the schedule offsets from the discard and
 that ``cps_wr_idle`` is high at the discard in every test.
+
+``dv/unit/rbk_split`` runs ``rdd_rbk`` and ``rdd_err`` together through switches
+in both directions and checks every cycle of the switch schedule above against
+its own model of the interface (see the verification plan).
 
 ``dv/unit/rbk_boot_ack``, and ``rbk_boot_ack_triple`` in the triple build, let
 the cores hold the boot halt's acknowledge for a while, or raise it only in the

@@ -542,6 +542,29 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        L+1 difference is an after-effect), or without a target makes the pair
        uncorrectable and drops the request. After a recovery the test starts
        by the same rule, and nothing it injects is counted
+   * - ``unit/rbk_split``
+     - ``rdd_rbk`` and ``rdd_err`` with models of both restore ports (the
+       checker behind the delay line in lockstep and beside the main core in
+       split mode), the pool reads and a pending list that takes compares as
+       ``rdd_ivl`` does. Switches in both directions with halt and restore
+       acknowledges from 1 to 64 cycles, pending intervals compared before
+       and after the second halt acknowledge, a pending interval that
+       mismatches 3 cycles before to 7 cycles after it with and without an
+       output difference behind it, a difference in S, drain waits, core
+       requests outstanding into lockstep, differences in split mode, a
+       rollback started in W+1, W+2 and before the write, a requested
+       self-test, a second write during a switch, a difference after A, a
+       double-bit error in the restore, halt and restore acknowledge
+       timeouts of either core in both modes and write errors of both cores
+     - S, A, D and R as the interface gives them from the logged
+       acknowledges, pending list, idle and drained inputs, every cycle of
+       the schedule, length 56 in every switch, the halt and resume at each
+       port, the mode, ``mode_split`` and the switch status, the restored
+       target and both resume PCs. Every pending mismatch is recovered with
+       ``ESC_COUNT`` 1, the younger result does not move the target, the
+       counters move as classified, split-mode differences are not counted,
+       the uncorrectable cases never resume or change the mode again, and
+       each timeout comes at the deadline of that core's port
    * - ``unit/resync``
      - triple build: ``rdd_ivl``, ``rdd_err``, ``rdd_rbk`` and ``rdd_cmp`` with
        models of three staggered restore ports, the pool reads and the
