@@ -1083,10 +1083,14 @@ split needs ``SPLIT_CFG`` bit 0, which is a configuration field and so can
 only be set before the lock, and a recovery target. A write of 1 to
 ``MODE`` bit 0 returns ``PSLVERR`` in the triple build, while ``SPLIT_CFG``
 bit 0 is 0, or while there is no recovery target (``STATUS`` bit 4 is 0).
-Writes of 0 are always accepted. While the pair is uncorrectable a write to
-``MODE`` is accepted and changes nothing. A write that requests the mode the
-pair is already in or switching to has no effect, and a request that is
-withdrawn before its switch starts starts no switch.
+These conditions are taken in the write's setup phase, as a ``STATUS`` read
+there would show them, and they hold while the pair is uncorrectable too.
+Writes of 0 pass them always, so with all four strobes they are accepted.
+While the pair is uncorrectable a write to ``MODE`` that passes them is
+accepted and changes nothing, so ``MODE`` keeps reading the request made
+before. A write that requests the mode the pair is already in or switching
+to has no effect, and a request that is withdrawn before its switch starts
+starts no switch.
 
 Both switches use the rollback sequence without a fault. They differ from a
 rollback and from each other in how they start, in the waits before the
@@ -1137,7 +1141,8 @@ recorded as recovered (class 1), sets ``FAULT`` bit 0 and adds one to
 are then discarded, and the switch goes on from the target as it stands.
 Later differences up to A are after-effects. A difference after A, while
 the mode is still lockstep, is uncorrectable, as between halted cores in a
-rollback. A switch is not a rollback for the escalation window or the
+rollback. Outputs driven up to D are compared, so their differences can be
+reported up to D+2, and outputs driven from D+1 on are not. A switch is not a rollback for the escalation window or the
 repeated-target rule, and a mismatch during its halt opens no window.
 
 .. list-table:: Split to lockstep
@@ -1198,11 +1203,18 @@ invalidates both L1 data caches and a halted core cannot refill, and it keeps
 a write response that the fabric holds until an invalidation is taken from
 blocking the drain.
 
-``STATUS`` bit 13 is high from the cycle after the access phase of a
-``MODE`` write that requests the other mode until R of the switch, or until
-the request is withdrawn. Bit 12 shows the mode, and changes at the end of
-D. Bit 1 is high from S to R as during a rollback. ``FAULT`` bit 4 (switch
-done) and ``CNT_SWITCH`` are set and counted in R+1 of every switch.
+A switch runs from S+1 to R. ``STATUS`` bit 13 is high from the cycle
+after the access phase of a ``MODE`` write that requests the other mode
+until R of the switch, or until the request is withdrawn. It is high in
+every cycle in which ``MODE`` bit 0 differs from bit 12 or a switch runs,
+except while the pair is uncorrectable, when it is low because a waiting
+request is dropped and a running switch never completes. Bit 12 shows the
+mode, and changes at the end of D. While a switch runs, bit 1 is high and
+bit 0 low, as during a rollback. ``FAULT`` bit 4 (switch done) is set, and
+``CNT_SWITCH`` counts, on the clock edge that ends R+1 of every switch, so a
+read whose setup phase is R+2 or later sees both. The bit follows the rules
+of the other ``FAULT`` bits: a set on the edge of its clear wins, and with
+``IRQ_EN`` bit 4 set ``fault_irq`` rises in R+2.
 
 Self-test and rollback in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1210,9 +1222,14 @@ Self-test and rollback in split mode
 A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE``
 bit 0 is 1, that is in split mode and while a switch to split is requested
 or running. A request made during a switch to lockstep waits for it and
-starts by the rule of the Self-test section after R. A switch requested
-during a self-test waits for its resume. No difference is detected in split
-mode, so no rollback starts there.
+starts by the rule of the Self-test section after R. The same holds for a
+request accepted while a withdrawn switch to split still runs: it waits
+through that switch and the switch back. Such a request raises its halt in
+R+2 of the switch that ends in lockstep, as a request whose access phase is
+in R-1 would, and ``STATUS`` bit 2 shows it all along. A switch requested
+during a self-test waits for its resume, and so does one requested while an
+accepted self-test request waits in lockstep for its halt. No difference is
+detected in split mode, so no rollback starts there.
 
 Fabric port in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1284,7 +1301,8 @@ other than 0 and 1 are out of range, and so is 1 in the triple build.
 ``SPLIT_PC_LO`` bit 0 must be 0. ``FAULT`` gains bit 4, switch done, and
 ``IRQ_EN`` bit 4, which is 0 at reset, so ``fault_irq`` stays as in release
 1.0 until software enables it. ``MODE`` bits [31:1] are reserved and
-ignored. A ``MODE`` read returns the requested mode in bit 0.
+ignored. A ``MODE`` read returns the requested mode in bit 0. The checker's
+start address is {``SPLIT_PC_HI``, ``SPLIT_PC_LO``}.
 
 Changes from release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~

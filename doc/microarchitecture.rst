@@ -1168,6 +1168,30 @@ after it (the drain), and drives ``mode_split`` from two registers of its
 own. During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
 classified difference, so ``rdd_ivl`` goes on taking the pending results.
 
+The compare units need little for split mode. ``rdd_cmp`` loads its checker
+compare register from the held main copy while ``rbk_split_q`` is high and
+in the cycle after it, the way it primes after reset, so outputs driven in
+split mode never differ and the compare restarts with outputs driven in D+2
+of the switch back. ``rdd_sig`` keeps its close pipeline, gates the
+mismatch of every compare with ``rbk_split_q`` and drops the valids of the
+checker's records, so the checker's accumulator only follows the closes.
+Nothing is in flight when the mode changes, so the mode of the compare cycle
+is the one of the close. ``rdd_ivl`` selects the store-close limit by
+``rbk_split_q`` and otherwise runs as in lockstep. It takes the pending
+results during the halt of a switch because ``err_freeze`` stays low, and
+it drops nothing under that halt: victims wait for ``main_halt`` to fall and
+no unmarked close is made while it is high.
+
+``rdd_stc`` holds the registers of split mode and keeps the self-test and
+the switches apart. A self-test request waits in the sequencer's idle state
+while ``rbk_split_q``, ``rbk_switch_busy`` or ``err_switch_start`` is high,
+and ``stc_st_busy`` covers a request that waits in lockstep, so
+``rdd_err`` starts no switch in the cycle after one in which it is high.
+APB transfers are at least two cycles apart, so a ``MODE`` write and a
+self-test request never race. ``FAULT`` bit 4 and ``CNT_SWITCH`` live in
+``rdd_stc`` beside ``IRQ_EN``, and ``stc_switch_irq`` carries the bit's
+interrupt to ``rdd_err``.
+
 In split mode ``rdd_stg`` forms the checker's bundle fields in the same
 bundle register as the main core's and selects them behind the last delay
 register, so the checker's outputs are a mux after a register in either
@@ -1194,9 +1218,22 @@ Split mode signals
      - ``MODE`` bit 0 as accepted, ``SPLIT_CFG`` bit 0 and ``SPLIT_PC``
    * - ``err_switch_start``, ``err_switch_split``
      - err
-     - rbk, stc, stg, ivl
+     - rbk, stc (start only), stg
      - reg, S
      - switch start pulse and its direction (1 to split)
+   * - ``stc_st_busy``
+     - stc
+     - err
+     - reg
+     - a self-test runs or waits to start in lockstep: the boot test, a
+       raised self-test halt request, or a request accepted from the second
+       cycle after its access phase while ``rbk_split_q`` is low. No switch
+       starts in the cycle after one in which it is high
+   * - ``stc_switch_irq``
+     - stc
+     - err
+     - reg
+     - ``FAULT`` bit 4 with ``IRQ_EN`` bit 4, ORed into ``fault_irq``
    * - ``rbk_split_q``
      - rbk
      - stg, cmp, sig, ivl, vsb, err, stc

@@ -64,6 +64,7 @@ module rdd_sig_equiv (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .rbk_split_q(1'b0),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),

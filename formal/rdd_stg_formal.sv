@@ -812,6 +812,7 @@ module rdd_stg_formal (
       .stc_cmp_inject_core(RDD_CORE_MAIN),
       .err_vote_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .rbk_split_q(1'b0),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(cmp_vote_q),

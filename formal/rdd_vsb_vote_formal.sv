@@ -135,6 +135,7 @@ module rdd_vsb_vote_formal (
       .rbk_done(1'b0),
       .stc_st_active(1'b0),
       .err_resync_start(err_resync_start),
+      .rbk_split_q(1'b0),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .ivl_close_ckpt_r2(ivl_close_ckpt_r2),

@@ -40,6 +40,16 @@
 #define RDD_REG_CORES 0x070u
 #define RDD_REG_ST_VOTE 0x074u
 
+/*
+ * Split mode. The registers exist in both builds, but the triple build has no
+ * split mode: there SPLIT_CFG takes only 0 and a MODE write of 1 fails.
+ */
+#define RDD_REG_SPLIT_CFG 0x078u
+#define RDD_REG_SPLIT_PC_LO 0x07Cu
+#define RDD_REG_SPLIT_PC_HI 0x080u
+#define RDD_REG_MODE 0x084u
+#define RDD_REG_CNT_SWITCH 0x088u
+
 /* ID */
 #define RDD_ID_VALUE 0x52444C01u
 
@@ -68,8 +78,22 @@
 #define RDD_ESC_WINDOW_MIN 1u
 #define RDD_ESC_WINDOW_RESET 0x00100000u
 
-#define RDD_IRQ_EN_MASK 0xFu
+#define RDD_IRQ_EN_MASK 0x1Fu
 #define RDD_IRQ_EN_RESET 0xFu
+
+/* SPLIT_CFG (configuration): split mode may be requested */
+#define RDD_SPLIT_CFG_ENABLE (1u << 0)
+
+/* SPLIT_PC_LO and SPLIT_PC_HI (configuration): the checker's start address, bit 0 zero */
+#define RDD_SPLIT_PC_LO_MASK 0xFFFFFFFEu
+
+/*
+ * MODE: the requested mode, writable after the lock. A write of 1 fails
+ * without RDD_SPLIT_CFG_ENABLE or without a recovery target, and CTRL
+ * self-test requests fail while it reads 1.
+ */
+#define RDD_MODE_SPLIT (1u << 0)
+#define RDD_MODE_LOCKSTEP 0u
 
 /* STATUS */
 #define RDD_STATUS_RUNNING (1u << 0)
@@ -83,12 +107,15 @@
 #define RDD_STATUS_ST_DONE (1u << 9)
 #define RDD_STATUS_ST_PASS (1u << 10)
 #define RDD_STATUS_LOCK (1u << 11)
+#define RDD_STATUS_SPLIT (1u << 12)
+#define RDD_STATUS_SWITCH (1u << 13)
 
 /* FAULT (write 1 to clear) and IRQ_EN share these bits */
 #define RDD_FAULT_RECOVERED (1u << 0)
 #define RDD_FAULT_UNCORR (1u << 1)
 #define RDD_FAULT_LATENT (1u << 2)
 #define RDD_FAULT_WRERR (1u << 3)
+#define RDD_FAULT_SWITCH (1u << 4)
 
 /* ST_RESULT: one bit per compare group, and the signature path */
 #define RDD_ST_RESULT_AR (1u << 0)
@@ -103,8 +130,9 @@
 #define RDD_ST_RESULT_ALL (RDD_ST_RESULT_CMP_MASK | RDD_ST_RESULT_SIG)
 
 /*
- * FIRST_INFO and LAST_INFO: core of a vote event, triple build only (always 0
- * in the dual build)
+ * FIRST_INFO and LAST_INFO: core of a vote event in the triple build, and in
+ * the dual build RDD_INFO_CORE_CHK for a write error on a checker store in
+ * split mode (otherwise 0)
  */
 #define RDD_INFO_CORE_SHIFT 24u
 #define RDD_INFO_CORE_MASK (0x3u << RDD_INFO_CORE_SHIFT)

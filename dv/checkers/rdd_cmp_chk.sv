@@ -9,6 +9,7 @@ module rdd_cmp_chk (
     input logic [1:0] stc_cmp_inject_core,
     input logic err_vote_mask_valid,
     input logic [1:0] err_mask_core,
+    input logic rbk_split_q,
     input logic [6:0] cmp_mismatch_q,
     input logic [6:0] cmp_main_out_q,
     input logic [1:0] cmp_vote_q,
@@ -61,8 +62,11 @@ module rdd_cmp_chk (
     end
   end
 
-  // Nothing is compared while the held main copy fills after reset
+  // Nothing is compared while the held main copy fills after reset, for outputs driven in split
+  // mode, and for those of the cycle right after it
   logic [Cores-1:0] primed;
+  logic split_1;
+  wire compared = primed[Cores-1] && !rbk_split_q && !split_1;
   logic [6:0] same_main_chk_1;
   logic [6:0] same_main_third_1;
   logic [6:0] same_chk_third_1;
@@ -70,14 +74,16 @@ module rdd_cmp_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       primed <= '0;
+      split_1 <= 1'b0;
       same_main_chk_1 <= '1;
       same_main_third_1 <= '1;
       same_chk_third_1 <= '1;
     end else begin
       primed <= {primed[Cores-2:0], 1'b1};
-      same_main_chk_1 <= primed[Cores-1] ? same_main_chk : '1;
-      same_main_third_1 <= (primed[Cores-1] && Cores == 3) ? same_main_third : '1;
-      same_chk_third_1 <= (primed[Cores-1] && Cores == 3) ? same_chk_third : '1;
+      split_1 <= rbk_split_q;
+      same_main_chk_1 <= compared ? same_main_chk : '1;
+      same_main_third_1 <= (compared && Cores == 3) ? same_main_third : '1;
+      same_chk_third_1 <= (compared && Cores == 3) ? same_chk_third : '1;
     end
   end
 
@@ -239,6 +245,20 @@ module rdd_cmp_chk (
     a_mask_trailing :
     assert property (@(posedge clk) disable iff (!rst_n)
         err_vote_mask_valid |-> err_mask_core inside {Chk, Third});
+  end
+
+  // No difference of an output driven in split mode or in the cycle after it is reported
+  a_split_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmp_mismatch_q != '0) |-> !$past(rbk_split_q, 2) && !$past(rbk_split_q, 3));
+
+  a_split_quiet_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rbk_split_q && $past(rbk_split_q, 2)) |-> cmp_mismatch_q == '0 && cmp_vote_q == Equal);
+
+  if (Cores == 3) begin : g_no_split
+    a_no_split :
+    assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q);
   end
 
   // The dual build reports every difference as no majority

@@ -10,6 +10,7 @@ module rdd_ivl_chk (
     stg_main_halt,
     stc_st_active,
     rbk_discard,
+    rbk_split_q,
     ivl_close_r2,
     ivl_close_tag_r2,
     ivl_close_ckpt_r2,
@@ -50,6 +51,7 @@ module rdd_ivl_chk (
   input wire stg_main_halt;
   input wire stc_st_active;
   input wire rbk_discard;
+  input wire rbk_split_q;
   input wire [1:0] ivl_close_r2;
   input wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
   input wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
@@ -244,6 +246,89 @@ module rdd_ivl_chk (
   a_head_pending :
   assert property (@(posedge clk) disable iff (!rst_n) ivl_head_valid |-> ivl_pending_cnt != 0);
 
+  // Store-entry close
+  // We count the open interval's buffer entries from the r2 records under the merge rule of the
+  // store buffer. After a whole instruction the count stays below the close limit of the mode the
+  // records were decided in, half the lockstep one in split mode.
+  localparam GRAN_LSB = RDD_REC_SADDR_LSB + RDD_GRAN_LSB;
+
+  reg split_r2;
+  reg discard_r2;
+  reg [7:0] entries_q;
+  reg tail_valid_q;
+  reg tail_dev_q;
+  reg [RDD_GRAN_W-1:0] tail_gran_q;
+
+  reg [7:0] entries_d;
+  reg tail_valid_d;
+  reg tail_dev_d;
+  reg [RDD_GRAN_W-1:0] tail_gran_d;
+
+  always @* begin
+    entries_d = entries_q;
+    tail_valid_d = tail_valid_q;
+    tail_dev_d = tail_dev_q;
+    tail_gran_d = tail_gran_q;
+    if (discard_r2) begin
+      entries_d = '0;
+      tail_valid_d = 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        logic [RDD_REC_W-1:0] rec;
+        logic buffered;
+        logic dev;
+        logic [RDD_GRAN_W-1:0] gran;
+        rec = rec_r2[lane*RDD_REC_W+:RDD_REC_W];
+        buffered = rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
+            !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
+        dev = rec[RDD_REC_FLAGS_LSB+RDD_FLAG_DEVICE];
+        gran = rec[GRAN_LSB+:RDD_GRAN_W];
+        if (buffered) begin
+          if (!(tail_valid_d && tail_gran_d == gran && !tail_dev_d && !dev))
+            entries_d = entries_d + 8'd1;
+          tail_valid_d = 1'b1;
+          tail_dev_d = dev;
+          tail_gran_d = gran;
+        end
+        if ((lane == 0 && ivl_close_r2 == RDD_CLOSE_L0) ||
+            (lane == 1 && ivl_close_r2 != RDD_CLOSE_NONE && ivl_close_r2 != RDD_CLOSE_L0)) begin
+          entries_d = '0;
+          tail_valid_d = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_r2 <= 1'b0;
+      discard_r2 <= 1'b0;
+      entries_q <= '0;
+      tail_valid_q <= 1'b0;
+      tail_dev_q <= 1'b0;
+      tail_gran_q <= '0;
+    end else begin
+      split_r2 <= rbk_split_q;
+      discard_r2 <= rbk_discard;
+      entries_q <= entries_d;
+      tail_valid_q <= tail_valid_d;
+      tail_dev_q <= tail_dev_d;
+      tail_gran_q <= tail_gran_d;
+    end
+  end
+
+  wire [7:0] entry_limit = split_r2 ? 8'(RDD_VSB_SPLIT_CLOSE_STORES) : 8'(RDD_VSB_CLOSE_STORES);
+
+  a_store_close :
+  assert property (@(posedge clk) disable iff (!rst_n) (entries_d >= entry_limit) |-> mid_instr_q)
+  else $error("rdd_ivl: %0d store entries after a whole instruction, limit %0d", entries_d,
+              entry_limit);
+
+  if (RDD_CORES == 3) begin : g_no_split
+    a_no_split :
+    assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q);
+  end
+
   // special requests
   a_special_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +348,7 @@ bind rdd_ivl rdd_ivl_chk u_ivl_chk (
     .stg_main_halt(stg_main_halt),
     .stc_st_active(stc_st_active),
     .rbk_discard(rbk_discard),
+    .rbk_split_q(rbk_split_q),
     .ivl_close_r2(ivl_close_r2),
     .ivl_close_tag_r2(ivl_close_tag_r2),
     .ivl_close_ckpt_r2(ivl_close_ckpt_r2),

@@ -12,6 +12,7 @@ module rdd_sig_chk (
     stc_sig_test_core,
     err_mask_valid,
     err_mask_core,
+    rbk_split_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
@@ -40,6 +41,7 @@ module rdd_sig_chk (
   input wire [RDD_CORE_W-1:0] stc_sig_test_core;
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire rbk_split_q;
   input wire sig_cmp_valid;
   input wire sig_cmp_mismatch;
   input wire sig_cmp_test;
@@ -144,6 +146,33 @@ module rdd_sig_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT] |-> stg_main_rec_r1[RDD_REC_VALID_BIT]);
 
+  // Split mode: every close of the main stream is a match at the lockstep compare cycle, and the
+  // checker's records leave its accumulator alone, which only closes reseed
+  a_split_no_mismatch :
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_split_q |-> !sig_cmp_mismatch);
+
+  a_split_close_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_history[CMP_LAT-2] && !rbk_discard && rbk_split_q) |=>
+      (sig_cmp_valid && !sig_cmp_mismatch && !sig_cmp_test));
+
+  a_split_cmp_from_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sig_cmp_valid && rbk_split_q) |-> (close_history[CMP_LAT-1] && !sig_cmp_test));
+
+  a_split_chk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rbk_split_q) && !$past(rbk_discard) && !$past(
+      closing, 2
+  )) |-> $stable(
+      chk_acc
+  ));
+
+  if (RDD_CORES == 3) begin : g_no_split
+    a_no_split :
+    assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q);
+  end
+
   // Discard restarts every accumulator
   a_discard_seed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,6 +202,8 @@ module rdd_sig_chk (
     expect_vote = RDD_VOTE_EQUAL;
     expect_core = RDD_CORE_MAIN;
     if (!sig_cmp_valid) begin
+      expect_vote = RDD_VOTE_EQUAL;
+    end else if (RDD_CORES == 2 && rbk_split_q) begin
       expect_vote = RDD_VOTE_EQUAL;
     end else if (RDD_CORES == 2) begin
       expect_vote = (vote_main_sig == vote_chk_sig) ? RDD_VOTE_EQUAL : RDD_VOTE_SPLIT;
@@ -239,6 +270,7 @@ bind rdd_sig rdd_sig_chk u_rdd_sig_chk (
     .stc_sig_test_core(stc_sig_test_core),
     .err_mask_valid(err_mask_valid),
     .err_mask_core(err_mask_core),
+    .rbk_split_q(rbk_split_q),
     .sig_cmp_valid(sig_cmp_valid),
     .sig_cmp_mismatch(sig_cmp_mismatch),
     .sig_cmp_test(sig_cmp_test),

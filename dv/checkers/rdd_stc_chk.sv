@@ -42,6 +42,19 @@ module rdd_stc_chk (
     err_cnt_resync,
     err_rollback_start,
     err_uncorr,
+    ivl_target_recoverable,
+    rbk_split_q,
+    rbk_switch_busy,
+    rbk_switch_done,
+    err_switch_start,
+    cfg_split_en,
+    cfg_split_pc,
+    stc_mode_req,
+    stc_st_busy,
+    stc_switch_irq,
+    irq_en,
+    switch_done_q,
+    cnt_switch,
     st_done,
     st_cmp_detect,
     st_sig_detect,
@@ -96,6 +109,19 @@ module rdd_stc_chk (
   input wire [31:0] err_cnt_resync;
   input wire err_rollback_start;
   input wire err_uncorr;
+  input wire ivl_target_recoverable;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
+  input wire rbk_switch_done;
+  input wire err_switch_start;
+  input wire cfg_split_en;
+  input wire [RDD_XLEN-1:0] cfg_split_pc;
+  input wire stc_mode_req;
+  input wire stc_st_busy;
+  input wire stc_switch_irq;
+  input wire [RDD_FAULT_BITS-1:0] irq_en;
+  input wire switch_done_q;
+  input wire [31:0] cnt_switch;
   input wire st_done;
   input wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   input wire st_sig_detect;
@@ -105,8 +131,15 @@ module rdd_stc_chk (
   input wire st_main_sig_detect;
   input wire [RDD_APB_DATA_W-1:0] st_vote;
 
-  wire [78:0] config_word = {
-    cfg_ivl_len, cfg_reserve, cfg_idle_close, cfg_esc_count, cfg_esc_window, cfg_irq_en
+  wire [144:0] config_word = {
+    cfg_ivl_len,
+    cfg_reserve,
+    cfg_idle_close,
+    cfg_esc_count,
+    cfg_esc_window,
+    irq_en,
+    cfg_split_en,
+    cfg_split_pc
   };
   wire write_done = psel && penable && pready && pwrite;
 
@@ -162,6 +195,88 @@ module rdd_stc_chk (
   a_fault_clear_from_write :
   assert property (@(posedge clk) disable iff (!rst_n) (stc_fault_clear != 4'd0) |->
       (write_done && !pslverr && paddr == RDD_REG_FAULT && stc_fault_clear == pwdata[3:0]));
+
+  // Split mode registers
+  wire mode_write = write_done && !pslverr && paddr == RDD_REG_MODE;
+  wire fault_write = write_done && !pslverr && paddr == RDD_REG_FAULT;
+
+  a_irq_en_low :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_irq_en == irq_en[3:0]);
+
+  a_split_pc_even :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_split_pc[0]);
+
+  a_split_dual_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (RDD_CORES == 3) |-> !cfg_split_en && !stc_mode_req);
+
+  a_mode_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      stc_mode_req
+  ) |-> $past(
+      mode_write && !err_uncorr
+  ));
+
+  a_mode_split_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_done && paddr == RDD_REG_MODE &&
+      pwdata[0] && !pslverr) |-> ($past(
+      cfg_split_en && ivl_target_recoverable
+  ) && RDD_CORES == 2));
+
+  a_mode_zero_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_done && paddr == RDD_REG_MODE &&
+      pstrb == 4'hF && !pwdata[0]) |-> !pslverr);
+
+  a_test_refused_in_split :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_done && paddr == RDD_REG_CTRL &&
+      pwdata[0] && stc_mode_req) |-> pslverr);
+
+  // Switch done status, counter and interrupt
+  a_switch_done_set :
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_switch_done |=> switch_done_q);
+
+  a_switch_done_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      switch_done_q
+  ) |-> $past(
+      fault_write && pwdata[RDD_FAULT_SWITCH] && !rbk_switch_done
+  ));
+
+  a_switch_done_only_set :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(switch_done_q) |-> $past(rbk_switch_done));
+
+  a_cnt_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_switch == $past(
+      cnt_switch
+  ) + 32'(($past(
+      rbk_switch_done
+  ) && $past(
+      cnt_switch
+  ) != 32'hFFFF_FFFF)));
+
+  a_switch_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_switch_irq == (switch_done_q && $past(
+      irq_en[RDD_FAULT_SWITCH]
+  )));
+
+  // Self-test beside a switch
+  // rdd_err starts a switch only from a cycle in which stc_st_busy is low, and a requested test
+  // raises its halt only from a cycle with no switch started, running or done to split mode.
+  a_switch_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) err_switch_start |-> !$past(stc_st_busy));
+
+  a_test_halt_in_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      stc_st_halt
+  ) |-> !$past(
+      rbk_split_q || rbk_switch_busy || err_switch_start
+  ));
+
+  a_test_active_in_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stc_st_active |-> !rbk_split_q && !rbk_switch_busy);
+
+  a_busy_covers_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |-> stc_st_busy);
 
   // Self-test outputs
   a_inject_active :
@@ -538,6 +653,19 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .err_cnt_resync(err_cnt_resync),
     .err_rollback_start(err_rollback_start),
     .err_uncorr(err_uncorr),
+    .ivl_target_recoverable(ivl_target_recoverable),
+    .rbk_split_q(rbk_split_q),
+    .rbk_switch_busy(rbk_switch_busy),
+    .rbk_switch_done(rbk_switch_done),
+    .err_switch_start(err_switch_start),
+    .cfg_split_en(cfg_split_en),
+    .cfg_split_pc(cfg_split_pc),
+    .stc_mode_req(stc_mode_req),
+    .stc_st_busy(stc_st_busy),
+    .stc_switch_irq(stc_switch_irq),
+    .irq_en(u_regs.rdd_stc_irq_en_q),
+    .switch_done_q(u_regs.rdd_stc_switch_done_q),
+    .cnt_switch(u_regs.rdd_stc_cnt_switch_q),
     .st_done(rdd_stc_st_done),
     .st_cmp_detect(rdd_stc_cmp_detect),
     .st_sig_detect(rdd_stc_sig_detect),

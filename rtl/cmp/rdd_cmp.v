@@ -13,6 +13,7 @@ module rdd_cmp (
     stc_cmp_inject_core,
     err_vote_mask_valid,
     err_mask_core,
+    rbk_split_q,
     cmp_mismatch_q,
     cmp_main_out_q,
     cmp_vote_q,
@@ -30,6 +31,7 @@ module rdd_cmp (
   input wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   input wire err_vote_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire rbk_split_q;
   output wire [RDD_CMP_GROUPS-1:0] cmp_mismatch_q;
   output wire [RDD_CMP_GROUPS-1:0] cmp_main_out_q;
   output wire [1:0] cmp_vote_q;
@@ -79,6 +81,7 @@ module rdd_cmp (
   reg [RDD_CMP_W-1:0] chk_q;
   reg [RDD_CMP_GROUPS-1:0] mismatch_q;
   reg [RDD_CORES-1:0] prime_q;
+  reg split_hold_q;
 
   wire [RDD_CMP_W-1:0] main_d;
   wire [RDD_CMP_W-1:0] chk_d;
@@ -119,8 +122,10 @@ module rdd_cmp (
                                chk_q[RDD_CMP_INV_LSB+:RDD_CMP_INV_W];
 
   // The held main copy carries reset values for RDD_CORES cycles after reset, so the trailing
-  // copies are loaded from it until that copy has filled.
-  wire primed = prime_q[RDD_CORES-1];
+  // copies are loaded from it until that copy has filled. Split mode loads them the same way,
+  // and so does the cycle after it, which restarts the compare with outputs driven two cycles
+  // after the mode changed back.
+  wire primed = prime_q[RDD_CORES-1] & ~rbk_split_q & ~split_hold_q;
 
   always @(posedge clk or negedge rdd_cmp_rst_n) begin
     if (!rdd_cmp_rst_n) begin
@@ -128,11 +133,13 @@ module rdd_cmp (
       chk_q <= {RDD_CMP_W{1'b0}};
       mismatch_q <= {RDD_CMP_GROUPS{1'b0}};
       prime_q <= {RDD_CORES{1'b0}};
+      split_hold_q <= 1'b0;
     end else begin
       main_q <= main_d;
       chk_q <= chk_d;
       mismatch_q <= mismatch_d;
       prime_q <= {prime_q[RDD_CORES-2:0], 1'b1};
+      split_hold_q <= rbk_split_q;
     end
   end
 

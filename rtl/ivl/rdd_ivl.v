@@ -26,6 +26,7 @@ module rdd_ivl (
     rbk_done,
     err_resync_start,
     stc_st_active,
+    rbk_split_q,
     ivl_close_r2,
     ivl_close_tag_r2,
     ivl_close_ckpt_r2,
@@ -82,6 +83,7 @@ module rdd_ivl (
   input wire rbk_discard;
   input wire stc_st_active;
   input wire err_resync_start;
+  input wire rbk_split_q;
   output wire [1:0] ivl_close_r2;
   output wire [RDD_TAG_W-1:0] ivl_close_tag_r2;
   output wire [RDD_CKPT_W-1:0] ivl_close_ckpt_r2;
@@ -144,6 +146,7 @@ module rdd_ivl (
       .stg_read_held(stg_read_held),
       .rbk_discard(rbk_discard),
       .err_resync_start(err_resync_start),
+      .rbk_split_q(rbk_split_q),
       .ivl_target_tag(ivl_target_tag),
       .track_quiet(rdd_ivl_quiet),
       .track_pend_empty(rdd_ivl_pend_empty),

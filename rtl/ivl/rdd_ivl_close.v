@@ -18,6 +18,7 @@ module rdd_ivl_close (
     stg_read_held,
     rbk_discard,
     err_resync_start,
+    rbk_split_q,
     ivl_target_tag,
     track_quiet,
     track_pend_empty,
@@ -65,6 +66,7 @@ module rdd_ivl_close (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire err_resync_start;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire rbk_split_q;
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire track_quiet;
   input wire track_pend_empty;
@@ -146,11 +148,17 @@ module rdd_ivl_close (
   wire [ST_W:0] rdd_ivl_st1_r1 = rdd_ivl_st0_r1 + {{ST_W{1'b0}}, rdd_ivl_new1_r1};
   wire [CNT_W-1:0] rdd_ivl_len_r1 = {{(CNT_W - 11) {1'b0}}, cfg_ivl_len};
 
+  // Store close, at half the entries in split mode where the main core has half the buffer
+  wire rdd_ivl_stores0_r1 = rbk_split_q ? (rdd_ivl_st0_r1 >= RDD_VSB_SPLIT_CLOSE_STORES)
+      : (rdd_ivl_st0_r1 >= RDD_VSB_CLOSE_STORES);
+  wire rdd_ivl_stores1_r1 = rbk_split_q ? (rdd_ivl_st1_r1 >= RDD_VSB_SPLIT_CLOSE_STORES)
+      : (rdd_ivl_st1_r1 >= RDD_VSB_CLOSE_STORES);
+
   // Close position
   wire rdd_ivl_want0_r1 = rdd_ivl_last0_r1 & (rdd_ivl_bnd0_r1
-      | (rdd_ivl_cnt0_r1 >= rdd_ivl_len_r1) | (rdd_ivl_st0_r1 >= RDD_VSB_CLOSE_STORES));
+      | (rdd_ivl_cnt0_r1 >= rdd_ivl_len_r1) | rdd_ivl_stores0_r1);
   wire rdd_ivl_want1_r1 = rdd_ivl_last1_r1 & (rdd_ivl_bnd1_r1
-      | (rdd_ivl_cnt1_r1 >= rdd_ivl_len_r1) | (rdd_ivl_st1_r1 >= RDD_VSB_CLOSE_STORES));
+      | (rdd_ivl_cnt1_r1 >= rdd_ivl_len_r1) | rdd_ivl_stores1_r1);
   wire rdd_ivl_close_l0_r1 = ~rbk_discard & rdd_ivl_want0_r1
       & ~(rdd_ivl_bnd1_r1 & ~rdd_ivl_bnd0_r1);
   wire rdd_ivl_close_l1_r1 = ~rbk_discard & ~rdd_ivl_close_l0_r1 & rdd_ivl_want1_r1;

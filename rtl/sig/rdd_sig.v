@@ -19,6 +19,7 @@ module rdd_sig (
     stc_sig_test_core,
     err_mask_valid,
     err_mask_core,
+    rbk_split_q,
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
@@ -41,6 +42,7 @@ module rdd_sig (
   input wire [RDD_CORE_W-1:0] stc_sig_test_core;
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire rbk_split_q;
   output wire sig_cmp_valid;
   output wire sig_cmp_mismatch;
   output wire sig_cmp_test;
@@ -89,8 +91,18 @@ module rdd_sig (
       {1'b0, stg_main_rec_r1[2*RDD_REC_W-2:RDD_REC_W], 1'b1, rdd_sig_main_test} : stg_main_rec_r1;
 
   // Checker record with the test record in lane 0
+  // In split mode the checker runs a program of its own, so its valids are dropped and its
+  // accumulator only follows the main stream's closes. The valids select the fold, away from
+  // the data terms.
+  wire rdd_sig_chk_split;
+  wire [2*RDD_REC_W-1:0] rdd_sig_chk_port = {
+    stg_chk_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT] & ~rdd_sig_chk_split,
+    stg_chk_rec_r1[2*RDD_REC_W-2:RDD_REC_W],
+    stg_chk_rec_r1[RDD_REC_VALID_BIT] & ~rdd_sig_chk_split,
+    stg_chk_rec_r1[RDD_REC_W-2:0]
+  };
   wire [2*RDD_REC_W-1:0] rdd_sig_chk_rec = rdd_sig_test_r3 ?
-      {stg_chk_rec_r1[2*RDD_REC_W-1:RDD_REC_W], 1'b1, rdd_sig_chk_test} : stg_chk_rec_r1;
+      {rdd_sig_chk_port[2*RDD_REC_W-1:RDD_REC_W], 1'b1, rdd_sig_chk_test} : rdd_sig_chk_port;
 
   // Close and self-test pipeline
   // A discard drops every close that has not yet reached the compare outputs.
@@ -169,7 +181,10 @@ module rdd_sig (
       wire [RDD_SIG_W-1:0] rdd_sig_third_sig_r5;
       wire rdd_sig_differ_third_r5;
       wire rdd_sig_differ_trail_r5;
-      wire unused = ^rdd_sig_chk_differ_r4;
+      wire unused = ^{rdd_sig_chk_differ_r4, rbk_split_q};
+
+      // The triple build has no split mode
+      assign rdd_sig_chk_split = 1'b0;
 
       // Test records, flipped in the named core's copy
       assign rdd_sig_main_test = TEST_DATA ^
@@ -260,9 +275,12 @@ module rdd_sig (
       assign rdd_sig_chk_test = TEST_DATA ^ TEST_FLIP;
 
       // Compare in T+2
-      // With two cores a mismatch has no majority.
+      // With two cores a mismatch has no majority. In split mode every close of the main stream
+      // reports a match. The mode changes only while both cores are halted after a discard, so
+      // no close is in flight then and the current mode is the one of the close.
+      assign rdd_sig_chk_split = rbk_split_q;
       assign sig_cmp_valid = rdd_sig_valid_r4;
-      assign sig_cmp_mismatch = rdd_sig_valid_r4 & rdd_sig_chk_differ_r4[0];
+      assign sig_cmp_mismatch = rdd_sig_valid_r4 & rdd_sig_chk_differ_r4[0] & ~rbk_split_q;
       assign sig_cmp_test = rdd_sig_test_r4;
       assign sig_cmp_tag = rdd_sig_tag_r4;
       assign sig_cmp_vote = sig_cmp_mismatch ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL;

@@ -25,8 +25,12 @@ module rdd_stc (
     ivl_pending_cnt,
     rbk_busy,
     rbk_halted,
+    rbk_split_q,
+    rbk_switch_busy,
+    rbk_switch_done,
     err_rollback_start,
     err_uncorr,
+    err_switch_start,
     stg_fabric_idle,
     err_fault_status,
     err_first_info,
@@ -49,6 +53,9 @@ module rdd_stc (
     cfg_esc_count,
     cfg_esc_window,
     cfg_irq_en,
+    cfg_split_en,
+    cfg_split_pc,
+    stc_mode_req,
     stc_cmp_inject,
     stc_cmp_inject_core,
     stc_sig_test,
@@ -58,7 +65,9 @@ module rdd_stc (
     stc_boot_done,
     stc_st_miss,
     stc_st_end,
-    stc_fault_clear
+    stc_st_busy,
+    stc_fault_clear,
+    stc_switch_irq
 );
 
   `include "rdd_defs.vh"
@@ -94,8 +103,12 @@ module rdd_stc (
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire rbk_busy;
   input wire rbk_halted;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
+  input wire rbk_switch_done;
   input wire err_rollback_start;
   input wire err_uncorr;
+  input wire err_switch_start;
   input wire stg_fabric_idle;
   input wire [3:0] err_fault_status;
   input wire [31:0] err_first_info;
@@ -119,6 +132,9 @@ module rdd_stc (
   output wire [7:0] cfg_esc_count;
   output wire [31:0] cfg_esc_window;
   output wire [3:0] cfg_irq_en;
+  output wire cfg_split_en;
+  output wire [RDD_XLEN-1:0] cfg_split_pc;
+  output wire stc_mode_req;
   // Self-test
   output wire [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
@@ -129,7 +145,9 @@ module rdd_stc (
   output wire stc_boot_done;
   output wire stc_st_miss;
   output wire stc_st_end;
+  output wire stc_st_busy;
   output wire [3:0] stc_fault_clear;
+  output wire stc_switch_irq;
 
   // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
   wire rdd_stc_rst_n;
@@ -163,8 +181,8 @@ module rdd_stc (
     rdd_stc_pending[RDD_PEND_CNT_W-1:0] = ivl_pending_cnt;
 
     rdd_stc_status = {RDD_APB_DATA_W{1'b0}};
-    rdd_stc_status[0] = stc_boot_done & ~stc_st_halt & ~rbk_busy & ~err_uncorr;
-    rdd_stc_status[1] = rbk_busy;
+    rdd_stc_status[0] = stc_boot_done & ~stc_st_halt & ~rbk_busy & ~rbk_switch_busy & ~err_uncorr;
+    rdd_stc_status[1] = rbk_busy | rbk_switch_busy;
     // The request reaches the sequencer a cycle after its write, so it shows here meanwhile. An
     // uncorrectable pair drops requests, and then only a test already injecting shows.
     rdd_stc_status[2] = (rdd_stc_st_busy | rdd_stc_st_request) & (stc_st_active | ~err_uncorr);
@@ -175,6 +193,10 @@ module rdd_stc (
     rdd_stc_status[9] = rdd_stc_st_done;
     rdd_stc_status[10] = rdd_stc_st_pass;
     rdd_stc_status[11] = rdd_stc_lock;
+    rdd_stc_status[RDD_STATUS_SPLIT] = rbk_split_q;
+    // An uncorrectable pair drops a waiting request and never completes a running switch
+    rdd_stc_status[RDD_STATUS_SWITCH] = ((stc_mode_req != rbk_split_q) | rbk_switch_busy) &
+        ~err_uncorr;
 
     rdd_stc_st_result = {RDD_APB_DATA_W{1'b0}};
     rdd_stc_st_result[RDD_CMP_GROUPS-1:0] = rdd_stc_cmp_detect;
@@ -217,12 +239,19 @@ module rdd_stc (
       .err_cnt_resync(err_cnt_resync),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .ivl_target_recoverable(ivl_target_recoverable),
+      .err_uncorr(err_uncorr),
+      .rbk_switch_done(rbk_switch_done),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
+      .cfg_split_en(cfg_split_en),
+      .cfg_split_pc(cfg_split_pc),
+      .stc_mode_req(stc_mode_req),
+      .stc_switch_irq(stc_switch_irq),
       .lock(rdd_stc_lock),
       .st_request(rdd_stc_st_request),
       .fault_clear(stc_fault_clear)
@@ -244,8 +273,11 @@ module rdd_stc (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
+      .err_switch_start(err_switch_start),
       .err_mask_valid(err_mask_valid),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
@@ -256,6 +288,7 @@ module rdd_stc (
       .stc_boot_done(stc_boot_done),
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
+      .stc_st_busy(stc_st_busy),
       .st_busy(rdd_stc_st_busy),
       .st_done(rdd_stc_st_done),
       .st_pass(rdd_stc_st_pass),

@@ -32,12 +32,19 @@ module rdd_stc_regs (
     err_cnt_resync,
     err_mask_valid,
     err_mask_core,
+    ivl_target_recoverable,
+    err_uncorr,
+    rbk_switch_done,
     cfg_ivl_len,
     cfg_reserve,
     cfg_idle_close,
     cfg_esc_count,
     cfg_esc_window,
     cfg_irq_en,
+    cfg_split_en,
+    cfg_split_pc,
+    stc_mode_req,
+    stc_switch_irq,
     lock,
     st_request,
     fault_clear
@@ -77,12 +84,19 @@ module rdd_stc_regs (
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire ivl_target_recoverable;
+  input wire err_uncorr;
+  input wire rbk_switch_done;
   output reg [10:0] cfg_ivl_len;
   output reg [7:0] cfg_reserve;
   output reg [15:0] cfg_idle_close;
   output reg [7:0] cfg_esc_count;
   output reg [31:0] cfg_esc_window;
-  output reg [3:0] cfg_irq_en;
+  output wire [3:0] cfg_irq_en;
+  output reg cfg_split_en;
+  output wire [RDD_XLEN-1:0] cfg_split_pc;
+  output reg stc_mode_req;
+  output reg stc_switch_irq;
   output reg lock;
   output reg st_request;
   output wire [3:0] fault_clear;
@@ -96,9 +110,14 @@ module rdd_stc_regs (
   localparam WR_ESC_WINDOW = 5;
   localparam WR_IRQ_EN = 6;
   localparam WR_FAULT = 7;
-  localparam WR_TARGETS = 8;
+  localparam WR_SPLIT_CFG = 8;
+  localparam WR_SPLIT_PC_LO = 9;
+  localparam WR_SPLIT_PC_HI = 10;
+  localparam WR_MODE = 11;
+  localparam WR_TARGETS = 12;
 
-  localparam [3:0] IRQ_EN_RESET = 4'hF;
+  localparam IRQ_EN_W = RDD_FAULT_BITS;
+  localparam [IRQ_EN_W-1:0] IRQ_EN_RESET = 5'h0F;
   localparam ADDR_HI_W = RDD_PADDR_W - 32;
 
   reg rdd_stc_run_q;
@@ -109,6 +128,12 @@ module rdd_stc_regs (
   reg [RDD_APB_DATA_W-1:0] rdd_stc_rdata_d;
   reg rdd_stc_err_d;
   reg [WR_TARGETS-1:0] rdd_stc_wsel_d;
+
+  reg [IRQ_EN_W-1:0] rdd_stc_irq_en_q;
+  reg [31:0] rdd_stc_split_pc_lo_q;
+  reg [31:0] rdd_stc_split_pc_hi_q;
+  reg rdd_stc_switch_done_q;
+  reg [31:0] rdd_stc_cnt_switch_q;
 
   // Triple-build read decode, merged at the default of the main decode
   wire rdd_stc_triple_hit;
@@ -165,7 +190,10 @@ module rdd_stc_regs (
   wire rdd_stc_idle_close_ok = (pwdata[31:16] == 16'd0) && (pwdata[15:0] != 16'd0);
   wire rdd_stc_esc_count_ok = (pwdata[31:8] == 24'd0) && (pwdata[7:0] != 8'd0);
   wire rdd_stc_esc_window_ok = (pwdata != 32'd0);
-  wire rdd_stc_irq_en_ok = (pwdata[31:4] == 28'd0);
+  wire rdd_stc_irq_en_ok = (pwdata[31:IRQ_EN_W] == {(32 - IRQ_EN_W) {1'b0}});
+  // Split mode exists only in the dual build
+  wire rdd_stc_split_cfg_ok = (pwdata[31:1] == 31'd0) & (~pwdata[0] | (RDD_CORES == 2));
+  wire rdd_stc_split_ok = (RDD_CORES == 2) & cfg_split_en & ivl_target_recoverable;
 
   // Address decode
   always @* begin
@@ -179,7 +207,8 @@ module rdd_stc_regs (
       end
       RDD_REG_CTRL: begin
         rdd_stc_rdata_d[1] = lock;
-        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | (lock & pwdata[1]));
+        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | (lock & pwdata[1]) |
+                                  (stc_mode_req & pwdata[0]));
         rdd_stc_wsel_d[WR_CTRL] = pwrite;
       end
       RDD_REG_IVL_LEN: begin
@@ -208,7 +237,7 @@ module rdd_stc_regs (
         rdd_stc_wsel_d[WR_ESC_WINDOW] = pwrite;
       end
       RDD_REG_IRQ_EN: begin
-        rdd_stc_rdata_d[3:0] = cfg_irq_en;
+        rdd_stc_rdata_d[IRQ_EN_W-1:0] = rdd_stc_irq_en_q;
         rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | lock | ~rdd_stc_irq_en_ok);
         rdd_stc_wsel_d[WR_IRQ_EN] = pwrite;
       end
@@ -218,6 +247,7 @@ module rdd_stc_regs (
       end
       RDD_REG_FAULT: begin
         rdd_stc_rdata_d[3:0] = err_fault_status;
+        rdd_stc_rdata_d[RDD_FAULT_SWITCH] = rdd_stc_switch_done_q;
         rdd_stc_err_d = pwrite & ~rdd_stc_full_strobe;
         rdd_stc_wsel_d[WR_FAULT] = pwrite;
       end
@@ -277,6 +307,30 @@ module rdd_stc_regs (
         rdd_stc_rdata_d = err_cnt_close;
         rdd_stc_err_d   = pwrite;
       end
+      RDD_REG_SPLIT_CFG: begin
+        rdd_stc_rdata_d[0] = cfg_split_en;
+        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | lock | ~rdd_stc_split_cfg_ok);
+        rdd_stc_wsel_d[WR_SPLIT_CFG] = pwrite;
+      end
+      RDD_REG_SPLIT_PC_LO: begin
+        rdd_stc_rdata_d = rdd_stc_split_pc_lo_q;
+        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | lock | pwdata[0]);
+        rdd_stc_wsel_d[WR_SPLIT_PC_LO] = pwrite;
+      end
+      RDD_REG_SPLIT_PC_HI: begin
+        rdd_stc_rdata_d = rdd_stc_split_pc_hi_q;
+        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | lock);
+        rdd_stc_wsel_d[WR_SPLIT_PC_HI] = pwrite;
+      end
+      RDD_REG_MODE: begin
+        rdd_stc_rdata_d[0] = stc_mode_req;
+        rdd_stc_err_d = pwrite & (~rdd_stc_full_strobe | (pwdata[0] & ~rdd_stc_split_ok));
+        rdd_stc_wsel_d[WR_MODE] = pwrite;
+      end
+      RDD_REG_CNT_SWITCH: begin
+        rdd_stc_rdata_d = rdd_stc_cnt_switch_q;
+        rdd_stc_err_d   = pwrite;
+      end
       default: begin
         rdd_stc_rdata_d = rdd_stc_triple_rdata;
         rdd_stc_err_d   = ~rdd_stc_triple_hit | pwrite;
@@ -317,7 +371,11 @@ module rdd_stc_regs (
       cfg_idle_close <= RDD_IDLE_CLOSE_RESET[15:0];
       cfg_esc_count <= RDD_ESC_COUNT_RESET[7:0];
       cfg_esc_window <= RDD_ESC_WINDOW_RESET;
-      cfg_irq_en <= IRQ_EN_RESET;
+      rdd_stc_irq_en_q <= IRQ_EN_RESET;
+      cfg_split_en <= 1'b0;
+      rdd_stc_split_pc_lo_q <= 32'd0;
+      rdd_stc_split_pc_hi_q <= 32'd0;
+      stc_mode_req <= RDD_MODE_LOCKSTEP;
       lock <= 1'b0;
       st_request <= 1'b0;
     end else begin
@@ -337,7 +395,20 @@ module rdd_stc_regs (
         cfg_esc_window <= pwdata;
       end
       if (rdd_stc_we[WR_IRQ_EN]) begin
-        cfg_irq_en <= pwdata[3:0];
+        rdd_stc_irq_en_q <= pwdata[IRQ_EN_W-1:0];
+      end
+      if (rdd_stc_we[WR_SPLIT_CFG]) begin
+        cfg_split_en <= pwdata[0];
+      end
+      if (rdd_stc_we[WR_SPLIT_PC_LO]) begin
+        rdd_stc_split_pc_lo_q <= pwdata;
+      end
+      if (rdd_stc_we[WR_SPLIT_PC_HI]) begin
+        rdd_stc_split_pc_hi_q <= pwdata;
+      end
+      // An uncorrectable pair accepts the write and keeps its request
+      if (rdd_stc_we[WR_MODE] & ~err_uncorr) begin
+        stc_mode_req <= pwdata[0];
       end
       if (rdd_stc_we[WR_CTRL] & pwdata[1]) begin
         lock <= 1'b1;
@@ -346,8 +417,31 @@ module rdd_stc_regs (
     end
   end
 
+  assign cfg_irq_en   = rdd_stc_irq_en_q[3:0];
+  assign cfg_split_pc = {rdd_stc_split_pc_hi_q, rdd_stc_split_pc_lo_q};
+
   // The FAULT clear leaves in the access phase, so the status bits change on the same edge as a
   // configuration register and the read right behind the write already sees them cleared.
-  assign fault_clear = rdd_stc_we[WR_FAULT] ? pwdata[3:0] : 4'd0;
+  assign fault_clear  = rdd_stc_we[WR_FAULT] ? pwdata[3:0] : 4'd0;
+
+  // Switch done status, its counter and its interrupt
+  // The bit follows the rule of the fault status bits in rdd_err: a set on the edge of a clear
+  // wins, and the interrupt flop is loaded from the same next value.
+  wire rdd_stc_switch_clear = rdd_stc_we[WR_FAULT] & pwdata[RDD_FAULT_SWITCH];
+  wire rdd_stc_switch_done_d = (rdd_stc_switch_done_q & ~rdd_stc_switch_clear) | rbk_switch_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdd_stc_switch_done_q <= 1'b0;
+      rdd_stc_cnt_switch_q <= 32'd0;
+      stc_switch_irq <= 1'b0;
+    end else begin
+      rdd_stc_switch_done_q <= rdd_stc_switch_done_d;
+      if (rbk_switch_done & ~(&rdd_stc_cnt_switch_q)) begin
+        rdd_stc_cnt_switch_q <= rdd_stc_cnt_switch_q + 1'b1;
+      end
+      stc_switch_irq <= rdd_stc_switch_done_d & rdd_stc_irq_en_q[RDD_FAULT_SWITCH];
+    end
+  end
 
 endmodule

@@ -25,8 +25,11 @@ module rdd_stc_test (
     ivl_pending_cnt,
     rbk_busy,
     rbk_halted,
+    rbk_split_q,
+    rbk_switch_busy,
     err_rollback_start,
     err_uncorr,
+    err_switch_start,
     err_mask_valid,
     stc_cmp_inject,
     stc_cmp_inject_core,
@@ -37,6 +40,7 @@ module rdd_stc_test (
     stc_boot_done,
     stc_st_miss,
     stc_st_end,
+    stc_st_busy,
     st_busy,
     st_done,
     st_pass,
@@ -69,8 +73,11 @@ module rdd_stc_test (
   input wire [RDD_PEND_CNT_W-1:0] ivl_pending_cnt;
   input wire rbk_busy;
   input wire rbk_halted;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
   input wire err_rollback_start;
   input wire err_uncorr;
+  input wire err_switch_start;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   output reg stc_sig_test;
@@ -80,6 +87,7 @@ module rdd_stc_test (
   output reg stc_boot_done;
   output reg stc_st_miss;
   output reg stc_st_end;
+  output wire stc_st_busy;
   output wire st_busy;
   output reg st_done;
   output reg st_pass;
@@ -162,6 +170,13 @@ module rdd_stc_test (
 
   assign st_busy = (rdd_stc_state_q != ST_IDLE) | rdd_stc_request_q | rdd_stc_boot_q;
 
+  // Switches
+  // A request waits in ST_IDLE while the pair is in split mode or a switch has started. rdd_err
+  // starts no switch while stc_st_busy is high, and that covers a waiting request only in
+  // lockstep, so in any cycle at most one of the two sequences can start.
+  wire rdd_stc_switch_hold = rbk_split_q | rbk_switch_busy | err_switch_start;
+  assign stc_st_busy = rdd_stc_boot_q | stc_st_halt | (rdd_stc_request_q & ~rbk_split_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdd_stc_state_q <= ST_IDLE;
@@ -203,7 +218,7 @@ module rdd_stc_test (
 
       case (rdd_stc_state_q)
         ST_IDLE: begin
-          if (!rdd_stc_boot_q && rdd_stc_request_q) begin
+          if (!rdd_stc_boot_q && rdd_stc_request_q && (err_uncorr || !rdd_stc_switch_hold)) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
             if (!err_uncorr) begin

@@ -1011,6 +1011,7 @@ module rdd_top (
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
+      .rbk_split_q(1'b0),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(cmp_vote_q),
@@ -1030,6 +1031,7 @@ module rdd_top (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .rbk_split_q(1'b0),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -1061,6 +1063,7 @@ module rdd_top (
       .rbk_done(rbk_done),
       .stc_st_active(stc_st_active),
       .err_resync_start(err_resync_start),
+      .rbk_split_q(1'b0),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
@@ -1303,6 +1306,13 @@ module rdd_top (
       .fault_irq(fault_irq)
   );
 
+  // Split mode configuration and self-test state toward the switch control
+  wire stc_mode_req;
+  wire cfg_split_en;
+  wire [RDD_XLEN-1:0] cfg_split_pc;
+  wire stc_st_busy;
+  wire stc_switch_irq;
+
   rdd_stc u_stc (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -1329,8 +1339,12 @@ module rdd_top (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
+      .rbk_switch_done(1'b0),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
+      .err_switch_start(1'b0),
       .stg_fabric_idle(stg_fabric_idle),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
@@ -1353,6 +1367,9 @@ module rdd_top (
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
+      .cfg_split_en(cfg_split_en),
+      .cfg_split_pc(cfg_split_pc),
+      .stc_mode_req(stc_mode_req),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
@@ -1362,7 +1379,9 @@ module rdd_top (
       .stc_boot_done(stc_boot_done),
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
-      .stc_fault_clear(stc_fault_clear)
+      .stc_st_busy(stc_st_busy),
+      .stc_fault_clear(stc_fault_clear),
+      .stc_switch_irq(stc_switch_irq)
   );
 
   assign fabric_idle = stg_fabric_idle;

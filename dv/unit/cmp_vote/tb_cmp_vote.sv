@@ -75,6 +75,7 @@ module tb_cmp_vote;
       .stc_cmp_inject_core(inject_core),
       .err_vote_mask_valid(mask_valid),
       .err_mask_core(mask_core),
+      .rbk_split_q(1'b0),
       .cmp_mismatch_q(mismatch),
       .cmp_main_out_q(main_out),
       .cmp_vote_q(vote),

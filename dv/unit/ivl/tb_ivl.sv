@@ -39,6 +39,7 @@ module tb_ivl;
   reg err_freeze;
   reg rbk_discard;
   reg stc_st_active;
+  reg split_mode;
 
   // DUT outputs
   wire [1:0] ivl_close_r2;
@@ -64,6 +65,7 @@ module tb_ivl;
   rdd_ivl dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rbk_split_q(split_mode),
       .stg_main_rec_r1(rec_r1),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_idle_close(cfg_idle_close),
@@ -228,6 +230,9 @@ module tb_ivl;
   int n_inherited_close;
   int last_victim_cycle;
   int min_victim_gap;
+  int n_split_store_close;
+  int n_store_close;
+  int n_switch_match;
 
   function automatic int tag_inc(int t, int d);
     return (t + d) % (1 << TW);
@@ -276,7 +281,7 @@ module tb_ivl;
   // One clock of the model; inputs are those the DUT samples at the next edge
   task automatic model_step(rec_t l0, rec_t l1, output int close_kind);
     bit inst0, inst1, buf0, buf1, new0, new1, want0, want1, cl0, cl1, cle;
-    int cnt0, cnt1, st0, st1, close, reason;
+    int cnt0, cnt1, st0, st1, close, reason, store_limit;
     bit mo_rec, mo_st, no_rec, quiet;
     bit cmp_act, pop, tmove, pop_dropped, push, forced, victim, eligible;
     bit [RDD_CKPTS-1:0] used, freem;
@@ -307,9 +312,10 @@ module tb_ivl;
     cnt1 = cnt0 + inst1;
     st1 = st0 + new1;
 
-    // close position
-    want0 = l0.valid && !l0.cont && (l0.bnd || cnt0 >= cfg_ivl_len || st0 >= RDD_VSB_CLOSE_STORES);
-    want1 = l1.valid && !l1.cont && (l1.bnd || cnt1 >= cfg_ivl_len || st1 >= RDD_VSB_CLOSE_STORES);
+    // close position, the store close at half the entries in split mode
+    store_limit = split_mode ? RDD_VSB_ENTRIES / 4 : RDD_VSB_ENTRIES / 2;
+    want0 = l0.valid && !l0.cont && (l0.bnd || cnt0 >= cfg_ivl_len || st0 >= store_limit);
+    want1 = l1.valid && !l1.cont && (l1.bnd || cnt1 >= cfg_ivl_len || st1 >= store_limit);
     cl0 = !rbk_discard && want0 && !(l1.valid && l1.bnd && !l0.bnd);
     cl1 = !rbk_discard && !cl0 && want1;
 
@@ -430,6 +436,12 @@ module tb_ivl;
 
     // statistics
     if (push) n_close++;
+    if ((cl0 && st0 >= store_limit && !l0.bnd && cnt0 < cfg_ivl_len) ||
+        (cl1 && st1 >= store_limit && !l1.bnd && cnt1 < cfg_ivl_len)) begin
+      if (split_mode) n_split_store_close++;
+      else n_store_close++;
+    end
+    if (pop && main_halt && switch_halt) n_switch_match++;
     if (cle && reason == 1) n_empty_held++;
     if (cle && reason == 2) n_empty_idle++;
     if (cle && reason == 3) n_empty_stall++;
@@ -629,6 +641,9 @@ module tb_ivl;
   bit force_read_held;
   bit force_slot_low;
   int force_mismatch;
+  bit store_heavy;
+  bit switch_halt;
+  bit switch_discard;
 
   typedef struct {
     int due;
@@ -679,6 +694,10 @@ module tb_ivl;
   task automatic gen_instruction();
     int   k;
     rec_t r;
+    if (store_heavy && $urandom_range(0, 99) < 85) begin
+      stream.push_back(store(rand_gran(), $urandom_range(0, 19) == 0));
+      return;
+    end
     k = $urandom_range(0, 99);
     if (k < 45) begin
       stream.push_back(alu($urandom_range(0, 3), $urandom_range(0, 31)));
@@ -775,7 +794,7 @@ module tb_ivl;
     end else slot_ok = 1;
 
     // halt of the main core: a rollback, or a stretch like a requested self-test
-    if (force_halt) main_halt = 1;
+    if (force_halt || switch_halt) main_halt = 1;
     else if ((rollback_busy && cycle + 1 >= halt_from) || cycle < resume_at) main_halt = 1;
     else if (halt_cycles > 0) begin
       halt_cycles--;
@@ -820,9 +839,18 @@ module tb_ivl;
     end
   endtask
 
-  // A recoverable mismatch: freeze, halt, discard, resume
+  // A recoverable mismatch: freeze, halt, discard, resume. A switch discards the same way under
+  // its own halt, without the freeze.
   task automatic drive_rollback();
     rbk_discard = 0;
+    if (switch_discard) begin
+      switch_discard = 0;
+      rbk_discard = 1;
+      n_discard++;
+      cq.delete();
+      wait_special = 0;
+      stream.delete();
+    end
     if (sig_cmp_valid && !sig_cmp_test && sig_cmp_mismatch && !rollback_busy && !m_freeze
         && !err_freeze && !stc_st_active) begin
       rollback_busy = 1;
@@ -931,6 +959,10 @@ module tb_ivl;
     force_mismatch = 0;
     lanes_exact = 0;
     discard_delay = 6;
+    store_heavy = 0;
+    switch_halt = 0;
+    switch_discard = 0;
+    split_mode = 0;
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -968,6 +1000,36 @@ module tb_ivl;
 
   int count_a;
   int count_b;
+
+  // A switch as rdd_ivl sees it: the halt with the pool short, every pending interval resolving
+  // with the freeze low, the discard and the mode change while both cores stay halted
+  task automatic switch_mode(input bit to_split);
+    int commits_before;
+    int pending_before;
+    int target_before;
+    commits_before = n_switch_match;
+    // halt right after a close, so that its compare comes under the halt
+    for (int guard = 0; guard < 2000 && e.close == 0; guard++) wait_cycles(1);
+    switch_halt = 1;
+    force_short = 1;
+    short_forced = 1;
+    wait_cycles(1);
+    pending_before = pq.size();
+    wait_cycles(2 + cmp_delay + 8);
+    if (pq.size() != 0 || ivl_pending_cnt != 0)
+      fail_now($sformatf("cycle %0d: %0d intervals still pending in the halt of a switch", cycle,
+                         ivl_pending_cnt));
+    if (pending_before > 0 && n_switch_match == commits_before)
+      fail_now($sformatf("cycle %0d: no pending interval matched in the halt of a switch", cycle));
+    target_before = ivl_target_tag;
+    switch_discard = 1;
+    wait_cycles(2 + $urandom_range(0, 3));
+    split_mode = to_split;
+    wait_cycles(3);
+    if (ivl_target_tag != target_before) fail_now("the discard of a switch moved the target");
+    force_short = 0;
+    switch_halt = 0;
+  endtask
 
   initial begin
     int seed;
@@ -1306,6 +1368,54 @@ module tb_ivl;
                   count_a, n_inherited_close);
       wait_cycles(cmp_delay);
       cmp_delay = 3;
+      settle_quiet();
+    end
+
+    // Split mode: the store close comes at half the entries, and a switch keeps its pending
+    // intervals until they resolve
+    $display("split mode");
+    reset_all();
+    p_mismatch = 0;
+    cmp_delay = 8;
+    cfg_ivl_len = RDD_IVL_LEN_MAX;
+    cfg_idle_close = 200;
+    store_heavy = 1;
+    random_on = 1;
+    count_a = n_split_store_close;
+    count_b = n_store_close;
+    wait_cycles(3000);
+    for (int k = 0; k < 12; k++) begin
+      switch_mode(1);
+      wait_cycles(2000 + $urandom_range(0, 1000));
+      switch_mode(0);
+      wait_cycles(500 + $urandom_range(0, 500));
+    end
+    random_on = 0;
+    wait_stream_empty();
+    wait_cycles(200);
+    $display("  store closes at %0d entries in split mode %0d, at %0d in lockstep %0d",
+             RDD_VSB_SPLIT_CLOSE_STORES, n_split_store_close - count_a, RDD_VSB_CLOSE_STORES,
+             n_store_close - count_b);
+    $display("  matches in the halt of a switch %0d", n_switch_match);
+    if (n_split_store_close - count_a < 200 || n_store_close - count_b < 50 || n_switch_match < 20)
+      fail_now("split-mode phase left out a case");
+
+    // Directed: distinct granules close after the sixteenth in split mode, after the
+    // thirty-second in lockstep
+    store_heavy = 0;
+    for (int mode = 1; mode >= 0; mode--) begin
+      int closes;
+      switch_mode(mode[0]);
+      count_a = mode ? n_split_store_close : n_store_close;
+      closes = n_close;
+      lanes_exact = 1;
+      for (int g = 0; g < 40; g++) stream.push_back(store(100 + g, 0));
+      wait_stream_empty();
+      wait_cycles(4);
+      lanes_exact = 0;
+      if ((mode ? n_split_store_close : n_store_close) != count_a + (mode ? 2 : 1))
+        fail_now($sformatf("40 distinct stores made %0d store closes, mode %0d",
+                           (mode ? n_split_store_close : n_store_close) - count_a, mode));
       settle_quiet();
     end
 

@@ -38,6 +38,7 @@ module tb_ivl_split;
   rdd_ivl dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rbk_split_q(1'b0),
       .stg_main_rec_r1(rec_r1),
       .cfg_ivl_len(11'(RDD_IVL_LEN_MIN)),
       .cfg_idle_close(cfg_idle_close),

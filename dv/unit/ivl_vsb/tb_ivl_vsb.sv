@@ -63,6 +63,7 @@ module tb_ivl_vsb;
   rdd_ivl u_ivl (
       .clk(clk),
       .rst_n(rst_n),
+      .rbk_split_q(1'b0),
       .stg_main_rec_r1(rec_r1),
       .cfg_ivl_len(11'd1024),
       .cfg_idle_close(idle_close),

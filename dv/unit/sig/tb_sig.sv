@@ -1,4 +1,4 @@
-// Unit test of rdd_sig against a bit-serial CRC model
+// Unit test of rdd_sig against a bit-serial CRC model, in lockstep and in split mode
 `timescale 1ns / 1ps
 module tb_sig;
 
@@ -13,6 +13,7 @@ module tb_sig;
     logic [63:0] sig;
     logic [RDD_TAG_W-1:0] tag;
     bit dirty;
+    bit split;
   } entry_t;
 
   logic clk = 1'b0;
@@ -27,6 +28,8 @@ module tb_sig;
   logic [RDD_TAG_W-1:0] tag = '0;
   logic discard = 1'b0;
   logic sig_test = 1'b0;
+  logic split = 1'b0;
+  bit split_next = 0;
 
   wire cmp_valid;
   wire cmp_mismatch;
@@ -48,6 +51,7 @@ module tb_sig;
       .stc_sig_test_core(RDD_CORE_CHK),
       .err_mask_valid(1'b0),
       .err_mask_core(RDD_CORE_CHK),
+      .rbk_split_q(split),
       .sig_cmp_valid(cmp_valid),
       .sig_cmp_mismatch(cmp_mismatch),
       .sig_cmp_test(cmp_test),
@@ -88,6 +92,11 @@ module tb_sig;
   int n_discard = 0;
   int n_corrupt = 0;
   int n_reset = 0;
+  int n_split_match = 0;
+  int n_split_differ = 0;
+  int n_switch = 0;
+  int n_after_switch = 0;
+  int after_switch_left = 0;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: cycle %0d: %s", cycle, reason);
@@ -183,15 +192,27 @@ module tb_sig;
       entry_t m = main_queue.pop_front();
       entry_t c = chk_queue.pop_front();
       bit differ = (m.sig != c.sig);
-      if (differ != c.dirty)
+      // In split mode every close of the main stream is reported as a match
+      bit expect_mismatch = differ && !c.split;
+      if (m.split != c.split) fail("model streams closed in different modes");
+      if (c.split) begin
+        if (differ) n_split_differ++;
+        n_split_match++;
+      end else if (differ != c.dirty) begin
         fail($sformatf("model CRC missed a corrupted record (differ %0b dirty %0b)", differ, c.dirty
              ));
+      end
       if (!cmp_valid || cmp_test) fail("missing signature compare");
       if (cmp_tag !== m.tag) fail($sformatf("tag %0d, expected %0d", cmp_tag, m.tag));
-      if (cmp_mismatch !== differ)
-        fail($sformatf("mismatch %0b, expected %0b", cmp_mismatch, differ));
-      if (cmp_vote !== (differ ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL) || cmp_vote_core !== RDD_CORE_MAIN)
+      if (cmp_mismatch !== expect_mismatch)
+        fail($sformatf("mismatch %0b, expected %0b", cmp_mismatch, expect_mismatch));
+      if (cmp_vote !== (expect_mismatch ? RDD_VOTE_SPLIT : RDD_VOTE_EQUAL) ||
+          cmp_vote_core !== RDD_CORE_MAIN)
         fail($sformatf("vote %0d core %0d for a two-core compare", cmp_vote, cmp_vote_core));
+      if (!c.split && after_switch_left > 0) begin
+        n_after_switch++;
+        after_switch_left--;
+      end
       if (main_sig_held !== m.sig)
         fail($sformatf("main signature %h, model %h", main_sig_held, m.sig));
       if (u_dut.rdd_sig_chk_sig_r4 !== c.sig)
@@ -228,11 +249,17 @@ module tb_sig;
       while (test_queue.size() > 0 && test_queue[$] > cycle) void'(test_queue.pop_back());
       n_discard++;
     end else begin
+      // The checker's records are left out in split mode
+      logic [2*W-1:0] chk_taken = chk_rec;
+      if (split) begin
+        chk_taken[RDD_REC_VALID_BIT]   = 1'b0;
+        chk_taken[W+RDD_REC_VALID_BIT] = 1'b0;
+      end
       unused_dirty = 0;
       if (fold(main_state, unused_dirty, main_rec_prev, 2'b00, close, sig, sig_dirty))
-        main_queue.push_back('{cycle + 2, sig, tag, 0});
-      if (fold(chk_state, chk_dirty, chk_rec, chk_corrupt, close_prev, sig, sig_dirty))
-        chk_queue.push_back('{cycle + 1, sig, tag_prev, sig_dirty});
+        main_queue.push_back('{cycle + 2, sig, tag, 0, split});
+      if (fold(chk_state, chk_dirty, chk_taken, chk_corrupt, close_prev, sig, sig_dirty))
+        chk_queue.push_back('{cycle + 1, sig, tag_prev, sig_dirty, split});
       if (sig_test) test_queue.push_back(cycle + RDD_SIG_TEST_LAT);
     end
 
@@ -296,9 +323,21 @@ module tb_sig;
       default: ;
     endcase
 
-    // Checker stream two cycles behind, with a flipped bit now and then
+    // Checker stream two cycles behind, with a flipped bit now and then. In split mode the
+    // checker retires a program of its own, and nothing while halted.
     corrupt = 2'b00;
-    for (int lane = 0; lane < 2; lane++) begin
+    if (split_next) begin
+      lagged = '0;
+      if (records && ($urandom % 100) < 60) begin
+        lagged[W-1:0] = random_lane();
+        lagged[RDD_REC_VALID_BIT] = 1'b1;
+        if (($urandom % 100) < 50) begin
+          lagged[2*W-1:W] = random_lane();
+          lagged[W+RDD_REC_VALID_BIT] = 1'b1;
+        end
+      end
+    end
+    for (int lane = 0; lane < 2 && !split_next; lane++) begin
       if (lagged[lane*W+RDD_REC_VALID_BIT] && ($urandom % 1000) < corrupt_permille) begin
         flip = lane * W + ($urandom % CW);
         lagged[flip] = ~lagged[flip];
@@ -355,6 +394,19 @@ module tb_sig;
       tick(0, 0, 1, 0);
     end
     drain(4);
+  endtask
+
+  // A switch: the pair halts and every pending interval resolves, the discard, a drain wait,
+  // the mode change at the end of D, and the restore before the resume
+  task automatic switch_episode(input bit to_split);
+    drain(3 + $urandom % 4);
+    tick(0, 0, 1, 0);
+    drain($urandom % 4);
+    split <= to_split;
+    split_next = to_split;
+    drain(2 + $urandom % 3);
+    n_switch++;
+    if (!to_split) after_switch_left = 20;
   endtask
 
   initial begin
@@ -430,12 +482,31 @@ module tb_sig;
     run(1000);
     drain(8);
 
+    // Split mode: every close is a match at the lockstep compare cycle, whatever the checker
+    // retires, and after the switch back both accumulators start from the discard
+    for (int k = 0; k < 8; k++) begin
+      corrupt_permille = 0;
+      run(50 + $urandom % 50);
+      switch_episode(1);
+      close_percent = (k % 2) ? 2 : 20;
+      run(300 + $urandom % 200);
+      close_percent = 20;
+      switch_episode(0);
+      corrupt_permille = (k % 3 == 0) ? 30 : 0;
+      run(150);
+    end
+    corrupt_permille = 0;
+    drain(8);
+
     $display("compares %0d, mismatches %0d, self-tests %0d, corrupted records %0d", n_compare,
              n_mismatch, n_test, n_corrupt);
     $display("closes L0 %0d (restart %0d), L1 %0d, empty %0d; discards %0d, dropped %0d", n_l0,
              n_l0_restart, n_l1, n_empty, n_discard, n_dropped);
+    $display("split mode: matches %0d (signatures differing %0d), switches %0d, compares after %0d",
+             n_split_match, n_split_differ, n_switch, n_after_switch);
     if (n_compare < 1000 || n_mismatch < 30 || n_test != 12 || n_l0_restart < 100 ||
-        n_empty < 50 || n_dropped < 3 || n_reset != 3)
+        n_empty < 50 || n_dropped < 3 || n_reset != 3 || n_split_match < 250 ||
+        n_split_differ < 250 || n_switch != 16 || n_after_switch < 100)
       fail("stimulus did not reach every case");
     $display("TEST PASSED");
     $finish;

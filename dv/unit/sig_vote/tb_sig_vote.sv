@@ -67,6 +67,7 @@ module tb_sig_vote;
       .stc_sig_test_core(sig_test_core),
       .err_mask_valid(mask_valid),
       .err_mask_core(mask_core),
+      .rbk_split_q(1'b0),
       .sig_cmp_valid(cmp_valid),
       .sig_cmp_mismatch(cmp_mismatch),
       .sig_cmp_test(cmp_test),

@@ -48,6 +48,9 @@ module tb_stc;
   logic err_rollback_start = 1'b0;
   logic err_uncorr = 1'b0;
   logic stg_fabric_idle = 1'b1;
+  logic rbk_split_q = 1'b0;
+  logic rbk_switch_busy = 1'b0;
+  logic err_switch_start = 1'b0;
   logic [3:0] err_fault_status = '0;
   logic [31:0] err_first_info = '0;
   logic [RDD_PADDR_W-1:0] err_first_addr = '0;
@@ -77,6 +80,8 @@ module tb_stc;
   wire stc_st_miss;
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
+  wire stc_mode_req;
+  wire stc_st_busy;
 
   rdd_stc u_dut (
       .clk(clk),
@@ -104,6 +109,15 @@ module tb_stc;
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_switch_done(1'b0),
+      .err_switch_start(err_switch_start),
+      .cfg_split_en(),
+      .cfg_split_pc(),
+      .stc_mode_req(stc_mode_req),
+      .stc_st_busy(stc_st_busy),
+      .stc_switch_irq(),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stg_fabric_idle(stg_fabric_idle),
@@ -184,6 +198,11 @@ module tb_stc;
     sig_cmp_test = sig_cmp_valid;
     sig_cmp_mismatch = sig_cmp_valid && (sig_mode != SIG_EQUAL);
   end
+
+  // Cycle count. At a falling edge, cyc + 1 is the cycle whose inputs are being driven and
+  // whose registered outputs are showing.
+  int cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
 
   // Rollback sequencer model: halt acknowledged a few cycles after the request
   int halt_delay = 5;
@@ -403,7 +422,7 @@ module tb_stc;
       RDD_REG_IDLE_CLOSE: ok = data >= 1 && data <= 16'hFFFF;
       RDD_REG_ESC_COUNT: ok = data >= 1 && data <= 8'hFF;
       RDD_REG_ESC_WINDOW: ok = data >= 1;
-      RDD_REG_IRQ_EN: ok = data <= 4'hF;
+      RDD_REG_IRQ_EN: ok = data <= 5'h1F;
       default: ok = 0;
     endcase
     ok = ok && !exp_lock;
@@ -641,6 +660,7 @@ module tb_stc;
     config_write(RDD_REG_ESC_WINDOW, 1);
     config_write(RDD_REG_IRQ_EN, 0);
     config_write(RDD_REG_IRQ_EN, 16);
+    config_write(RDD_REG_IRQ_EN, 32);
     config_write(RDD_REG_IRQ_EN, 4'hA);
     check_config();
     for (int i = 0; i < 60; i++) begin
@@ -828,6 +848,120 @@ module tb_stc;
       endcase
       wait_runs(runs_before + 1, 100);
       expect_result(result, 1);
+    end
+
+
+    // Self-test beside a switch
+    // The switch control is modeled by hand: err_switch_start in S, rbk_switch_busy from S+1 to R
+    // and the mode changing at the end of D. A request waits while the pair is in split mode or a
+    // switch has started, and then raises its halt in R+2, as one whose access phase is R-1.
+    $display("self-test beside a switch");
+    begin
+      int access;
+      int switch_start;
+      int release_cycle;
+      int halt_rise;
+      int runs_before;
+      int busy_rise;
+
+      // A request in split mode waits for the switch back
+      runs_before = runs;
+      @(negedge clk);
+      rbk_split_q = 1'b1;
+      read_value(RDD_REG_STATUS, status);
+      // MODE reads 0, so the switch back shows as requested
+      if (!status[0] || !status[12] || !status[13])
+        fail($sformatf("status %08h in split mode", status));
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      repeat (12) begin
+        @(negedge clk);
+        if (stc_st_halt || stc_st_busy) fail("self-test request not waiting in split mode");
+      end
+      read_value(RDD_REG_STATUS, status);
+      if (!status[2]) fail("waiting request not shown in STATUS bit 2");
+      err_switch_start = 1'b1;
+      switch_start = cyc + 1;
+      @(negedge clk);
+      err_switch_start = 1'b0;
+      rbk_switch_busy = 1'b1;
+      busy_rise = -1;
+      halt_rise = -1;
+      for (int k = 0; k < 40; k++) begin
+        // D is S+12 and R is S+20
+        if (cyc + 1 == switch_start + 13) rbk_split_q = 1'b0;
+        if (cyc + 1 == switch_start + 21) rbk_switch_busy = 1'b0;
+        #1;
+        if (stc_st_busy && busy_rise < 0) busy_rise = cyc + 1;
+        if (stc_st_halt && halt_rise < 0) halt_rise = cyc + 1;
+        if (stc_st_active && rbk_switch_busy) fail("self-test active during the switch");
+        @(negedge clk);
+      end
+      release_cycle = switch_start + 20;
+      if (busy_rise != switch_start + 13)
+        fail($sformatf("stc_st_busy rose in S+%0d, expected S+13", busy_rise - switch_start));
+      if (halt_rise != release_cycle + 2)
+        fail($sformatf("halt of the waiting request in R+%0d, expected R+2", halt_rise -
+                       release_cycle));
+      wait_runs(runs_before + 1, 200);
+      expect_result(RESULT_ALL, 0);
+
+      // A request accepted in lockstep shows in stc_st_busy from the second cycle after its access
+      // phase, and a switch started from the cycle before that holds it back
+      runs_before = runs;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      if (stc_st_busy) fail("stc_st_busy high in the cycle after the access phase");
+      @(negedge clk);
+      err_switch_start = 1'b1;
+      #1;
+      if (!stc_st_busy || cyc + 1 != access + 2) fail("stc_st_busy low two cycles after the access");
+      @(negedge clk);
+      err_switch_start = 1'b0;
+      rbk_switch_busy  = 1'b1;
+      repeat (8) begin
+        @(negedge clk);
+        if (stc_st_halt || stc_st_active) fail("self-test started beside a switch start");
+      end
+      rbk_switch_busy = 1'b0;
+      release_cycle = cyc;
+      #1;
+      if (stc_st_halt) fail("halt raised in R+1");
+      @(negedge clk);
+      if (!stc_st_halt || cyc + 1 != release_cycle + 2) fail("halt not raised in R+2");
+      wait_runs(runs_before + 1, 200);
+      expect_result(RESULT_ALL, 0);
+
+      // A request that waits in split mode is dropped when the pair turns uncorrectable
+      @(negedge clk);
+      rbk_split_q = 1'b1;
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      repeat (4) @(negedge clk);
+      err_uncorr = 1'b1;
+      repeat (4) @(negedge clk);
+      rbk_split_q = 1'b0;
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_halt || stc_st_active) fail("dropped request started a self-test");
+      end
+      read_value(RDD_REG_STATUS, status);
+      if (status[2] || status[13]) fail($sformatf("status %08h after the drop", status));
+      err_uncorr = 1'b0;
+
+      // A self-test request fails while MODE bit 0 is 1
+      ivl_target_recoverable = 1'b1;
+      write_expect(RDD_REG_SPLIT_CFG, 32'h1, 0);
+      write_expect(RDD_REG_MODE, 32'h1, 0);
+      if (!stc_mode_req) fail("split request not taken");
+      write_expect(RDD_REG_CTRL, 32'h1, 1);
+      write_expect(RDD_REG_CTRL, 32'h0, 0);
+      repeat (6) begin
+        @(negedge clk);
+        if (stc_st_halt) fail("refused request raised halt");
+      end
+      write_expect(RDD_REG_MODE, 32'h0, 0);
+      write_expect(RDD_REG_SPLIT_CFG, 32'h0, 0);
+      ivl_target_recoverable = 1'b0;
+      requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
     end
 
     // Lock

@@ -124,6 +124,15 @@ module tb_stc_triple;
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
+      .rbk_switch_done(1'b0),
+      .err_switch_start(1'b0),
+      .cfg_split_en(),
+      .cfg_split_pc(),
+      .stc_mode_req(),
+      .stc_st_busy(),
+      .stc_switch_irq(),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
       .stg_fabric_idle(1'b1),
@@ -638,9 +647,35 @@ module tb_stc_triple;
     write_refused(RDD_REG_CNT_RESYNC);
     write_refused(RDD_REG_ST_VOTE);
     write_refused(RDD_REG_ST_RESULT);
-    read_refused(12'h078);
-    read_refused(12'h07C);
+    read_refused(12'h08C);
+    read_refused(12'h090);
     read_refused(12'h06E);
+
+    // The registers of split mode exist, but split mode does not: SPLIT_CFG takes only 0 and a
+    // MODE write of 1 fails with a target present
+    read_expect(RDD_REG_SPLIT_CFG, 32'd0);
+    read_expect(RDD_REG_MODE, 32'd0);
+    read_expect(RDD_REG_CNT_SWITCH, 32'd0);
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      apb(1, RDD_REG_SPLIT_CFG, 32'h1, rdata, err, waits);
+      if (!err) fail("SPLIT_CFG write of 1 accepted in the triple build");
+      apb(1, RDD_REG_SPLIT_CFG, 32'h0, rdata, err, waits);
+      if (err) fail("SPLIT_CFG write of 0 refused");
+      apb(1, RDD_REG_MODE, 32'h1, rdata, err, waits);
+      if (!err) fail("MODE write of 1 accepted in the triple build");
+      apb(1, RDD_REG_MODE, 32'h0, rdata, err, waits);
+      if (err) fail("MODE write of 0 refused");
+      apb(1, RDD_REG_SPLIT_PC_LO, 32'h1000, rdata, err, waits);
+      if (err) fail("SPLIT_PC_LO write refused");
+      apb(1, RDD_REG_CNT_SWITCH, 32'h0, rdata, err, waits);
+      if (!err) fail("CNT_SWITCH write accepted");
+    end
+    read_expect(RDD_REG_SPLIT_PC_LO, 32'h1000);
+    read_expect(RDD_REG_MODE, 32'd0);
+    read_expect(RDD_REG_SPLIT_CFG, 32'd0);
     read_refused(12'h02C);
     read_expect(RDD_REG_ID, RDD_ID_VALUE);
 

@@ -138,6 +138,7 @@ module tb_stg;
       .stc_cmp_inject_core(RDD_CORE_CHK),
       .err_vote_mask_valid(1'b0),
       .err_mask_core(RDD_CORE_CHK),
+      .rbk_split_q(1'b0),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(),
