@@ -1205,6 +1205,12 @@ layout runs, and the second run had more load beside it. The script allows
      - 538 s
      - 889 s
 
+Split mode added ``rbk_split_q`` to ``rdd_sig``. The harness ties it to 0,
+so the proof now shows that the unit with the mode held in lockstep equals
+the source of fec891e. ``formal/sig_equiv.sh fec891e`` passed on that
+harness, the inverse check in under 1 s, ``dual`` in 267 s and ``triple``
+in 920 s, beside two layout runs and other simulations.
+
 To see that the flow can fail, we ran it on scratch copies outside the
 repository. No copy is committed.
 

@@ -1142,8 +1142,9 @@ are then discarded, and the switch goes on from the target as it stands.
 Later differences up to A are after-effects. A difference after A, while
 the mode is still lockstep, is uncorrectable, as between halted cores in a
 rollback. Outputs driven up to D are compared, so their differences can be
-reported up to D+2, and outputs driven from D+1 on are not. A switch is not a rollback for the escalation window or the
-repeated-target rule, and a mismatch during its halt opens no window.
+reported up to D+2, and outputs driven from D+1 on are not. A switch is not
+a rollback for the escalation window or the repeated-target rule, and a
+mismatch during its halt opens no window.
 
 .. list-table:: Split to lockstep
    :header-rows: 1

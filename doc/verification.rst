@@ -859,6 +859,37 @@ specification.
        access phase. The errors must split into cleared and kept at one
        offset, and the first kept one must already show in the read right
        behind the clear.
+   * - ``unit/stc_apb`` (split mode)
+     - after a second reset, the registers of split mode against a register
+       model in the testbench: reset values, every range, strobe, read-only
+       and lock case, the three refusals of a ``MODE`` write of 1 and the
+       ``CTRL`` self-test request refused while ``MODE`` reads 1, ``STATUS``
+       bits 12 and 13 right behind ``MODE`` writes, then 800 random bursts
+       over the whole map with the target, the mode and a running switch
+       changing between bursts. A switch-done pulse is swept from six cycles
+       before to three cycles after a ``FAULT`` clear, and only the pulse in
+       the clear's access phase may show in the read behind it. Last, the
+       pair is made uncorrectable and ``MODE`` writes must change nothing.
+   * - ``unit/stc`` (switch)
+     - a self-test request made in split mode waits through the switch back
+       and raises its halt in R+2, and ``stc_st_busy`` rises two cycles
+       after a request's access phase, with a switch started from the cycle
+       before holding the request back.
+   * - ``unit/cmp_split``
+     - the dual-build ``rdd_cmp`` with every group differing around both
+       mode changes and injections beside them. A model compares an output
+       driven in cycle t only when the mode is lockstep in t and t-1.
+   * - ``unit/sig`` (split mode)
+     - eight switches in each direction between runs of random records,
+       the checker retiring a program of its own in split mode. Every close
+       must compare as a match with its tag, the checker accumulator must
+       ignore the checker's records, and after each switch back the
+       signatures must again match the bit-serial model.
+   * - ``unit/ivl`` (split mode)
+     - a store-heavy stream with 24 switches, each halted right after a
+       close with the pool short. The model closes at 16 entries in split
+       mode, and every interval pending at the halt must match under it
+       with no checkpoint dropped.
    * - ``unit/rpl_wait``
      - a replayed request reaches ``rdd_rpl`` from three cycles before to two
        cycles after the response of the entry it matches, which is still
