@@ -249,12 +249,16 @@ module rdd_cmp_chk (
 
   // No difference of an output driven in split mode or in the cycle after it is reported
   a_split_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cmp_mismatch_q != '0) |-> !$past(rbk_split_q, 2) && !$past(rbk_split_q, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) (cmp_mismatch_q != '0) |-> !$past(
+      rbk_split_q, 2
+  ) && !$past(
+      rbk_split_q, 3
+  ));
 
   a_split_quiet_now :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rbk_split_q && $past(rbk_split_q, 2)) |-> cmp_mismatch_q == '0 && cmp_vote_q == Equal);
+  assert property (@(posedge clk) disable iff (!rst_n) (rbk_split_q && $past(
+      rbk_split_q, 2
+  )) |-> cmp_mismatch_q == '0 && cmp_vote_q == Equal);
 
   if (Cores == 3) begin : g_no_split
     a_no_split :

@@ -287,8 +287,8 @@ module rdd_ivl_chk (
           if (!(tail_valid_d && tail_gran_d == gran && !tail_dev_d && !dev))
             entries_d = entries_d + 8'd1;
           tail_valid_d = 1'b1;
-          tail_dev_d = dev;
-          tail_gran_d = gran;
+          tail_dev_d   = dev;
+          tail_gran_d  = gran;
         end
         if ((lane == 0 && ivl_close_r2 == RDD_CLOSE_L0) ||
             (lane == 1 && ivl_close_r2 != RDD_CLOSE_NONE && ivl_close_r2 != RDD_CLOSE_L0)) begin
@@ -321,8 +321,10 @@ module rdd_ivl_chk (
 
   a_store_close :
   assert property (@(posedge clk) disable iff (!rst_n) (entries_d >= entry_limit) |-> mid_instr_q)
-  else $error("rdd_ivl: %0d store entries after a whole instruction, limit %0d", entries_d,
-              entry_limit);
+  else
+    $error(
+        "rdd_ivl: %0d store entries after a whole instruction, limit %0d", entries_d, entry_limit
+    );
 
   if (RDD_CORES == 3) begin : g_no_split
     a_no_split :

@@ -161,8 +161,11 @@ module rdd_sig_chk (
       (sig_cmp_valid && rbk_split_q) |-> (close_history[CMP_LAT-1] && !sig_cmp_test));
 
   a_split_chk_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ($past(rbk_split_q) && !$past(rbk_discard) && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rbk_split_q
+  ) && !$past(
+      rbk_discard
+  ) && !$past(
       closing, 2
   )) |-> $stable(
       chk_acc

@@ -242,7 +242,11 @@ module rdd_stc_chk (
   ));
 
   a_switch_done_only_set :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(switch_done_q) |-> $past(rbk_switch_done));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      switch_done_q
+  ) |-> $past(
+      rbk_switch_done
+  ));
 
   a_cnt_switch :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_switch == $past(

@@ -900,8 +900,8 @@ module tb_stc;
       if (busy_rise != switch_start + 13)
         fail($sformatf("stc_st_busy rose in S+%0d, expected S+13", busy_rise - switch_start));
       if (halt_rise != release_cycle + 2)
-        fail($sformatf("halt of the waiting request in R+%0d, expected R+2", halt_rise -
-                       release_cycle));
+        fail($sformatf(
+             "halt of the waiting request in R+%0d, expected R+2", halt_rise - release_cycle));
       wait_runs(runs_before + 1, 200);
       expect_result(RESULT_ALL, 0);
 
@@ -914,7 +914,8 @@ module tb_stc;
       @(negedge clk);
       err_switch_start = 1'b1;
       #1;
-      if (!stc_st_busy || cyc + 1 != access + 2) fail("stc_st_busy low two cycles after the access");
+      if (!stc_st_busy || cyc + 1 != access + 2)
+        fail("stc_st_busy low two cycles after the access");
       @(negedge clk);
       err_switch_start = 1'b0;
       rbk_switch_busy  = 1'b1;
@@ -923,7 +924,7 @@ module tb_stc;
         if (stc_st_halt || stc_st_active) fail("self-test started beside a switch start");
       end
       rbk_switch_busy = 1'b0;
-      release_cycle = cyc;
+      release_cycle   = cyc;
       #1;
       if (stc_st_halt) fail("halt raised in R+1");
       @(negedge clk);

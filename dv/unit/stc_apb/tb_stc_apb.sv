@@ -319,7 +319,7 @@ module tb_stc_apb;
     repeat (2) @(negedge clk);
   endtask
 
-  xfer_t   xfers  [$];
+  xfer_t xfers[$];
   result_t results[$];
 
   // Register model of split mode
@@ -378,33 +378,33 @@ module tb_stc_apb;
       RDD_REG_CTRL: exp_data = {30'd0, m_lock, 1'b0};
       RDD_REG_IVL_LEN: begin
         config_reg = 1;
-        in_range = x.data >= RDD_IVL_LEN_MIN && x.data <= RDD_IVL_LEN_MAX;
-        exp_data = m_ivl_len;
+        in_range   = x.data >= RDD_IVL_LEN_MIN && x.data <= RDD_IVL_LEN_MAX;
+        exp_data   = m_ivl_len;
       end
       RDD_REG_RESERVE: begin
         config_reg = 1;
-        in_range = x.data <= RDD_RESERVE_MAX;
-        exp_data = m_reserve;
+        in_range   = x.data <= RDD_RESERVE_MAX;
+        exp_data   = m_reserve;
       end
       RDD_REG_IDLE_CLOSE: begin
         config_reg = 1;
-        in_range = x.data >= 1 && x.data <= 32'hFFFF;
-        exp_data = m_idle_close;
+        in_range   = x.data >= 1 && x.data <= 32'hFFFF;
+        exp_data   = m_idle_close;
       end
       RDD_REG_ESC_COUNT: begin
         config_reg = 1;
-        in_range = x.data >= 1 && x.data <= 32'hFF;
-        exp_data = m_esc_count;
+        in_range   = x.data >= 1 && x.data <= 32'hFF;
+        exp_data   = m_esc_count;
       end
       RDD_REG_ESC_WINDOW: begin
         config_reg = 1;
-        in_range = x.data >= 1;
-        exp_data = m_esc_window;
+        in_range   = x.data >= 1;
+        exp_data   = m_esc_window;
       end
       RDD_REG_IRQ_EN: begin
         config_reg = 1;
-        in_range = x.data <= 32'h1F;
-        exp_data = m_irq_en;
+        in_range   = x.data <= 32'h1F;
+        exp_data   = m_irq_en;
       end
       RDD_REG_STATUS: begin
         read_only = 1;
@@ -430,17 +430,17 @@ module tb_stc_apb;
       read_only = 1;
       RDD_REG_SPLIT_CFG: begin
         config_reg = 1;
-        in_range = x.data == 0 || (x.data == 1 && RDD_CORES == 2);
-        exp_data = m_split_en;
+        in_range   = x.data == 0 || (x.data == 1 && RDD_CORES == 2);
+        exp_data   = m_split_en;
       end
       RDD_REG_SPLIT_PC_LO: begin
         config_reg = 1;
-        in_range = !x.data[0];
-        exp_data = m_pc_lo;
+        in_range   = !x.data[0];
+        exp_data   = m_pc_lo;
       end
       RDD_REG_SPLIT_PC_HI: begin
         config_reg = 1;
-        exp_data = m_pc_hi;
+        exp_data   = m_pc_hi;
       end
       RDD_REG_MODE: exp_data = m_mode;
       RDD_REG_CNT_SWITCH: begin
@@ -507,25 +507,52 @@ module tb_stc_apb;
     burst(xs, res);
     foreach (xs[i]) begin
       if (res[i].err != exp_err[i])
-        fail($sformatf("%s: %s %03h = %08h strobe %h: PSLVERR %0b, model %0b", what,
-                       xs[i].write ? "write" : "read", xs[i].addr, xs[i].data, xs[i].strb,
-                       res[i].err, exp_err[i]));
+        fail($sformatf(
+             "%s: %s %03h = %08h strobe %h: PSLVERR %0b, model %0b",
+             what,
+             xs[i].write ? "write" : "read",
+             xs[i].addr,
+             xs[i].data,
+             xs[i].strb,
+             res[i].err,
+             exp_err[i]
+             ));
       else if ((res[i].rdata & exp_mask[i]) !== (exp_data[i] & exp_mask[i]))
-        fail($sformatf("%s: %s %03h read %08h, model %08h under mask %08h", what,
-                       xs[i].write ? "write" : "read", xs[i].addr, res[i].rdata, exp_data[i],
-                       exp_mask[i]));
+        fail($sformatf(
+             "%s: %s %03h read %08h, model %08h under mask %08h",
+             what,
+             xs[i].write ? "write" : "read",
+             xs[i].addr,
+             res[i].rdata,
+             exp_data[i],
+             exp_mask[i]
+             ));
     end
     if (cfg_ivl_len != m_ivl_len[10:0] || cfg_reserve != m_reserve[7:0] ||
         cfg_idle_close != m_idle_close[15:0] || cfg_esc_count != m_esc_count[7:0] ||
         cfg_esc_window != m_esc_window || cfg_irq_en != m_irq_en[3:0])
       fail($sformatf("%s: configuration outputs differ from the model", what));
     if (cfg_split_en != m_split_en || cfg_split_pc != {m_pc_hi, m_pc_lo} || stc_mode_req != m_mode)
-      fail($sformatf("%s: split outputs %0b %h %0b, model %0b %h %0b", what, cfg_split_en,
-                     cfg_split_pc, stc_mode_req, m_split_en, {m_pc_hi, m_pc_lo}, m_mode));
+      fail($sformatf(
+           "%s: split outputs %0b %h %0b, model %0b %h %0b",
+           what,
+           cfg_split_en,
+           cfg_split_pc,
+           stc_mode_req,
+           m_split_en,
+           {
+             m_pc_hi, m_pc_lo
+           },
+           m_mode
+           ));
     @(negedge clk);
     if (stc_switch_irq != (m_switch_done && m_irq_en[4]))
-      fail($sformatf("%s: switch-done interrupt %0b, model %0b", what, stc_switch_irq,
-                     m_switch_done && m_irq_en[4]));
+      fail($sformatf(
+           "%s: switch-done interrupt %0b, model %0b",
+           what,
+           stc_switch_irq,
+           m_switch_done && m_irq_en[4]
+           ));
   endtask
 
   task automatic pulse_switch_done(input int delay);
@@ -572,7 +599,7 @@ module tb_stc_apb;
 
   function automatic xfer_t random_xfer(input bit allow_lock, input bit allow_test);
     xfer_t x;
-    x.addr  = MAP[$urandom % $size(MAP)];
+    x.addr  = MAP[$urandom%$size(MAP)];
     x.write = ($urandom % 100) < 55;
     x.strb  = x.write ? ((($urandom % 10) == 0) ? 4'($urandom) : 4'hF) : 4'h0;
     case ($urandom % 8)
@@ -757,39 +784,39 @@ module tb_stc_apb;
     n_mode_split = 0;
     n_test_refused = 0;
     xfers = '{
-                rd(RDD_REG_SPLIT_CFG),
-                rd(RDD_REG_SPLIT_PC_LO),
-                rd(RDD_REG_SPLIT_PC_HI),
-                rd(RDD_REG_MODE),
-                rd(RDD_REG_CNT_SWITCH),
-                rd(RDD_REG_IRQ_EN),
-                rd(RDD_REG_FAULT),
-                rd(RDD_REG_STATUS)
-                };
+        rd(RDD_REG_SPLIT_CFG),
+        rd(RDD_REG_SPLIT_PC_LO),
+        rd(RDD_REG_SPLIT_PC_HI),
+        rd(RDD_REG_MODE),
+        rd(RDD_REG_CNT_SWITCH),
+        rd(RDD_REG_IRQ_EN),
+        rd(RDD_REG_FAULT),
+        rd(RDD_REG_STATUS)
+    };
     model_burst(xfers, "reset values");
 
     // Range, strobe and read-only cases of every new register
     $display("[%0t] split-mode register writes", $time);
     xfers = '{
-                wr(RDD_REG_SPLIT_CFG, 32'h2),
-                wr(RDD_REG_SPLIT_CFG, 32'hFFFF_FFFF),
-                wr(RDD_REG_SPLIT_CFG, 32'h8000_0001),
-                wrs(RDD_REG_SPLIT_CFG, 32'h1, 4'h1),
-                rd(RDD_REG_SPLIT_CFG),
-                wr(RDD_REG_SPLIT_PC_LO, 32'h8000_1001),
-                wr(RDD_REG_SPLIT_PC_LO, 32'h8000_1000),
-                rd(RDD_REG_SPLIT_PC_LO),
-                wrs(RDD_REG_SPLIT_PC_HI, 32'h1234_5678, 4'h7),
-                wr(RDD_REG_SPLIT_PC_HI, 32'hDEAD_BEEF),
-                rd(RDD_REG_SPLIT_PC_HI),
-                wr(RDD_REG_CNT_SWITCH, 32'h0),
-                wr(RDD_REG_IRQ_EN, 32'h20),
-                wr(RDD_REG_IRQ_EN, 32'h1F),
-                rd(RDD_REG_IRQ_EN),
-                wrs(RDD_REG_MODE, 32'h0, 4'hE),
-                rd(12'h08C),
-                wr(12'h08C, 32'h0)
-                };
+        wr(RDD_REG_SPLIT_CFG, 32'h2),
+        wr(RDD_REG_SPLIT_CFG, 32'hFFFF_FFFF),
+        wr(RDD_REG_SPLIT_CFG, 32'h8000_0001),
+        wrs(RDD_REG_SPLIT_CFG, 32'h1, 4'h1),
+        rd(RDD_REG_SPLIT_CFG),
+        wr(RDD_REG_SPLIT_PC_LO, 32'h8000_1001),
+        wr(RDD_REG_SPLIT_PC_LO, 32'h8000_1000),
+        rd(RDD_REG_SPLIT_PC_LO),
+        wrs(RDD_REG_SPLIT_PC_HI, 32'h1234_5678, 4'h7),
+        wr(RDD_REG_SPLIT_PC_HI, 32'hDEAD_BEEF),
+        rd(RDD_REG_SPLIT_PC_HI),
+        wr(RDD_REG_CNT_SWITCH, 32'h0),
+        wr(RDD_REG_IRQ_EN, 32'h20),
+        wr(RDD_REG_IRQ_EN, 32'h1F),
+        rd(RDD_REG_IRQ_EN),
+        wrs(RDD_REG_MODE, 32'h0, 4'hE),
+        rd(12'h08C),
+        wr(12'h08C, 32'h0)
+    };
     model_burst(xfers, "split registers");
 
     // MODE: a write of 1 needs the enable and a target, a write of 0 always passes
@@ -797,25 +824,25 @@ module tb_stc_apb;
     xfers = '{wr(RDD_REG_MODE, 32'h1), wr(RDD_REG_MODE, 32'h0), rd(RDD_REG_MODE)};
     model_burst(xfers, "MODE without enable or target");
     target = 1'b1;
-    xfers = '{wr(RDD_REG_MODE, 32'h1), rd(RDD_REG_MODE), rd(RDD_REG_STATUS)};
+    xfers  = '{wr(RDD_REG_MODE, 32'h1), rd(RDD_REG_MODE), rd(RDD_REG_STATUS)};
     model_burst(xfers, "MODE with a target but no enable");
     target = 1'b0;
-    xfers = '{wr(RDD_REG_SPLIT_CFG, 32'h1), wr(RDD_REG_MODE, 32'h1), rd(RDD_REG_MODE)};
+    xfers  = '{wr(RDD_REG_SPLIT_CFG, 32'h1), wr(RDD_REG_MODE, 32'h1), rd(RDD_REG_MODE)};
     model_burst(xfers, "MODE with the enable but no target");
     target = 1'b1;
     xfers = '{
-                wr(RDD_REG_MODE, 32'h1),
-                rd(RDD_REG_STATUS),
-                rd(RDD_REG_MODE),
-                wr(RDD_REG_CTRL, 32'h1),
-                wr(RDD_REG_CTRL, 32'h0),
-                rd(RDD_REG_STATUS),
-                wr(RDD_REG_MODE, 32'hFFFF_FFFE),
-                rd(RDD_REG_STATUS),
-                wr(RDD_REG_CTRL, 32'h1),
-                wr(RDD_REG_MODE, 32'hFFFF_FFFF),
-                rd(RDD_REG_MODE)
-                };
+        wr(RDD_REG_MODE, 32'h1),
+        rd(RDD_REG_STATUS),
+        rd(RDD_REG_MODE),
+        wr(RDD_REG_CTRL, 32'h1),
+        wr(RDD_REG_CTRL, 32'h0),
+        rd(RDD_REG_STATUS),
+        wr(RDD_REG_MODE, 32'hFFFF_FFFE),
+        rd(RDD_REG_STATUS),
+        wr(RDD_REG_CTRL, 32'h1),
+        wr(RDD_REG_MODE, 32'hFFFF_FFFF),
+        rd(RDD_REG_MODE)
+    };
     model_burst(xfers, "MODE requests and the self-test beside them");
     if (n_mode_split != 2 || n_test_refused != 1) fail("MODE requests miscounted");
     wait_idle(300);
@@ -824,14 +851,14 @@ module tb_stc_apb;
     $display("[%0t] STATUS bits 12 and 13", $time);
     @(negedge clk);
     split_q = 1'b1;
-    xfers = '{rd(RDD_REG_STATUS), wr(RDD_REG_MODE, 32'h0), rd(RDD_REG_STATUS)};
+    xfers   = '{rd(RDD_REG_STATUS), wr(RDD_REG_MODE, 32'h0), rd(RDD_REG_STATUS)};
     model_burst(xfers, "STATUS in split mode");
     switch_busy = 1'b1;
     xfers = '{rd(RDD_REG_STATUS), wr(RDD_REG_MODE, 32'h1), rd(RDD_REG_STATUS)};
     model_burst(xfers, "STATUS during a switch");
     @(negedge clk);
     split_q = 1'b0;
-    xfers = '{rd(RDD_REG_STATUS)};
+    xfers   = '{rd(RDD_REG_STATUS)};
     model_burst(xfers, "STATUS after the mode change");
     @(negedge clk);
     switch_busy = 1'b0;
@@ -845,8 +872,12 @@ module tb_stc_apb;
       m_switch_done = 1;
       m_cnt_switch++;
     end
-    xfers = '{rd(RDD_REG_FAULT), rd(RDD_REG_CNT_SWITCH), wr(RDD_REG_FAULT, 32'hF),
-                rd(RDD_REG_FAULT)};
+    xfers = '{
+        rd(RDD_REG_FAULT),
+        rd(RDD_REG_CNT_SWITCH),
+        wr(RDD_REG_FAULT, 32'hF),
+        rd(RDD_REG_FAULT)
+    };
     model_burst(xfers, "switch done, clear of other bits");
     xfers = '{wr(RDD_REG_FAULT, 32'h10), rd(RDD_REG_FAULT), rd(RDD_REG_CNT_SWITCH)};
     model_burst(xfers, "switch done cleared");
@@ -889,27 +920,31 @@ module tb_stc_apb;
 
     // Lock: the configuration registers of split mode are locked, MODE stays writable
     $display("[%0t] lock", $time);
-    xfers = '{wr(RDD_REG_SPLIT_CFG, 32'h1), wr(RDD_REG_SPLIT_PC_LO, 32'h4000),
-                wr(RDD_REG_SPLIT_PC_HI, 32'h1), wr(RDD_REG_IRQ_EN, 32'h1F), wr(RDD_REG_MODE, 32'h0)
-                };
+    xfers = '{
+        wr(RDD_REG_SPLIT_CFG, 32'h1),
+        wr(RDD_REG_SPLIT_PC_LO, 32'h4000),
+        wr(RDD_REG_SPLIT_PC_HI, 32'h1),
+        wr(RDD_REG_IRQ_EN, 32'h1F),
+        wr(RDD_REG_MODE, 32'h0)
+    };
     model_burst(xfers, "configuration before the lock");
     target = 1'b1;
     xfers = '{
-                wr(RDD_REG_CTRL, 32'h2),
-                wr(RDD_REG_SPLIT_CFG, 32'h0),
-                wr(RDD_REG_SPLIT_PC_LO, 32'h8000),
-                wr(RDD_REG_SPLIT_PC_HI, 32'h2),
-                wr(RDD_REG_IRQ_EN, 32'h0),
-                rd(RDD_REG_SPLIT_CFG),
-                rd(RDD_REG_SPLIT_PC_LO),
-                rd(RDD_REG_SPLIT_PC_HI),
-                wr(RDD_REG_MODE, 32'h1),
-                rd(RDD_REG_MODE),
-                wr(RDD_REG_CTRL, 32'h1),
-                wr(RDD_REG_CTRL, 32'h3),
-                wr(RDD_REG_MODE, 32'h0),
-                wr(RDD_REG_CTRL, 32'h1)
-                };
+        wr(RDD_REG_CTRL, 32'h2),
+        wr(RDD_REG_SPLIT_CFG, 32'h0),
+        wr(RDD_REG_SPLIT_PC_LO, 32'h8000),
+        wr(RDD_REG_SPLIT_PC_HI, 32'h2),
+        wr(RDD_REG_IRQ_EN, 32'h0),
+        rd(RDD_REG_SPLIT_CFG),
+        rd(RDD_REG_SPLIT_PC_LO),
+        rd(RDD_REG_SPLIT_PC_HI),
+        wr(RDD_REG_MODE, 32'h1),
+        rd(RDD_REG_MODE),
+        wr(RDD_REG_CTRL, 32'h1),
+        wr(RDD_REG_CTRL, 32'h3),
+        wr(RDD_REG_MODE, 32'h0),
+        wr(RDD_REG_CTRL, 32'h1)
+    };
     model_burst(xfers, "under the lock");
     wait_idle(300);
     for (int n = 0; n < 200; n++) begin
@@ -939,13 +974,16 @@ module tb_stc_apb;
       join
       repeat (6) @(negedge clk);
       if (results[1].rdata[4] != (offset == 0))
-        fail($sformatf("switch done %0d cycles from the clear: read behind the clear %0b", offset,
-                       results[1].rdata[4]));
+        fail($sformatf(
+             "switch done %0d cycles from the clear: read behind the clear %0b",
+             offset,
+             results[1].rdata[4]
+             ));
       xfers = '{rd(RDD_REG_FAULT)};
       burst(xfers, results);
       if (results[0].rdata[4] != (offset >= 0))
-        fail($sformatf("switch done %0d cycles from the clear: kept %0b", offset,
-                       results[0].rdata[4]));
+        fail($sformatf(
+             "switch done %0d cycles from the clear: kept %0b", offset, results[0].rdata[4]));
     end
     xfers = '{wr(RDD_REG_FAULT, 32'h10)};
     burst(xfers, results);
@@ -965,16 +1003,16 @@ module tb_stc_apb;
     repeat (4) @(negedge clk);
     if (!err_uncorr) fail("a difference without a target left the pair correctable");
     xfers = '{
-                rd(RDD_REG_STATUS),
-                wr(RDD_REG_MODE, 32'h0),
-                rd(RDD_REG_MODE),
-                wr(RDD_REG_MODE, 32'h1),
-                rd(RDD_REG_MODE),
-                rd(RDD_REG_STATUS)
-                };
+        rd(RDD_REG_STATUS),
+        wr(RDD_REG_MODE, 32'h0),
+        rd(RDD_REG_MODE),
+        wr(RDD_REG_MODE, 32'h1),
+        rd(RDD_REG_MODE),
+        rd(RDD_REG_STATUS)
+    };
     model_burst(xfers, "MODE while uncorrectable");
     target = 1'b0;
-    xfers = '{wr(RDD_REG_MODE, 32'h1), wr(RDD_REG_MODE, 32'h0), rd(RDD_REG_MODE)};
+    xfers  = '{wr(RDD_REG_MODE, 32'h1), wr(RDD_REG_MODE, 32'h0), rd(RDD_REG_MODE)};
     model_burst(xfers, "MODE while uncorrectable without a target");
 
     if (errors == 0) $display("TEST PASSED");
