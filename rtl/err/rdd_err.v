@@ -41,6 +41,8 @@ module rdd_err (
     vsb_wr_err_core,
     stc_st_active,
     stc_st_halt,
+    stc_st_busy,
+    stc_switch_irq,
     stc_st_miss,
     stc_fault_clear,
     stc_mode_req,
@@ -127,6 +129,8 @@ module rdd_err (
   input wire vsb_wr_err_core;
   input wire stc_st_active;
   input wire stc_st_halt;
+  input wire stc_st_busy;
+  input wire stc_switch_irq;
   input wire stc_st_miss;
   input wire [3:0] stc_fault_clear;
   input wire stc_mode_req;
@@ -224,6 +228,7 @@ module rdd_err (
       .vsb_wr_err_core(vsb_wr_err_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(stc_st_busy),
       .stc_st_miss(stc_st_miss),
       .stc_mode_req(stc_mode_req),
       .cfg_split_en(cfg_split_en),
@@ -283,6 +288,8 @@ module rdd_err (
       .err_cnt_resync(err_cnt_resync)
   );
 
+  wire rdd_err_fault_irq;
+
   rdd_err_fault u_fault (
       .clk(clk),
       .rst_n(rdd_err_rst_n),
@@ -293,7 +300,10 @@ module rdd_err (
       .fault_recovered(fault_recovered),
       .fault_uncorr(fault_uncorr),
       .fault_latent(fault_latent),
-      .fault_irq(fault_irq)
+      .fault_irq(rdd_err_fault_irq)
   );
+
+  // Switch done is a cause of the interrupt in rdd_stc's FAULT bit 4
+  assign fault_irq = rdd_err_fault_irq | stc_switch_irq;
 
 endmodule

@@ -54,6 +54,7 @@ module rdd_err_class (
     vsb_wr_err_core,
     stc_st_active,
     stc_st_halt,
+    stc_st_busy,
     stc_st_miss,
     stc_mode_req,
     cfg_split_en,
@@ -131,6 +132,7 @@ module rdd_err_class (
   input wire vsb_wr_err_core;
   input wire stc_st_active;
   input wire stc_st_halt;
+  input wire stc_st_busy;
   input wire stc_st_miss;
   input wire stc_mode_req;
   input wire cfg_split_en;
@@ -199,7 +201,12 @@ module rdd_err_class (
   // Compare detections, ignored while self-test drives them. Split mode has no
   // compare, so anything reported there is dropped too.
   wire rdd_err_cmp_hit = |rdd_err_cmp_groups;
-  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked & ~rbk_split_q;
+  // Flags in the first two cycles of split mode belong to outputs driven in
+  // lockstep, up to D, so they are still classified.
+  reg [1:0] rdd_err_split_age_q;
+  wire rdd_err_split_quiet = rbk_split_q & (&rdd_err_split_age_q);
+  wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked &
+      ~rdd_err_split_quiet;
 
   // Match of the oldest pending interval, taken under the same terms as in
   // rdd_ivl. Our freeze stops its compares only until the rollback's discard.
@@ -495,13 +502,14 @@ module rdd_err_class (
       (stc_mode_req ? (~rbk_split_q & cfg_split_en) : rbk_split_q);
   wire rdd_err_sw_block = rdd_err_uncorr_q | rdd_err_unc_evt | rdd_err_rec_evt |
       rdd_err_start_q | rdd_err_seq_q | rdd_err_resume_q | stc_st_halt | stc_st_active |
-      rdd_err_sw_start_q | rbk_switch_busy;
+      stc_st_busy | rdd_err_sw_start_q | rbk_switch_busy;
   wire rdd_err_sw_begin = rdd_err_sw_want & ~rdd_err_sw_block;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdd_err_seq_q <= 1'b0;
       rdd_err_resume_q <= 1'b0;
+      rdd_err_split_age_q <= 2'b00;
       rdd_err_sw_start_q <= 1'b0;
       rdd_err_sw_split_q <= 1'b0;
       rdd_err_sw_run_q <= 1'b0;
@@ -509,6 +517,7 @@ module rdd_err_class (
       rdd_err_sw_rec_q <= 1'b0;
     end else begin
       rdd_err_seq_q <= rdd_err_rec_evt | stc_st_halt | (rdd_err_seq_q & ~rbk_resume);
+      rdd_err_split_age_q <= {rdd_err_split_age_q[0], rbk_split_q};
       rdd_err_resume_q <= rbk_resume;
       rdd_err_sw_start_q <= rdd_err_sw_begin;
       if (rdd_err_sw_begin) rdd_err_sw_split_q <= stc_mode_req;

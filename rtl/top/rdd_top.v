@@ -701,6 +701,24 @@ module rdd_top (
   wire [3:0] stc_fault_clear;
 
   // Reset synchronizer, feeds only the unit reset stages
+  // Split mode configuration and self-test state toward the switch control
+  wire stc_mode_req;
+  wire cfg_split_en;
+  wire [RDD_XLEN-1:0] cfg_split_pc;
+  wire stc_st_busy;
+  wire stc_switch_irq;
+
+  // Split mode switch, from rdd_err and rdd_rbk
+  wire err_switch_start;
+  wire err_switch_split;
+  wire rbk_split_q;
+  wire rbk_switch_busy;
+  // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
+  wire rbk_switch_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rdd_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
@@ -1013,7 +1031,7 @@ module rdd_top (
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(cmp_vote_q),
@@ -1033,7 +1051,7 @@ module rdd_top (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -1065,7 +1083,7 @@ module rdd_top (
       .rbk_done(rbk_done),
       .stc_st_active(stc_st_active),
       .err_resync_start(err_resync_start),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
@@ -1193,16 +1211,6 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch)
   );
 
-  // Split mode switch, from rdd_err and rdd_rbk
-  wire err_switch_start;
-  wire err_switch_split;
-  wire rbk_split_q;
-  wire rbk_switch_busy;
-  // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rbk_switch_done;
-  wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdd_rbk u_rbk (
       .clk(clk),
@@ -1231,7 +1239,7 @@ module rdd_top (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
-      .cfg_split_pc({RDD_XLEN{1'b0}}),
+      .cfg_split_pc(cfg_split_pc),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -1301,10 +1309,12 @@ module rdd_top (
       .vsb_wr_err_core(1'b0),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(stc_st_busy),
+      .stc_switch_irq(stc_switch_irq),
       .stc_st_miss(stc_st_miss),
       .stc_fault_clear(stc_fault_clear),
-      .stc_mode_req(1'b0),
-      .cfg_split_en(1'b0),
+      .stc_mode_req(stc_mode_req),
+      .cfg_split_en(cfg_split_en),
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
@@ -1339,13 +1349,6 @@ module rdd_top (
       .fault_irq(fault_irq)
   );
 
-  // Split mode configuration and self-test state toward the switch control
-  wire stc_mode_req;
-  wire cfg_split_en;
-  wire [RDD_XLEN-1:0] cfg_split_pc;
-  wire stc_st_busy;
-  wire stc_switch_irq;
-
   rdd_stc u_stc (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -1372,12 +1375,12 @@ module rdd_top (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
-      .rbk_split_q(1'b0),
-      .rbk_switch_busy(1'b0),
-      .rbk_switch_done(1'b0),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_switch_done(rbk_switch_done),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
-      .err_switch_start(1'b0),
+      .err_switch_start(err_switch_start),
       .stg_fabric_idle(stg_fabric_idle),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),

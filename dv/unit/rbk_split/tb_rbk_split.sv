@@ -445,6 +445,8 @@ module tb_rbk_split;
       .vsb_wr_err_core(vsb_wr_err_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(1'b0),
+      .stc_switch_irq(1'b0),
       .stc_st_miss(1'b0),
       .stc_fault_clear(4'd0),
       .stc_mode_req(stc_mode_req),

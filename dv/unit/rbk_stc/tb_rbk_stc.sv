@@ -272,6 +272,8 @@ module tb_rbk_stc;
       .stc_st_active(stc_st_active),
       .stc_st_miss(stc_st_miss),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(1'b0),
+      .stc_switch_irq(1'b0),
       .stc_mode_req(1'b0),
       .cfg_split_en(1'b0),
       .stc_fault_clear(4'd0),

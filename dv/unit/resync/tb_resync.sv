@@ -255,6 +255,8 @@ module tb_resync;
       .stc_st_active(1'b0),
       .stc_st_miss(1'b0),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(1'b0),
+      .stc_switch_irq(1'b0),
       .stc_mode_req(1'b0),
       .cfg_split_en(1'b0),
       .stc_fault_clear(4'd0),

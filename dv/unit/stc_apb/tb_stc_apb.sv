@@ -181,6 +181,8 @@ module tb_stc_apb;
       .stc_st_active(stc_st_active),
       .stc_st_miss(stc_st_miss),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(stc_st_busy),
+      .stc_switch_irq(stc_switch_irq),
       .stc_mode_req(1'b0),
       .cfg_split_en(1'b0),
       .stc_fault_clear(stc_fault_clear),
@@ -897,7 +899,7 @@ module tb_stc_apb;
     xfers = '{rd(RDD_REG_FAULT)};
     model_burst(xfers, "switch interrupt raised");
     if (!stc_switch_irq) fail("switch-done interrupt low with its enable set");
-    if (fault_irq) fail("switch done raised the interrupt of rdd_err");
+    if (!fault_irq) fail("fault_irq low with switch done set and enabled");
     xfers = '{wr(RDD_REG_IRQ_EN, 32'h0F), wr(RDD_REG_FAULT, 32'h10)};
     model_burst(xfers, "switch interrupt off");
 
