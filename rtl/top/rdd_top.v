@@ -1136,10 +1136,24 @@ module rdd_top (
       .cps_rd_dbe(cps_rd_dbe)
   );
 
+  // Split-mode outputs of the store buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vsb_chk_lookup_hit;
+  wire vsb_rel_core;
+  wire vsb_chk_fence_hold;
+  wire vsb_chk_drained;
+  wire vsb_chk_space_ok;
+  wire vsb_all_drained;
+  wire vsb_wr_err_core;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rdd_vsb u_vsb (
       .clk(clk),
       .rst_n(rst_sync_n),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
       .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1(stg_chk_rec_r1),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
       .ivl_close_r2(ivl_close_r2),
       .ivl_commit_valid(ivl_commit_valid),
@@ -1149,19 +1163,29 @@ module rdd_top (
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(1'b0),
+      .stg_rel_berr_chk(1'b0),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(vsb_chk_fence_hold),
+      .vsb_chk_drained(vsb_chk_drained),
+      .vsb_chk_space_ok(vsb_chk_space_ok),
+      .vsb_all_drained(vsb_all_drained),
       .vsb_wr_err_valid(vsb_wr_err_valid),
-      .vsb_wr_err_addr(vsb_wr_err_addr)
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core(vsb_wr_err_core)
   );
 
   rdd_rpl u_rpl (
