@@ -96,7 +96,10 @@ module rdd_vsb_merge_formal (
   rdd_vsb u_vsb (
       .clk(clk),
       .rst_n(port_reset_done),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
       .stg_main_rec_r1(rec_r1),
+      .stg_chk_rec_r1({(2 * RDD_REC_W) {1'b0}}),
       .ivl_lane_tag_r2(lane_tag_r2),
       .ivl_close_r2(close_r2),
       .ivl_commit_valid(commit_valid),
@@ -106,19 +109,29 @@ module rdd_vsb_merge_formal (
       .err_uncorr(1'b0),
       .stg_lookup_line(lookup_line_pick),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(),
       .stg_rel_ready(rel_ready_pick),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(berr_pick),
+      .stg_rel_bvalid_chk(1'b0),
+      .stg_rel_berr_chk(1'b0),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(),
+      .vsb_chk_drained(),
+      .vsb_chk_space_ok(),
+      .vsb_all_drained(),
       .vsb_wr_err_valid(vsb_wr_err_valid),
-      .vsb_wr_err_addr(vsb_wr_err_addr)
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core()
   );
 
   wire rel_fire = vsb_rel_valid && rel_ready_pick;
@@ -605,9 +618,11 @@ module rdd_vsb_merge_formal (
     end
   end
 
-  // The unit leaves reset together with the models
+  // The unit leaves reset together with the models, and the ring stays in
+  // its lockstep layout
   always @(*) begin
     `RDD_CONTROL(u_vsb.rdd_vsb_rst_n == reset_done);
+    `RDD_CONTROL(u_vsb.rdd_vsb_split_q == 1'b0);
   end
 
   always @(*) begin : invariants

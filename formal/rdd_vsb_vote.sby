@@ -14,7 +14,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -I . -D RDD_TRIPLE --top rdd_vsb_vote_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_ivl_close.v rdd_ivl_track.v rdd_ivl.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_vote_formal.sv
+read_slang -I . -D RDD_TRIPLE --top rdd_vsb_vote_formal rdd_rst_stage.v rdd_ram_1r1w.v rdd_ivl_close.v rdd_ivl_track.v rdd_ivl.v rdd_vsb_rec.v rdd_vsb_entries.v rdd_vsb_tail.v rdd_vsb_status.v rdd_vsb_rel.v rdd_vsb.v rdd_vsb_vote_formal.sv
 prep -top rdd_vsb_vote_formal
 flatten
 memory_map
@@ -27,8 +27,10 @@ memory_map
 ../rtl/ivl/rdd_ivl_close.v
 ../rtl/ivl/rdd_ivl_track.v
 ../rtl/ivl/rdd_ivl.v
+../rtl/vsb/rdd_vsb_rec.v
 ../rtl/vsb/rdd_vsb_entries.v
 ../rtl/vsb/rdd_vsb_tail.v
+../rtl/vsb/rdd_vsb_status.v
 ../rtl/vsb/rdd_vsb_rel.v
 ../rtl/vsb/rdd_vsb.v
 rdd_vsb_vote_formal.sv

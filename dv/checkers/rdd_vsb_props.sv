@@ -1,7 +1,9 @@
-// Release properties of rdd_vsb against a model of its entries
+// Release properties of rdd_vsb against a model of its entries, in lockstep.
+// The model empties in split mode, where rdd_vsb_chk checks each half.
 module rdd_vsb_props (
     clk,
     rst_n,
+    split,
     stg_main_rec_r1,
     ivl_lane_tag_r2,
     ivl_close_r2,
@@ -73,6 +75,7 @@ module rdd_vsb_props (
 
   input logic clk;
   input logic rst_n;
+  input logic split;
   input logic [2*RDD_REC_W-1:0] stg_main_rec_r1;
   input logic [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
   input logic [1:0] ivl_close_r2;
@@ -368,6 +371,13 @@ module rdd_vsb_props (
       store_r2 <= 2'b00;
       old_target <= '0;
       stall <= 0;
+    end else if (split) begin
+      // The buffer is empty whenever the mode changes, so the model restarts empty
+      entries.delete();
+      tail_open = 1'b0;
+      store_r2 <= 2'b00;
+      old_target <= ivl_target_tag;
+      stall <= 0;
     end else begin
       old_target <= ivl_target_tag;
 
@@ -407,15 +417,15 @@ module rdd_vsb_props (
   end
 
   a_release_verified_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) vsb_rel_valid |-> head_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) vsb_rel_valid |-> head_ok)
   else $error("rdd_vsb_props: release of %h is not the oldest verified entry", vsb_rel_addr);
 
   a_verified_head_goes_out :
-  assert property (@(posedge clk) disable iff (!rst_n) stall <= STALL_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n || split) stall <= STALL_MAX)
   else $error("rdd_vsb_props: a verified entry waits %0d cycles without a release", stall);
 
   a_entries_match_model :
-  assert property (@(posedge clk) disable iff (!rst_n) entries_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) entries_ok)
   else
     $error(
         "rdd_vsb_props: buffer entries (count %0d, sent %0d) differ from the model (%0d)",
@@ -425,11 +435,11 @@ module rdd_vsb_props (
     );
 
   a_verified_first :
-  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) order_ok)
   else $error("rdd_vsb_props: an unverified entry precedes a verified one or its tags go back");
 
   a_release_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) pipe_ok)
   else
     $error(
         "rdd_vsb_props: release pipeline (issued %0d, out %0d, read %0b) is out of step",
@@ -439,11 +449,11 @@ module rdd_vsb_props (
     );
 
   a_open_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) open_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) open_ok)
   else $error("rdd_vsb_props: open tail granule is not the newest unverified entry");
 
   a_staging_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) stage_ok)
   else
     $error(
         "rdd_vsb_props: staging count %0d (used %0d) exceeds what the ready allows",
@@ -452,19 +462,19 @@ module rdd_vsb_props (
     );
 
   a_staged_data :
-  assert property (@(posedge clk) disable iff (!rst_n) data_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) data_ok)
   else $error("rdd_vsb_props: staged or RAM bytes of an entry differ from its merged stores");
 
   a_tail_register :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) tail_ok)
   else $error("rdd_vsb_props: tail register is not the newest unverified entry with its bytes");
 
   a_release_pipe_data :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_data_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || split) pipe_data_ok)
   else $error("rdd_vsb_props: read stage or output queue bytes differ from the entry");
 
   a_waiting_head_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || split)
       stall <= 2 && (stall == 0 || out_count != 2'd0 || read_valid) &&
       (stall < 2 || out_count != 2'd0))
   else $error("rdd_vsb_props: a verified head waits %0d cycles with nothing read", stall);
@@ -475,6 +485,7 @@ bind rdd_vsb rdd_vsb_props u_rdd_vsb_props (
     .clk(clk),
     // Port reset too, because the stage flop can power up high in simulation
     .rst_n(rst_n && rdd_vsb_rst_n),
+    .split(rdd_vsb_split),
     .stg_main_rec_r1(stg_main_rec_r1),
     .ivl_lane_tag_r2(ivl_lane_tag_r2),
     .ivl_close_r2(ivl_close_r2),
