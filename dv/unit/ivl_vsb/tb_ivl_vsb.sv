@@ -107,7 +107,10 @@ module tb_ivl_vsb;
   rdd_vsb u_vsb (
       .clk(clk),
       .rst_n(rst_n),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
       .stg_main_rec_r1(rec_r1),
+      .stg_chk_rec_r1('0),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
       .ivl_close_r2(ivl_close_r2),
       .ivl_commit_valid(ivl_commit_valid),
@@ -117,19 +120,29 @@ module tb_ivl_vsb;
       .err_uncorr(1'b0),
       .stg_lookup_line({RDD_LINE_W{1'b0}}),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(),
       .stg_rel_ready(1'b1),
       .stg_rel_bvalid(1'b0),
       .stg_rel_berr(1'b0),
+      .stg_rel_bvalid_chk(1'b0),
+      .stg_rel_berr_chk(1'b0),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(),
+      .vsb_chk_drained(),
+      .vsb_chk_space_ok(),
+      .vsb_all_drained(),
       .vsb_wr_err_valid(vsb_wr_err_valid),
-      .vsb_wr_err_addr(vsb_wr_err_addr)
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core()
   );
 
   // Retirement ready as rdd_stg registers it for the port (ready_q), and the

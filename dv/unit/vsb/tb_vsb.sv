@@ -64,7 +64,10 @@ module tb_vsb;
   rdd_vsb dut (
       .clk(clk),
       .rst_n(rst_n),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
       .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1('0),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
       .ivl_close_r2(ivl_close_r2),
       .ivl_commit_valid(ivl_commit_valid),
@@ -74,19 +77,29 @@ module tb_vsb;
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line('0),
+      .vsb_chk_lookup_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(1'b0),
+      .stg_rel_berr_chk(1'b0),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(),
+      .vsb_chk_drained(),
+      .vsb_chk_space_ok(),
+      .vsb_all_drained(),
       .vsb_wr_err_valid(vsb_wr_err_valid),
-      .vsb_wr_err_addr(vsb_wr_err_addr)
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core()
   );
 
   always #1 clk = ~clk;
@@ -393,9 +406,9 @@ module tb_vsb;
              dut.rdd_vsb_count,
              dut.rdd_vsb_stage_count,
              dut.rdd_vsb_open_full,
-             dut.rdd_vsb_space_d,
-             dut.rdd_vsb_free_entries,
-             dut.rdd_vsb_stage_need
+             dut.u_status.rdd_vsb_space_d,
+             dut.u_status.rdd_vsb_free_entries,
+             dut.u_status.rdd_vsb_stage_need
              ));
 
       // Release: the oldest unsent entry, verified, exactly as merged
