@@ -483,7 +483,9 @@ Neighbour assumptions
        tag moving in the commit cycle. A rollback stops retirement, discards
        no earlier than 4 cycles later and restarts the open interval after the
        target. Write responses come only for sent stores. ``err_uncorr`` is
-       low.
+       low. ``rbk_split_q`` is low and the checker's inputs are idle, so the
+       proofs cover lockstep only, and the ring's registered layout is an
+       invariant of the induction (lockstep).
    * - ``rdd_vsb_merge``
      - As for ``rdd_vsb``, except that address bits 4 and 5 are free as
        well and the bits above them are zero, so stores share granules.

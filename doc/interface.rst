@@ -1117,7 +1117,8 @@ switch never starts while the pair is uncorrectable.
      - everything after the target is discarded, as in rollback step 2
    * - D
      - the store buffer is empty and every write response is in. D is A+1
-       when that already holds, otherwise the second cycle after the last
+       when that already holds at the end of A, A+2 when the discard of A+1
+       empties the buffer, and otherwise the second cycle after the last
        write response handshake of a released store. The mode changes to
        split at the end of D, and both halves of the buffer start from their
        bases
@@ -1272,6 +1273,19 @@ could not take the stores that may arrive before the ready change takes
 effect, and each core's ``st_drained`` covers its own half with the timing
 of Core contract rule 7. A write error on a checker store is recorded with
 core 1 in ``INFO`` bits [25:24], and on a main store with core 0.
+
+The release side can take the checker's tail once every older checker
+entry has been handed to the fabric. Entries of the main half do not hold
+it, because the two halves take the buffer's one release read a cycle in
+turns, as they take its one RAM write a cycle. A half with nothing to read or
+write leaves the turn to the other, so a half alone gets every cycle. The
+close at halt comes after the last record that the checker retired before
+its halt. The order between the released stores of the two cores is free.
+
+The reduced build's half of four entries cannot take the stores of the
+three port cycles that a ready covers. There each core's retirement ready in
+split mode is high in at most two of any three cycles, also with its half
+empty.
 
 Registers of split mode
 ~~~~~~~~~~~~~~~~~~~~~~~

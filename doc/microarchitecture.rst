@@ -1175,6 +1175,28 @@ mode. The checker's requests take a request path of their own, with their
 own read queue, special-request state and outstanding counts, and its
 released stores and responses are told apart by ID bit 4.
 
+``rdd_vsb`` keeps one entry array and one data RAM and gives each half its
+own record pipeline, tail register, staging FIFO and pointers. Its layout
+follows ``rbk_split_q`` one cycle late. In D+1, while the two differ, every
+pointer goes back to its base and both staging FIFOs are emptied, because
+they can only hold stale copies then. The upper half's writers and its lookup line are
+switched by the layout, so every entry keeps one comparator and one write
+port. The RAM write and the release read each go to one half a cycle in
+round-robin turns, skipping a half with nothing to do, and the two halves'
+releases share the two-entry output queue in the order they were read. The
+checker's tail closes in front of the cycle's records whenever every older
+checker entry has been handed to the fabric, after each boundary record, and
+from two cycles after ``rbk_switch_busy`` rises, which lines the halt up
+with the last records in r2.
+
+The space rule of each half changes in split mode. Instead of six
+arriving stores it counts two for every port cycle that its own previous
+two values allowed, plus two, and it credits two staging writes instead of
+three while the other half has anything staged, in its tail register or in
+its record pipeline. With the checker parked the main half keeps the
+lockstep staging credit. The ``a_stage_max`` assertion checks the staging
+bound in every simulation, and no proof covers split mode yet.
+
 Split mode signals
 ~~~~~~~~~~~~~~~~~~
 
@@ -1232,13 +1254,17 @@ Split mode signals
      - stg
      - reg
      - the checker half's equivalents of ``vsb_space_ok``, ``vsb_drained``
-       and ``vsb_fence_hold``; in split mode the main signals cover the main
-       half only
+       and ``vsb_fence_hold``, with the same timing from the checker's
+       records; in split mode the main signals cover the main half only.
+       ``stg`` ANDs ``vsb_chk_space_ok`` into the checker's ready register
    * - ``vsb_all_drained``
      - vsb
      - rbk
      - reg
-     - both halves and the record pipeline empty, every write response in
+     - both halves and the record pipeline empty, every write response in.
+       High in c+1 when nothing is left after cycle c, so in the cycle after
+       ``stg_rel_bvalid`` of the last store, and in the cycle after a discard
+       that empties the buffer
    * - ``stg_chk_lookup_line`` / ``vsb_chk_lookup_hit``
      - stg / vsb
      - vsb / stg

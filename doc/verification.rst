@@ -829,6 +829,25 @@ build has the same case in ``unit/stg_head``, which runs ``tb_stg`` with only
 a checker mismatch placed the same way. The dual build still shows the read in
 T+2, so that test is a listed known failure.
 
+``unit/vsb_split`` drives ``rdd_vsb`` through six switches in each direction,
+as ``rdd_rbk`` runs them, with random traffic from both cores in between and
+the checker's records copied from the main core's two cycles late in
+lockstep, which the buffer must ignore. Its model keeps the main half as
+``unit/vsb`` does and the checker's stores in program order. Consecutive
+checker stores to one granule get disjoint byte masks until a boundary or
+another granule, so each checker release names exactly the stores it
+merged, and the model fails a merge across a boundary or with a device
+store. Directed cases cover a checker store followed by a fence and loads, by
+a load loop or by nothing (WFI), a boundary while the release side is busy,
+the tail at a halt with the fabric stalled, and write errors on both cores.
+Every switch waits for ``vsb_all_drained``, checks the drain's end against
+the last write response or the discard, and checks every pointer at its base
+two cycles after the mode change. The test also resets the block in split
+mode in mid-traffic and holds it uncorrectable there. ``unit/vsb_split_reduced``
+runs the same test on the reduced build's halves of four entries. On the
+commit that added them both passed, and so did ``unit/vsb``, ``unit/ivl_vsb``
+and ``unit/ivl_vsb_reduced``.
+
 A few unit tests pin single corners that the larger tests reach only by
 chance, or not at all. Each checks against its own reference, taken from the
 specification.
