@@ -700,7 +700,6 @@ module rdd_top (
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
 
-  // Reset synchronizer, feeds only the unit reset stages
   // Split mode configuration and self-test state toward the switch control
   wire stc_mode_req;
   wire cfg_split_en;
@@ -719,6 +718,18 @@ module rdd_top (
   wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Split-mode outputs of the store buffer
+  wire vsb_all_drained;
+  wire vsb_wr_err_core;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vsb_chk_lookup_hit;
+  wire vsb_rel_core;
+  wire vsb_chk_fence_hold;
+  wire vsb_chk_drained;
+  wire vsb_chk_space_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reset synchronizer, feeds only the unit reset stages
   rdd_rst_sync u_rst_sync (
       .clk(clk),
       .rst_async_n(rst_n),
@@ -1159,22 +1170,12 @@ module rdd_top (
       .cps_rd_dbe(cps_rd_dbe)
   );
 
-  // Split-mode outputs of the store buffer
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire vsb_chk_lookup_hit;
-  wire vsb_rel_core;
-  wire vsb_chk_fence_hold;
-  wire vsb_chk_drained;
-  wire vsb_chk_space_ok;
-  wire vsb_all_drained;
-  wire vsb_wr_err_core;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdd_vsb u_vsb (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .rbk_split_q(1'b0),
-      .rbk_switch_busy(1'b0),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
@@ -1254,7 +1255,7 @@ module rdd_top (
       .stg_core_idle(1'b1),
       .ivl_target_valid(ivl_target_valid),
       .ivl_pending_cnt(ivl_pending_cnt),
-      .vsb_all_drained(1'b1),
+      .vsb_all_drained(vsb_all_drained),
       .cps_wr_idle(cps_wr_idle),
       .cps_live_pc(cps_live_pc),
       .cps_rd_valid(cps_rd_valid),
@@ -1330,7 +1331,7 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch),
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
-      .vsb_wr_err_core(1'b0),
+      .vsb_wr_err_core(vsb_wr_err_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
       .stc_st_busy(stc_st_busy),
