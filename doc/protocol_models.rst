@@ -9,10 +9,12 @@ CI). ``ivl_msg.m`` looks at the protocol as messages between ``rdd_ivl``,
 drives. Both run at the smallest size at which requests still collide: two
 pending intervals, three checkpoint rows and three-bit tags. The message model
 has a triple variant, ``ivl_triple``, for the votes and the resynchronization
-of the triple build.
+of the triple build, and a split variant, ``ivl_split``, for split mode and
+the switches between lockstep and split mode.
 
 The decisions listed under `Decisions`_ were made while writing the models. The
-RTL follows them and the unit testbench (``dv/unit/ivl``) checks them.
+RTL follows them and the unit testbench (``dv/unit/ivl``) checks them. The
+split variant has decisions of its own, listed in its section.
 
 Message model
 -------------
@@ -338,6 +340,231 @@ tried first. In a scratch run its proof took longer than the exploration
 (290 s against 240 s on two threads), so the drain is checked with the count
 of outstanding work instead.
 
+Split message model
+-------------------
+
+Split mode and the two switches between the modes are checked in a third
+variant of the message model. ``model/Makefile`` copies ``ivl_msg.m`` with the
+constant ``SPLIT`` set and runs the copy as ``ivl_split``. With ``SPLIT`` clear
+none of the new rules fire and the new variables keep their start values, so
+the dual and triple variants reach the same states as before.
+
+The pair leaves reset in lockstep. In split mode ``rdd_sig`` answers every
+close with a match at the usual latency and never with a mismatch. The main
+core keeps its intervals, checkpoints, victims, replay log and tagged half of
+the store buffer. The checker core runs a program of its own, made of stores,
+boundary records and its own special request, which is not logged. The buffer
+is a ring of two entries in lockstep and two halves of one entry in split mode,
+with the checker's half above the main core's. A pointer steps back to the
+base of its region only from the region's last entry, so a pointer left outside
+its region runs on into the other half. Every release goes to a fabric that
+owes one write response for it. The fabric returns the responses of the two
+cores in any order, and while the pair is halted in split mode it may hold
+every write response until a halted core takes an invalidation.
+
+A switch goes through these steps in the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - step
+     - action in the model
+   * - request
+     - Software writes the request. It waits while a rollback runs, and it is
+       dropped while the pair is uncorrectable, also when it was already
+       waiting.
+   * - halt
+     - Both cores halt in one step and the pending intervals stay. On a switch
+       back the checker's tail closes, its unsent special request is dropped
+       and an outstanding one is abandoned. In split mode each core may halt
+       with an invalidation in its FIFO.
+   * - pending results
+     - Every pending interval gets its compare, a forced match on a switch
+       back. A mismatch freezes the compares as in a rollback, and the switch
+       goes on from the target as it stands.
+   * - restore
+     - This waits for every pending result. The switch back also waits until
+       the checker's outstanding request and the main core's outstanding
+       special request have been answered or dropped. The discard drops the
+       main core's unverified stores, and both cores are restored from the
+       target.
+   * - drain
+     - The main core's verified stores and all stores of the checker are
+       released and their write responses come back. Invalidations are
+       accepted and dropped, and both FIFOs are emptied.
+   * - mode change
+     - The mode changes once the buffer is empty, every write response is in,
+       no checker request is outstanding and both FIFOs are empty. Both
+       queues restart from their bases and the cores resume. The main core
+       starts at the target, and after a switch to split the checker starts
+       with nothing buffered or outstanding.
+
+After every restore, of a rollback or a switch, a main core whose target is a
+boundary first issues that boundary's special request again. The log holds an
+entry from the moment the request goes out and answers a request that finds
+its own entry once the response is in, in either mode.
+
+An uncorrectable event (escalation, a double-bit error or a missing
+acknowledge) is one rule. It keeps the mode, the request register and what the
+fabric still owes, and clears everything else, because nothing is released or
+switched after it. The fabric then drains, and the pair is reset once the port
+is idle. A rule that is enabled in every state would hide every stuck state,
+so a switch and an uncorrectable event start only where the ``busy`` function
+shows that some other rule is enabled too. A first version allowed both
+everywhere, and a scratch copy without the drop of invalidations then passed.
+
+The split variant checks these properties:
+
+* No store of either core overwrites a live entry, is released twice or out of
+  its core's program order, or is still in the buffer at a mode change. The
+  order comes from a ghost sequence number in each entry, counted from the
+  oldest store of the same core, which is found by content and not by pointer.
+* A main store is marked verified only when its interval has matched, and it
+  is released only once marked. No pending result crosses a mode change, so a
+  store retired in lockstep is verified only by a real compare.
+* A logged request reaches the fabric once. A ghost records that the request
+  just after the target has gone out, and the target's next move clears it.
+* The main core's special request goes out only while its boundary is the
+  target, in both modes.
+* The restore of a switch back finds no interval pending, and its target is
+  the main core's last close unless a victim dropped that close's checkpoint.
+* No response to a checker request arrives in lockstep.
+* No switch runs and the mode never changes while the pair is uncorrectable.
+* Nothing gets stuck (rumur's stuck check), including the drain while the
+  fabric holds a write response.
+
+Decisions of the split variant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The split-mode plan leaves these points open, and the model takes them as
+follows. They are not yet in the RTL.
+
+* The target of a switch back is the newest close that still holds its
+  checkpoint. That is the main core's last close, unless a victim dropped its
+  checkpoint while the open interval held records. The forced match of that
+  close then pops it without moving the target. Nothing after the target has
+  been released, so the older target is safe, and the main core re-executes
+  the merged intervals in lockstep.
+* The switch back waits for every pending forced match before its restore, as
+  the switch to split waits for its real compares. Without the wait its target
+  falls short of the last close.
+* The mode change waits until both invalidation FIFOs are empty. In the first
+  version it did not, and the model changed to lockstep with an invalidation
+  still in the checker's own FIFO. Lockstep feeds the checker from the main
+  core's bundle, so that entry has no place to go.
+* After uncorrectable the block accepts and drops the invalidations of both
+  halted cores, as during a switch. Otherwise a write response that the
+  fabric holds until a halted core takes an invalidation keeps the port busy,
+  and ``fabric_idle`` never rises.
+* A main store keeps its verified mark until it is released, even after a
+  later close reuses its tag, because a release can wait behind the fabric
+  for longer than the tags last. ``rdd_vsb`` already keeps a verified bit in
+  every entry, so nothing changes there.
+* The checker's tail closes when it is the only entry of its half, at every
+  boundary record and at the halt.
+* The checker's special request waits until its half is empty and every write
+  response of the checker is in. At a halt an unsent one is dropped, and the
+  response of an outstanding one is dropped when it comes.
+* A request made while a rollback runs starts its switch when the rollback
+  ends. If the pair becomes uncorrectable first, the request is dropped.
+
+The switch back's wait for the main core's own outstanding special request is
+not needed by any property of the model, because the log answers the request
+only once the response is in. A scratch copy without that wait passed. The
+model keeps the wait as the plan gives it.
+
+What the split variant leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The rows of ``rdd_rcm``, the ``FREED`` wait after a victim and the channel to
+  ``rdd_vsb`` and ``rdd_rpl``, all of which the dual variant checks. Stores
+  land in the buffer as they retire, a commit marks its entries when the match
+  is taken, and the discard is made at the restore. Release stays a separate
+  step, so verified stores can wait at the head.
+* A larger buffer. In a scratch copy without victims and without split mode,
+  a ring of four entries passed 21 million states in five minutes without
+  finishing, against 459,429 states with two entries. With halves of one
+  entry, the order within a half in split mode is checked only across the
+  switches.
+* Invalidations while the cores run, because a running core takes them and
+  they only delay, and invalidations that name both cores. In lockstep the
+  fabric never holds a write response of the pair. The fabric owes at most one
+  write response per core.
+* Invalidations taken by a halted core. The core contract of the interface
+  specification (rule 8) says that a halted core keeps accepting them, and the
+  model does not rely on it.
+* Plain core reads, lines, granules and data. The read rules of the fabric
+  port and the wait of a special request for the older write responses are
+  not checked, and a scratch copy without that wait passed.
+* Cycles. The stagger, the acknowledges (the halt is one step), the fixed
+  length of a switch and the timing of the pending results are not modelled.
+  Every pending result of a switch is recoverable in the model, whatever it
+  meets.
+* Self-test, the split enable and the lock, a request without a target or
+  during a switch, the registers, counters and interrupt of split mode and
+  the not-in-lockstep output. Reset comes only after uncorrectable.
+* An uncorrectable event in a state where no other rule is enabled.
+
+To be sure that the checks can fail, we ran uncommitted scratch copies, each
+with one change:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - change
+     - check that failed
+     - states
+   * - mode change without the drain, and no check at the mode change
+     - store overwrites a live entry
+     - 928
+   * - queues not restarted from their bases
+     - store overwrites a live entry
+     - 3,521
+   * - no drop of invalidations during a switch, FIFOs kept across the mode
+       change
+     - stuck state: the fabric holds the checker's write response for the
+       halted main core, whose FIFO is full
+     - 8,347
+   * - no drop of invalidations after uncorrectable
+     - stuck state
+     - 13,859
+   * - the checker's tail closes only at boundary records
+     - stuck state
+     - 2,683
+   * - switch back without waiting for the pending results
+     - target short of the last close
+     - 1,491
+   * - switch back without waiting for the checker's request
+     - checker response in lockstep
+     - 8,368
+   * - the log emptied by a switch
+     - logged request reaches the fabric twice
+     - 613
+   * - a request starts a switch while uncorrectable
+     - switch while uncorrectable
+     - 10
+   * - a commit marks entries up to the open interval
+     - store verified before its interval matched
+     - 68
+   * - the discard also drops verified entries
+     - verified store discarded
+     - 191
+   * - target check without the victim case
+     - target short of the last close
+     - 21,363
+
+Further scratch copies, each with an error in one branch, showed that the
+model reaches a mismatch during the halt of a switch to split followed by its
+mode change, a logged request answered from the log after each switch, a
+checker response dropped at a switch back, a write response held on a full
+FIFO during a switch back, a switch back after a victim, verified main stores
+and checker stores draining during a switch, a waiting request dropped at
+uncorrectable, a main queue away from its base at a mode change, a rollback
+in the first interval after a switch back, and a switch that starts at the
+end of a rollback. Each scratch copy was generated with ``rumur --threads 1``.
+
 Decisions
 ---------
 
@@ -458,9 +685,9 @@ Results
 -------
 
 Figures from one ``make model`` run on the current models, on the shared
-eight-core machine with a load average between 7.6 and 9.5 from other jobs.
-Each run time is the checker's own figure, and compiling each model's C took
-another 6 s to 7 s. The whole target took 2 min 58 s.
+eight-core machine with a load average between 16 and 20 from other jobs.
+Each run time is the checker's own figure. The whole target took 6 min 42 s,
+and the rest of it went to generating and compiling the C.
 
 .. list-table::
    :header-rows: 1
@@ -473,25 +700,32 @@ another 6 s to 7 s. The whole target took 2 min 58 s.
    * - ``ivl_msg.m``
      - 12,362,344
      - 38,224,787
-     - 64 s
+     - 145 s
      - no error, no stuck state
    * - ``ivl_triple`` (``ivl_msg.m`` with ``TRIPLE``)
      - 3,044,325
      - 10,199,776
-     - 15 s
+     - 47 s
+     - no error, no stuck state
+   * - ``ivl_split`` (``ivl_msg.m`` with ``SPLIT``)
+     - 3,389,301
+     - 17,262,791
+     - 49 s
      - no error, no stuck state
    * - ``ivl_cycle.m``
      - 577,703
      - 1,614,185
-     - 78 s, about 50 s of it the liveness proof
+     - 115 s, with the liveness proof
      - no error, liveness holds
 
 Each model must finish within the 300 s that ``model/Makefile`` allows, and
-the run times depend mostly on machine load. The same models took 177 s, 61 s
-and 181 s with a load average between 26 and 45. The tag-room change of the
-RTL changed only a comment in ``ivl_cycle.m``, because the model keeps its own
-``ROOM_SPAN``, and that model alone then took 204 s with a load average near
-11. Earlier runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for
+the run times depend mostly on machine load. With a load average between 7.6
+and 9.5, ``ivl_msg.m``, ``ivl_triple`` and ``ivl_cycle.m`` took 64 s, 15 s and
+78 s (about 50 s of it the liveness proof), and with a load average between 26
+and 45 they took 177 s, 61 s and 181 s. An earlier run of ``ivl_split`` took
+68 s with a load average near 22. The tag-room change of the RTL changed only
+a comment in ``ivl_cycle.m``, because the model keeps its own ``ROOM_SPAN``,
+and that model alone then took 204 s with a load average near 11. Earlier runs took 20 s to 85 s for ``ivl_msg.m`` and 100 s to 251 s for
 the previous ``ivl_cycle.m`` (0.53 million states), so both models have little
 margin on a heavily loaded machine. In a scratch run, the continued-flag rules
 and the tag room alone gave 543,859 states, and letting a read start while an

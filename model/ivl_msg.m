@@ -1,6 +1,6 @@
 -- Message model of the interval, release, victimization and rollback protocol
--- between rdd_ivl, rdd_rcm, rdd_vsb, rdd_rpl and rdd_rbk, and of the triple
--- build's votes and resynchronization.
+-- between rdd_ivl, rdd_rcm, rdd_vsb, rdd_rpl and rdd_rbk, of the triple
+-- build's votes and resynchronization, and of split mode and its switches.
 
 const
   -- model/Makefile builds ivl_triple from this file with TRIPLE set. The
@@ -8,12 +8,22 @@ const
   -- inside the five minutes.
   TRIPLE: false;
 
+  -- model/Makefile builds ivl_split from this file with SPLIT set. That
+  -- variant adds the fabric and the checker core's own traffic, and leaves
+  -- out the rows of rdd_rcm and the channel to rdd_vsb and rdd_rpl.
+  SPLIT: false;
+
   PENDING: 2;
   CKPTS: 3;
   TAGS: 8;
   QLEN: 2;
-  VSB: 1;
+  VSB: SPLIT ? 2 : 1;
+  HALF: VSB / 2;
   RPL: 1;
+  WMAX: 1;
+  VICTIMS: !TRIPLE;
+  ROWS: !SPLIT;
+  REL_CHAN: !SPLIT;
 
   -- message kinds
   M_SNAP: 1;
@@ -40,12 +50,34 @@ const
   CORE_CHK: 1;
   CORE_THIRD: 2;
 
+  -- split mode: the two cores as fabric agents
+  MAIN: 0;
+  CHK: 1;
+
+  -- switch in progress
+  SW_NONE: 0;
+  SW_TO_SPLIT: 1;
+  SW_TO_LOCK: 2;
+
+  -- checker special request
+  CREQ_NONE: 0;
+  CREQ_WAIT: 1;
+  CREQ_OUT: 2;
+  CREQ_DROP: 3;
+
+  -- invalidation masks
+  INV_NONE: 0;
+  INV_MAIN: 1;
+  INV_CHK: 2;
+
 type
   ckpt_t: 0..CKPTS-1;
   tag_t: 0..TAGS-1;
   kind_t: 0..10;
   vote_t: 0..4;
   core_t: 0..2;
+  side_t: 0..1;
+  slot_t: 0..VSB-1;
 
   msg_t: record
     kind: kind_t;
@@ -66,6 +98,16 @@ type
     ckpt: ckpt_t;
     tag: tag_t;
     bnd: boolean;
+  end;
+
+  -- seq is a ghost: the place of the store in its core's program order,
+  -- counted from the oldest store of that core still in the buffer
+  entry_t: record
+    valid: boolean;
+    chk: boolean;
+    seq: 0..VSB-1;
+    tag: tag_t;
+    ok: boolean;
   end;
 
 var
@@ -95,20 +137,26 @@ var
   -- rdd_rcm rows
   row_valid: array[ckpt_t] of boolean;
 
-  -- rdd_vsb
-  vsb_n: 0..VSB;
-  vsb_tag: array[0..VSB-1] of tag_t;
+  -- rdd_vsb: one ring in lockstep, two halves in split mode
+  buf: array[slot_t] of entry_t;
+  mq_head: slot_t;
+  mq_n: 0..VSB;
+  cq_head: slot_t;
+  cq_n: 0..VSB;
+  cq_open: boolean;
   vsb_commit: tag_t;
 
   -- rdd_rpl
   rpl_n: 0..RPL;
   rpl_tag: array[0..RPL-1] of tag_t;
+  rpl_resp: boolean;
 
   -- rdd_rbk and the core
   rbk_busy: boolean;
   halted: boolean;
   wait_special: boolean;
   special_tag: tag_t;
+  special_sent: boolean;
 
   -- triple build: recovery kind and the masked core
   resync: boolean;
@@ -120,6 +168,30 @@ var
 
   -- ghost: after the target when the main core lost a vote
   voted_bad: array[tag_t] of boolean;
+
+  -- split mode and the switches
+  split_mode: boolean;
+  sw: 0..2;
+  sw_drain: boolean;
+  sw_req: boolean;
+  uncorr: boolean;
+  uncorr_req: boolean;
+
+  -- checker core in split mode
+  creq: 0..3;
+
+  -- fabric: write responses owed per core, the offered invalidation, and
+  -- the invalidation FIFO of each core (one entry)
+  wr_out: array[side_t] of 0..WMAX;
+  inv_offer: 0..2;
+  inv_hold: boolean;
+  inv_q: array[side_t] of boolean;
+
+  -- ghost: the special request just after the target has reached the fabric
+  sent_at_tgt: boolean;
+
+  -- ghost: a victim dropped the checkpoint of the newest close
+  last_dropped: boolean;
 
 -- channels
 
@@ -139,6 +211,12 @@ begin
   send_vote(c, k, t, ck, r, V_EQ);
 end;
 
+-- rdd_rcm rows, left out of the split variant
+procedure send_row(k: kind_t; t: tag_t; ck: ckpt_t; r: boolean);
+begin
+  if ROWS then send(to_rcm, k, t, ck, r); endif;
+end;
+
 procedure pop_msg(var c: chan_t);
 begin
   for i: 0..QLEN-2 do
@@ -150,6 +228,140 @@ begin
   endfor;
   undefine c.q[QLEN-1];
   c.n := c.n - 1;
+end;
+
+-- store buffer queues
+
+-- The main queue spans the ring in lockstep and the low half in split mode,
+-- the checker queue the high half. A pointer steps to the base only from the
+-- last entry of its region, as in the RTL, so a pointer left outside its
+-- region runs on into the other half.
+function q_base(chkq: boolean): slot_t;
+begin
+  if chkq & split_mode then return HALF; else return 0; endif;
+end;
+
+function q_last(chkq: boolean): slot_t;
+begin
+  if split_mode & !chkq then return HALF - 1; else return VSB - 1; endif;
+end;
+
+function q_next(p: slot_t; chkq: boolean): slot_t;
+begin
+  if p = q_last(chkq) then return q_base(chkq); else return (p + 1) % VSB; endif;
+end;
+
+function q_at(h: slot_t; k: 0..VSB; chkq: boolean): slot_t;
+var p: slot_t;
+begin
+  p := h;
+  for i: 0..VSB-1 do
+    if i < k then p := q_next(p, chkq); endif;
+  endfor;
+  return p;
+end;
+
+function main_room(): 0..VSB;
+begin
+  if split_mode then return HALF; else return VSB; endif;
+end;
+
+-- ghost: stores of one core in the buffer, found by content, not by pointer
+function live_stores(chkq: boolean): 0..VSB;
+var n: 0..VSB;
+begin
+  n := 0;
+  for i: slot_t do
+    if buf[i].valid then
+      if buf[i].chk = chkq then n := n + 1; endif;
+    endif;
+  endfor;
+  return n;
+end;
+
+procedure clear_entry(i: slot_t);
+begin
+  undefine buf[i];
+  buf[i].valid := false;
+end;
+
+-- Outside a switch the lockstep ring is kept rotated to start at its base,
+-- so that rotations of one ring merge. A switch keeps the real position.
+procedure ring_canon();
+var old: array[slot_t] of entry_t;
+begin
+  if SPLIT & !split_mode & sw = SW_NONE & mq_head != 0 then
+    old := buf;
+    for i: slot_t do
+      buf[i] := old[(i + mq_head) % VSB];
+    endfor;
+    mq_head := 0;
+  endif;
+end;
+
+procedure q_push(chkq: boolean; t: tag_t);
+var i: slot_t;
+begin
+  if chkq then
+    i := q_at(cq_head, cq_n, true);
+  else
+    i := q_at(mq_head, mq_n, false);
+  endif;
+  assert !buf[i].valid "store overwrites a live entry";
+  buf[i].seq := live_stores(chkq);
+  buf[i].valid := true;
+  buf[i].chk := chkq;
+  buf[i].ok := false;
+  if chkq then
+    cq_n := cq_n + 1;
+  else
+    buf[i].tag := t;
+    mq_n := mq_n + 1;
+  endif;
+  ring_canon();
+end;
+
+-- release the head of a queue to the fabric
+procedure q_release(chkq: boolean);
+var i: slot_t;
+begin
+  if chkq then i := cq_head; else i := mq_head; endif;
+  assert buf[i].valid "store released twice";
+  assert buf[i].chk = chkq "store released from the other core's half";
+  assert buf[i].seq = 0 "store released out of program order";
+  -- the split variant checks the match when the commit marks the entry
+  if !chkq then
+    if SPLIT then
+      assert buf[i].ok "store released before its interval matched";
+    else
+      assert matched[buf[i].tag] "store released before its interval matched";
+      assert !voted_bad[buf[i].tag] "store released from an interval the main core lost";
+    endif;
+  endif;
+  clear_entry(i);
+  for j: slot_t do
+    if buf[j].valid then
+      if buf[j].chk = chkq then
+        assert buf[j].seq > 0 "two stores at one place in program order";
+        buf[j].seq := buf[j].seq - 1;
+      endif;
+    endif;
+  endfor;
+  if chkq then
+    cq_head := q_next(cq_head, true);
+    cq_n := cq_n - 1;
+  else
+    mq_head := q_next(mq_head, false);
+    mq_n := mq_n - 1;
+  endif;
+  if SPLIT then
+    if chkq then
+      wr_out[CHK] := wr_out[CHK] + 1;
+    else
+      wr_out[MAIN] := wr_out[MAIN] + 1;
+    endif;
+  endif;
+  ring_canon();
 end;
 
 -- Outstanding work of the drain, weighted so that every step while halted
@@ -199,6 +411,52 @@ begin
   return (b + TAGS - a) % TAGS;
 end;
 
+procedure vsb_commit_to(t: tag_t);
+begin
+  if tag_dist(vsb_commit, t) = 0 then error "commit repeated"; endif;
+  if SPLIT then
+    -- Mark them verified, and the release side takes them from the head
+    -- later. A verified entry can outlive its tag, which a later close reuses.
+    for j: slot_t do
+      if buf[j].valid then
+        if !buf[j].chk & !buf[j].ok & tag_dist(vsb_commit, buf[j].tag) >= 1
+           & tag_dist(vsb_commit, buf[j].tag) <= tag_dist(vsb_commit, t) then
+          assert matched[buf[j].tag] "store verified before its interval matched";
+          buf[j].ok := true;
+        endif;
+      endif;
+    endfor;
+  else
+    -- release from the head up to the commit
+    while mq_n > 0 & tag_dist(vsb_commit, buf[mq_head].tag) >= 1
+          & tag_dist(vsb_commit, buf[mq_head].tag) <= tag_dist(vsb_commit, t) do
+      q_release(false);
+    endwhile;
+  endif;
+
+  -- a log entry goes once the target passes the interval after its boundary
+  if rpl_n > 0 & tag_dist(vsb_commit, rpl_tag[0]) < tag_dist(vsb_commit, t) then
+    assert !SPLIT | rpl_resp "log entry freed before its response";
+    undefine rpl_tag[0];
+    rpl_resp := false;
+    rpl_n := 0;
+  endif;
+  vsb_commit := t;
+end;
+
+-- from the tail, so verified entries stay and keep draining
+procedure vsb_discard();
+var i: slot_t;
+begin
+  while mq_n > 0 & !buf[q_at(mq_head, mq_n - 1, false)].ok do
+    i := q_at(mq_head, mq_n - 1, false);
+    assert tag_dist(vsb_commit, buf[i].tag) >= 1 "verified store discarded";
+    clear_entry(i);
+    mq_n := mq_n - 1;
+  endwhile;
+  ring_canon();
+end;
+
 procedure shift_down();
 begin
   for i: 0..PENDING-2 do
@@ -208,9 +466,17 @@ begin
   pend[PENDING-1].used := false;
 end;
 
+-- every store of the main core before the request has its write response,
+-- in the split variant, where stores land as they retire
+function main_stores_done(): boolean;
+begin
+  return mq_n = 0 & wr_out[MAIN] = 0;
+end;
+
 function special_ok(): boolean;
 begin
-  return tgt_valid & tgt_bnd & pend_count() = 0 & !open_rec & !frozen;
+  return tgt_valid & tgt_bnd & pend_count() = 0 & !open_rec & !frozen
+         & (!SPLIT | main_stores_done());
 end;
 
 -- rdd_ivl: a close takes the row released by a forced merge if none is free
@@ -239,14 +505,16 @@ begin
   endfor;
   if reuse then
     if found then
-      send(to_rcm, M_FREE, 0, reuse_k, false);
+      send_row(M_FREE, 0, reuse_k, false);
     else
       k := reuse_k;
     endif;
   endif;
-  send(to_rcm, M_SNAP, 0, k, reuse & !found);
+  send_row(M_SNAP, 0, k, reuse & !found);
   e.used := true;
   e.has_ckpt := true;
+  -- without rows a row number means nothing, and one value merges the states
+  if !ROWS then k := 0; endif;
   e.ckpt := k;
   e.tag := open_tag;
   e.bnd := bnd;
@@ -263,6 +531,7 @@ begin
   open_rec := false;
   voted_bad[open_tag] := false;
   if bad_seen then late := late + 1; endif;
+  last_dropped := false;
 end;
 
 -- core retires a record
@@ -277,11 +546,15 @@ end;
 ruleset kind: 0..2 do
 rule "retire"
   !halted & !wait_special & to_rel.n < QLEN & to_rcm.n + 2 <= QLEN & (kind != 2 | close_room())
-  & (kind != 1 | vsb_n + to_rel.n < VSB) & (kind != 2 | !TRIPLE)
+  & (kind != 1 | mq_n + to_rel.n < main_room()) & (kind != 2 | !TRIPLE)
 ==>
 begin
   if kind = 1 then
-    send(to_rel, M_STORE, open_tag, 0, false);
+    if REL_CHAN then
+      send(to_rel, M_STORE, open_tag, 0, false);
+    else
+      q_push(false, open_tag);
+    endif;
   endif;
   open_rec := true;
   if kind = 2 then
@@ -299,14 +572,39 @@ begin
   ivl_close(false);
 end;
 
--- the special request goes out once its boundary is the target
+-- The special request goes out once its boundary is the target. In the split
+-- variant rdd_rpl logs it as it goes out, a request that finds its own entry
+-- is answered from the log, and the core waits for the answer.
 rule "special request"
-  wait_special & special_ok() & to_rel.n < QLEN & rpl_n < RPL
+  wait_special & !special_sent & !halted & special_ok()
+  & (SPLIT | (to_rel.n < QLEN & rpl_n < RPL))
+  & (!SPLIT | rpl_n = 0 | rpl_tag[0] = special_tag)
 ==>
 begin
   assert tgt_tag = special_tag "special request before its boundary is the target";
-  send(to_rel, M_LOG, special_tag, 0, false);
+  if SPLIT then
+    if rpl_n = 0 then
+      assert !sent_at_tgt "logged request reaches the fabric twice";
+      rpl_tag[0] := special_tag;
+      rpl_resp := false;
+      rpl_n := 1;
+      sent_at_tgt := true;
+    endif;
+    special_sent := true;
+  else
+    send(to_rel, M_LOG, special_tag, 0, false);
+    wait_special := false;
+  endif;
+end;
+
+-- the answer, from the fabric or the log
+rule "special answer"
+  SPLIT & wait_special & special_sent & !halted & rpl_n > 0 & rpl_resp
+==>
+begin
+  assert rpl_tag[0] = special_tag "answer from another request's entry";
   wait_special := false;
+  special_sent := false;
 end;
 
 -- rdd_sig compares the oldest closed interval. The dual build sees only
@@ -318,6 +616,7 @@ rule "compare"
   sig_n > 0 & to_ivl.n = 0 & (vote = V_EQ | tgt_valid)
   & (TRIPLE | vote = V_EQ | vote = V_MAIN) & !(TRIPLE & frozen & vote != V_EQ)
   & (mask_core = CORE_NONE | vote = V_EQ | vote = V_CHK | vote = V_THIRD)
+  & !(split_mode & vote != V_EQ)
 ==>
 var before: 0..DRAIN_MAX;
 begin
@@ -372,8 +671,10 @@ begin
     for i: 0..PENDING+1 do
       if i < sig_n then sig_q[i] := (sig_q[i] + TAGS - d) % TAGS; endif;
     endfor;
-    for i: 0..VSB-1 do
-      if i < vsb_n then vsb_tag[i] := (vsb_tag[i] + TAGS - d) % TAGS; endif;
+    for i: slot_t do
+      if buf[i].valid then
+        if !buf[i].chk then buf[i].tag := (buf[i].tag + TAGS - d) % TAGS; endif;
+      endif;
     endfor;
     vsb_commit := (vsb_commit + TAGS - d) % TAGS;
     for i: 0..RPL-1 do
@@ -391,6 +692,15 @@ begin
       voted_bad[t] := old[(t + d) % TAGS];
     endfor;
   endif;
+
+  -- the split variant forgets the compares of tags the target has passed
+  if SPLIT then
+    for t: tag_t do
+      if tag_dist(tgt_tag, t) = 0 | tag_dist(tgt_tag, t) >= tag_dist(tgt_tag, open_tag) then
+        matched[t] := false;
+      endif;
+    endfor;
+  endif;
 end;
 
 -- a match pops the oldest interval and moves the target to its checkpoint
@@ -402,13 +712,18 @@ begin
     shift_down();
     if e.has_ckpt then
       if tgt_valid then
-        send(to_rcm, M_FREE, 0, tgt_ckpt, false);
+        send_row(M_FREE, 0, tgt_ckpt, false);
       endif;
       tgt_valid := true;
       tgt_ckpt := e.ckpt;
       tgt_tag := e.tag;
       tgt_bnd := e.bnd;
-      send(to_rel, M_COMMIT, e.tag, 0, false);
+      sent_at_tgt := false;
+      if REL_CHAN then
+        send(to_rel, M_COMMIT, e.tag, 0, false);
+      else
+        vsb_commit_to(e.tag);
+      endif;
       renorm();
     endif;
   endif;
@@ -540,18 +855,21 @@ endruleset;
 
 -- rdd_ivl victimization while the pool is short (any time, the pool is not modelled)
 rule "victimize"
-  !TRIPLE & !victim_wait & !halted & pend[0].used & pend[0].has_ckpt & to_rcm.n < QLEN
+  VICTIMS & !victim_wait & !halted & pend[0].used & pend[0].has_ckpt & to_rcm.n < QLEN
   & !(!pend[1].used & !open_rec)
 ==>
 begin
-  send(to_rcm, M_FREE, 1, pend[0].ckpt, false);
-  victim_wait := true;
-  freed_owed := freed_owed + 1;
+  send_row(M_FREE, 1, pend[0].ckpt, false);
+  if ROWS then
+    victim_wait := true;
+    freed_owed := freed_owed + 1;
+  endif;
   if pend[1].used then
     shift_down();
   else
     pend[0].has_ckpt := false;
     undefine pend[0].ckpt;
+    if SPLIT then last_dropped := true; endif;
   endif;
 end;
 
@@ -599,46 +917,28 @@ begin
   switch m.kind
   case M_STORE:
     -- stores retired before the halt are still on their way and are taken
-    vsb_tag[vsb_n] := m.tag;
-    vsb_n := vsb_n + 1;
+    q_push(false, m.tag);
   case M_LOG:
     if rpl_n = RPL then error "log overflow"; endif;
     rpl_tag[rpl_n] := m.tag;
     rpl_n := rpl_n + 1;
   case M_COMMIT:
-    if tag_dist(vsb_commit, m.tag) = 0 then error "commit repeated"; endif;
-    -- release from the head up to the commit
-    while vsb_n > 0 & tag_dist(vsb_commit, vsb_tag[0]) >= 1
-          & tag_dist(vsb_commit, vsb_tag[0]) <= tag_dist(vsb_commit, m.tag) do
-      assert matched[vsb_tag[0]] "store released before its interval matched";
-      assert !voted_bad[vsb_tag[0]] "store released from an interval the main core lost";
-      for i: 0..VSB-1 do
-        if i + 1 < vsb_n then
-          vsb_tag[i] := vsb_tag[i+1];
-        else
-          undefine vsb_tag[i];
-        endif;
-      endfor;
-      vsb_n := vsb_n - 1;
-    endwhile;
-    -- a log entry goes once the target passes the interval after its boundary
-    if rpl_n > 0 & tag_dist(vsb_commit, rpl_tag[0]) < tag_dist(vsb_commit, m.tag) then
-      undefine rpl_tag[0];
-      rpl_n := 0;
-    endif;
-    vsb_commit := m.tag;
+    vsb_commit_to(m.tag);
   case M_DISCARD:
-    for i: 0..VSB-1 do
-      if i < vsb_n then
-        assert tag_dist(vsb_commit, vsb_tag[i]) >= 1 "verified store discarded";
-      endif;
-      undefine vsb_tag[i];
-    endfor;
-    vsb_n := 0;
+    vsb_discard();
   else
     error "unexpected message at rdd_vsb or rdd_rpl";
   endswitch;
   drain_step(before);
+end;
+
+-- main half release, one entry at a time once committed
+rule "vsb release"
+  SPLIT & !uncorr & mq_n > 0 & wr_out[MAIN] < WMAX
+  & (isundefined(buf[mq_head].ok) | buf[mq_head].ok)
+==>
+begin
+  q_release(false);
 end;
 
 -- rdd_rbk: halt, wait for the pipeline to settle, discard, resume
@@ -661,16 +961,23 @@ begin
 end;
 endruleset;
 
-procedure rbk_restore();
+-- A switch keeps the cores halted after the restore until its mode change.
+-- A main core restored to a boundary issues that boundary's special request
+-- first, so in the split variant it waits for it again.
+procedure rbk_restore(resume: boolean);
 begin
   for i: 0..PENDING-1 do
     if pend[i].used & pend[i].has_ckpt then
-      send(to_rcm, M_FREE, 0, pend[i].ckpt, false);
+      send_row(M_FREE, 0, pend[i].ckpt, false);
     endif;
     undefine pend[i];
     pend[i].used := false;
   endfor;
-  send(to_rel, M_DISCARD, 0, 0, false);
+  if REL_CHAN then
+    send(to_rel, M_DISCARD, 0, 0, false);
+  else
+    vsb_discard();
+  endif;
   for i: 0..PENDING+1 do
     undefine sig_q[i];
   endfor;
@@ -680,22 +987,33 @@ begin
   frozen := false;
   late := 0;
   bad_seen := false;
-  rbk_busy := false;
-  halted := false;
+  if resume then
+    rbk_busy := false;
+    halted := false;
+  endif;
   wait_special := false;
   undefine special_tag;
+  special_sent := false;
+  if SPLIT & tgt_bnd then
+    wait_special := true;
+    special_tag := tgt_tag;
+  endif;
   resync := false;
   resync_cont := false;
   mask_core := CORE_NONE;
   for t: tag_t do voted_bad[t] := false; endfor;
+  if SPLIT then
+    for t: tag_t do matched[t] := false; endfor;
+    last_dropped := false;
+  endif;
 end;
 
 rule "rbk discard"
-  halted & !resync & to_ivl.n = 0 & to_rcm.n = 0 & to_rel.n < QLEN
+  halted & !resync & sw = SW_NONE & !uncorr & to_ivl.n = 0 & to_rcm.n = 0 & to_rel.n < QLEN
   & !victim_wait
 ==>
 begin
-  rbk_restore();
+  rbk_restore(true);
 end;
 
 -- the restore of a resynchronization waits for the compare of its close
@@ -714,10 +1032,238 @@ begin
   for i: 0..PENDING-1 do
     assert !(pend[i].used & matched[pend[i].tag]) "matched interval discarded";
   endfor;
-  rbk_restore();
+  rbk_restore(true);
 end;
 
-startstate
+-- split mode switches
+
+-- Both directions halt the pair at once and leave every pending interval to
+-- resolve. In split mode a core may halt with invalidations in its FIFO.
+procedure switch_start(full_main: boolean; full_chk: boolean);
+begin
+  if split_mode then sw := SW_TO_LOCK; else sw := SW_TO_SPLIT; endif;
+  rbk_busy := true;
+  halted := true;
+  inv_q[MAIN] := full_main;
+  inv_q[CHK] := full_chk;
+  if split_mode then
+    cq_open := false;
+    if creq = CREQ_WAIT then
+      creq := CREQ_NONE;
+    elsif creq = CREQ_OUT then
+      creq := CREQ_DROP;
+    endif;
+  endif;
+end;
+
+-- Each term implies that a rule of the blocks or the fabric is enabled. A
+-- switch or an uncorrectable event starts only then, so that neither can be
+-- the only way out of a stuck state and hide it.
+function busy(): boolean;
+begin
+  return (!halted & !wait_special & to_rel.n < QLEN & to_rcm.n + 2 <= QLEN)
+         | (sig_n > 0 & to_ivl.n = 0)
+         | (to_ivl.n > 0 & to_rel.n < QLEN & to_rcm.n < QLEN)
+         | ((wr_out[MAIN] > 0 | wr_out[CHK] > 0) & !inv_hold)
+         | (rpl_n > 0 & !rpl_resp)
+         | (wait_special & special_sent & !halted & rpl_n > 0 & rpl_resp)
+         | creq = CREQ_OUT | creq = CREQ_DROP
+         | (split_mode & !halted & creq = CREQ_NONE);
+end;
+
+-- Software writes the mode request. It waits while a rollback runs and is
+-- dropped while the pair is uncorrectable, where the model lets software
+-- write it once so that the dropped request does not loop. A request with
+-- no target fails at once and is left out.
+ruleset full_main: boolean; full_chk: boolean do
+rule "mode request"
+  SPLIT & !sw_req & sw = SW_NONE & (tgt_valid | uncorr) & !(uncorr & uncorr_req)
+  & (uncorr | rbk_busy | busy())
+  & ((split_mode & !rbk_busy) | (!full_main & !full_chk))
+==>
+begin
+  if uncorr then
+    uncorr_req := true;
+  elsif rbk_busy then
+    sw_req := true;
+  else
+    switch_start(full_main, full_chk);
+  endif;
+end;
+endruleset;
+
+rule "mode request dropped"
+  SPLIT & sw_req & uncorr
+==>
+begin
+  sw_req := false;
+end;
+
+rule "switch start after the rollback"
+  SPLIT & sw_req & !uncorr & !rbk_busy
+==>
+begin
+  sw_req := false;
+  switch_start(false, false);
+end;
+
+-- Every pending result is in (a mismatch among them only freezes). The switch
+-- back also waits for the answer of every outstanding core request.
+rule "switch restore"
+  SPLIT & sw != SW_NONE & !sw_drain & sig_n = 0 & to_ivl.n = 0 & to_rcm.n = 0
+  & to_rel.n < QLEN & !victim_wait
+  & (sw = SW_TO_SPLIT | (creq = CREQ_NONE & (rpl_n = 0 | rpl_resp)))
+==>
+begin
+  -- the last close, unless a victim took its checkpoint
+  if sw = SW_TO_LOCK then
+    assert pend_count() = 0 & (tgt_tag = (open_tag + TAGS - 1) % TAGS | last_dropped)
+      "switch back restores short of the main core's newest checkpoint";
+  endif;
+  rbk_restore(false);
+  sw_drain := true;
+end;
+
+-- the mode changes only with the buffer empty and every write response in
+rule "mode change"
+  SPLIT & sw_drain & to_rel.n = 0 & mq_n = 0 & cq_n = 0
+  & wr_out[MAIN] = 0 & wr_out[CHK] = 0 & creq = CREQ_NONE & !inv_q[MAIN] & !inv_q[CHK]
+==>
+begin
+  assert !uncorr "mode change after uncorrectable";
+  for i: slot_t do
+    assert !buf[i].valid "store lost at the mode change";
+  endfor;
+  assert !inv_q[MAIN] & !inv_q[CHK] & inv_offer = INV_NONE "invalidation kept across the mode change";
+  split_mode := !split_mode;
+  mq_head := 0;
+  cq_head := HALF;
+  cq_open := false;
+  sw := SW_NONE;
+  sw_drain := false;
+  rbk_busy := false;
+  halted := false;
+end;
+
+-- checker core in split mode
+
+rule "checker store"
+  SPLIT & split_mode & !halted & creq = CREQ_NONE & cq_n < HALF
+==>
+begin
+  q_push(true, 0);
+  cq_open := true;
+end;
+
+-- a boundary record closes the tail
+rule "checker boundary"
+  SPLIT & split_mode & !halted & creq = CREQ_NONE
+==>
+begin
+  cq_open := false;
+  creq := CREQ_WAIT;
+end;
+
+-- not logged, after every older store of the checker has its write response
+rule "checker special request"
+  SPLIT & split_mode & !halted & creq = CREQ_WAIT & cq_n = 0 & wr_out[CHK] = 0
+==>
+begin
+  creq := CREQ_OUT;
+end;
+
+-- the tail closes as soon as the release side could take it
+rule "checker tail close"
+  SPLIT & cq_open & cq_n = 1
+==>
+begin
+  cq_open := false;
+end;
+
+rule "checker release"
+  SPLIT & !uncorr & cq_n > 0 & !(cq_open & cq_n = 1) & wr_out[CHK] < WMAX
+==>
+begin
+  q_release(true);
+end;
+
+-- fabric
+
+ruleset c: side_t do
+rule "write response"
+  SPLIT & wr_out[c] > 0 & !inv_hold
+==>
+begin
+  wr_out[c] := wr_out[c] - 1;
+end;
+endruleset;
+
+rule "main read response"
+  SPLIT & rpl_n > 0 & !rpl_resp
+==>
+begin
+  rpl_resp := true;
+end;
+
+-- the checker takes its answer, or it is dropped after the halt
+rule "checker read response"
+  SPLIT & (creq = CREQ_OUT | creq = CREQ_DROP)
+==>
+begin
+  if !split_mode then error "checker response in lockstep"; endif;
+  creq := CREQ_NONE;
+end;
+
+-- While the pair is halted in split mode, the fabric may hold every write
+-- response until a core takes an invalidation. Running cores take theirs, so
+-- elsewhere invalidations only delay and are left out.
+ruleset c: side_t do
+rule "fabric holds for an invalidation"
+  SPLIT & split_mode & halted & inv_offer = INV_NONE & wr_out[1 - c] > 0
+==>
+begin
+  if c = MAIN then inv_offer := INV_MAIN; else inv_offer := INV_CHK; endif;
+  inv_hold := true;
+end;
+endruleset;
+
+-- while halted for a switch, or uncorrectable, a core's invalidations are dropped
+function inv_drop(): boolean;
+begin
+  return sw != SW_NONE | uncorr;
+end;
+
+function inv_to(c: side_t): boolean;
+begin
+  if c = MAIN then return inv_offer = INV_MAIN; else return inv_offer = INV_CHK; endif;
+end;
+
+rule "block takes invalidation"
+  SPLIT & inv_offer != INV_NONE
+  & (inv_drop() | ((!inv_to(MAIN) | !inv_q[MAIN]) & (!inv_to(CHK) | !inv_q[CHK])))
+==>
+begin
+  if !inv_drop() then
+    for c: side_t do
+      if inv_to(c) then inv_q[c] := true; endif;
+    endfor;
+  endif;
+  inv_offer := INV_NONE;
+  inv_hold := false;
+end;
+
+ruleset c: side_t do
+rule "invalidation FIFO emptied"
+  SPLIT & inv_q[c] & inv_drop()
+==>
+begin
+  inv_q[c] := false;
+end;
+endruleset;
+
+-- uncorrectable and reset
+
+procedure init_state();
 begin
   undefine to_ivl; to_ivl.n := 0;
   undefine to_rcm; to_rcm.n := 0;
@@ -740,24 +1286,105 @@ begin
   sig_n := 0;
   undefine sig_q;
   for k: ckpt_t do row_valid[k] := false; endfor;
-  vsb_n := 0;
-  undefine vsb_tag;
+  for i: slot_t do clear_entry(i); endfor;
+  mq_head := 0;
+  mq_n := 0;
+  cq_head := HALF;
+  cq_n := 0;
+  cq_open := false;
   vsb_commit := TAGS - 1;
   rpl_n := 0;
   undefine rpl_tag;
+  rpl_resp := false;
   rbk_busy := false;
   halted := false;
   wait_special := false;
   undefine special_tag;
+  special_sent := false;
   resync := false;
   resync_cont := false;
   mask_core := CORE_NONE;
   for t: tag_t do matched[t] := false; endfor;
   for t: tag_t do voted_bad[t] := false; endfor;
+  split_mode := false;
+  sw := SW_NONE;
+  sw_drain := false;
+  sw_req := false;
+  uncorr := false;
+  uncorr_req := false;
+  creq := CREQ_NONE;
+  for c: side_t do
+    wr_out[c] := 0;
+    inv_q[c] := false;
+  endfor;
+  inv_offer := INV_NONE;
+  inv_hold := false;
+  sent_at_tgt := false;
+  last_dropped := false;
+end;
+
+-- Any uncorrectable event (escalation, a double-bit error, a missing
+-- acknowledge). Both cores halt until reset and nothing is released, so the
+-- model keeps only the mode, the request register and what the fabric owes.
+ruleset full_main: boolean; full_chk: boolean do
+rule "uncorrectable"
+  SPLIT & !uncorr & busy() & (split_mode | (!full_main & !full_chk))
+==>
+var
+  mode: boolean;
+  req: boolean;
+  writes: array[side_t] of 0..WMAX;
+  offer: 0..2;
+  hold: boolean;
+  chk_out: boolean;
+  main_out: boolean;
+begin
+  mode := split_mode;
+  req := sw_req;
+  writes := wr_out;
+  offer := inv_offer;
+  hold := inv_hold;
+  chk_out := creq = CREQ_OUT | creq = CREQ_DROP;
+  main_out := rpl_n > 0 & !rpl_resp;
+  init_state();
+  split_mode := mode;
+  sw_req := req;
+  wr_out := writes;
+  inv_offer := offer;
+  inv_hold := hold;
+  if chk_out then creq := CREQ_DROP; endif;
+  if main_out then
+    rpl_n := 1;
+    rpl_tag[0] := 0;
+    rpl_resp := false;
+  endif;
+  inv_q[MAIN] := full_main;
+  inv_q[CHK] := full_chk;
+  uncorr := true;
+  rbk_busy := true;
+  halted := true;
+end;
+endruleset;
+
+-- reset while the fabric port is idle
+rule "reset"
+  SPLIT & uncorr & !sw_req & wr_out[MAIN] = 0 & wr_out[CHK] = 0 & creq = CREQ_NONE
+  & (rpl_n = 0 | rpl_resp)
+==>
+begin
+  init_state();
+end;
+
+startstate
+begin
+  init_state();
 end;
 
 invariant "row state differs between rdd_ivl and rdd_rcm"
-  (to_rcm.n = 0) -> forall k: ckpt_t do row_valid[k] = ckpt_in_use(k) endforall;
+  (ROWS & to_rcm.n = 0) -> forall k: ckpt_t do row_valid[k] = ckpt_in_use(k) endforall;
 
 invariant "mask outside a resynchronization"
   (mask_core != CORE_NONE) = resync;
+
+invariant "switch while uncorrectable"
+  uncorr -> sw = SW_NONE;
