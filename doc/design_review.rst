@@ -629,4 +629,7 @@ test or run that shows it.
        ``rdd_stg_vote_dual`` prove (a bounded run fails at step 15 on the
        old RTL), ``a_vote_no_new_ar``, ``a_vote_no_new_aw`` and
        ``a_vote_no_new_w`` in every dual and triple simulation, mutants m54,
-       m55 and m57 (killed by ``unit/stg``) and m56 (proved equivalent)
+       m55 and m57 (killed by ``unit/stg``) and m56 (proved equivalent).
+       ``top/hold_fill``, ``top/hold_device``, ``top/hold_atomic`` and
+       ``top/hold_excl`` load each kind of request in T+1 of a mismatch in
+       another group and fail on the RTL before the change

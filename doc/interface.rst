@@ -1184,8 +1184,11 @@ S+10 is an after-effect.
        which no core request of either core is outstanding (every response
        received or dropped)
    * - A+1
-     - everything after the target (the main core's last close) is
-       discarded
+     - everything after the target is discarded. The target is normally
+       the main core's last close. When a short pool dropped that close's
+       checkpoint before its forced match, the match does not move the
+       target, so the switch restores the older target, and the main core
+       re-executes from there
    * - D
      - the whole buffer, both halves, is empty and every write response is
        in, as above. The mode changes to lockstep at the end of D, and the
