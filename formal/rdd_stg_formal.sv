@@ -136,6 +136,7 @@ module rdd_stg_formal (
     fab_rlast,
     fab_inv_valid,
     fab_inv_addr,
+    fab_inv_core,
     irq_lines,
     sig_cmp_valid,
     sig_cmp_mismatch,
@@ -149,6 +150,10 @@ module rdd_stg_formal (
     vsb_fence_hold,
     vsb_drained,
     vsb_space_ok,
+    vsb_chk_lookup_hit,
+    vsb_chk_fence_hold,
+    vsb_chk_drained,
+    vsb_chk_space_ok,
     rcm_slot_ok,
     ivl_tag_room,
     rpl_ans_valid,
@@ -168,8 +173,11 @@ module rdd_stg_formal (
     rbk_resume_excl,
     rbk_busy,
     rbk_discard,
+    rbk_switch_busy,
+    rbk_chk_resume_pc,
     err_uncorr,
     err_resync_start,
+    err_switch_start,
     stc_st_active,
     watch_ar_pick,
 `ifdef RDD_FORMAL_VOTE
@@ -433,6 +441,7 @@ module rdd_stg_formal (
   input wire fab_inv_valid;
   wire fab_inv_ready;
   input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [1:0] fab_inv_core;
   input wire [RDD_IRQ_W-1:0] irq_lines;
   wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
@@ -453,8 +462,11 @@ module rdd_stg_formal (
   wire stg_third_restore_ack_q;
   wire stg_read_held;
   wire stg_fabric_idle;
+  wire stg_core_idle;
   wire [RDD_LINE_W-1:0] stg_lookup_line;
   input wire vsb_lookup_hit;
+  wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  input wire vsb_chk_lookup_hit;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -463,9 +475,14 @@ module rdd_stg_formal (
   wire stg_rel_ready;
   wire stg_rel_bvalid;
   wire stg_rel_berr;
+  wire stg_rel_bvalid_chk;
+  wire stg_rel_berr_chk;
   input wire vsb_fence_hold;
   input wire vsb_drained;
   input wire vsb_space_ok;
+  input wire vsb_chk_fence_hold;
+  input wire vsb_chk_drained;
+  input wire vsb_chk_space_ok;
   input wire rcm_slot_ok;
   input wire ivl_tag_room;
   wire stg_rpl_req_valid;
@@ -490,8 +507,11 @@ module rdd_stg_formal (
   input wire rbk_resume_excl;
   input wire rbk_busy;
   input wire rbk_discard;
+  input wire rbk_switch_busy;
+  input wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
   input wire err_uncorr;
   input wire err_resync_start;
+  input wire err_switch_start;
   input wire stc_st_active;
 `ifdef RDD_FORMAL_VOTE
   input wire err_mask_valid;
@@ -734,6 +754,7 @@ module rdd_stg_formal (
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(fab_inv_ready),
       .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core),
       .irq_lines(irq_lines),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
@@ -755,19 +776,28 @@ module rdd_stg_formal (
       .stg_third_restore_ack_q(stg_third_restore_ack_q),
       .stg_read_held(stg_read_held),
       .stg_fabric_idle(stg_fabric_idle),
+      .stg_core_idle(stg_core_idle),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line(stg_chk_lookup_line),
+      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(1'b0),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(vsb_chk_fence_hold),
+      .vsb_chk_drained(vsb_chk_drained),
+      .vsb_chk_space_ok(vsb_chk_space_ok),
       .rcm_slot_ok(rcm_slot_ok),
       .ivl_tag_room(ivl_tag_room),
       .stg_rpl_req_valid(stg_rpl_req_valid),
@@ -792,8 +822,12 @@ module rdd_stg_formal (
       .rbk_resume_excl(rbk_resume_excl),
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_chk_resume_pc(rbk_chk_resume_pc),
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
+      .err_switch_start(err_switch_start),
       .stc_st_active(stc_st_active)
   );
 
@@ -1050,10 +1084,10 @@ module rdd_stg_formal (
 
   wire ar_checked = ar_watch_h[2] && chk_arvalid && (chk_ar_req == watch_ar);
   wire aw_checked = aw_watch_h[2] && chk_awvalid && (chk_aw_req == watch_aw);
-  wire ar_fab_evt = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1] &&
-      (fab_ar_req == watch_ar);
-  wire aw_fab_evt = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1] &&
-      (fab_aw_req == watch_aw);
+  wire ar_fab_evt = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_STORE_BIT] &&
+      !fab_arid[RDD_FAB_ID_CORE_BIT] && (fab_ar_req == watch_ar);
+  wire aw_fab_evt = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_STORE_BIT] &&
+      !fab_awid[RDD_FAB_ID_CORE_BIT] && (fab_aw_req == watch_aw);
 
   // Clean compares not yet used by a fabric request. The credit saturates,
   // which can only take credit away, so the check stays sound for any
@@ -1239,7 +1273,7 @@ module rdd_stg_formal (
   // slot, the special write pair and the fabric registers never outnumber the
   // unused clean compares
 
-  localparam AW_W = AW_REQ_W + 1;
+  localparam AW_W = AW_REQ_W + 2;
 
   reg [3:0] ar_waiting;
   wire special_live = (u_stg.u_issue.sp_state_q == 3'd1) || (u_stg.u_issue.sp_state_q == 3'd3) ||
@@ -1269,7 +1303,7 @@ module rdd_stg_formal (
     for (pos = 0; pos < 2; pos = pos + 1) begin
       slot = {1'b0, u_stg.u_fabric.u_aw_queue.rd_ptr_q ^ pos[0]};
       if (pos < u_stg.u_fabric.u_aw_queue.count_q &&
-          u_stg.u_fabric.u_aw_queue.mem_q[slot[0]] == {1'b0, watch_aw}) begin
+          u_stg.u_fabric.u_aw_queue.mem_q[slot[0]] == {2'b00, watch_aw}) begin
         aw_waiting = aw_waiting + 4'd1;
       end
     end
@@ -1415,7 +1449,7 @@ module rdd_stg_formal (
   // the second entry of the AW queue is always a released store
   always @(*) begin
     if (reset_done && u_stg.u_fabric.u_aw_queue.count_q == 2'd2) begin
-      assert (u_stg.u_fabric.u_aw_queue.mem_q[!u_stg.u_fabric.u_aw_queue.rd_ptr_q][AW_REQ_W]);
+      assert (u_stg.u_fabric.u_aw_queue.mem_q[!u_stg.u_fabric.u_aw_queue.rd_ptr_q][AW_REQ_W+1]);
     end
   end
 

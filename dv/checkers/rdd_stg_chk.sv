@@ -1,4 +1,4 @@
-// Bound checker of rdd_stg: stagger, compare-before-issue, AXI stability, queues
+// Bound checker of rdd_stg: stagger, compare-before-issue, AXI stability, queues, split mode
 module rdd_stg_chk (
     input logic clk,
     input logic rst_n,
@@ -163,7 +163,7 @@ module rdd_stg_chk (
     input logic stc_st_active,
     input logic fab_arvalid,
     input logic fab_arready,
-    input logic [4:0] fab_arid,
+    input logic [5:0] fab_arid,
     input logic [39:0] fab_araddr,
     input logic [7:0] fab_arlen,
     input logic [2:0] fab_arsize,
@@ -173,7 +173,7 @@ module rdd_stg_chk (
     input logic [2:0] fab_arprot,
     input logic fab_awvalid,
     input logic fab_awready,
-    input logic [4:0] fab_awid,
+    input logic [5:0] fab_awid,
     input logic [39:0] fab_awaddr,
     input logic [7:0] fab_awlen,
     input logic [2:0] fab_awsize,
@@ -189,7 +189,21 @@ module rdd_stg_chk (
     input logic fab_wlast,
     input logic fab_rready,
     input logic fab_bready,
+    input logic fab_rvalid,
+    input logic [5:0] fab_rid,
+    input logic fab_bvalid,
+    input logic [5:0] fab_bid,
+    input logic fab_inv_valid,
     input logic fab_inv_ready,
+    input logic [1:0] fab_inv_core,
+    input logic chk_rready,
+    input logic chk_bready,
+    input logic chk_inv_ready,
+    input logic rbk_split_q,
+    input logic rbk_switch_busy,
+    input logic rbk_halt_req,
+    input logic err_switch_start,
+    input logic vsb_chk_drained,
     input logic stg_rel_ready,
     input logic [6:0] cmp_main_out_q,
     input logic err_uncorr,
@@ -226,7 +240,33 @@ module rdd_stg_chk (
     input logic fab_b_deliver,
     input logic fab_ans_b_push,
     input logic fab_core_aw_fire,
-    input logic [144:0] fab_core_w_req
+    input logic [144:0] fab_core_w_req,
+    input logic chk_rq_push,
+    input logic chk_rq_pop,
+    input logic chk_rq_full,
+    input logic chk_rq_empty,
+    input logic chk_r_push,
+    input logic chk_r_pop,
+    input logic chk_r_full,
+    input logic chk_r_empty,
+    input logic chk_b_push,
+    input logic chk_b_pop,
+    input logic chk_b_full,
+    input logic chk_b_empty,
+    input logic chk_inv_push,
+    input logic chk_inv_pop,
+    input logic chk_inv_full,
+    input logic chk_inv_empty,
+    input logic fab_r_deliver_main,
+    input logic fab_b_deliver_main,
+    input logic fab_chk_ar_valid,
+    input logic fab_chk_ar_load,
+    input logic [64:0] fab_chk_ar_req,
+    input logic fab_chk_aw_valid,
+    input logic fab_chk_aw_want,
+    input logic fab_chk_aw_fire,
+    input logic fab_chk_idle,
+    input logic fab_chk_rd_room
 );
 
   // Stagger: every checker input is the main input of two cycles earlier
@@ -292,7 +332,8 @@ module rdd_stg_chk (
   end
 
   a_stagger :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset == 2'd2 |-> chk_bundle == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset == 2'd2 && !rbk_split_q |->
+                   chk_bundle == $past(
       main_bundle, 2
   ))
   else $error("rdd_stg: stagger slip, checker input differs from main input of two cycles earlier");
@@ -400,7 +441,7 @@ module rdd_stg_chk (
         clean_aw.push_back(aw_stage[Release]);
         if (clean_aw.size() > 64) clean_aw.pop_front();
       end
-      if (fab_arvalid && fab_arready && !fab_arid[4]) begin
+      if (fab_arvalid && fab_arready && fab_arid[5:4] == 2'b00) begin
         automatic int found = -1;
         automatic
         ar_word_t
@@ -418,7 +459,7 @@ module rdd_stg_chk (
         if (found < 0) $error("rdd_stg: core read %h left without a clean compare", fab_araddr);
         else clean_ar.delete(found);
       end
-      if (fab_awvalid && fab_awready && !fab_awid[4]) begin
+      if (fab_awvalid && fab_awready && fab_awid[5:4] == 2'b00) begin
         automatic int found = -1;
         automatic
         aw_word_t
@@ -551,8 +592,8 @@ module rdd_stg_chk (
                                       (third_awvalid && third_aw_word == main_aw_h[3]));
   wire w_major = main_w_live[3] && ((chk_w_live && chk_w_h == main_w_h[3]) ||
                                     (third_wvalid && third_w_word == main_w_h[3]));
-  wire fab_core_ar_fire = fab_arvalid && fab_arready && !fab_arid[4];
-  wire fab_core_aw_sent = fab_awvalid && fab_awready && !fab_awid[4];
+  wire fab_core_ar_fire = fab_arvalid && fab_arready && !fab_arid[5];
+  wire fab_core_aw_sent = fab_awvalid && fab_awready && !fab_awid[5];
   int ar_found;
   int aw_found;
   int w_found;
@@ -658,11 +699,11 @@ module rdd_stg_chk (
 
   a_vote_no_new_ar :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vote_event |-> !(fab_arvalid && !fab_arid[4] && !fab_ar_owed_q))
+      vote_event |-> !(fab_arvalid && !fab_arid[5] && !fab_ar_owed_q))
   else $error("rdd_stg: core read %h first shown in T+2 of a vote event", fab_araddr);
   a_vote_no_new_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vote_event |-> !(fab_awvalid && !fab_awid[4] && !fab_aw_owed_q))
+      vote_event |-> !(fab_awvalid && !fab_awid[5] && !fab_aw_owed_q))
   else $error("rdd_stg: core write %h first shown in T+2 of a vote event", fab_awaddr);
 `endif
 
@@ -697,9 +738,12 @@ module rdd_stg_chk (
                    main_halt || (main_bvalid && $stable(
       {main_bid, main_bresp}
   )));
+  // A switch withdraws the invalidation from the cycle after its start
+  wire inv_block = err_switch_start || rbk_switch_busy;
+
   a_core_inv_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) main_inv_valid && !main_inv_ready |=>
-                   main_inv_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) main_inv_valid && !main_inv_ready &&
+                   !inv_block |=> main_inv_valid && $stable(
       main_inv_addr
   ));
 
@@ -749,6 +793,144 @@ module rdd_stg_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(fab_b_deliver && fab_ans_b_push))
   else $error("rdd_stg: fabric B and log answer pushed in one cycle");
 
+  // Split mode
+  // In lockstep no request or released store of the checker reaches the port,
+  // and the checker's own path, queues and counts stay empty
+  a_lockstep_no_chk_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q |->
+                   !(fab_arvalid && fab_arid[4]))
+  else $error("rdd_stg: read with ID bit 4 set on the fabric port in lockstep");
+  a_lockstep_no_chk_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q |->
+                   !(fab_awvalid && fab_awid[4]))
+  else $error("rdd_stg: write with ID bit 4 set on the fabric port in lockstep");
+  a_lockstep_chk_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !rbk_split_q |->
+                   !fab_chk_ar_valid && !fab_chk_aw_valid && !chk_rq_push)
+  else $error("rdd_stg: checker request path active in lockstep");
+
+  // The checker's own core channels hold like the main core's
+  a_chk_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rbk_split_q && chk_rvalid && !chk_rready |=>
+                   chk_halt || (chk_rvalid && $stable(
+      {chk_rid, chk_rdata, chk_rresp, chk_rlast}
+  )));
+  a_chk_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rbk_split_q && chk_bvalid && !chk_bready |=>
+                   chk_halt || (chk_bvalid && $stable(
+      {chk_bid, chk_bresp}
+  )));
+  a_chk_inv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rbk_split_q && chk_inv_valid && !chk_inv_ready && !inv_block |=>
+                   chk_inv_valid && $stable(
+      chk_inv_addr
+  ));
+
+  // Input rules of rdd_stg_fabric for the checker's requests
+  a_chk_aw_wants :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_chk_aw_valid |-> fab_chk_aw_want)
+  else $error("rdd_stg: checker special write offered without its want, a release could be lost");
+  a_chk_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_chk_ar_valid |-> fab_chk_rd_room)
+  else $error("rdd_stg: checker read offered without room, its counts could wrap");
+
+  // A checker special request leaves only with nothing else of the checker
+  // outstanding, and nothing else of the checker leaves until it is answered
+  logic chk_special_out_q;
+  wire chk_special_load = (fab_chk_ar_load && !fab_chk_ar_req[4]) || fab_chk_aw_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_special_out_q <= 1'b0;
+    else if (chk_special_load) chk_special_out_q <= 1'b1;
+    else if (fab_chk_idle || rbk_halt_req) chk_special_out_q <= 1'b0;
+  end
+
+  a_chk_special_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_special_load |-> fab_chk_idle)
+  else $error("rdd_stg: checker special request sent with another checker request outstanding");
+  a_chk_special_first :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_special_load |-> vsb_chk_drained)
+  else $error("rdd_stg: checker special request sent before its older stores were acknowledged");
+  a_chk_nothing_beside_special :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_special_out_q |-> !fab_chk_ar_load && !fab_chk_aw_fire)
+  else $error("rdd_stg: checker request sent beside its outstanding special request");
+
+  // Responses go by ID bit 4 to that core's queues
+  a_route_main_r :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_r_deliver_main |-> !fab_rid[4])
+  else $error("rdd_stg: response with ID bit 4 set delivered to the main core");
+  a_route_chk_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_r_push |-> fab_rvalid && fab_rready && fab_rid[5:4] == 2'b01)
+  else $error("rdd_stg: response delivered to the checker without its ID");
+  a_route_main_b :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_b_deliver_main |-> !fab_bid[4])
+  else $error("rdd_stg: write response with ID bit 4 set delivered to the main core");
+  a_route_chk_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chk_b_push |-> fab_bvalid && fab_bready && fab_bid[5:4] == 2'b01)
+  else $error("rdd_stg: write response delivered to the checker without its ID");
+
+  // Invalidations: a switch drops them and keeps both queues empty, and in
+  // split mode a mask of 00 is taken and dropped
+  a_switch_drops_inv :
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_switch_busy |->
+                   !inv_push && !chk_inv_push && fab_inv_ready)
+  else $error("rdd_stg: invalidation queued or held off during a switch");
+  a_switch_inv_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      inv_block
+  ) |-> !main_inv_valid && (!rbk_split_q || !chk_inv_valid))
+  else $error("rdd_stg: invalidation offered to a core during a switch");
+  a_split_mask_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rbk_split_q && fab_inv_valid && fab_inv_ready && fab_inv_core == 2'b00 |->
+                   !inv_push && !chk_inv_push)
+  else $error("rdd_stg: invalidation with an empty core mask queued");
+  a_split_mask_route :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rbk_split_q && !rbk_switch_busy && fab_inv_valid && fab_inv_ready |->
+                   inv_push == fab_inv_core[0] && chk_inv_push == fab_inv_core[1])
+  else $error("rdd_stg: invalidation not queued for exactly the cores of its mask");
+  a_lockstep_mask_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !rbk_split_q && !rbk_switch_busy && fab_inv_valid && fab_inv_ready |->
+                   inv_push && !chk_inv_push)
+  else $error("rdd_stg: lockstep invalidation not queued for the main core alone");
+
+  // In split mode halt and the restore fields reach both cores in the same
+  // cycle, and the checker resumes without the exclusive flag
+  a_split_restore_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) rbk_split_q |->
+                   {chk_halt, chk_dc_inv, chk_rst_we, chk_rst_class, chk_rst_index,
+                    chk_rst_value, chk_resume} ==
+                   {main_halt, main_dc_inv, main_rst_we, main_rst_class, main_rst_index,
+                    main_rst_value, main_resume} && !chk_resume_excl)
+  else $error("rdd_stg: checker restore port differs from the main core's in split mode");
+
+  // The checker's queues
+  a_chk_rq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_rq_push && chk_rq_full && !chk_rq_pop));
+  a_chk_rq_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_rq_pop && chk_rq_empty));
+  a_chk_r_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_r_push && chk_r_full && !chk_r_pop));
+  a_chk_r_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_r_pop && chk_r_empty));
+  a_chk_b_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_b_push && chk_b_full && !chk_b_pop));
+  a_chk_b_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_b_pop && chk_b_empty));
+  a_chk_inv_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(chk_inv_push && chk_inv_full && !chk_inv_pop));
+  a_chk_inv_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !(chk_inv_pop && chk_inv_empty));
+
   // No transfer accepted in reset
   // The unit's reset stage can power up low in a two-state simulator, and then no reset edge
   // reaches the flops before the first clock, so the check starts at the second edge.
@@ -790,10 +972,10 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .b_pop(u_fabric.u_b_queue.pop),
     .b_full(u_fabric.u_b_queue.full),
     .b_empty(u_fabric.u_b_queue.empty),
-    .inv_push(u_fabric.u_inv_queue.push),
-    .inv_pop(u_fabric.u_inv_queue.pop),
-    .inv_full(u_fabric.u_inv_queue.full),
-    .inv_empty(u_fabric.u_inv_queue.empty),
+    .inv_push(u_fabric.u_inv.u_main_queue.push),
+    .inv_pop(u_fabric.u_inv.u_main_queue.pop),
+    .inv_full(u_fabric.u_inv.u_main_queue.full),
+    .inv_empty(u_fabric.u_inv.u_main_queue.empty),
     .fab_core_aw_valid(u_fabric.core_aw_valid),
     .fab_core_aw_want(u_fabric.core_aw_want),
     .fab_core_ar_valid(u_fabric.core_ar_valid),
@@ -805,5 +987,31 @@ bind rdd_stg rdd_stg_chk u_rdd_stg_chk (
     .fab_b_deliver(u_fabric.b_deliver),
     .fab_ans_b_push(u_fabric.ans_b_push),
     .fab_core_aw_fire(u_fabric.core_aw_fire),
-    .fab_core_w_req(u_fabric.core_w_req)
+    .fab_core_w_req(u_fabric.core_w_req),
+    .chk_rq_push(u_chk_issue.u_read_queue.push),
+    .chk_rq_pop(u_chk_issue.u_read_queue.pop),
+    .chk_rq_full(u_chk_issue.u_read_queue.full),
+    .chk_rq_empty(u_chk_issue.u_read_queue.empty),
+    .chk_r_push(u_fabric.u_chk_r_queue.push),
+    .chk_r_pop(u_fabric.u_chk_r_queue.pop),
+    .chk_r_full(u_fabric.u_chk_r_queue.full),
+    .chk_r_empty(u_fabric.u_chk_r_queue.empty),
+    .chk_b_push(u_fabric.u_chk_b_queue.push),
+    .chk_b_pop(u_fabric.u_chk_b_queue.pop),
+    .chk_b_full(u_fabric.u_chk_b_queue.full),
+    .chk_b_empty(u_fabric.u_chk_b_queue.empty),
+    .chk_inv_push(u_fabric.u_inv.u_chk_queue.push),
+    .chk_inv_pop(u_fabric.u_inv.u_chk_queue.pop),
+    .chk_inv_full(u_fabric.u_inv.u_chk_queue.full),
+    .chk_inv_empty(u_fabric.u_inv.u_chk_queue.empty),
+    .fab_r_deliver_main(u_fabric.r_deliver),
+    .fab_b_deliver_main(u_fabric.b_deliver),
+    .fab_chk_ar_valid(u_fabric.chk_ar_valid),
+    .fab_chk_ar_load(u_fabric.chk_ar_load),
+    .fab_chk_ar_req(u_fabric.chk_ar_req),
+    .fab_chk_aw_valid(u_fabric.chk_aw_valid),
+    .fab_chk_aw_want(u_fabric.chk_aw_want),
+    .fab_chk_aw_fire(u_fabric.chk_aw_fire),
+    .fab_chk_idle(u_fabric.chk_idle),
+    .fab_chk_rd_room(u_fabric.chk_rd_room)
 );

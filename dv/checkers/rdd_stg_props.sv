@@ -2,6 +2,7 @@
 module rdd_stg_props (
     clk,
     rst_n,
+    split,
     main_bundle,
     chk_bundle,
     main_arvalid,
@@ -54,7 +55,7 @@ module rdd_stg_props (
 
   localparam AR_REQ_W = RDD_CMP_AR_W - 1;
   localparam AW_REQ_W = RDD_CMP_AW_W - 1;
-  localparam AW_W = AW_REQ_W + 1;
+  localparam AW_W = AW_REQ_W + 2;
   localparam RQ_DEPTH = 4;
   localparam AWQ_DEPTH = 2;
   localparam [2:0] SP_ASK = 3'd1;
@@ -64,6 +65,7 @@ module rdd_stg_props (
 
   input logic clk;
   input logic rst_n;
+  input logic split;
   input logic [BUNDLE_W-1:0] main_bundle;
   input logic [BUNDLE_W-1:0] chk_bundle;
   input logic main_arvalid;
@@ -118,7 +120,8 @@ module rdd_stg_props (
   // A main request accepted in cycle t is clean in t+4 when the checker's
   // copy of t+2 was equal. With a third core it is clean in t+5 when the
   // checker's copy of t+2 or the third core's of t+3 was equal, which is the
-  // main core in a majority of three.
+  // main core in a majority of three. In split mode nothing is compared and
+  // every main request counts as clean.
 `ifdef RDD_TRIPLE
   localparam int Release = 5;
 `else
@@ -134,8 +137,10 @@ module rdd_stg_props (
 
   wire ar_clean_now = ar_equal_h[Release];
   wire aw_clean_now = aw_equal_h[Release];
-  wire ar_core_issue = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_W-1];
-  wire aw_core_issue = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_W-1];
+  wire ar_core_issue = fab_arvalid && fab_arready && !fab_arid[RDD_FAB_ID_STORE_BIT] &&
+      !fab_arid[RDD_FAB_ID_CORE_BIT];
+  wire aw_core_issue = fab_awvalid && fab_awready && !fab_awid[RDD_FAB_ID_STORE_BIT] &&
+      !fab_awid[RDD_FAB_ID_CORE_BIT];
 
   always_comb begin
     ar_issue_ok = (ar_clean.exists(fab_ar_req) && ar_clean[fab_ar_req] > 0) ||
@@ -176,7 +181,7 @@ module rdd_stg_props (
 
     for (int pos = 0; pos < AWQ_DEPTH; pos++) begin
       aw_word = awq_mem[(int'(awq_rd_ptr) + pos) % AWQ_DEPTH];
-      if (pos < int'(awq_count) && !aw_word[AW_W-1]) begin
+      if (pos < int'(awq_count) && aw_word[AW_W-1:AW_W-2] == 2'b00) begin
         aw_waiting[aw_word[AW_REQ_W-1:0]] = aw_waiting[aw_word[AW_REQ_W-1:0]] + 1;
       end
     end
@@ -209,8 +214,8 @@ module rdd_stg_props (
         ar_req_h[stage] <= ar_req_h[stage-1];
         aw_req_h[stage] <= aw_req_h[stage-1];
       end
-      ar_equal_h[3] <= ar_fire_h[2] && chk_arvalid && (chk_ar_req == ar_req_h[2]);
-      aw_equal_h[3] <= aw_fire_h[2] && chk_awvalid && (chk_aw_req == aw_req_h[2]);
+      ar_equal_h[3] <= ar_fire_h[2] && (split || (chk_arvalid && (chk_ar_req == ar_req_h[2])));
+      aw_equal_h[3] <= aw_fire_h[2] && (split || (chk_awvalid && (chk_aw_req == aw_req_h[2])));
 `ifdef RDD_TRIPLE
       ar_equal_h[4] <= ar_equal_h[3] ||
           (ar_fire_h[3] && third_arvalid && (third_ar_req == ar_req_h[3]));
@@ -228,7 +233,7 @@ module rdd_stg_props (
 
   a_stagger :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (history >= 2) |-> (chk_bundle == main_bundle_h[2]))
+      (history >= 2) && !split |-> (chk_bundle == main_bundle_h[2]))
   else $error("rdd_stg_props: checker bundle differs from the main bundle of two cycles earlier");
 
 `ifdef RDD_TRIPLE
@@ -275,6 +280,7 @@ bind rdd_stg rdd_stg_props #(
     .clk(clk),
     // Port reset too, because the stage flop can power up high in simulation
     .rst_n(rst_n && rdd_stg_rst_n),
+    .split(rbk_split_q),
     .main_bundle({
       main_ret_ready, main_awready, main_wready, main_arready, main_bvalid, main_bid, main_bresp,
       main_rvalid, main_rid, main_rdata, main_rresp, main_rlast, main_inv_valid, main_inv_addr,

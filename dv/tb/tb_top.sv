@@ -58,6 +58,8 @@ module tb_top;
   logic fab_inv_valid;
   logic fab_inv_ready;
   logic [RDD_LINE_W-1:0] fab_inv_addr;
+  // Core mask of the invalidations, both cores until the fabric model drives it
+  logic [1:0] fab_inv_core = 2'b11;
   logic [RDD_IRQ_W-1:0] irq_lines;
   logic psel;
   logic penable;

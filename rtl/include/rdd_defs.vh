@@ -36,7 +36,7 @@ localparam RDD_PADDR_W = 40;
 localparam RDD_AXI_DATA_W = 128;
 localparam RDD_AXI_STRB_W = 16;
 localparam RDD_CORE_ID_W = 4;
-localparam RDD_FAB_ID_W = 5;
+localparam RDD_FAB_ID_W = 6;
 localparam RDD_AXI_LEN_W = 8;
 localparam RDD_AXI_USER_W = 4;
 localparam RDD_LINE_LSB = 6;
@@ -88,8 +88,11 @@ localparam [1:0] RDD_CLOSE_L0 = 2'd1;
 localparam [1:0] RDD_CLOSE_L1 = 2'd2;
 localparam [1:0] RDD_CLOSE_EMPTY = 2'd3;
 
-// Fabric IDs
-localparam RDD_FAB_ID_STORE = 5'b1_0000;
+// Fabric IDs: bit 5 marks a released store, bit 4 names the core (0 main, 1 checker)
+localparam RDD_FAB_ID_STORE_BIT = 5;
+localparam RDD_FAB_ID_CORE_BIT = 4;
+localparam RDD_FAB_ID_STORE = 6'b10_0000;
+localparam RDD_FAB_ID_STORE_CHK = 6'b11_0000;
 
 // AWUSER atomic opcodes
 localparam [3:0] RDD_AMO_NONE = 4'd0;

@@ -1,6 +1,7 @@
 // Stagger unit: the registered input bundle of the cores, the checker delay
 // line and the third core's tap after it, the output hold pipeline and the
-// fabric AXI master.
+// fabric AXI master. In split mode the checker's requests take a path of
+// their own to the fabric master, and its bundle is formed from its own state.
 module rdd_stg (
     clk,
     rst_n,
@@ -234,6 +235,7 @@ module rdd_stg (
     fab_inv_valid,
     fab_inv_ready,
     fab_inv_addr,
+    fab_inv_core,
     irq_lines,
     stg_main_rec_r1,
     stg_chk_rec_r1,
@@ -255,19 +257,28 @@ module rdd_stg (
     stg_third_restore_ack_q,
     stg_read_held,
     stg_fabric_idle,
+    stg_core_idle,
     stg_lookup_line,
     vsb_lookup_hit,
+    stg_chk_lookup_line,
+    vsb_chk_lookup_hit,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
     vsb_rel_strb,
     vsb_rel_device,
+    vsb_rel_core,
     stg_rel_ready,
     stg_rel_bvalid,
     stg_rel_berr,
+    stg_rel_bvalid_chk,
+    stg_rel_berr_chk,
     vsb_fence_hold,
     vsb_drained,
     vsb_space_ok,
+    vsb_chk_fence_hold,
+    vsb_chk_drained,
+    vsb_chk_space_ok,
     rcm_slot_ok,
     ivl_tag_room,
     stg_rpl_req_valid,
@@ -292,8 +303,12 @@ module rdd_stg (
     rbk_resume_excl,
     rbk_busy,
     rbk_discard,
+    rbk_split_q,
+    rbk_switch_busy,
+    rbk_chk_resume_pc,
     err_uncorr,
     err_resync_start,
+    err_switch_start,
     stc_st_active
 );
 
@@ -531,6 +546,7 @@ module rdd_stg (
   input wire fab_inv_valid;
   output wire fab_inv_ready;
   input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [1:0] fab_inv_core;
   input wire [RDD_IRQ_W-1:0] irq_lines;
   output wire [2*RDD_REC_W-1:0] stg_main_rec_r1;
   output wire [2*RDD_REC_W-1:0] stg_chk_rec_r1;
@@ -555,19 +571,28 @@ module rdd_stg (
   output wire stg_third_restore_ack_q;
   output wire stg_read_held;
   output wire stg_fabric_idle;
+  output wire stg_core_idle;
   output wire [RDD_LINE_W-1:0] stg_lookup_line;
   input wire vsb_lookup_hit;
+  output wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  input wire vsb_chk_lookup_hit;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
   input wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
   input wire vsb_rel_device;
+  input wire vsb_rel_core;
   output wire stg_rel_ready;
   output wire stg_rel_bvalid;
   output wire stg_rel_berr;
+  output wire stg_rel_bvalid_chk;
+  output wire stg_rel_berr_chk;
   input wire vsb_fence_hold;
   input wire vsb_drained;
   input wire vsb_space_ok;
+  input wire vsb_chk_fence_hold;
+  input wire vsb_chk_drained;
+  input wire vsb_chk_space_ok;
   input wire rcm_slot_ok;
   input wire ivl_tag_room;
   output wire stg_rpl_req_valid;
@@ -592,8 +617,12 @@ module rdd_stg (
   input wire rbk_resume_excl;
   input wire rbk_busy;
   input wire rbk_discard;
+  input wire rbk_split_q;
+  input wire rbk_switch_busy;
+  input wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
   input wire err_uncorr;
   input wire err_resync_start;
+  input wire err_switch_start;
   input wire stc_st_active;
 
   // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
@@ -797,6 +826,11 @@ module rdd_stg (
   wire flush = rbk_halt_req | rbk_discard;
   wire dropping = rbk_halt_req | err_uncorr;
 
+  // Split mode exists only in the dual build. Invalidations are held off
+  // both cores from a switch start to its resume.
+  wire split_on = rbk_split_q & (RDD_CORES == 2);
+  wire inv_block = (err_switch_start | rbk_switch_busy) & (RDD_CORES == 2);
+
   // Compare vectors and hold pipeline
   wire ar_held_valid;
   wire [AR_REQ_W-1:0] ar_held_req;
@@ -967,6 +1001,54 @@ module rdd_stg (
       .ans_b_data(ans_b_data)
   );
 
+  // Checker's own requests in split mode
+  wire chk_arready_d;
+  wire chk_awready_d;
+  wire chk_wready_d;
+  wire chk_ar_valid;
+  wire [AR_REQ_W-1:0] chk_send_ar_req;
+  wire chk_ar_ready;
+  wire chk_aw_valid;
+  wire [AW_REQ_W-1:0] chk_send_aw_req;
+  wire [W_REQ_W-1:0] chk_send_w_req;
+  wire chk_aw_want;
+  wire chk_aw_ready;
+  wire chk_idle;
+  wire chk_rd_room;
+
+  rdd_stg_chk_issue u_chk_issue (
+      .clk(clk),
+      .rst_n(rdd_stg_rst_n),
+      .split(split_on),
+      .ar_fire(split_on & chk_arvalid & chk_arready),
+      .ar_req(chk_ar_req),
+      .aw_fire(split_on & chk_awvalid & chk_awready),
+      .aw_req(chk_aw_req),
+      .w_fire(split_on & chk_wvalid & chk_wready),
+      .w_req(chk_w_req),
+      .arready_d(chk_arready_d),
+      .awready_d(chk_awready_d),
+      .wready_d(chk_wready_d),
+      .rbk_halt_req(rbk_halt_req),
+      .rbk_busy(rbk_busy),
+      .rbk_discard(rbk_discard),
+      .err_uncorr(err_uncorr),
+      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .vsb_chk_fence_hold(vsb_chk_fence_hold),
+      .vsb_chk_drained(vsb_chk_drained),
+      .stg_chk_lookup_line(stg_chk_lookup_line),
+      .chk_ar_valid(chk_ar_valid),
+      .chk_ar_req(chk_send_ar_req),
+      .chk_ar_ready(chk_ar_ready),
+      .chk_aw_valid(chk_aw_valid),
+      .chk_aw_req(chk_send_aw_req),
+      .chk_w_req(chk_send_w_req),
+      .chk_aw_want(chk_aw_want),
+      .chk_aw_ready(chk_aw_ready),
+      .chk_idle(chk_idle),
+      .chk_rd_room(chk_rd_room)
+  );
+
   // Fabric master
   wire r_pop;
   wire [R_W-1:0] r_head;
@@ -977,6 +1059,15 @@ module rdd_stg (
   wire inv_pop;
   wire [RDD_LINE_W-1:0] inv_head;
   wire inv_empty;
+  wire chk_r_pop;
+  wire [R_W-1:0] chk_r_head;
+  wire chk_r_empty;
+  wire chk_b_pop;
+  wire [B_W-1:0] chk_b_head;
+  wire chk_b_empty;
+  wire chk_inv_pop;
+  wire [RDD_LINE_W-1:0] chk_inv_head;
+  wire chk_inv_empty;
 
   rdd_stg_fabric u_fabric (
       .clk(clk),
@@ -989,14 +1080,27 @@ module rdd_stg (
       .core_w_req(core_w_req),
       .core_aw_want(core_aw_want),
       .core_aw_ready(core_aw_ready),
+      .chk_ar_valid(chk_ar_valid),
+      .chk_ar_req(chk_send_ar_req),
+      .chk_ar_ready(chk_ar_ready),
+      .chk_aw_valid(chk_aw_valid),
+      .chk_aw_req(chk_send_aw_req),
+      .chk_w_req(chk_send_w_req),
+      .chk_aw_want(chk_aw_want),
+      .chk_aw_ready(chk_aw_ready),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
+      .split(split_on),
+      .inv_drop(rbk_switch_busy),
       .err_uncorr(err_uncorr),
       .dropping(dropping),
       .vote_hold(vote_hold),
@@ -1015,8 +1119,20 @@ module rdd_stg (
       .inv_pop(inv_pop),
       .inv_head(inv_head),
       .inv_empty(inv_empty),
+      .chk_r_pop(chk_r_pop),
+      .chk_r_head(chk_r_head),
+      .chk_r_empty(chk_r_empty),
+      .chk_b_pop(chk_b_pop),
+      .chk_b_head(chk_b_head),
+      .chk_b_empty(chk_b_empty),
+      .chk_inv_pop(chk_inv_pop),
+      .chk_inv_head(chk_inv_head),
+      .chk_inv_empty(chk_inv_empty),
       .core_idle(core_idle),
+      .chk_idle(chk_idle),
+      .stg_core_idle(stg_core_idle),
       .rd_room(rd_room),
+      .chk_rd_room(chk_rd_room),
       .r_space(r_space),
       .b_space(b_space),
       .r_core_fire(r_core_fire),
@@ -1066,13 +1182,15 @@ module rdd_stg (
       .fab_rlast(fab_rlast),
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(fab_inv_ready),
-      .fab_inv_addr(fab_inv_addr)
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core)
   );
 
   // Input bundle and checker delay line
   wire ret_ready_d = vsb_space_ok & rcm_slot_ok & ivl_tag_room & !rbk_halt_req & !rbk_busy &
                      !err_uncorr & !stc_st_active;
   wire [RDD_IRQ_W-1:0] irq_d = rpl_replay_pending ? {RDD_IRQ_W{1'b0}} : irq_q;
+  wire chk_ret_ready_d = vsb_chk_space_ok & !rbk_halt_req & !rbk_busy & !err_uncorr;
 
   rdd_stg_bundle u_bundle (
       .clk(clk),
@@ -1102,6 +1220,27 @@ module rdd_stg (
       .resume_d(rbk_resume),
       .resume_pc_d(rbk_resume_pc),
       .resume_excl_d(rbk_resume_excl),
+      .split(split_on),
+      .inv_block(inv_block),
+      .chk_ret_ready_d(chk_ret_ready_d),
+      .chk_arready_d(chk_arready_d),
+      .chk_awready_d(chk_awready_d),
+      .chk_wready_d(chk_wready_d),
+      .chk_r_head(chk_r_head),
+      .chk_r_empty(chk_r_empty),
+      .chk_r_pop(chk_r_pop),
+      .chk_b_head(chk_b_head),
+      .chk_b_empty(chk_b_empty),
+      .chk_b_pop(chk_b_pop),
+      .chk_inv_head(chk_inv_head),
+      .chk_inv_empty(chk_inv_empty),
+      .chk_inv_pop(chk_inv_pop),
+      .chk_irq_d(irq_q),
+      .chk_st_drained_d(vsb_chk_drained),
+      .chk_resume_pc_d(rbk_chk_resume_pc),
+      .chk_rready(chk_rready),
+      .chk_bready(chk_bready),
+      .chk_inv_ready(chk_inv_ready),
       .main_rready(main_rready),
       .main_bready(main_bready),
       .main_inv_ready(main_inv_ready),

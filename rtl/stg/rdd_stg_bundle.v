@@ -3,7 +3,9 @@
 // checker sees the same word through two more registers. Response and
 // invalidation registers hold their beat until the main core takes it, and
 // the checker takes the same beat two cycles later. A third core sees the
-// bundle through one more register, three cycles after the main core.
+// bundle through one more register, three cycles after the main core. In
+// split mode the checker's word is formed from its own state in a register
+// beside the main one, and a mux after the delay line selects it.
 module rdd_stg_bundle (
     clk,
     rst_n,
@@ -32,6 +34,27 @@ module rdd_stg_bundle (
     resume_d,
     resume_pc_d,
     resume_excl_d,
+    split,
+    inv_block,
+    chk_ret_ready_d,
+    chk_arready_d,
+    chk_awready_d,
+    chk_wready_d,
+    chk_r_head,
+    chk_r_empty,
+    chk_r_pop,
+    chk_b_head,
+    chk_b_empty,
+    chk_b_pop,
+    chk_inv_head,
+    chk_inv_empty,
+    chk_inv_pop,
+    chk_irq_d,
+    chk_st_drained_d,
+    chk_resume_pc_d,
+    chk_rready,
+    chk_bready,
+    chk_inv_ready,
     main_rready,
     main_bready,
     main_inv_ready,
@@ -146,6 +169,27 @@ module rdd_stg_bundle (
   input wire resume_d;
   input wire [RDD_XLEN-1:0] resume_pc_d;
   input wire resume_excl_d;
+  input wire split;
+  input wire inv_block;
+  input wire chk_ret_ready_d;
+  input wire chk_arready_d;
+  input wire chk_awready_d;
+  input wire chk_wready_d;
+  input wire [R_W-1:0] chk_r_head;
+  input wire chk_r_empty;
+  output wire chk_r_pop;
+  input wire [B_W-1:0] chk_b_head;
+  input wire chk_b_empty;
+  output wire chk_b_pop;
+  input wire [RDD_LINE_W-1:0] chk_inv_head;
+  input wire chk_inv_empty;
+  output wire chk_inv_pop;
+  input wire [RDD_IRQ_W-1:0] chk_irq_d;
+  input wire chk_st_drained_d;
+  input wire [RDD_XLEN-1:0] chk_resume_pc_d;
+  input wire chk_rready;
+  input wire chk_bready;
+  input wire chk_inv_ready;
   input wire main_rready;
   input wire main_bready;
   input wire main_inv_ready;
@@ -244,7 +288,7 @@ module rdd_stg_bundle (
 
   assign r_pop   = !resp_flush & r_take & !r_empty;
   assign b_pop   = !resp_flush & b_take & !b_empty;
-  assign inv_pop = inv_take & !inv_empty;
+  assign inv_pop = !inv_block & inv_take & !inv_empty;
 
   wire [R_W:0] r_cur = {main_rvalid, main_rid, main_rdata, main_rresp, main_rlast};
   wire [B_W:0] b_cur = {main_bvalid, main_bid, main_bresp};
@@ -256,7 +300,8 @@ module rdd_stg_bundle (
   wire [B_W:0] b_d = resp_flush ? {(B_W + 1) {1'b0}} :
                      !b_take ? b_cur :
                      b_empty ? {(B_W + 1) {1'b0}} : {1'b1, b_head};
-  wire [RDD_LINE_W:0] inv_d = !inv_take ? inv_cur :
+  wire [RDD_LINE_W:0] inv_d = inv_block ? {(RDD_LINE_W + 1) {1'b0}} :
+                              !inv_take ? inv_cur :
                               inv_empty ? {(RDD_LINE_W + 1) {1'b0}} : {1'b1, inv_head};
 
   wire [BUNDLE_W-1:0] bundle_d = {
@@ -280,18 +325,80 @@ module rdd_stg_bundle (
     resume_excl_d
   };
 
+  // Checker's own word of split mode, with the same restore fields except
+  // the resume PC and a resume_excl of 0
+  reg [BUNDLE_W-1:0] chk_bundle_q;
+
+  wire [B_W:0] chk_b_cur;
+  wire [R_W:0] chk_r_cur;
+  wire [RDD_LINE_W:0] chk_inv_cur;
+  // Only the response and invalidation registers are read back
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] own_readies;
+  wire [RDD_IRQ_W+2+BELOW_HALT_W-1:0] own_rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {own_readies, chk_b_cur, chk_r_cur, chk_inv_cur, own_rest} = chk_bundle_q;
+
+  wire own_rvalid = chk_r_cur[R_W];
+  wire own_bvalid = chk_b_cur[B_W];
+  wire own_inv_valid = chk_inv_cur[RDD_LINE_W];
+  wire chk_r_take = !own_rvalid | chk_rready;
+  wire chk_b_take = !own_bvalid | chk_bready;
+  wire chk_inv_take = !own_inv_valid | chk_inv_ready;
+
+  assign chk_r_pop   = !resp_flush & chk_r_take & !chk_r_empty;
+  assign chk_b_pop   = !resp_flush & chk_b_take & !chk_b_empty;
+  assign chk_inv_pop = !inv_block & chk_inv_take & !chk_inv_empty;
+
+  wire [R_W:0] chk_r_d = resp_flush ? {(R_W + 1) {1'b0}} :
+                         !chk_r_take ? chk_r_cur :
+                         chk_r_empty ? {(R_W + 1) {1'b0}} : {1'b1, chk_r_head};
+  wire [B_W:0] chk_b_d = resp_flush ? {(B_W + 1) {1'b0}} :
+                         !chk_b_take ? chk_b_cur :
+                         chk_b_empty ? {(B_W + 1) {1'b0}} : {1'b1, chk_b_head};
+  wire [RDD_LINE_W:0] chk_inv_d = inv_block ? {(RDD_LINE_W + 1) {1'b0}} :
+                                  !chk_inv_take ? chk_inv_cur :
+                                  chk_inv_empty ? {(RDD_LINE_W + 1) {1'b0}} :
+                                  {1'b1, chk_inv_head};
+
+  wire [BUNDLE_W-1:0] chk_bundle_d = {
+    chk_ret_ready_d,
+    chk_awready_d,
+    chk_wready_d,
+    chk_arready_d,
+    chk_b_d,
+    chk_r_d,
+    chk_inv_d,
+    chk_irq_d,
+    chk_st_drained_d,
+    halt_d,
+    dc_inv_d,
+    rst_we_d,
+    rst_class_d,
+    rst_index_d,
+    rst_value_d,
+    resume_d,
+    chk_resume_pc_d,
+    1'b0
+  };
+
   // Bundle and checker delay line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bundle_q <= BUNDLE_RESET;
+      chk_bundle_q <= BUNDLE_RESET;
       delay1_q <= BUNDLE_RESET;
       delay2_q <= BUNDLE_RESET;
     end else begin
       bundle_q <= bundle_d;
+      chk_bundle_q <= chk_bundle_d;
       delay1_q <= bundle_q;
       delay2_q <= delay1_q;
     end
   end
+
+  wire [BUNDLE_W-1:0] chk_word = split ? chk_bundle_q : delay2_q;
 
   assign {
     main_ret_ready,
@@ -347,7 +454,7 @@ module rdd_stg_bundle (
     chk_resume,
     chk_resume_pc,
     chk_resume_excl
-  } = delay2_q;
+  } = chk_word;
 
   // Third core tap
   generate

@@ -1,8 +1,9 @@
-// Fabric AXI master. Core reads leave through one AR register, released
-// stores and special writes share the AW queue in round robin, and every W
-// beat is queued together with its AW so the data order follows the address
-// order. Responses are routed by ID into the queues toward the cores, and
-// per-ID counts mark the responses that the cores abandoned at a halt.
+// Fabric AXI master. Core reads leave through one AR register per core, which
+// take turns on the port. Released stores and the special writes of both cores
+// share the AW queue in round robin, and every W beat is queued together with
+// its AW so the data order follows the address order. Responses are routed by
+// ID into each core's queues, and per-ID counts of each core mark the
+// responses that the cores abandoned at a halt.
 module rdd_stg_fabric (
     clk,
     rst_n,
@@ -14,14 +15,27 @@ module rdd_stg_fabric (
     core_w_req,
     core_aw_want,
     core_aw_ready,
+    chk_ar_valid,
+    chk_ar_req,
+    chk_ar_ready,
+    chk_aw_valid,
+    chk_aw_req,
+    chk_w_req,
+    chk_aw_want,
+    chk_aw_ready,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
     vsb_rel_strb,
     vsb_rel_device,
+    vsb_rel_core,
     stg_rel_ready,
     stg_rel_bvalid,
     stg_rel_berr,
+    stg_rel_bvalid_chk,
+    stg_rel_berr_chk,
+    split,
+    inv_drop,
     err_uncorr,
     dropping,
     vote_hold,
@@ -40,8 +54,20 @@ module rdd_stg_fabric (
     inv_pop,
     inv_head,
     inv_empty,
+    chk_r_pop,
+    chk_r_head,
+    chk_r_empty,
+    chk_b_pop,
+    chk_b_head,
+    chk_b_empty,
+    chk_inv_pop,
+    chk_inv_head,
+    chk_inv_empty,
     core_idle,
+    chk_idle,
+    stg_core_idle,
     rd_room,
+    chk_rd_room,
     r_space,
     b_space,
     r_core_fire,
@@ -91,7 +117,8 @@ module rdd_stg_fabric (
     fab_rlast,
     fab_inv_valid,
     fab_inv_ready,
-    fab_inv_addr
+    fab_inv_addr,
+    fab_inv_core
 );
 
   `include "rdd_defs.vh"
@@ -101,15 +128,17 @@ module rdd_stg_fabric (
   localparam W_REQ_W = RDD_CMP_W_W - 1;
   localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
   localparam B_W = RDD_CORE_ID_W + 2;
-  localparam AW_W = AW_REQ_W + 1;
+  localparam AW_W = AW_REQ_W + 2;
   localparam IDS = 1 << RDD_CORE_ID_W;
+  localparam KEY_W = RDD_CORE_ID_W + 1;
+  localparam KEYS = 2 * IDS;
+  localparam SPLIT_BUILD = (RDD_CORES == 2);
 
   // Queue depths and limits on outstanding transactions
   localparam AW_DEPTH = 2;
   localparam W_DEPTH = 4;
   localparam R_DEPTH = 4;
   localparam B_DEPTH = 2;
-  localparam INV_DEPTH = 4;
   localparam RD_OUT_MAX = 8;
   localparam RD_CNT_W = 4;
   localparam WR_CNT_W = 2;
@@ -133,14 +162,27 @@ module rdd_stg_fabric (
   input wire [W_REQ_W-1:0] core_w_req;
   input wire core_aw_want;
   output wire core_aw_ready;
+  input wire chk_ar_valid;
+  input wire [AR_REQ_W-1:0] chk_ar_req;
+  output wire chk_ar_ready;
+  input wire chk_aw_valid;
+  input wire [AW_REQ_W-1:0] chk_aw_req;
+  input wire [W_REQ_W-1:0] chk_w_req;
+  input wire chk_aw_want;
+  output wire chk_aw_ready;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
   input wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
   input wire vsb_rel_device;
+  input wire vsb_rel_core;
   output wire stg_rel_ready;
   output wire stg_rel_bvalid;
   output wire stg_rel_berr;
+  output wire stg_rel_bvalid_chk;
+  output wire stg_rel_berr_chk;
+  input wire split;
+  input wire inv_drop;
   input wire err_uncorr;
   input wire dropping;
   // Read only in the triple build
@@ -162,8 +204,20 @@ module rdd_stg_fabric (
   input wire inv_pop;
   output wire [RDD_LINE_W-1:0] inv_head;
   output wire inv_empty;
+  input wire chk_r_pop;
+  output wire [R_W-1:0] chk_r_head;
+  output wire chk_r_empty;
+  input wire chk_b_pop;
+  output wire [B_W-1:0] chk_b_head;
+  output wire chk_b_empty;
+  input wire chk_inv_pop;
+  output wire [RDD_LINE_W-1:0] chk_inv_head;
+  output wire chk_inv_empty;
   output wire core_idle;
+  output wire chk_idle;
+  output wire stg_core_idle;
   output wire rd_room;
+  output wire chk_rd_room;
   output wire r_space;
   output wire b_space;
   output wire r_core_fire;
@@ -214,6 +268,7 @@ module rdd_stg_fabric (
   input wire fab_inv_valid;
   output wire fab_inv_ready;
   input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [1:0] fab_inv_core;
 
   // Nothing is accepted until the first cycle out of reset
   reg run_q;
@@ -226,16 +281,29 @@ module rdd_stg_fabric (
     end
   end
 
-  // AR register
+  // AR registers
   reg ar_valid_q;
   reg [AR_REQ_W-1:0] ar_q;
+  reg chk_ar_valid_q;
+  reg [AR_REQ_W-1:0] chk_ar_q;
   wire ar_done;
   wire ar_withdraw;
+  wire main_ar_show;
+  wire ar_sel_chk;
 
   wire ar_free = !ar_valid_q | ar_done;
   wire ar_load = core_ar_valid & core_ar_ready;
+  wire chk_ar_done = fab_arready & ar_sel_chk;
+  wire chk_ar_free = !chk_ar_valid_q | chk_ar_done;
+  wire chk_ar_load = chk_ar_valid & chk_ar_ready;
+
+  // After the uncorrectable state only the read on the port may still go, so
+  // a read waiting behind the other core's is withdrawn
+  wire chk_ar_withdraw = err_uncorr & chk_ar_valid_q & !ar_sel_chk;
+  wire main_ar_withdraw = ar_withdraw | (err_uncorr & ar_valid_q & ar_sel_chk);
 
   assign core_ar_ready = run_q & ar_free & !err_uncorr;
+  assign chk_ar_ready  = run_q & chk_ar_free & !err_uncorr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,15 +312,56 @@ module rdd_stg_fabric (
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
       ar_q <= core_ar_req;
-    end else if (ar_done | ar_withdraw) begin
+    end else if (ar_done | main_ar_withdraw) begin
       ar_valid_q <= 1'b0;
     end
   end
 
-  wire [RDD_CORE_ID_W-1:0] ar_core_id;
-  assign {ar_core_id, fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock, fab_arcache,
-          fab_arprot} = ar_q;
-  assign fab_arid = {1'b0, ar_core_id};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ar_valid_q <= 1'b0;
+      chk_ar_q <= {AR_REQ_W{1'b0}};
+    end else if (chk_ar_load) begin
+      chk_ar_valid_q <= 1'b1;
+      chk_ar_q <= chk_ar_req;
+    end else if (chk_ar_done | chk_ar_withdraw) begin
+      chk_ar_valid_q <= 1'b0;
+    end
+  end
+
+  // AR port turns
+  // The select is formed from registers only, and a read on the port keeps
+  // it until its handshake.
+  reg ar_stall_q;
+  reg ar_sel_chk_q;
+  reg ar_prio_chk_q;
+
+  assign ar_sel_chk = ar_stall_q ? ar_sel_chk_q : chk_ar_valid_q & (!main_ar_show | ar_prio_chk_q);
+
+  wire main_ar_grant = fab_arready & !ar_sel_chk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_stall_q <= 1'b0;
+      ar_sel_chk_q <= 1'b0;
+      ar_prio_chk_q <= 1'b0;
+    end else begin
+      ar_stall_q   <= fab_arvalid & !fab_arready;
+      ar_sel_chk_q <= ar_sel_chk;
+      if (fab_arvalid & fab_arready) begin
+        ar_prio_chk_q <= !ar_sel_chk;
+      end
+    end
+  end
+
+  wire [RDD_CORE_ID_W-1:0] ar_core_id = ar_q[AR_REQ_W-1-:RDD_CORE_ID_W];
+  wire [RDD_CORE_ID_W-1:0] chk_ar_core_id = chk_ar_q[AR_REQ_W-1-:RDD_CORE_ID_W];
+  wire [RDD_CORE_ID_W-1:0] port_ar_id;
+
+  assign {port_ar_id, fab_araddr, fab_arlen, fab_arsize, fab_arburst, fab_arlock, fab_arcache,
+          fab_arprot} = ar_sel_chk ? chk_ar_q : ar_q;
+  assign fab_arid = {1'b0, ar_sel_chk, port_ar_id};
+  assign fab_arvalid = ar_sel_chk ? chk_ar_valid_q : main_ar_show;
 
   // AW and W queues
   wire [AW_W-1:0] aw_head;
@@ -262,13 +371,13 @@ module rdd_stg_fabric (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(AW_DEPTH+1)-1:0] aw_count;
   wire [$clog2(W_DEPTH+1)-1:0] w_count;
-  wire inv_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [W_REQ_W-1:0] w_head;
   wire w_empty;
   wire w_full;
   reg [ST_CNT_W-1:0] st_out_q;
   reg prio_core_q;
+  reg prio_chk_q;
 
   wire aw_room = run_q & !aw_full & !w_full & !err_uncorr;
   wire st_room = (st_out_q < ST_OUT_MAX);
@@ -278,16 +387,23 @@ module rdd_stg_fabric (
   wire w_pop;
   wire wr_withdraw;
 
-  // Round robin between released stores and special writes
-  assign stg_rel_ready = aw_room & st_room & !(core_aw_want & prio_core_q);
-  assign core_aw_ready = aw_room & core_aw_space & (prio_core_q | !store_cand);
+  // Round robin between released stores and special writes, and between the
+  // special writes of the two cores
+  wire any_aw_want = core_aw_want | chk_aw_want;
+  wire chk_aw_turn = chk_aw_want & (!core_aw_want | prio_chk_q);
+  wire core_aw_slot = aw_room & core_aw_space & (prio_core_q | !store_cand);
+
+  assign stg_rel_ready = aw_room & st_room & !(any_aw_want & prio_core_q);
+  assign core_aw_ready = core_aw_slot & !chk_aw_turn;
+  assign chk_aw_ready  = core_aw_slot & chk_aw_turn;
 
   wire rel_fire = vsb_rel_valid & stg_rel_ready;
   wire core_aw_fire = core_aw_valid & core_aw_ready;
-  wire aw_push = rel_fire | core_aw_fire;
+  wire chk_aw_fire = chk_aw_valid & chk_aw_ready;
+  wire aw_push = rel_fire | core_aw_fire | chk_aw_fire;
 
   wire [AW_W-1:0] store_aw = {
-    RDD_FAB_ID_STORE,
+    (SPLIT_BUILD & vsb_rel_core) ? RDD_FAB_ID_STORE_CHK : RDD_FAB_ID_STORE,
     vsb_rel_addr,
     {RDD_GRAN_LSB{1'b0}},
     {RDD_AXI_LEN_W{1'b0}},
@@ -298,16 +414,28 @@ module rdd_stg_fabric (
     STORE_PROT,
     RDD_AMO_NONE
   };
-  wire [AW_W-1:0] aw_word = core_aw_fire ? {1'b0, core_aw_req} : store_aw;
-  wire [W_REQ_W-1:0] w_word = core_aw_fire ? core_w_req : {vsb_rel_data, vsb_rel_strb, 1'b1};
+  wire [AW_W-1:0] aw_word = core_aw_fire ? {2'b00, core_aw_req} :
+                            chk_aw_fire ? {2'b01, chk_aw_req} : store_aw;
+  wire [W_REQ_W-1:0] w_word = core_aw_fire ? core_w_req :
+                              chk_aw_fire ? chk_w_req : {vsb_rel_data, vsb_rel_strb, 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prio_core_q <= 1'b0;
-    end else if (core_aw_fire) begin
+    end else if (core_aw_fire | chk_aw_fire) begin
       prio_core_q <= 1'b0;
     end else if (rel_fire) begin
       prio_core_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_chk_q <= 1'b0;
+    end else if (core_aw_fire) begin
+      prio_chk_q <= 1'b1;
+    end else if (chk_aw_fire) begin
+      prio_chk_q <= 1'b0;
     end
   end
 
@@ -363,10 +491,10 @@ module rdd_stg_fabric (
       wire ar_hide = ar_held_q | (!ar_shown_q & vote_hold);
       wire wr_hide = wr_held_q | (wr_fresh_q & vote_hold);
 
-      assign fab_arvalid = ar_valid_q & !ar_hide;
+      assign main_ar_show = ar_valid_q & !ar_hide;
       assign fab_awvalid = !aw_empty & !wr_hide;
       assign fab_wvalid = !w_empty & !wr_hide;
-      assign ar_done = fab_arvalid & fab_arready;
+      assign ar_done = main_ar_show & main_ar_grant;
       assign ar_withdraw = dropping & ar_valid_q & ar_hide;
       assign wr_withdraw = dropping & wr_hide;
       assign aw_pop = (fab_awready & !wr_hide) | wr_withdraw;
@@ -382,7 +510,7 @@ module rdd_stg_fabric (
         end else begin
           if (ar_load) begin
             ar_shown_q <= 1'b0;
-          end else if (fab_arvalid) begin
+          end else if (main_ar_show & !ar_sel_chk) begin
             ar_shown_q <= 1'b1;
           end
           ar_held_q  <= ar_valid_q & ar_hide & !ar_withdraw;
@@ -391,10 +519,10 @@ module rdd_stg_fabric (
         end
       end
     end else begin : g_no_hold
-      assign fab_arvalid = ar_valid_q;
+      assign main_ar_show = ar_valid_q;
       assign fab_awvalid = !aw_empty;
       assign fab_wvalid = !w_empty;
-      assign ar_done = fab_arready;
+      assign ar_done = main_ar_grant;
       assign ar_withdraw = 1'b0;
       assign wr_withdraw = 1'b0;
       assign aw_pop = fab_awready;
@@ -405,75 +533,107 @@ module rdd_stg_fabric (
 
   // A withdrawn write is always the head of both queues
   wire [RDD_CORE_ID_W-1:0] head_aw_id = aw_head[AW_REQ_W-1-:RDD_CORE_ID_W];
+  wire [KEY_W-1:0] head_aw_key = {aw_head[AW_REQ_W], head_aw_id};
   wire head_atomic = aw_head[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE;
   wire atomic_withdraw = wr_withdraw & head_atomic;
+  wire head_chk = SPLIT_BUILD & aw_head[AW_REQ_W];
 
   assign core_withdraw = ar_withdraw | wr_withdraw;
 
   // Response handshakes
+  // Responses go to the core named by ID bit 4, which only the checker's own
+  // requests in split mode set
   reg rready_q;
   reg bready_q;
 
   wire r_fire = fab_rvalid & rready_q;
   wire b_fire = fab_bvalid & bready_q;
-  wire r_core = r_fire & !fab_rid[RDD_FAB_ID_W-1];
-  wire b_core = b_fire & !fab_bid[RDD_FAB_ID_W-1];
+  wire r_core = r_fire & !fab_rid[RDD_FAB_ID_STORE_BIT];
+  wire b_core = b_fire & !fab_bid[RDD_FAB_ID_STORE_BIT];
+  wire rid_chk = SPLIT_BUILD & fab_rid[RDD_FAB_ID_CORE_BIT];
+  wire bid_chk = SPLIT_BUILD & fab_bid[RDD_FAB_ID_CORE_BIT];
   wire b_store = b_fire & (fab_bid == RDD_FAB_ID_STORE);
+  wire b_store_chk = SPLIT_BUILD & b_fire & (fab_bid == RDD_FAB_ID_STORE_CHK);
   wire [RDD_CORE_ID_W-1:0] rid_core = fab_rid[RDD_CORE_ID_W-1:0];
   wire [RDD_CORE_ID_W-1:0] bid_core = fab_bid[RDD_CORE_ID_W-1:0];
+  wire [KEY_W-1:0] rid_key = {rid_chk, rid_core};
+  wire [KEY_W-1:0] bid_key = {bid_chk, bid_core};
 
   // Outstanding counts
+  // Each core has its own totals, and the per-ID counts are kept for every
+  // core and ID pair, the checker's above the main core's.
   reg [RD_CNT_W-1:0] rd_total_q;
   reg [WR_CNT_W-1:0] wr_total_q;
-  reg [IDS*RD_CNT_W-1:0] rd_out_q;
-  reg [IDS*RD_CNT_W-1:0] rd_drop_q;
-  reg [IDS*WR_CNT_W-1:0] wr_out_q;
-  reg [IDS*WR_CNT_W-1:0] wr_drop_q;
-  wire [IDS-1:0] rd_drop_nz;
-  wire [IDS-1:0] wr_drop_nz;
+  reg [RD_CNT_W-1:0] chk_rd_total_q;
+  reg [WR_CNT_W-1:0] chk_wr_total_q;
+  reg [KEYS*RD_CNT_W-1:0] rd_out_q;
+  reg [KEYS*RD_CNT_W-1:0] rd_drop_q;
+  reg [KEYS*WR_CNT_W-1:0] wr_out_q;
+  reg [KEYS*WR_CNT_W-1:0] wr_drop_q;
+  wire [KEYS-1:0] rd_drop_nz;
+  wire [KEYS-1:0] wr_drop_nz;
 
   wire rd_end = r_core & fab_rlast;
   wire [RDD_CORE_ID_W-1:0] load_id = core_ar_req[AR_REQ_W-1-:RDD_CORE_ID_W];
   wire [RDD_CORE_ID_W-1:0] core_aw_id = core_aw_req[AW_REQ_W-1-:RDD_CORE_ID_W];
+  wire [RDD_CORE_ID_W-1:0] chk_load_id = chk_ar_req[AR_REQ_W-1-:RDD_CORE_ID_W];
+  wire [RDD_CORE_ID_W-1:0] chk_aw_id = chk_aw_req[AW_REQ_W-1-:RDD_CORE_ID_W];
 
   // An atomic returns its old value on R, so it counts as a read as well
   wire atomic_fire = core_aw_fire & (core_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE);
+  wire chk_atomic_fire = chk_aw_fire & (chk_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE);
   wire rd_start = ar_load | atomic_fire;
+  wire chk_rd_start = chk_ar_load | chk_atomic_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_total_q <= {RD_CNT_W{1'b0}};
       wr_total_q <= {WR_CNT_W{1'b0}};
-      st_out_q   <= {ST_CNT_W{1'b0}};
+      chk_rd_total_q <= {RD_CNT_W{1'b0}};
+      chk_wr_total_q <= {WR_CNT_W{1'b0}};
+      st_out_q <= {ST_CNT_W{1'b0}};
     end else begin
       rd_total_q <= rd_total_q + {{(RD_CNT_W - 1) {1'b0}}, rd_start} -
-                    {{(RD_CNT_W - 1) {1'b0}}, rd_end} -
-                    {{(RD_CNT_W - 1) {1'b0}}, ar_withdraw} -
-                    {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw};
+                    {{(RD_CNT_W - 1) {1'b0}}, rd_end & !rid_chk} -
+                    {{(RD_CNT_W - 1) {1'b0}}, main_ar_withdraw} -
+                    {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw & !head_chk};
       wr_total_q <= wr_total_q + {{(WR_CNT_W - 1) {1'b0}}, core_aw_fire} -
-                    {{(WR_CNT_W - 1) {1'b0}}, b_core} -
-                    {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw};
+                    {{(WR_CNT_W - 1) {1'b0}}, b_core & !bid_chk} -
+                    {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw & !head_chk};
+      chk_rd_total_q <= chk_rd_total_q + {{(RD_CNT_W - 1) {1'b0}}, chk_rd_start} -
+                        {{(RD_CNT_W - 1) {1'b0}}, rd_end & rid_chk} -
+                        {{(RD_CNT_W - 1) {1'b0}}, chk_ar_withdraw} -
+                        {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw & head_chk};
+      chk_wr_total_q <= chk_wr_total_q + {{(WR_CNT_W - 1) {1'b0}}, chk_aw_fire} -
+                        {{(WR_CNT_W - 1) {1'b0}}, b_core & bid_chk} -
+                        {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw & head_chk};
       st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, rel_fire} -
-                  {{(ST_CNT_W - 1) {1'b0}}, b_store};
+                  {{(ST_CNT_W - 1) {1'b0}}, b_store | b_store_chk};
     end
   end
 
   // While the cores are halted every outstanding response is marked for
   // dropping. Same-ID responses return in order, so the marked ones are
   // exactly the next ones to come back for that ID.
-  genvar id;
+  genvar key;
   generate
-    for (id = 0; id < IDS; id = id + 1) begin : g_id
-      wire rd_inc = (ar_load & (load_id == id)) | (atomic_fire & (core_aw_id == id));
-      wire rd_dec = rd_end & (rid_core == id);
-      wire rd_void = (ar_withdraw & (ar_core_id == id)) | (atomic_withdraw & (head_aw_id == id));
-      wire wr_inc = core_aw_fire & (core_aw_id == id);
-      wire wr_dec = b_core & (bid_core == id);
-      wire wr_void = wr_withdraw & (head_aw_id == id);
-      wire [RD_CNT_W-1:0] rd_out = rd_out_q[id*RD_CNT_W+:RD_CNT_W];
-      wire [RD_CNT_W-1:0] rd_drop = rd_drop_q[id*RD_CNT_W+:RD_CNT_W];
-      wire [WR_CNT_W-1:0] wr_out = wr_out_q[id*WR_CNT_W+:WR_CNT_W];
-      wire [WR_CNT_W-1:0] wr_drop = wr_drop_q[id*WR_CNT_W+:WR_CNT_W];
+    for (key = 0; key < KEYS; key = key + 1) begin : g_id
+      wire rd_inc = (ar_load & ({1'b0, load_id} == key)) |
+                    (atomic_fire & ({1'b0, core_aw_id} == key)) |
+                    (chk_ar_load & ({1'b1, chk_load_id} == key)) |
+                    (chk_atomic_fire & ({1'b1, chk_aw_id} == key));
+      wire rd_dec = rd_end & (rid_key == key);
+      wire rd_void = (main_ar_withdraw & ({1'b0, ar_core_id} == key)) |
+                     (chk_ar_withdraw & ({1'b1, chk_ar_core_id} == key)) |
+                     (atomic_withdraw & (head_aw_key == key));
+      wire wr_inc = (core_aw_fire & ({1'b0, core_aw_id} == key)) |
+                    (chk_aw_fire & ({1'b1, chk_aw_id} == key));
+      wire wr_dec = b_core & (bid_key == key);
+      wire wr_void = wr_withdraw & (head_aw_key == key);
+      wire [RD_CNT_W-1:0] rd_out = rd_out_q[key*RD_CNT_W+:RD_CNT_W];
+      wire [RD_CNT_W-1:0] rd_drop = rd_drop_q[key*RD_CNT_W+:RD_CNT_W];
+      wire [WR_CNT_W-1:0] wr_out = wr_out_q[key*WR_CNT_W+:WR_CNT_W];
+      wire [WR_CNT_W-1:0] wr_drop = wr_drop_q[key*WR_CNT_W+:WR_CNT_W];
       wire [RD_CNT_W-1:0] rd_out_next = rd_out + {{(RD_CNT_W - 1) {1'b0}}, rd_inc} -
                                         {{(RD_CNT_W - 1) {1'b0}}, rd_dec} -
                                         {{(RD_CNT_W - 1) {1'b0}}, rd_void};
@@ -481,26 +641,26 @@ module rdd_stg_fabric (
                                         {{(WR_CNT_W - 1) {1'b0}}, wr_dec} -
                                         {{(WR_CNT_W - 1) {1'b0}}, wr_void};
 
-      assign rd_drop_nz[id] = (rd_drop != {RD_CNT_W{1'b0}});
-      assign wr_drop_nz[id] = (wr_drop != {WR_CNT_W{1'b0}});
+      assign rd_drop_nz[key] = (rd_drop != {RD_CNT_W{1'b0}});
+      assign wr_drop_nz[key] = (wr_drop != {WR_CNT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rd_out_q[id*RD_CNT_W+:RD_CNT_W]  <= {RD_CNT_W{1'b0}};
-          rd_drop_q[id*RD_CNT_W+:RD_CNT_W] <= {RD_CNT_W{1'b0}};
-          wr_out_q[id*WR_CNT_W+:WR_CNT_W]  <= {WR_CNT_W{1'b0}};
-          wr_drop_q[id*WR_CNT_W+:WR_CNT_W] <= {WR_CNT_W{1'b0}};
+          rd_out_q[key*RD_CNT_W+:RD_CNT_W]  <= {RD_CNT_W{1'b0}};
+          rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= {RD_CNT_W{1'b0}};
+          wr_out_q[key*WR_CNT_W+:WR_CNT_W]  <= {WR_CNT_W{1'b0}};
+          wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= {WR_CNT_W{1'b0}};
         end else begin
-          rd_out_q[id*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
-          wr_out_q[id*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
+          rd_out_q[key*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
+          wr_out_q[key*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
           if (dropping) begin
-            rd_drop_q[id*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
-            wr_drop_q[id*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
+            rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
+            wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
           end else begin
-            rd_drop_q[id*RD_CNT_W+:RD_CNT_W] <= rd_drop -
-                {{(RD_CNT_W - 1) {1'b0}}, rd_dec & rd_drop_nz[id]};
-            wr_drop_q[id*WR_CNT_W+:WR_CNT_W] <= wr_drop -
-                {{(WR_CNT_W - 1) {1'b0}}, wr_dec & wr_drop_nz[id]};
+            rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= rd_drop -
+                {{(RD_CNT_W - 1) {1'b0}}, rd_dec & rd_drop_nz[key]};
+            wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= wr_drop -
+                {{(WR_CNT_W - 1) {1'b0}}, wr_dec & wr_drop_nz[key]};
           end
         end
       end
@@ -508,16 +668,29 @@ module rdd_stg_fabric (
   endgenerate
 
   // Response routing
-  wire r_deliver = r_core & !dropping & !rd_drop_nz[rid_core];
-  wire b_deliver = b_core & !dropping & !wr_drop_nz[bid_core];
+  wire r_live = r_core & !dropping & !rd_drop_nz[rid_key];
+  wire b_live = b_core & !dropping & !wr_drop_nz[bid_key];
+  wire r_deliver = r_live & !rid_chk;
+  wire b_deliver = b_live & !bid_chk;
+  wire chk_r_push = r_live & rid_chk;
+  wire chk_b_push = b_live & bid_chk;
   wire r_push = r_deliver | ans_r_push;
   wire b_push = b_deliver | ans_b_push;
-  wire [R_W-1:0] r_word = ans_r_push ? ans_r_data : {rid_core, fab_rdata, fab_rresp, fab_rlast};
-  wire [B_W-1:0] b_word = ans_b_push ? ans_b_data : {bid_core, fab_bresp};
+  wire [R_W-1:0] fab_r_word = {rid_core, fab_rdata, fab_rresp, fab_rlast};
+  wire [B_W-1:0] fab_b_word = {bid_core, fab_bresp};
+  wire [R_W-1:0] r_word = ans_r_push ? ans_r_data : fab_r_word;
+  wire [B_W-1:0] b_word = ans_b_push ? ans_b_data : fab_b_word;
   wire r_full;
   wire b_full;
   wire [$clog2(R_DEPTH+1)-1:0] r_count;
   wire [$clog2(B_DEPTH+1)-1:0] b_count;
+  // The checker's full flags are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire chk_r_full;
+  wire chk_b_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [$clog2(R_DEPTH+1)-1:0] chk_r_count;
+  wire [$clog2(B_DEPTH+1)-1:0] chk_b_count;
 
   rdd_fifo #(
       .WIDTH(R_W),
@@ -551,18 +724,61 @@ module rdd_stg_fabric (
       .count(b_count)
   );
 
+  rdd_fifo #(
+      .WIDTH(R_W),
+      .DEPTH(R_DEPTH)
+  ) u_chk_r_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(resp_flush),
+      .push(chk_r_push),
+      .push_data(fab_r_word),
+      .pop(chk_r_pop),
+      .pop_data(chk_r_head),
+      .empty(chk_r_empty),
+      .full(chk_r_full),
+      .count(chk_r_count)
+  );
+
+  rdd_fifo #(
+      .WIDTH(B_W),
+      .DEPTH(B_DEPTH)
+  ) u_chk_b_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(resp_flush),
+      .push(chk_b_push),
+      .push_data(fab_b_word),
+      .pop(chk_b_pop),
+      .pop_data(chk_b_head),
+      .empty(chk_b_empty),
+      .full(chk_b_full),
+      .count(chk_b_count)
+  );
+
   // Fabric readies come from queue space only. A pop in the same cycle is
-  // not counted, which keeps the core's ready out of this path.
+  // not counted, which keeps the core's ready out of this path. The ready
+  // is shared, so it needs room in both cores' queues.
   wire [$clog2(R_DEPTH+1):0] r_fill = {1'b0, r_count} + {{$clog2(R_DEPTH + 1) {1'b0}}, r_push};
   wire [$clog2(B_DEPTH+1):0] b_fill = {1'b0, b_count} + {{$clog2(B_DEPTH + 1) {1'b0}}, b_push};
+  wire [$clog2(
+R_DEPTH+1
+):0] chk_r_fill = {1'b0, chk_r_count} + {{$clog2(
+      R_DEPTH + 1
+  ) {1'b0}}, chk_r_push};
+  wire [$clog2(
+B_DEPTH+1
+):0] chk_b_fill = {1'b0, chk_b_count} + {{$clog2(
+      B_DEPTH + 1
+  ) {1'b0}}, chk_b_push};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rready_q <= 1'b0;
       bready_q <= 1'b0;
     end else begin
-      rready_q <= dropping | (r_fill < R_DEPTH);
-      bready_q <= dropping | (b_fill < B_DEPTH);
+      rready_q <= dropping | ((r_fill < R_DEPTH) & (chk_r_fill < R_DEPTH));
+      bready_q <= dropping | ((b_fill < B_DEPTH) & (chk_b_fill < B_DEPTH));
     end
   end
 
@@ -571,85 +787,79 @@ module rdd_stg_fabric (
   assign r_space = !r_full;
   assign b_space = !b_full;
 
-  // Store write responses in release order
+  // Store write responses in release order, one stream per core
   reg rel_bvalid_q;
   reg rel_berr_q;
+  reg rel_bvalid_chk_q;
+  reg rel_berr_chk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_bvalid_q <= 1'b0;
-      rel_berr_q   <= 1'b0;
+      rel_berr_q <= 1'b0;
+      rel_bvalid_chk_q <= 1'b0;
+      rel_berr_chk_q <= 1'b0;
     end else begin
       rel_bvalid_q <= b_store;
-      rel_berr_q   <= b_store & (fab_bresp != RESP_OKAY);
+      rel_berr_q <= b_store & (fab_bresp != RESP_OKAY);
+      rel_bvalid_chk_q <= b_store_chk;
+      rel_berr_chk_q <= b_store_chk & (fab_bresp != RESP_OKAY);
     end
   end
 
   assign stg_rel_bvalid = rel_bvalid_q;
   assign stg_rel_berr = rel_berr_q;
+  assign stg_rel_bvalid_chk = rel_bvalid_chk_q;
+  assign stg_rel_berr_chk = rel_berr_chk_q;
 
-  // Response snoop for the special engine
-  assign r_core_fire = r_core;
+  // Response snoop for the main core's special engine
+  assign r_core_fire = r_core & !rid_chk;
   assign r_core_id = rid_core;
   assign r_core_data = fab_rdata;
   assign r_core_resp = fab_rresp;
   assign r_core_last = fab_rlast;
-  assign b_core_fire = b_core;
+  assign b_core_fire = b_core & !bid_chk;
   assign b_core_id = bid_core;
   assign b_core_resp = fab_bresp;
 
   // Invalidations
-  reg inv_ready_q;
-  wire [$clog2(INV_DEPTH+1)-1:0] inv_count;
-  wire inv_push = fab_inv_valid & inv_ready_q;
-  wire [$clog2(
-INV_DEPTH+1
-):0] inv_fill = {1'b0, inv_count} + {{$clog2(
-      INV_DEPTH + 1
-  ) {1'b0}}, inv_push};
-
-  rdd_fifo #(
-      .WIDTH(RDD_LINE_W),
-      .DEPTH(INV_DEPTH)
-  ) u_inv_queue (
+  rdd_stg_inv u_inv (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .push(inv_push),
-      .push_data(fab_inv_addr),
-      .pop(inv_pop),
-      .pop_data(inv_head),
-      .empty(inv_empty),
-      .full(inv_full),
-      .count(inv_count)
+      .run(run_q),
+      .split(split),
+      .inv_drop(inv_drop),
+      .fab_inv_valid(fab_inv_valid),
+      .fab_inv_ready(fab_inv_ready),
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core),
+      .inv_pop(inv_pop),
+      .inv_head(inv_head),
+      .inv_empty(inv_empty),
+      .chk_inv_pop(chk_inv_pop),
+      .chk_inv_head(chk_inv_head),
+      .chk_inv_empty(chk_inv_empty)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_ready_q <= 1'b0;
-    end else begin
-      inv_ready_q <= (inv_fill < INV_DEPTH);
-    end
-  end
-
-  assign fab_inv_ready = inv_ready_q;
 
   // Port status
   reg fabric_idle_q;
 
   assign core_idle = (rd_total_q == {RD_CNT_W{1'b0}}) & (wr_total_q == {WR_CNT_W{1'b0}});
-  assign rd_room   = (rd_total_q < RD_OUT_MAX);
+  assign chk_idle = (chk_rd_total_q == {RD_CNT_W{1'b0}}) & (chk_wr_total_q == {WR_CNT_W{1'b0}});
+  assign stg_core_idle = core_idle & chk_idle;
+  assign rd_room = (rd_total_q < RD_OUT_MAX);
+  assign chk_rd_room = (chk_rd_total_q < RD_OUT_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fabric_idle_q <= 1'b1;
     end else begin
-      fabric_idle_q <= core_idle & (st_out_q == {ST_CNT_W{1'b0}}) & aw_empty & w_empty;
+      fabric_idle_q <= core_idle & chk_idle & (st_out_q == {ST_CNT_W{1'b0}}) & aw_empty & w_empty;
     end
   end
 
   // The flag above lags a new request by a cycle, so the registered fabric
   // valids close that gap without putting the counters on the output path.
-  assign stg_fabric_idle = fabric_idle_q & !ar_valid_q & aw_empty & w_empty;
+  assign stg_fabric_idle = fabric_idle_q & !ar_valid_q & !chk_ar_valid_q & aw_empty & w_empty;
 
 endmodule

@@ -232,6 +232,7 @@ module rdd_top (
     fab_inv_valid,
     fab_inv_ready,
     fab_inv_addr,
+    fab_inv_core,
     irq_lines,
     psel,
     penable,
@@ -498,6 +499,7 @@ module rdd_top (
   input wire fab_inv_valid;
   output wire fab_inv_ready;
   input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [1:0] fab_inv_core;
   input wire [RDD_IRQ_W-1:0] irq_lines;
   // APB4 register port
   input wire psel;
@@ -704,6 +706,14 @@ module rdd_top (
       .rst_async_n(rst_n),
       .rst_sync_n(rst_sync_n)
   );
+
+  // Split mode outputs of the stagger unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stg_core_idle;
+  wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  wire stg_rel_bvalid_chk;
+  wire stg_rel_berr_chk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rdd_stg u_stg (
       .clk(clk),
@@ -938,6 +948,7 @@ module rdd_top (
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(fab_inv_ready),
       .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core),
       .irq_lines(irq_lines),
       .stg_main_rec_r1(stg_main_rec_r1),
       .stg_chk_rec_r1(stg_chk_rec_r1),
@@ -959,19 +970,28 @@ module rdd_top (
       .stg_third_restore_ack_q(stg_third_restore_ack_q),
       .stg_read_held(stg_read_held),
       .stg_fabric_idle(stg_fabric_idle),
+      .stg_core_idle(stg_core_idle),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line(stg_chk_lookup_line),
+      .vsb_chk_lookup_hit(1'b0),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(1'b0),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(1'b0),
+      .vsb_chk_drained(1'b1),
+      .vsb_chk_space_ok(1'b1),
       .rcm_slot_ok(rcm_slot_ok),
       .ivl_tag_room(ivl_tag_room),
       .stg_rpl_req_valid(stg_rpl_req_valid),
@@ -996,8 +1016,12 @@ module rdd_top (
       .rbk_resume_excl(rbk_resume_excl),
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
+      .rbk_split_q(1'b0),
+      .rbk_switch_busy(1'b0),
+      .rbk_chk_resume_pc({RDD_XLEN{1'b0}}),
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
+      .err_switch_start(1'b0),
       .stc_st_active(stc_st_active)
   );
 

@@ -74,7 +74,7 @@ module tb_stg;
 
   wire fab_awvalid, fab_wvalid, fab_arvalid, fab_awlock, fab_arlock, fab_wlast;
   logic fab_awready, fab_wready, fab_arready;
-  wire [4:0] fab_awid, fab_arid;
+  wire [5:0] fab_awid, fab_arid;
   wire [39:0] fab_awaddr, fab_araddr;
   wire [7:0] fab_awlen, fab_arlen;
   wire [2:0] fab_awsize, fab_arsize, fab_awprot, fab_arprot;
@@ -84,12 +84,13 @@ module tb_stg;
   wire [ 15:0] fab_wstrb;
   logic fab_bvalid, fab_rvalid, fab_rlast;
   wire fab_bready, fab_rready;
-  logic [4:0] fab_bid, fab_rid;
+  logic [5:0] fab_bid, fab_rid;
   logic [1:0] fab_bresp, fab_rresp;
   logic [127:0] fab_rdata;
   logic fab_inv_valid;
   wire fab_inv_ready;
   logic [33:0] fab_inv_addr;
+  logic [1:0] fab_inv_core;
   logic [15:0] irq_lines;
 
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1;
@@ -104,14 +105,24 @@ module tb_stg;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
   logic [1:0] sig_cmp_vote = RDD_VOTE_EQUAL;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_main_restore_ack_q, stg_chk_restore_ack_q;
-  wire stg_read_held, stg_fabric_idle;
-  wire [33:0] stg_lookup_line;
+  wire stg_read_held, stg_fabric_idle, stg_core_idle;
+  wire [33:0] stg_lookup_line, stg_chk_lookup_line;
   logic vsb_lookup_hit, vsb_rel_valid, vsb_rel_device;
   logic [ 35:0] vsb_rel_addr;
   logic [127:0] vsb_rel_data;
   logic [ 15:0] vsb_rel_strb;
-  wire stg_rel_ready, stg_rel_bvalid, stg_rel_berr;
+  wire stg_rel_ready, stg_rel_bvalid, stg_rel_berr, stg_rel_bvalid_chk, stg_rel_berr_chk;
   logic vsb_fence_hold, vsb_drained, vsb_space_ok, rcm_slot_ok, ivl_tag_room;
+  // Split mode inputs at their lockstep values
+  logic vsb_chk_lookup_hit = 1'b0;
+  logic vsb_rel_core = 1'b0;
+  logic vsb_chk_fence_hold = 1'b0;
+  logic vsb_chk_drained = 1'b1;
+  logic vsb_chk_space_ok = 1'b1;
+  logic rbk_split_q = 1'b0;
+  logic rbk_switch_busy = 1'b0;
+  logic [63:0] rbk_chk_resume_pc = '0;
+  logic err_switch_start = 1'b0;
   wire stg_rpl_req_valid, stg_rpl_issue, stg_rpl_resp_valid;
   wire [196:0] stg_rpl_req;
   wire [131:0] stg_rpl_resp;
@@ -480,19 +491,19 @@ module tb_stg;
   // Fabric model: in-order memory with random latency and backpressure
   // ---------------------------------------------------------------------
   typedef struct {
-    logic [4:0] id;
+    logic [5:0] id;
     logic [39:0] addr;
     logic [7:0] len;
     int beat;
     int unsigned ready_at;
   } rjob_t;
   typedef struct {
-    logic [4:0]  id;
+    logic [5:0]  id;
     logic [1:0]  resp;
     int unsigned ready_at;
   } bjob_t;
   typedef struct {
-    logic [4:0] id;
+    logic [5:0] id;
     logic [39:0] addr;
     logic [3:0] cache;
     logic [3:0] user;
@@ -550,7 +561,7 @@ module tb_stg;
       // AR
       if (fab_arvalid && fab_arready) begin
         rjobs.push_back('{fab_arid, fab_araddr, fab_arlen, 0, latency()});
-        if (!fab_arid[4]) begin
+        if (!fab_arid[5]) begin
           fab_core_ar++;
           last_core_ar_at = now;
           fab_ar_addrs.push_back(fab_araddr);
@@ -561,9 +572,9 @@ module tb_stg;
       // AW and W, paired in order
       if (fab_awvalid && fab_awready) begin
         fab_aw_q.push_back('{fab_awid, fab_awaddr, fab_awcache, fab_awuser, fab_awlock});
-        if (fab_awid[4]) fab_store_aw++;
+        if (fab_awid[5]) fab_store_aw++;
         else fab_core_aw++;
-        if (fab_awid[4] && (fab_awsize != 3'd4 || fab_awlen != 8'd0 || fab_awlock))
+        if (fab_awid[5] && (fab_awsize != 3'd4 || fab_awlen != 8'd0 || fab_awlock))
           fail("store AW attributes wrong");
       end
       if (fab_wvalid && fab_wready) begin
@@ -573,7 +584,7 @@ module tb_stg;
       if (fab_aw_q.size() > 0 && fab_w_q.size() > 0) begin
         automatic fab_aw_t a = fab_aw_q.pop_front();
         automatic fab_w_t  w = fab_w_q.pop_front();
-        if (a.id[4]) begin
+        if (a.id[5]) begin
           stores_seen.push_back('{a.addr, w.data, w.strb, a.cache});
           bjobs.push_back('{a.id, (a.addr == err_addr) ? 2'b10 : 2'b00, latency()});
         end else if (a.user != RDD_AMO_NONE) begin
@@ -588,7 +599,7 @@ module tb_stg;
 
       // R in order of acceptance
       if (fab_rvalid && fab_rready) begin
-        if (!fab_rid[4] && fab_rlast) begin
+        if (!fab_rid[5] && fab_rlast) begin
           last_core_rlast_at = now;
           fab_core_rlasts++;
         end
@@ -653,6 +664,7 @@ module tb_stg;
     if (!rst_n) begin
       vsb_rel_valid <= 1'b0;
       fab_inv_valid <= 1'b0;
+      fab_inv_core <= 2'b00;
       rpl_ans_valid <= 1'b0;
       rpl_ans_match <= 1'b0;
     end else begin
@@ -687,6 +699,8 @@ module tb_stg;
       if (inv_todo.size() > 0 && (($urandom % 100) < 60 || (fab_inv_valid && !fab_inv_ready))) begin
         fab_inv_valid <= 1'b1;
         fab_inv_addr  <= inv_todo[0];
+        // Lockstep ignores the core mask, 00 included
+        if (!(fab_inv_valid && !fab_inv_ready)) fab_inv_core <= 2'($urandom);
       end else if (!(fab_inv_valid && !fab_inv_ready)) begin
         fab_inv_valid <= 1'b0;
       end
@@ -714,9 +728,9 @@ module tb_stg;
     if (rst_n) begin
       automatic logic ar_new = fab_arvalid && !(ar_prev_valid && !ar_prev_ready);
       automatic logic aw_new = fab_awvalid && !(aw_prev_valid && !aw_prev_ready);
-      if (ar_new && !fab_arid[4] && mismatch_window) fail("core read left after a mismatch");
-      if (aw_new && !fab_awid[4] && mismatch_window) fail("core write left after a mismatch");
-      if (fab_arvalid && fab_arready && !fab_arid[4]) begin
+      if (ar_new && !fab_arid[5] && mismatch_window) fail("core read left after a mismatch");
+      if (aw_new && !fab_awid[5] && mismatch_window) fail("core write left after a mismatch");
+      if (fab_arvalid && fab_arready && !fab_arid[5]) begin
         automatic int found = -1;
         foreach (acc_log[i])
         if (found < 0 && acc_log[i].id == fab_arid[3:0] && acc_log[i].addr == fab_araddr) found = i;
@@ -909,7 +923,7 @@ module tb_stg;
       while (!(main_arvalid && main_arready)) @(negedge clk);
       at = now;
       if (pass == 0) begin
-        while (!(fab_arvalid && !fab_arid[4]) && now < at + 100) @(negedge clk);
+        while (!(fab_arvalid && !fab_arid[5]) && now < at + 100) @(negedge clk);
         lead = now - at;
         drain("read before the mismatch", 500);
         cycles(10);

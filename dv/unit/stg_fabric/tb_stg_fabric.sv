@@ -24,7 +24,7 @@ module tb_stg_fabric;
   } ar_t;
 
   typedef struct {
-    logic [4:0] id;
+    logic [5:0] id;
     logic [39:0] addr;
     logic [3:0] cache;
     logic lock;
@@ -109,15 +109,16 @@ module tb_stg_fabric;
   logic fab_wready = 1'b0;
   logic fab_arready = 1'b0;
   logic fab_rvalid = 1'b0;
-  logic [4:0] fab_rid = '0;
+  logic [5:0] fab_rid = '0;
   logic [127:0] fab_rdata = '0;
   logic [1:0] fab_rresp = '0;
   logic fab_rlast = 1'b0;
   logic fab_bvalid = 1'b0;
-  logic [4:0] fab_bid = '0;
+  logic [5:0] fab_bid = '0;
   logic [1:0] fab_bresp = '0;
   logic fab_inv_valid = 1'b0;
   logic [RDD_LINE_W-1:0] fab_inv_addr = '0;
+  logic [1:0] fab_inv_core = 2'b00;
 
   // Requests are gated by the halt, the uncorrectable state and the read room, as the issue stage
   // does. A special write keeps core_aw_want while its valid is held back, as in the issue stage's
@@ -169,7 +170,7 @@ module tb_stg_fabric;
   wire [1:0] b_core_resp;
   wire stg_fabric_idle;
   wire fab_awvalid;
-  wire [4:0] fab_awid;
+  wire [5:0] fab_awid;
   wire [39:0] fab_awaddr;
   wire [7:0] fab_awlen;
   wire [2:0] fab_awsize;
@@ -184,7 +185,7 @@ module tb_stg_fabric;
   wire fab_wlast;
   wire fab_bready;
   wire fab_arvalid;
-  wire [4:0] fab_arid;
+  wire [5:0] fab_arid;
   wire [39:0] fab_araddr;
   wire [7:0] fab_arlen;
   wire [2:0] fab_arsize;
@@ -194,6 +195,20 @@ module tb_stg_fabric;
   wire [2:0] fab_arprot;
   wire fab_rready;
   wire fab_inv_ready;
+  // Checker side of split mode, idle in lockstep
+  wire chk_ar_ready;
+  wire chk_aw_ready;
+  wire stg_rel_bvalid_chk;
+  wire stg_rel_berr_chk;
+  wire [R_W-1:0] chk_r_head;
+  wire chk_r_empty;
+  wire [B_W-1:0] chk_b_head;
+  wire chk_b_empty;
+  wire [RDD_LINE_W-1:0] chk_inv_head;
+  wire chk_inv_empty;
+  wire chk_idle;
+  wire stg_core_idle;
+  wire chk_rd_room;
 
   rdd_stg_fabric u_dut (
       .clk(clk),
@@ -206,14 +221,27 @@ module tb_stg_fabric;
       .core_w_req(core_w_req),
       .core_aw_want(core_aw_want),
       .core_aw_ready(core_aw_ready),
+      .chk_ar_valid(1'b0),
+      .chk_ar_req({AR_REQ_W{1'b0}}),
+      .chk_ar_ready(chk_ar_ready),
+      .chk_aw_valid(1'b0),
+      .chk_aw_req({AW_REQ_W{1'b0}}),
+      .chk_w_req({W_REQ_W{1'b0}}),
+      .chk_aw_want(1'b0),
+      .chk_aw_ready(chk_aw_ready),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(rel_gran),
       .vsb_rel_data(rel_data),
       .vsb_rel_strb(rel_strb),
       .vsb_rel_device(rel_device),
+      .vsb_rel_core(1'b0),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
+      .split(1'b0),
+      .inv_drop(1'b0),
       .err_uncorr(uncorr),
       .dropping(dropping),
       .resp_flush(halt),
@@ -230,8 +258,20 @@ module tb_stg_fabric;
       .inv_pop(inv_pop),
       .inv_head(inv_head),
       .inv_empty(inv_empty),
+      .chk_r_pop(1'b1),
+      .chk_r_head(chk_r_head),
+      .chk_r_empty(chk_r_empty),
+      .chk_b_pop(1'b1),
+      .chk_b_head(chk_b_head),
+      .chk_b_empty(chk_b_empty),
+      .chk_inv_pop(1'b1),
+      .chk_inv_head(chk_inv_head),
+      .chk_inv_empty(chk_inv_empty),
       .core_idle(core_idle),
+      .chk_idle(chk_idle),
+      .stg_core_idle(stg_core_idle),
       .rd_room(rd_room),
+      .chk_rd_room(chk_rd_room),
       .r_space(r_space),
       .b_space(b_space),
       .r_core_fire(r_core_fire),
@@ -281,7 +321,8 @@ module tb_stg_fabric;
       .fab_rlast(fab_rlast),
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(fab_inv_ready),
-      .fab_inv_addr(fab_inv_addr)
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core)
   );
 
   // Model state
@@ -387,8 +428,8 @@ module tb_stg_fabric;
 
   function automatic aw_t random_special();
     aw_t a;
-    a.id = {1'b0, 4'($urandom)};
-    if (force_special_id >= 0) a.id = 5'(force_special_id);
+    a.id = {2'b00, 4'($urandom)};
+    if (force_special_id >= 0) a.id = 6'(force_special_id);
     a.addr  = {8'h00, 28'($urandom), 4'h0};
     a.cache = 4'b0011;
     if (force_atomic == 1 || (force_atomic < 0 && chance(50))) begin
@@ -461,11 +502,14 @@ module tb_stg_fabric;
       if (stg_rel_bvalid != rel_b_due || (rel_b_due && stg_rel_berr != rel_b_err))
         fail("store write response not reported in the next cycle");
       if (!rel_b_due && stg_rel_berr) fail("stg_rel_berr without a response");
-      if (r_core_fire != (fab_r_fire && !fab_rid[4]) ||
+      if (stg_rel_bvalid_chk || stg_rel_berr_chk || !chk_r_empty || !chk_b_empty ||
+          !chk_inv_empty || !chk_idle || stg_core_idle != core_idle || !chk_rd_room)
+        fail("checker side of split mode active in lockstep");
+      if (r_core_fire != (fab_r_fire && !fab_rid[5]) ||
           (r_core_fire && (r_core_id != fab_rid[3:0] || r_core_data != fab_rdata ||
                            r_core_resp != fab_rresp || r_core_last != fab_rlast)))
         fail("R snoop differs from the fabric handshake");
-      if (b_core_fire != (fab_b_fire && !fab_bid[4]) ||
+      if (b_core_fire != (fab_b_fire && !fab_bid[5]) ||
           (b_core_fire && (b_core_id != fab_bid[3:0] || b_core_resp != fab_bresp)))
         fail("B snoop differs from the fabric handshake");
       if (uncorr && (core_ar_ready || core_aw_ready || stg_rel_ready))
@@ -544,7 +588,7 @@ module tb_stg_fabric;
           fail("AR on the fabric without a core request");
         end else begin
           automatic ar_t a = fab_ar_expect.pop_front();
-          if (fab_arid != {1'b0, a.id} || fab_araddr != a.addr || fab_arlen != a.len ||
+          if (fab_arid != {2'b00, a.id} || fab_araddr != a.addr || fab_arlen != a.len ||
               fab_arsize != 3'd4 || fab_arburst != 2'b01 || fab_arlock != a.lock ||
               fab_arcache != a.cache)
             fail($sformatf("AR on the fabric differs: id %0d addr %h", fab_arid, fab_araddr));
@@ -558,7 +602,7 @@ module tb_stg_fabric;
           automatic aw_t a = fab_aw_expect.pop_front();
           if (fab_awid != a.id || fab_awaddr != a.addr || fab_awlen != 8'd0 ||
               fab_awburst != 2'b01 || fab_awlock != a.lock || fab_awcache != a.cache ||
-              fab_awuser != a.user || (a.id[4] && fab_awsize != 3'd4))
+              fab_awuser != a.user || (a.id[5] && fab_awsize != 3'd4))
             fail($sformatf("AW on the fabric differs: id %0d addr %h", fab_awid, fab_awaddr));
           aw_got.push_back(a);
           aw_queued--;
@@ -579,7 +623,7 @@ module tb_stg_fabric;
         automatic aw_t a = aw_got.pop_front();
         automatic logic [1:0] bresp;
         w_got--;
-        if (a.id[4]) begin
+        if (a.id[5]) begin
           bresp = chance(10) ? SLVERR : OKAY;
           rsp_b[STORE_QUEUE].push_back(
               '{a.addr, 1, 0, cycle + (store_slow ? 60 + $urandom % 20 : latency()), 0, bresp});
@@ -594,7 +638,7 @@ module tb_stg_fabric;
       // Fabric responses
       if (fab_r_fire) begin
         automatic int id = fab_rid[3:0];
-        if (fab_rid[4] || reads[id].size() == 0 || rsp_r[id].size() == 0) begin
+        if (fab_rid[5] || reads[id].size() == 0 || rsp_r[id].size() == 0) begin
           fail($sformatf("model lost track of R for id %0d", fab_rid));
         end else begin
           if (!reads[id][0].abandoned && !dropping) begin
@@ -630,7 +674,7 @@ module tb_stg_fabric;
           end
         end else begin
           automatic int id = fab_bid[3:0];
-          if (fab_bid[4] || writes[id].size() == 0 || rsp_b[id].size() == 0) begin
+          if (fab_bid[5] || writes[id].size() == 0 || rsp_b[id].size() == 0) begin
             fail($sformatf("model lost track of B for id %0d", fab_bid));
           end else begin
             automatic out_t w = writes[id].pop_front();
@@ -723,6 +767,8 @@ module tb_stg_fabric;
       if (inv_fire || !fab_inv_valid) begin
         fab_inv_valid <= stim_on && chance(10);
         fab_inv_addr  <= RDD_LINE_W'({$urandom, $urandom});
+        // Lockstep ignores the core mask
+        fab_inv_core  <= 2'($urandom);
       end
 
       // R beats, any ready ID, in order within an ID
@@ -737,7 +783,7 @@ module tb_stg_fabric;
         if (pick >= 0) begin
           automatic rsp_t r = rsp_r[pick][0];
           serial++;
-          fab_rid   <= {1'b0, 4'(pick)};
+          fab_rid   <= {2'b00, 4'(pick)};
           fab_rdata <= read_data(r.addr, r.beat);
           fab_rresp <= chance(5) ? SLVERR : OKAY;
           fab_rlast <= r.beat == r.beats - 1;
@@ -754,7 +800,7 @@ module tb_stg_fabric;
         end
         fab_bvalid <= pick >= 0;
         if (pick >= 0) begin
-          fab_bid   <= pick == STORE_QUEUE ? RDD_FAB_ID_STORE : {1'b0, 4'(pick)};
+          fab_bid   <= pick == STORE_QUEUE ? RDD_FAB_ID_STORE : {2'b00, 4'(pick)};
           fab_bresp <= rsp_b[pick][0].bresp;
         end
       end

@@ -28,9 +28,9 @@ module tb_stg_fabric_idle;
   logic fab_wready = 1'b1;
   logic fab_arready = 1'b1;
   logic fab_rvalid = 1'b0;
-  logic [4:0] fab_rid = '0;
+  logic [5:0] fab_rid = '0;
   logic fab_bvalid = 1'b0;
-  logic [4:0] fab_bid = '0;
+  logic [5:0] fab_bid = '0;
 
   wire core_ar_ready;
   wire core_aw_ready;
@@ -57,7 +57,7 @@ module tb_stg_fabric_idle;
   wire [1:0] b_core_resp;
   wire stg_fabric_idle;
   wire fab_awvalid;
-  wire [4:0] fab_awid;
+  wire [5:0] fab_awid;
   wire [39:0] fab_awaddr;
   wire [7:0] fab_awlen;
   wire [2:0] fab_awsize;
@@ -72,7 +72,7 @@ module tb_stg_fabric_idle;
   wire fab_wlast;
   wire fab_bready;
   wire fab_arvalid;
-  wire [4:0] fab_arid;
+  wire [5:0] fab_arid;
   wire [39:0] fab_araddr;
   wire [7:0] fab_arlen;
   wire [2:0] fab_arsize;
@@ -82,6 +82,20 @@ module tb_stg_fabric_idle;
   wire [2:0] fab_arprot;
   wire fab_rready;
   wire fab_inv_ready;
+  // Checker side of split mode, idle in lockstep
+  wire chk_ar_ready;
+  wire chk_aw_ready;
+  wire stg_rel_bvalid_chk;
+  wire stg_rel_berr_chk;
+  wire [R_W-1:0] chk_r_head;
+  wire chk_r_empty;
+  wire [B_W-1:0] chk_b_head;
+  wire chk_b_empty;
+  wire [RDD_LINE_W-1:0] chk_inv_head;
+  wire chk_inv_empty;
+  wire chk_idle;
+  wire stg_core_idle;
+  wire chk_rd_room;
 
   rdd_stg_fabric u_dut (
       .clk(clk),
@@ -94,14 +108,27 @@ module tb_stg_fabric_idle;
       .core_w_req(core_w_req),
       .core_aw_want(core_aw_valid),
       .core_aw_ready(core_aw_ready),
+      .chk_ar_valid(1'b0),
+      .chk_ar_req({AR_REQ_W{1'b0}}),
+      .chk_ar_ready(chk_ar_ready),
+      .chk_aw_valid(1'b0),
+      .chk_aw_req({AW_REQ_W{1'b0}}),
+      .chk_w_req({W_REQ_W{1'b0}}),
+      .chk_aw_want(1'b0),
+      .chk_aw_ready(chk_aw_ready),
       .vsb_rel_valid(rel_valid),
       .vsb_rel_addr(rel_gran),
       .vsb_rel_data(128'h0),
       .vsb_rel_strb(16'hFFFF),
       .vsb_rel_device(1'b0),
+      .vsb_rel_core(1'b0),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
+      .split(1'b0),
+      .inv_drop(1'b0),
       .err_uncorr(1'b0),
       .dropping(1'b0),
       .resp_flush(1'b0),
@@ -118,8 +145,20 @@ module tb_stg_fabric_idle;
       .inv_pop(1'b1),
       .inv_head(inv_head),
       .inv_empty(inv_empty),
+      .chk_r_pop(1'b1),
+      .chk_r_head(chk_r_head),
+      .chk_r_empty(chk_r_empty),
+      .chk_b_pop(1'b1),
+      .chk_b_head(chk_b_head),
+      .chk_b_empty(chk_b_empty),
+      .chk_inv_pop(1'b1),
+      .chk_inv_head(chk_inv_head),
+      .chk_inv_empty(chk_inv_empty),
       .core_idle(core_idle),
+      .chk_idle(chk_idle),
+      .stg_core_idle(stg_core_idle),
       .rd_room(rd_room),
+      .chk_rd_room(chk_rd_room),
       .r_space(r_space),
       .b_space(b_space),
       .r_core_fire(r_core_fire),
@@ -169,7 +208,8 @@ module tb_stg_fabric_idle;
       .fab_rlast(1'b1),
       .fab_inv_valid(1'b0),
       .fab_inv_ready(fab_inv_ready),
-      .fab_inv_addr({RDD_LINE_W{1'b0}})
+      .fab_inv_addr({RDD_LINE_W{1'b0}}),
+      .fab_inv_core(2'b11)
   );
 
   // Fabric model: one response per request, a fixed delay after its handshake
@@ -178,9 +218,9 @@ module tb_stg_fabric_idle;
   int writes_open = 0;
   int beats_owed = 0;
   int r_due[$];
-  logic [4:0] r_id[$];
+  logic [5:0] r_id[$];
   int b_due[$];
-  logic [4:0] b_id[$];
+  logic [5:0] b_id[$];
   int busy_idle = 0;
   int busy_cycles = 0;
 

@@ -92,7 +92,7 @@ module tb_stg_triple;
   // Fabric and neighbour ports
   wire fab_awvalid, fab_wvalid, fab_arvalid, fab_awlock, fab_arlock, fab_wlast;
   logic fab_awready, fab_wready, fab_arready;
-  wire [4:0] fab_awid, fab_arid;
+  wire [5:0] fab_awid, fab_arid;
   wire [39:0] fab_awaddr, fab_araddr;
   wire [7:0] fab_awlen, fab_arlen;
   wire [2:0] fab_awsize, fab_arsize, fab_awprot, fab_arprot;
@@ -102,12 +102,14 @@ module tb_stg_triple;
   wire [ 15:0] fab_wstrb;
   logic fab_bvalid, fab_rvalid, fab_rlast;
   wire fab_bready, fab_rready;
-  logic [4:0] fab_bid, fab_rid;
+  logic [5:0] fab_bid, fab_rid;
   logic [1:0] fab_bresp, fab_rresp;
   logic [127:0] fab_rdata;
   logic fab_inv_valid;
   wire fab_inv_ready;
   logic [33:0] fab_inv_addr;
+  // The triple build ignores the core mask
+  logic [1:0] fab_inv_core = 2'b00;
   logic [15:0] irq_lines;
 
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1, stg_third_rec_r1;
@@ -118,14 +120,24 @@ module tb_stg_triple;
   logic sig_cmp_valid, sig_cmp_mismatch, sig_cmp_test;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_third_halt_ack_q;
   wire stg_main_restore_ack_q, stg_chk_restore_ack_q, stg_third_restore_ack_q;
-  wire stg_read_held, stg_fabric_idle;
-  wire [33:0] stg_lookup_line;
+  wire stg_read_held, stg_fabric_idle, stg_core_idle;
+  wire [33:0] stg_lookup_line, stg_chk_lookup_line;
   logic vsb_lookup_hit, vsb_rel_valid, vsb_rel_device;
   logic [ 35:0] vsb_rel_addr;
   logic [127:0] vsb_rel_data;
   logic [ 15:0] vsb_rel_strb;
-  wire stg_rel_ready, stg_rel_bvalid, stg_rel_berr;
+  wire stg_rel_ready, stg_rel_bvalid, stg_rel_berr, stg_rel_bvalid_chk, stg_rel_berr_chk;
   logic vsb_fence_hold, vsb_drained, vsb_space_ok, rcm_slot_ok, ivl_tag_room;
+  // The triple build has no split mode
+  logic vsb_chk_lookup_hit = 1'b0;
+  logic vsb_rel_core = 1'b0;
+  logic vsb_chk_fence_hold = 1'b0;
+  logic vsb_chk_drained = 1'b1;
+  logic vsb_chk_space_ok = 1'b1;
+  logic rbk_split_q = 1'b0;
+  logic rbk_switch_busy = 1'b0;
+  logic [63:0] rbk_chk_resume_pc = '0;
+  logic err_switch_start = 1'b0;
   wire stg_rpl_req_valid, stg_rpl_issue, stg_rpl_resp_valid;
   wire [196:0] stg_rpl_req;
   wire [131:0] stg_rpl_resp;
@@ -676,7 +688,7 @@ module tb_stg_triple;
   // Fabric: in-order reads with random latency and backpressure
   // ---------------------------------------------------------------------
   typedef struct {
-    logic [4:0] id;
+    logic [5:0] id;
     logic [39:0] addr;
     logic [7:0] len;
     int beat;
@@ -689,7 +701,7 @@ module tb_stg_triple;
   } fab_read_t;
 
   typedef struct {
-    logic [4:0]  id;
+    logic [5:0]  id;
     int unsigned ready_at;
   } bjob_t;
 
@@ -716,7 +728,7 @@ module tb_stg_triple;
     end else begin
       if (fab_arvalid && fab_arready) begin
         rjobs.push_back('{fab_arid, fab_araddr, fab_arlen, 0, now + 2 + $urandom % 10});
-        if (!fab_arid[4]) fab_reads.push_back('{fab_araddr, now});
+        if (!fab_arid[5]) fab_reads.push_back('{fab_araddr, now});
       end
       fab_arready <= ($urandom % 100) < 75;
 
@@ -738,8 +750,8 @@ module tb_stg_triple;
       // Writes are answered once their data beat is in
       if (fab_awvalid && fab_awready) begin
         bjobs.push_back('{fab_awid, now + 2 + $urandom % 6});
-        if (!fab_awid[4]) fab_writes.push_back('{fab_awaddr, now});
-        if (!fab_awid[4] && fab_awuser != RDD_AMO_NONE)
+        if (!fab_awid[5]) fab_writes.push_back('{fab_awaddr, now});
+        if (!fab_awid[5] && fab_awuser != RDD_AMO_NONE)
           rjobs.push_back('{fab_awid, fab_awaddr, 8'd0, 0, now + 2 + $urandom % 6});
       end
       if (fab_wvalid && fab_wready) w_beats++;
@@ -789,13 +801,13 @@ module tb_stg_triple;
   always @(posedge clk) begin
     if (rst_n) begin
       if (main_arvalid && main_arready) acc_log.push_back('{main_arid, main_araddr, now});
-      if (fab_arvalid && !(ar_prev_valid && !ar_prev_ready) && !fab_arid[4] && no_issue_window)
+      if (fab_arvalid && !(ar_prev_valid && !ar_prev_ready) && !fab_arid[5] && no_issue_window)
         fail($sformatf("core read %h left while core requests must be held", fab_araddr));
-      if (fab_awvalid && !(aw_prev_valid && !aw_prev_ready) && !fab_awid[4] && no_issue_window)
+      if (fab_awvalid && !(aw_prev_valid && !aw_prev_ready) && !fab_awid[5] && no_issue_window)
         fail($sformatf("core write %h left while core requests must be held", fab_awaddr));
-      if (shown_at == 0 && ((fab_arvalid && !fab_arid[4]) || (fab_awvalid && !fab_awid[4])))
+      if (shown_at == 0 && ((fab_arvalid && !fab_arid[5]) || (fab_awvalid && !fab_awid[5])))
         shown_at = now;
-      if (fab_arvalid && fab_arready && !fab_arid[4]) begin
+      if (fab_arvalid && fab_arready && !fab_arid[5]) begin
         automatic int found = -1;
         foreach (acc_log[i]) begin
           if (found < 0 && acc_log[i].id == fab_arid[3:0] && acc_log[i].addr == fab_araddr)
