@@ -281,6 +281,13 @@ Compare before issue (``rdd_stg``)
     ``core_aw_want``, and an AR and an atomic are never accepted in one cycle.
     Both follow from the special engine's state without extra invariants.
 
+    The harnesses of ``rdd_stg`` hold ``rbk_split_q`` at 0 and leave the
+    other split mode inputs free, so the proofs cover lockstep only. A fabric
+    request counts as a core request only with ID bits 5 and 4 clear, because
+    an induction state may start with the checker's own AR register loaded,
+    which lockstep never does. In the triple build that register never reaches
+    the port at all (the port select is generated to the main register).
+
 Store release (``rdd_vsb``)
     Every store gets the next 4-bit sequence number as its granule address,
     so no two stores merge and each release names its store. Merging is

@@ -1193,7 +1193,8 @@ it interrupts never completes.
 
 From S+1 until R the block accepts the fabric's invalidations and drops them,
 and the invalidation FIFOs are emptied, so ``inv_valid`` is low at both cores
-from the cycle halt rises at each. This is safe because the switch
+from the cycle halt rises at each. An invalidation taken in S, or one that a
+core had not taken by then, is dropped with them. This is safe because the switch
 invalidates both L1 data caches and a halted core cannot refill, and it keeps
 a write response that the fabric holds until an invalidation is taken from
 blocking the drain.
@@ -1247,12 +1248,25 @@ stores and requests in split mode:
 - The requests and released stores of the two cores share the port with
   fair arbitration, so none waits forever.
 
+The two cores' reads take turns on AR. A read that is ready in the fabric
+master sees at most one read of the other core go out before it. The special
+writes of the two cores take turns in the same way, and together they take
+turns with released stores on AW. ``fab_rready`` and ``fab_bready`` need room
+in the response FIFOs of both cores, so a core that stops taking its
+responses also holds back the other core's. A checker read reaches the head
+of the checker's path, where its line is looked up, three cycles after its AR
+handshake at the earliest. After the uncorrectable state a read that waits in
+the fabric master behind the other core's read is dropped like an unsent
+request, and only the read on the port completes.
+
 Invalidations carry a core mask, ``fab_inv_core`` (bit 0 main, bit 1
 checker). In lockstep every invalidation goes to both cores with the
 stagger, whatever its mask. In split mode it goes to the cores its mask
 names, each through an invalidation FIFO of its own, and ``fab_inv_ready``
-is high when every named core's FIFO has space. An invalidation with mask
-00 is accepted and dropped. The triple build ignores the mask.
+is high when every named core's FIFO has space. It follows ``fab_inv_core``
+in the same cycle, so an invalidation for one core never waits on the other
+core's FIFO. An invalidation with mask 00 is accepted and dropped. The triple
+build ignores the mask.
 
 Store buffer in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -817,6 +817,36 @@ comes three cycles later and the wait ends in between, and each must go out
 exactly once after resume. The shortest time from the main core's AR
 handshake to the fabric in this test is 8 cycles.
 
+``unit/stg_split`` drives ``rdd_stg`` through a switch to split mode and
+back, with a testbench model of both cores, a fabric that answers each ID in
+order but interleaves IDs and read beats, and stubs of the store buffer and
+the replay log. The comparator reports no difference, as in split mode, and
+in lockstep the checker's ports carry the main core's outputs of two cycles
+earlier. In split mode both cores issue reads with the same IDs at once, and
+each core must get exactly its own responses with the data of its own
+addresses. A read waiting in the fabric master may see at most one read of
+the other core go out first. Each core's read is held by a buffered store in
+its line and by its own fence, and by neither of the other core's. A checker
+device read must leave only after its older store's write response and its
+own older read's last beat, nothing of the checker may leave beside it, and
+a main device read meanwhile goes out without waiting for the checker. Both
+cores' atomics and exclusive stores run beside released stores of both
+cores, and no checker request reaches the replay log. Invalidations run with
+every mask in both modes. With one core's queue full, an invalidation for
+the other core must still be taken and one that names the full core held
+off. During each switch every invalidation is taken and dropped and none
+reaches a core. The last case is review row S5: the main core does not take
+invalidations, its queue is full, and the fabric holds the write response of
+a checker store until an invalidation of the main core is taken. The switch
+back must drain and resume, and the checker's read that was outstanding at
+the halt must be answered before the resume and dropped. The checker's
+retirement ready, ``st_drained``, interrupt lines (without the replay hold
+that the main core gets) and resume PC are checked against one register of
+their terms. Sixteen one-line faults of the split logic were each run
+against this test once and all were caught. With the drop during a switch
+turned off (and its assertion with it) the S5 switch stuck before its mode
+change.
+
 The last part of ``unit/stg_triple`` places an outvote of the checker's
 acknowledge so that its T+1 is the cycle in which a request is loaded into the
 fabric master, for a normal read, a device read, an exclusive store and an

@@ -200,7 +200,7 @@ module rdd_stg_chk_issue (
   assign chk_aw_valid = sp_send_ok & sp_wp_q;
   assign chk_aw_req = wp_aw_q;
   assign chk_w_req = wp_w_q;
-  assign chk_aw_want = (sp_state_q == SP_SEND) & sp_wp_q;
+  assign chk_aw_want = split & (sp_state_q == SP_SEND) & sp_wp_q;
 
   wire slot_consume = (normal_ok & chk_ar_ready) | (sp_sent & !sp_wp_q);
   wire wp_consume = sp_sent & sp_wp_q;

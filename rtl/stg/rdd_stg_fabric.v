@@ -336,7 +336,8 @@ module rdd_stg_fabric (
   reg ar_sel_chk_q;
   reg ar_prio_chk_q;
 
-  assign ar_sel_chk = ar_stall_q ? ar_sel_chk_q : chk_ar_valid_q & (!main_ar_show | ar_prio_chk_q);
+  assign ar_sel_chk = SPLIT_BUILD &
+      (ar_stall_q ? ar_sel_chk_q : chk_ar_valid_q & (!main_ar_show | ar_prio_chk_q));
 
   wire main_ar_grant = fab_arready & !ar_sel_chk;
 
@@ -548,8 +549,8 @@ module rdd_stg_fabric (
 
   wire r_fire = fab_rvalid & rready_q;
   wire b_fire = fab_bvalid & bready_q;
-  wire r_core = r_fire & !fab_rid[RDD_FAB_ID_STORE_BIT];
-  wire b_core = b_fire & !fab_bid[RDD_FAB_ID_STORE_BIT];
+  wire r_core = r_fire & !fab_rid[RDD_FAB_ID_W-1];
+  wire b_core = b_fire & !fab_bid[RDD_FAB_ID_W-1];
   wire rid_chk = SPLIT_BUILD & fab_rid[RDD_FAB_ID_CORE_BIT];
   wire bid_chk = SPLIT_BUILD & fab_bid[RDD_FAB_ID_CORE_BIT];
   wire b_store = b_fire & (fab_bid == RDD_FAB_ID_STORE);
