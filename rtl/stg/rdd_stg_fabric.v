@@ -129,9 +129,7 @@ module rdd_stg_fabric (
   localparam R_W = RDD_CORE_ID_W + RDD_AXI_DATA_W + 3;
   localparam B_W = RDD_CORE_ID_W + 2;
   localparam AW_W = AW_REQ_W + 2;
-  localparam IDS = 1 << RDD_CORE_ID_W;
   localparam KEY_W = RDD_CORE_ID_W + 1;
-  localparam KEYS = 2 * IDS;
   localparam SPLIT_BUILD = (RDD_CORES == 2);
 
   // Queue depths and limits on outstanding transactions
@@ -139,9 +137,6 @@ module rdd_stg_fabric (
   localparam W_DEPTH = 4;
   localparam R_DEPTH = 4;
   localparam B_DEPTH = 2;
-  localparam RD_OUT_MAX = 8;
-  localparam RD_CNT_W = 4;
-  localparam WR_CNT_W = 2;
   localparam ST_OUT_MAX = 16;
   localparam ST_CNT_W = 5;
 
@@ -537,7 +532,6 @@ module rdd_stg_fabric (
   wire [KEY_W-1:0] head_aw_key = {aw_head[AW_REQ_W], head_aw_id};
   wire head_atomic = aw_head[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE;
   wire atomic_withdraw = wr_withdraw & head_atomic;
-  wire head_chk = SPLIT_BUILD & aw_head[AW_REQ_W];
 
   assign core_withdraw = ar_withdraw | wr_withdraw;
 
@@ -561,116 +555,65 @@ module rdd_stg_fabric (
   wire [KEY_W-1:0] bid_key = {bid_chk, bid_core};
 
   // Outstanding counts
-  // Each core has its own totals, and the per-ID counts are kept for every
-  // core and ID pair, the checker's above the main core's.
-  reg [RD_CNT_W-1:0] rd_total_q;
-  reg [WR_CNT_W-1:0] wr_total_q;
-  reg [RD_CNT_W-1:0] chk_rd_total_q;
-  reg [WR_CNT_W-1:0] chk_wr_total_q;
-  reg [KEYS*RD_CNT_W-1:0] rd_out_q;
-  reg [KEYS*RD_CNT_W-1:0] rd_drop_q;
-  reg [KEYS*WR_CNT_W-1:0] wr_out_q;
-  reg [KEYS*WR_CNT_W-1:0] wr_drop_q;
-  wire [KEYS-1:0] rd_drop_nz;
-  wire [KEYS-1:0] wr_drop_nz;
-
-  wire rd_end = r_core & fab_rlast;
   wire [RDD_CORE_ID_W-1:0] load_id = core_ar_req[AR_REQ_W-1-:RDD_CORE_ID_W];
   wire [RDD_CORE_ID_W-1:0] core_aw_id = core_aw_req[AW_REQ_W-1-:RDD_CORE_ID_W];
   wire [RDD_CORE_ID_W-1:0] chk_load_id = chk_ar_req[AR_REQ_W-1-:RDD_CORE_ID_W];
   wire [RDD_CORE_ID_W-1:0] chk_aw_id = chk_aw_req[AW_REQ_W-1-:RDD_CORE_ID_W];
+  wire core_atomic = core_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE;
+  wire chk_atomic = chk_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE;
+  // Read by the bound checker and the proof harness
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire atomic_fire = core_aw_fire & core_atomic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire r_dropped;
+  wire b_dropped;
+  wire [1:0] idle_flags;
+  wire [1:0] room_flags;
 
-  // An atomic returns its old value on R, so it counts as a read as well
-  wire atomic_fire = core_aw_fire & (core_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE);
-  wire chk_atomic_fire = chk_aw_fire & (chk_aw_req[RDD_AXI_USER_W-1:0] != RDD_AMO_NONE);
-  wire rd_start = ar_load | atomic_fire;
-  wire chk_rd_start = chk_ar_load | chk_atomic_fire;
+  rdd_stg_count u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dropping(dropping),
+      .ar_load({chk_ar_load, ar_load}),
+      .ar_id({chk_load_id, load_id}),
+      .aw_fire({chk_aw_fire, core_aw_fire}),
+      .aw_atomic({chk_atomic, core_atomic}),
+      .aw_id({chk_aw_id, core_aw_id}),
+      .ar_void({chk_ar_withdraw, main_ar_withdraw}),
+      .ar_void_id({chk_ar_core_id, ar_core_id}),
+      .head_rd_void(atomic_withdraw),
+      .head_wr_void(wr_withdraw),
+      .head_key(head_aw_key),
+      .r_fire(r_core),
+      .r_last(fab_rlast),
+      .r_key(rid_key),
+      .b_fire(b_core),
+      .b_key(bid_key),
+      .r_dropped(r_dropped),
+      .b_dropped(b_dropped),
+      .core_idle(idle_flags),
+      .rd_room(room_flags)
+  );
 
+  assign core_idle = idle_flags[0];
+  assign chk_idle = idle_flags[1];
+  assign stg_core_idle = core_idle & chk_idle;
+  assign rd_room = room_flags[0];
+  assign chk_rd_room = room_flags[1];
+
+  // Released stores waiting for their write responses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_total_q <= {RD_CNT_W{1'b0}};
-      wr_total_q <= {WR_CNT_W{1'b0}};
-      chk_rd_total_q <= {RD_CNT_W{1'b0}};
-      chk_wr_total_q <= {WR_CNT_W{1'b0}};
       st_out_q <= {ST_CNT_W{1'b0}};
     end else begin
-      rd_total_q <= rd_total_q + {{(RD_CNT_W - 1) {1'b0}}, rd_start} -
-                    {{(RD_CNT_W - 1) {1'b0}}, rd_end & !rid_chk} -
-                    {{(RD_CNT_W - 1) {1'b0}}, main_ar_withdraw} -
-                    {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw & !head_chk};
-      wr_total_q <= wr_total_q + {{(WR_CNT_W - 1) {1'b0}}, core_aw_fire} -
-                    {{(WR_CNT_W - 1) {1'b0}}, b_core & !bid_chk} -
-                    {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw & !head_chk};
-      chk_rd_total_q <= chk_rd_total_q + {{(RD_CNT_W - 1) {1'b0}}, chk_rd_start} -
-                        {{(RD_CNT_W - 1) {1'b0}}, rd_end & rid_chk} -
-                        {{(RD_CNT_W - 1) {1'b0}}, chk_ar_withdraw} -
-                        {{(RD_CNT_W - 1) {1'b0}}, atomic_withdraw & head_chk};
-      chk_wr_total_q <= chk_wr_total_q + {{(WR_CNT_W - 1) {1'b0}}, chk_aw_fire} -
-                        {{(WR_CNT_W - 1) {1'b0}}, b_core & bid_chk} -
-                        {{(WR_CNT_W - 1) {1'b0}}, wr_withdraw & head_chk};
       st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, rel_fire} -
                   {{(ST_CNT_W - 1) {1'b0}}, b_store | b_store_chk};
     end
   end
 
-  // While the cores are halted every outstanding response is marked for
-  // dropping. Same-ID responses return in order, so the marked ones are
-  // exactly the next ones to come back for that ID.
-  genvar key;
-  generate
-    for (key = 0; key < KEYS; key = key + 1) begin : g_id
-      wire rd_inc = (ar_load & ({1'b0, load_id} == key)) |
-                    (atomic_fire & ({1'b0, core_aw_id} == key)) |
-                    (chk_ar_load & ({1'b1, chk_load_id} == key)) |
-                    (chk_atomic_fire & ({1'b1, chk_aw_id} == key));
-      wire rd_dec = rd_end & (rid_key == key);
-      wire rd_void = (main_ar_withdraw & ({1'b0, ar_core_id} == key)) |
-                     (chk_ar_withdraw & ({1'b1, chk_ar_core_id} == key)) |
-                     (atomic_withdraw & (head_aw_key == key));
-      wire wr_inc = (core_aw_fire & ({1'b0, core_aw_id} == key)) |
-                    (chk_aw_fire & ({1'b1, chk_aw_id} == key));
-      wire wr_dec = b_core & (bid_key == key);
-      wire wr_void = wr_withdraw & (head_aw_key == key);
-      wire [RD_CNT_W-1:0] rd_out = rd_out_q[key*RD_CNT_W+:RD_CNT_W];
-      wire [RD_CNT_W-1:0] rd_drop = rd_drop_q[key*RD_CNT_W+:RD_CNT_W];
-      wire [WR_CNT_W-1:0] wr_out = wr_out_q[key*WR_CNT_W+:WR_CNT_W];
-      wire [WR_CNT_W-1:0] wr_drop = wr_drop_q[key*WR_CNT_W+:WR_CNT_W];
-      wire [RD_CNT_W-1:0] rd_out_next = rd_out + {{(RD_CNT_W - 1) {1'b0}}, rd_inc} -
-                                        {{(RD_CNT_W - 1) {1'b0}}, rd_dec} -
-                                        {{(RD_CNT_W - 1) {1'b0}}, rd_void};
-      wire [WR_CNT_W-1:0] wr_out_next = wr_out + {{(WR_CNT_W - 1) {1'b0}}, wr_inc} -
-                                        {{(WR_CNT_W - 1) {1'b0}}, wr_dec} -
-                                        {{(WR_CNT_W - 1) {1'b0}}, wr_void};
-
-      assign rd_drop_nz[key] = (rd_drop != {RD_CNT_W{1'b0}});
-      assign wr_drop_nz[key] = (wr_drop != {WR_CNT_W{1'b0}});
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rd_out_q[key*RD_CNT_W+:RD_CNT_W]  <= {RD_CNT_W{1'b0}};
-          rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= {RD_CNT_W{1'b0}};
-          wr_out_q[key*WR_CNT_W+:WR_CNT_W]  <= {WR_CNT_W{1'b0}};
-          wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= {WR_CNT_W{1'b0}};
-        end else begin
-          rd_out_q[key*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
-          wr_out_q[key*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
-          if (dropping) begin
-            rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= rd_out_next;
-            wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= wr_out_next;
-          end else begin
-            rd_drop_q[key*RD_CNT_W+:RD_CNT_W] <= rd_drop -
-                {{(RD_CNT_W - 1) {1'b0}}, rd_dec & rd_drop_nz[key]};
-            wr_drop_q[key*WR_CNT_W+:WR_CNT_W] <= wr_drop -
-                {{(WR_CNT_W - 1) {1'b0}}, wr_dec & wr_drop_nz[key]};
-          end
-        end
-      end
-    end
-  endgenerate
-
   // Response routing
-  wire r_live = r_core & !dropping & !rd_drop_nz[rid_key];
-  wire b_live = b_core & !dropping & !wr_drop_nz[bid_key];
+  wire r_live = r_core & !dropping & !r_dropped;
+  wire b_live = b_core & !dropping & !b_dropped;
   wire r_deliver = r_live & !rid_chk;
   wire b_deliver = b_live & !bid_chk;
   wire chk_r_push = r_live & rid_chk;
@@ -845,11 +788,6 @@ B_DEPTH+1
   // Port status
   reg fabric_idle_q;
 
-  assign core_idle = (rd_total_q == {RD_CNT_W{1'b0}}) & (wr_total_q == {WR_CNT_W{1'b0}});
-  assign chk_idle = (chk_rd_total_q == {RD_CNT_W{1'b0}}) & (chk_wr_total_q == {WR_CNT_W{1'b0}});
-  assign stg_core_idle = core_idle & chk_idle;
-  assign rd_room = (rd_total_q < RD_OUT_MAX);
-  assign chk_rd_room = (chk_rd_total_q < RD_OUT_MAX);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
