@@ -1194,10 +1194,10 @@ it interrupts never completes.
 From S+1 until R the block accepts the fabric's invalidations and drops them,
 and the invalidation FIFOs are emptied, so ``inv_valid`` is low at both cores
 from the cycle halt rises at each. An invalidation taken in S, or one that a
-core had not taken by then, is dropped with them. This is safe because the switch
-invalidates both L1 data caches and a halted core cannot refill, and it keeps
-a write response that the fabric holds until an invalidation is taken from
-blocking the drain.
+core had not taken by then, is dropped with them. This is safe because the
+switch invalidates both L1 data caches and a halted core cannot refill, and
+it keeps a write response that the fabric holds until an invalidation is
+taken from blocking the drain.
 
 ``STATUS`` bit 13 is high from the cycle after the access phase of a
 ``MODE`` write that requests the other mode until R of the switch, or until

@@ -1187,27 +1187,29 @@ Nothing is offered to ``rdd_rpl``. Every offer is also gated by
 ``rbk_split_q``, so the path stays silent in lockstep although the checker's
 ports carry the main core's copy there.
 
-``rdd_stg_fabric`` keeps a second AR register for the checker. The port
-shows one of the two through a select formed from registers only, which
-stays on a read until its handshake and otherwise gives the checker the
-port when the main register is empty or the last read was the main core's.
-The AW queue takes the main core's special write, the checker's and released
-stores. A flag picks between the two special writes, and the existing round
-robin then picks between that winner and the store, both on ``*_aw_want``,
-so the rule that a valid implies its want now holds for both cores. The
-per-ID counts are kept for each core and ID pair, and each core has its own
-totals, so ``core_idle`` and ``rd_room`` go to the main issue stage and the
-checker's pair to ``rdd_stg_chk_issue``. Responses are routed by ID bit 4
-into each core's R and B FIFOs, and the main special engine snoops only
-responses with bit 4 clear. Write responses of released stores leave on
-``stg_rel_bvalid`` for ID 32 and on ``stg_rel_bvalid_chk`` for ID 48.
+``rdd_stg_fabric`` keeps a second AR register for the checker. The port shows
+one of the two through a select formed from registers only, which stays on a
+read until its handshake and otherwise gives the checker the port when the
+main register is empty or the last read was the main core's. The AW queue
+takes the main core's special write, the checker's and released stores. A
+flag picks between the two special writes, and the existing round robin then
+picks between that winner and the store, both on ``*_aw_want``, so the rule
+that a valid implies its want now holds for both cores. The outstanding
+counts sit in ``rdd_stg_count``. The per-ID counts are kept for each core and
+ID pair, and each core has its own totals, so ``core_idle`` and ``rd_room``
+go to the main issue stage and the checker's pair to ``rdd_stg_chk_issue``.
+Responses are routed by ID bit 4 into each core's R and B FIFOs, and the main
+special engine snoops only responses with bit 4 clear. Write responses of
+released stores leave on ``stg_rel_bvalid`` for ID 32 and on
+``stg_rel_bvalid_chk`` for ID 48.
 
 ``rdd_stg_inv`` holds both invalidation FIFOs. Its ready is the registered
 room of the named FIFOs, ANDed in the same cycle with the mask, so in split
 mode a path runs from ``fab_inv_core`` to ``fab_inv_ready`` through three
-gates. ``rbk_switch_busy`` clears both FIFOs and holds the ready high. The bundle register gets its invalidation field forced
-empty from ``err_switch_start``, one cycle earlier, so each core's
-``inv_valid`` is low from the cycle its halt rises.
+gates. ``rbk_switch_busy`` clears both FIFOs and holds the ready high. The
+bundle register gets its invalidation field forced empty from
+``err_switch_start``, one cycle earlier, so each core's ``inv_valid`` is low
+from the cycle its halt rises.
 
 Split mode signals
 ~~~~~~~~~~~~~~~~~~

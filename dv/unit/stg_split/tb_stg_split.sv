@@ -1231,6 +1231,31 @@ module tb_stg_split;
       if (inv_seen[Main] != seen + 12) fail("lockstep invalidations lost after the switch back");
     end
 
+    // Uncorrectable in split mode with a read of each core in the fabric
+    // master: only the read on the port may still go
+    $display("[%0d] uncorrectable with both cores' reads waiting", now);
+    switch_mode(1'b1, 2000);
+    begin
+      automatic int ar_before;
+      ready_pct = 0;
+      for (int i = 0; i < 3; i++) begin
+        read(Main, 4'(i), {20'h001A0, 14'(i), 6'h0}, 8'd0);
+        read(Chk, 4'(i), {20'h002A0, 14'(i), 6'h0}, 8'd0);
+      end
+      while (!(u_stg.u_fabric.ar_valid_q && u_stg.u_fabric.chk_ar_valid_q)) @(negedge clk);
+      cycles(3);
+      ar_before = fab_ar_count[Main] + fab_ar_count[Chk];
+      err_uncorr = 1'b1;
+      rbk_halt_req = 1'b1;
+      ready_pct = 70;
+      cycles(300);
+      if (fab_ar_count[Main] + fab_ar_count[Chk] > ar_before + 1)
+        fail("a read waiting behind the one on the port left after the uncorrectable state");
+      if (fab_ar_count[Main] + fab_ar_count[Chk] != ar_before + 1)
+        fail("the read on the port did not complete after the uncorrectable state");
+      if (!chk_halt || !main_halt) fail("uncorrectable state did not halt both cores");
+    end
+
     cycles(50);
     if (!core_idle_seen || !stg_core_idle) fail("stg_core_idle not high when idle");
     if (!stg_fabric_idle) fail("fabric not idle at the end");
