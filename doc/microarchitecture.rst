@@ -673,8 +673,9 @@ Inter-unit signals
      - stg
      - rpl
      - reg
-     - the request presented last was sent to the fabric; log it at the tail.
-       The triple build gives it one cycle later (see Fabric port hold)
+     - the request presented last was shown on the fabric port; log it at the
+       tail. It comes in the cycle after the request first shows (see Fabric
+       port hold)
    * - ``stg_rpl_resp_valid``, ``stg_rpl_resp``
      - stg
      - rpl
@@ -837,13 +838,13 @@ Inter-unit signals
      - rbk
      - all
      - reg
-     - rollback steps 2 and 5 and the end of a rollback
+     - rollback steps 2 and 5 and the end of a rollback or a switch
    * - ``rbk_busy``, ``rbk_window``, ``rbk_halted``
      - rbk
      - err, stg, stc
      - reg
-     - rollback running; after-effect window; every halt acknowledge that
-       counts has been seen
+     - rollback or switch running; after-effect window (a switch's halt wait
+       up to A); every halt acknowledge that counts has been seen
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
      - rbk, stg, vsb, ivl, stc
@@ -928,57 +929,60 @@ majority, and in that group the voting pair differs.
 Fabric port hold
 ~~~~~~~~~~~~~~~~
 
-Every classified vote event must keep new core requests off the fabric port
-from its T+2. The flags of a vote in T reach ``rdd_stg`` in T+2
+Every classified difference must keep new core requests off the fabric port
+from its T+2: a checker mismatch in the dual build and a vote event in the
+triple build. The flags of a difference in T reach ``rdd_stg`` in T+2
 (``cmp_mismatch_q`` from registers, ``sig_cmp_*`` a few gates after
 registers), and ``rdd_stg_issue`` stops loading requests into the fabric master
 in that cycle. A request loaded in T+1, though, was loaded before the flags
-arrived and would first show on the port in T+2. For example, a read whose
-third-core AR handshake is in cycle 100 is the head read in 104, is loaded
-into the AR register in 104 and shows on ``fab_arvalid`` in 105. A vote in
-103 flags in 105, too late to stop the load.
+arrived and would first show on the port in T+2. For example, in the triple
+build a read whose third-core AR handshake is in cycle 100 is the head read in
+104, is loaded into the AR register in 104 and shows on ``fab_arvalid`` in
+105. A vote in 103 flags in 105, too late to stop the load. A checker
+mismatch of the dual build leaves the same gap.
 
-We do not add a cycle to every request. Instead the triple build gates the
-fabric valids with the vote flag of the issue stage (``vote_hold``, the term
-that already blocks issue: a group flag outside self-test, a signature vote
-other than equal outside self-test, or ``err_resync_start``). A core request
+We do not add a cycle to every request. Instead both builds gate the fabric
+valids with the flag of the issue stage that already blocks issue
+(``vote_hold``: a group flag outside self-test, a signature mismatch or vote
+other than equal on a compare that is not a self-test compare, or
+``err_resync_start``, which the dual build never raises). A core request
 that has not yet shown on the port is kept off it in a cycle in which
 ``vote_hold`` is high, and stays off from then on. A request that has shown
 stays valid until its handshake, as AXI requires. The halt that every
-classified vote leads to (``rbk_halt_req`` from T+3), or the uncorrectable
-state, withdraws a held request. The AR register, or the AW and W queue
-heads, are cleared without a handshake and the request's read and write
-counts are taken back, so ``core_idle``, ``rd_room`` and the per-ID drop
-counts stay right. In the triple build a core write enters the AW and W
-queues only when both are empty. That costs nothing, because a special write
-goes out only after every store before it has its write response. A held
-write is therefore the head of both queues and shows its AW and W together.
+classified difference leads to (``rbk_halt_req`` from T+3), or the
+uncorrectable state, withdraws a held request. The AR register, or the AW
+and W queue heads, are cleared without a handshake and the request's read
+and write counts are taken back, so ``core_idle``, ``rd_room`` and the
+per-ID drop counts stay right. A core write enters the AW and W queues only
+when both are empty. That costs nothing, because a special write goes out
+only after every store before it has its write response. A held write is
+therefore the head of both queues and shows its AW and W together. One code
+path serves both builds, with no generate on the core count.
 
 The path added to the port is ``vote_hold`` into
 ``fab_arvalid = ar_valid_q & !ar_held_q & (ar_shown_q | !vote_hold)``, and
 likewise into ``fab_awvalid`` and ``fab_wvalid`` with the queue empty flags.
 From ``cmp_mismatch_q`` that is the OR of seven flags, the self-test gate, a
-three-input OR and the final AND-OR, about six gate levels. The signature
-term adds the equal test of ``sig_cmp_vote`` and its gating to what
-``rdd_sig`` has after its registers. The AR register's free signal, and with
-it ``core_ar_ready``, now also depends on ``vote_hold``, which stays inside
-the unit.
+three-input OR and the final AND-OR, about six gate levels. In the triple
+build the signature term adds the equal test of ``sig_cmp_vote`` and its
+gating to what ``rdd_sig`` has after its registers. The AR register's free
+signal, and with it ``core_ar_ready``, now also depends on ``vote_hold``,
+which stays inside the unit.
 
-A special request needs its log entry to agree. In the dual build
-``stg_rpl_issue`` is a register set by the send, high in the cycle the
-request first shows. In the triple build it comes one cycle later and only
-when ``vote_hold`` was low in that first cycle, so a withdrawn request leaves
-no entry waiting for a response that will never come. The special engine
-goes from its wait state back to idle when the fabric master withdraws its
-request. After the resume the cores issue the request again and it goes out
-once, like any request dropped at a halt. The response still reaches the
-log after ``stg_rpl_issue``. The earliest fabric response comes in the cycle
-after the handshake and is registered once more before
-``stg_rpl_resp_valid``.
+A special request needs its log entry to agree. ``stg_rpl_issue`` comes in
+the cycle after the request first shows, and only when ``vote_hold`` was low
+in that first cycle, so a withdrawn request leaves no entry waiting for a
+response that will never come. The special engine goes from its wait state
+back to idle when the fabric master withdraws its request. After the resume
+the cores issue the request again and it goes out once, like any request
+dropped at a halt. The response still reaches the log after
+``stg_rpl_issue``. The earliest fabric response comes in the cycle after the
+handshake and is registered once more before ``stg_rpl_resp_valid``.
 
-The dual build keeps the release logic, with the gate and the withdraw
-generated to constants. It has the same one-cycle gap after a mismatch: a read
-loaded in T+1 shows in T+2 (``unit/stg_head``, a listed known failure).
+In release 1.0 the dual build generated the gate and the withdraw to
+constants and gave ``stg_rpl_issue`` in the cycle the request first showed.
+A read loaded in T+1 of a checker mismatch then still showed in T+2
+(``unit/stg_head``).
 
 Resynchronization timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1161,12 +1165,61 @@ cores are halted, the delay line carries nothing but the halt and the store
 buffer is empty, so no unit ever sees a transfer that straddles the change.
 
 ``rdd_err`` decides the switch start in S from the requested mode, as it
-decides a rollback start, so the two never start in one cycle. ``rdd_rbk``
-runs the rollback sequence with two more waits before the discard (pending
-results and, going back to lockstep, the outstanding core requests) and one
-after it (the drain), and drives ``mode_split`` from two registers of its
-own. During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
-classified difference, so ``rdd_ivl`` goes on taking the pending results.
+decides a rollback start, so the two never start in one cycle. It registers
+the start when ``stc_mode_req`` differs from ``rbk_split_q`` and nothing else
+holds it: a rollback classified in the same cycle, the uncorrectable state, a
+self-test that ``stc_st_halt`` or ``stc_st_active`` shows, a switch already
+started or still before its resume (``rbk_switch_busy``), and a rollback or
+requested self-test from its start through the cycle after its
+``rbk_resume``, so the registered start comes in R+2.
+``rdd_rbk`` accepts the start while idle or in the restore acknowledge wait
+of the resume before.
+
+``rdd_rbk`` runs the rollback sequence with two more waits before the discard
+(pending results and, going back to lockstep, the outstanding core requests)
+and one after it (the drain), and drives ``mode_split`` from two registers of
+its own. ``rbk_busy`` and ``rbk_window`` cover a switch as they cover a
+rollback, so ``rdd_stg`` keeps retirement and core requests stopped and
+``rdd_stc`` waits with a self-test until ``rbk_done``. The halt wait takes
+``ivl_pending_cnt`` as it stands, which covers the intervals that the main
+core's records of S close in S+1, and ends early once ``err_freeze`` rises.
+
+During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
+classified difference, so ``rdd_ivl`` goes on taking the pending results. A
+switch can start while the rollback before it still waits for its restore
+acknowledges, so ``rdd_err`` also clears a freeze left from that rollback at
+the switch start. Its own switch window is its start pulse in S and
+``rbk_window`` after it. There the first difference is recovered without a
+rollback start (``FAULT`` bit 0, the record and both counters, but neither
+the escalation count nor the repeated-target memory), and later ones are
+after-effects. After the window ``rbk_busy`` makes a difference
+uncorrectable, as after a rollback's halt wait. ``rdd_err`` drops every
+difference reported while ``rbk_split_q`` is high, whatever ``rdd_cmp`` and
+``rdd_sig`` report, so a stray one can never start a rollback in split mode.
+
+The compare units need little for split mode. ``rdd_cmp`` loads its checker
+compare register from the held main copy while ``rbk_split_q`` is high and
+in the cycle after it, the way it primes after reset, so outputs driven in
+split mode never differ and the compare restarts with outputs driven in D+2
+of the switch back. ``rdd_sig`` keeps its close pipeline, gates the
+mismatch of every compare with ``rbk_split_q`` and drops the valids of the
+checker's records, so the checker's accumulator only follows the closes.
+Nothing is in flight when the mode changes, so the mode of the compare cycle
+is the one of the close. ``rdd_ivl`` selects the store-close limit by
+``rbk_split_q`` and otherwise runs as in lockstep. It takes the pending
+results during the halt of a switch because ``err_freeze`` stays low, and
+it drops nothing under that halt: victims wait for ``main_halt`` to fall and
+no unmarked close is made while it is high.
+
+``rdd_stc`` holds the registers of split mode and keeps the self-test and
+the switches apart. A self-test request waits in the sequencer's idle state
+while ``rbk_split_q``, ``rbk_switch_busy`` or ``err_switch_start`` is high,
+and ``stc_st_busy`` covers a request that waits in lockstep, so
+``rdd_err`` starts no switch in the cycle after one in which it is high.
+APB transfers are at least two cycles apart, so a ``MODE`` write and a
+self-test request never race. ``FAULT`` bit 4 and ``CNT_SWITCH`` live in
+``rdd_stc`` beside ``IRQ_EN``, and ``stc_switch_irq`` carries the bit's
+interrupt to ``rdd_err``.
 
 In split mode ``rdd_stg`` forms the checker's bundle fields in the same
 bundle register as the main core's and selects them behind the last delay
@@ -1230,9 +1283,22 @@ Split mode signals
      - ``MODE`` bit 0 as accepted, ``SPLIT_CFG`` bit 0 and ``SPLIT_PC``
    * - ``err_switch_start``, ``err_switch_split``
      - err
-     - rbk, stc, stg, ivl
+     - rbk, stc (start only), stg
      - reg, S
      - switch start pulse and its direction (1 to split)
+   * - ``stc_st_busy``
+     - stc
+     - err
+     - reg
+     - a self-test runs or waits to start in lockstep: the boot test, a
+       raised self-test halt request, or a request accepted from the second
+       cycle after its access phase while ``rbk_split_q`` is low. No switch
+       starts in the cycle after one in which it is high
+   * - ``stc_switch_irq``
+     - stc
+     - err
+     - reg
+     - ``FAULT`` bit 4 with ``IRQ_EN`` bit 4, ORed into ``fault_irq``
    * - ``rbk_split_q``
      - rbk
      - stg, cmp, sig, ivl, vsb, err, stc
@@ -1242,7 +1308,8 @@ Split mode signals
      - rbk
      - err, stg, stc, vsb
      - reg
-     - a switch runs, from S+1 up to R
+     - a switch runs, from S+1 to R (the main core's resume at its port),
+       both included
    * - ``rbk_switch_done``
      - rbk
      - stc
@@ -1297,4 +1364,4 @@ Split mode signals
      - vsb
      - err
      - reg
-     - core of the store of ``vsb_wr_err_valid``
+     - core of the store of ``vsb_wr_err_valid``, one bit (1 for the checker)
