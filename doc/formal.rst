@@ -293,11 +293,16 @@ Compare before issue (``rdd_stg``)
 
     The harnesses of ``rdd_stg`` hold ``rbk_split_q`` and ``vsb_rel_core``
     at 0 and leave the other split mode inputs free, so the proofs cover
-    lockstep only. Every task asserts that the checker's own AR register
+    lockstep only. The request proofs (``rdd_stg_clean``, ``rdd_stg_vote``
+    and ``rdd_stg_vote_dual``) assert that the checker's own AR register
     stays empty and that no entry of the AW queue carries the checker's ID
     bit, because a free induction state could otherwise start with a
     checker request on its way to the port. A fabric request counts as a
-    core request for the credit only with ID bits 5 and 4 clear.
+    core request for the credit only with ID bits 5 and 4 clear. With the
+    checker's path in ``rdd_stg``, every task of ``rdd_stg_stagger``,
+    ``rdd_stg_stagger_triple``, ``rdd_stg_clean``, ``rdd_stg_vote`` and
+    ``rdd_stg_vote_dual`` passed again at the depths of their files, each in
+    about a minute or less beside two layout runs.
 
 Fabric port hold (``rdd_stg_vote_dual``)
     The harness of the compare-before-issue proof, with its comparator model,

@@ -1532,8 +1532,9 @@ module rdd_stg_formal (
 `endif
 
   // Split mode is held off, so the checker's own AR register stays empty and
-  // no AW queue entry carries the checker's core bit. The induction needs
+  // no AW queue entry carries the checker's core bit. The request proofs need
   // both, because a free start state could show a checker request.
+`ifndef RDD_FORMAL_STAGGER
   always @(*) begin
     if (reset_done) begin
       assert (!u_stg.u_fabric.chk_ar_valid_q);
@@ -1545,6 +1546,7 @@ module rdd_stg_formal (
       end
     end
   end
+`endif
 
   // Properties
 

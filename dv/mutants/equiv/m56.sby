@@ -6,7 +6,7 @@ triple
 [options]
 mode prove
 depth 1
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

@@ -490,7 +490,8 @@ module m56_miter (
     if (!started) assume (!rst_n);
   end
 
-  // Every output in every cycle
+  // Every output in every cycle. The checker's queue heads count only when
+  // the queue holds an entry, because the triple build never writes them.
   always @(*) begin
     assert (orig_core_ar_ready == mut_core_ar_ready);
     assert (orig_core_aw_ready == mut_core_aw_ready);
@@ -547,11 +548,11 @@ module m56_miter (
     assert (orig_chk_aw_ready == mut_chk_aw_ready);
     assert (orig_stg_rel_bvalid_chk == mut_stg_rel_bvalid_chk);
     assert (orig_stg_rel_berr_chk == mut_stg_rel_berr_chk);
-    assert (orig_chk_r_head == mut_chk_r_head);
+    if (!orig_chk_r_empty) assert (orig_chk_r_head == mut_chk_r_head);
     assert (orig_chk_r_empty == mut_chk_r_empty);
-    assert (orig_chk_b_head == mut_chk_b_head);
+    if (!orig_chk_b_empty) assert (orig_chk_b_head == mut_chk_b_head);
     assert (orig_chk_b_empty == mut_chk_b_empty);
-    assert (orig_chk_inv_head == mut_chk_inv_head);
+    if (!orig_chk_inv_empty) assert (orig_chk_inv_head == mut_chk_inv_head);
     assert (orig_chk_inv_empty == mut_chk_inv_empty);
     assert (orig_chk_idle == mut_chk_idle);
     assert (orig_stg_core_idle == mut_stg_core_idle);
@@ -596,7 +597,18 @@ module m56_miter (
     if (u_orig.ar_valid_q) assert (u_orig.ar_shown_q == u_mut.ar_shown_q);
   end
 
-  // Queue storage is not reset, so it powers up alike in both copies
+`ifdef RDD_TRIPLE
+  // The triple build never fills the checker's queues
+  always @(*) begin
+    assert (u_orig.u_chk_r_queue.count_q == 3'd0);
+    assert (u_orig.u_chk_b_queue.count_q == 2'd0);
+    assert (u_orig.u_inv.u_chk_queue.count_q == 3'd0);
+  end
+`endif
+
+  // Queue storage is not reset, so it powers up alike in both copies. The
+  // triple build never writes the checker's queues, so their storage is left
+  // out there.
   genvar entry;
 
   generate
@@ -624,30 +636,36 @@ module m56_miter (
         assert (u_orig.u_b_queue.mem_q[entry] == u_mut.u_b_queue.mem_q[entry]);
       end
     end
+`ifndef RDD_TRIPLE
     for (entry = 0; entry < R_DEPTH; entry = entry + 1) begin : g_chk_r_queue
       always @(*) begin
         if (!started) assume (u_orig.u_chk_r_queue.mem_q[entry] == u_mut.u_chk_r_queue.mem_q[entry]);
         assert (u_orig.u_chk_r_queue.mem_q[entry] == u_mut.u_chk_r_queue.mem_q[entry]);
       end
     end
+`endif
+`ifndef RDD_TRIPLE
     for (entry = 0; entry < B_DEPTH; entry = entry + 1) begin : g_chk_b_queue
       always @(*) begin
         if (!started) assume (u_orig.u_chk_b_queue.mem_q[entry] == u_mut.u_chk_b_queue.mem_q[entry]);
         assert (u_orig.u_chk_b_queue.mem_q[entry] == u_mut.u_chk_b_queue.mem_q[entry]);
       end
     end
+`endif
     for (entry = 0; entry < INV_DEPTH; entry = entry + 1) begin : g_inv_queue
       always @(*) begin
         if (!started) assume (u_orig.u_inv.u_main_queue.mem_q[entry] == u_mut.u_inv.u_main_queue.mem_q[entry]);
         assert (u_orig.u_inv.u_main_queue.mem_q[entry] == u_mut.u_inv.u_main_queue.mem_q[entry]);
       end
     end
+`ifndef RDD_TRIPLE
     for (entry = 0; entry < INV_DEPTH; entry = entry + 1) begin : g_chk_inv_queue
       always @(*) begin
         if (!started) assume (u_orig.u_inv.u_chk_queue.mem_q[entry] == u_mut.u_inv.u_chk_queue.mem_q[entry]);
         assert (u_orig.u_inv.u_chk_queue.mem_q[entry] == u_mut.u_inv.u_chk_queue.mem_q[entry]);
       end
     end
+`endif
   endgenerate
 
   always @(*) begin
