@@ -8,11 +8,20 @@ module m56_miter (
     core_aw_req,
     core_w_req,
     core_aw_want,
+    chk_ar_valid,
+    chk_ar_req,
+    chk_aw_valid,
+    chk_aw_req,
+    chk_w_req,
+    chk_aw_want,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
     vsb_rel_strb,
     vsb_rel_device,
+    vsb_rel_core,
+    split,
+    inv_drop,
     err_uncorr,
     dropping,
     vote_hold,
@@ -24,6 +33,9 @@ module m56_miter (
     r_pop,
     b_pop,
     inv_pop,
+    chk_r_pop,
+    chk_b_pop,
+    chk_inv_pop,
     fab_awready,
     fab_wready,
     fab_bvalid,
@@ -36,7 +48,8 @@ module m56_miter (
     fab_rresp,
     fab_rlast,
     fab_inv_valid,
-    fab_inv_addr
+    fab_inv_addr,
+    fab_inv_core
 );
 
   `include "rdd_defs.vh"
@@ -62,11 +75,20 @@ module m56_miter (
   input wire [AW_REQ_W-1:0] core_aw_req;
   input wire [W_REQ_W-1:0] core_w_req;
   input wire core_aw_want;
+  input wire chk_ar_valid;
+  input wire [AR_REQ_W-1:0] chk_ar_req;
+  input wire chk_aw_valid;
+  input wire [AW_REQ_W-1:0] chk_aw_req;
+  input wire [W_REQ_W-1:0] chk_w_req;
+  input wire chk_aw_want;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
   input wire [RDD_AXI_STRB_W-1:0] vsb_rel_strb;
   input wire vsb_rel_device;
+  input wire vsb_rel_core;
+  input wire split;
+  input wire inv_drop;
   input wire err_uncorr;
   input wire dropping;
   input wire vote_hold;
@@ -78,6 +100,9 @@ module m56_miter (
   input wire r_pop;
   input wire b_pop;
   input wire inv_pop;
+  input wire chk_r_pop;
+  input wire chk_b_pop;
+  input wire chk_inv_pop;
   input wire fab_awready;
   input wire fab_wready;
   input wire fab_bvalid;
@@ -91,8 +116,22 @@ module m56_miter (
   input wire fab_rlast;
   input wire fab_inv_valid;
   input wire [RDD_LINE_W-1:0] fab_inv_addr;
+  input wire [1:0] fab_inv_core;
 
   wire orig_core_ar_ready;
+  wire orig_chk_ar_ready;
+  wire orig_chk_aw_ready;
+  wire orig_stg_rel_bvalid_chk;
+  wire orig_stg_rel_berr_chk;
+  wire [R_W-1:0] orig_chk_r_head;
+  wire orig_chk_r_empty;
+  wire [B_W-1:0] orig_chk_b_head;
+  wire orig_chk_b_empty;
+  wire [RDD_LINE_W-1:0] orig_chk_inv_head;
+  wire orig_chk_inv_empty;
+  wire orig_chk_idle;
+  wire orig_stg_core_idle;
+  wire orig_chk_rd_room;
   wire orig_core_aw_ready;
   wire orig_stg_rel_ready;
   wire orig_stg_rel_bvalid;
@@ -145,6 +184,19 @@ module m56_miter (
   wire orig_fab_inv_ready;
 
   wire mut_core_ar_ready;
+  wire mut_chk_ar_ready;
+  wire mut_chk_aw_ready;
+  wire mut_stg_rel_bvalid_chk;
+  wire mut_stg_rel_berr_chk;
+  wire [R_W-1:0] mut_chk_r_head;
+  wire mut_chk_r_empty;
+  wire [B_W-1:0] mut_chk_b_head;
+  wire mut_chk_b_empty;
+  wire [RDD_LINE_W-1:0] mut_chk_inv_head;
+  wire mut_chk_inv_empty;
+  wire mut_chk_idle;
+  wire mut_stg_core_idle;
+  wire mut_chk_rd_room;
   wire mut_core_aw_ready;
   wire mut_stg_rel_ready;
   wire mut_stg_rel_bvalid;
@@ -207,14 +259,27 @@ module m56_miter (
       .core_w_req(core_w_req),
       .core_aw_want(core_aw_want),
       .core_aw_ready(orig_core_aw_ready),
+      .chk_ar_valid(chk_ar_valid),
+      .chk_ar_req(chk_ar_req),
+      .chk_ar_ready(orig_chk_ar_ready),
+      .chk_aw_valid(chk_aw_valid),
+      .chk_aw_req(chk_aw_req),
+      .chk_w_req(chk_w_req),
+      .chk_aw_want(chk_aw_want),
+      .chk_aw_ready(orig_chk_aw_ready),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(orig_stg_rel_ready),
       .stg_rel_bvalid(orig_stg_rel_bvalid),
       .stg_rel_berr(orig_stg_rel_berr),
+      .stg_rel_bvalid_chk(orig_stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(orig_stg_rel_berr_chk),
+      .split(split),
+      .inv_drop(inv_drop),
       .err_uncorr(err_uncorr),
       .dropping(dropping),
       .vote_hold(vote_hold),
@@ -233,8 +298,20 @@ module m56_miter (
       .inv_pop(inv_pop),
       .inv_head(orig_inv_head),
       .inv_empty(orig_inv_empty),
+      .chk_r_pop(chk_r_pop),
+      .chk_r_head(orig_chk_r_head),
+      .chk_r_empty(orig_chk_r_empty),
+      .chk_b_pop(chk_b_pop),
+      .chk_b_head(orig_chk_b_head),
+      .chk_b_empty(orig_chk_b_empty),
+      .chk_inv_pop(chk_inv_pop),
+      .chk_inv_head(orig_chk_inv_head),
+      .chk_inv_empty(orig_chk_inv_empty),
       .core_idle(orig_core_idle),
+      .chk_idle(orig_chk_idle),
+      .stg_core_idle(orig_stg_core_idle),
       .rd_room(orig_rd_room),
+      .chk_rd_room(orig_chk_rd_room),
       .r_space(orig_r_space),
       .b_space(orig_b_space),
       .r_core_fire(orig_r_core_fire),
@@ -284,7 +361,8 @@ module m56_miter (
       .fab_rlast(fab_rlast),
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(orig_fab_inv_ready),
-      .fab_inv_addr(fab_inv_addr)
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core)
   );
 
   rdd_stg_fabric_m56 u_mut (
@@ -298,14 +376,27 @@ module m56_miter (
       .core_w_req(core_w_req),
       .core_aw_want(core_aw_want),
       .core_aw_ready(mut_core_aw_ready),
+      .chk_ar_valid(chk_ar_valid),
+      .chk_ar_req(chk_ar_req),
+      .chk_ar_ready(mut_chk_ar_ready),
+      .chk_aw_valid(chk_aw_valid),
+      .chk_aw_req(chk_aw_req),
+      .chk_w_req(chk_w_req),
+      .chk_aw_want(chk_aw_want),
+      .chk_aw_ready(mut_chk_aw_ready),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(mut_stg_rel_ready),
       .stg_rel_bvalid(mut_stg_rel_bvalid),
       .stg_rel_berr(mut_stg_rel_berr),
+      .stg_rel_bvalid_chk(mut_stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(mut_stg_rel_berr_chk),
+      .split(split),
+      .inv_drop(inv_drop),
       .err_uncorr(err_uncorr),
       .dropping(dropping),
       .vote_hold(vote_hold),
@@ -324,8 +415,20 @@ module m56_miter (
       .inv_pop(inv_pop),
       .inv_head(mut_inv_head),
       .inv_empty(mut_inv_empty),
+      .chk_r_pop(chk_r_pop),
+      .chk_r_head(mut_chk_r_head),
+      .chk_r_empty(mut_chk_r_empty),
+      .chk_b_pop(chk_b_pop),
+      .chk_b_head(mut_chk_b_head),
+      .chk_b_empty(mut_chk_b_empty),
+      .chk_inv_pop(chk_inv_pop),
+      .chk_inv_head(mut_chk_inv_head),
+      .chk_inv_empty(mut_chk_inv_empty),
       .core_idle(mut_core_idle),
+      .chk_idle(mut_chk_idle),
+      .stg_core_idle(mut_stg_core_idle),
       .rd_room(mut_rd_room),
+      .chk_rd_room(mut_chk_rd_room),
       .r_space(mut_r_space),
       .b_space(mut_b_space),
       .r_core_fire(mut_r_core_fire),
@@ -375,7 +478,8 @@ module m56_miter (
       .fab_rlast(fab_rlast),
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(mut_fab_inv_ready),
-      .fab_inv_addr(fab_inv_addr)
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core)
   );
   // Reset in the first cycle, free after it
   reg started = 1'b0;
@@ -386,7 +490,8 @@ module m56_miter (
     if (!started) assume (!rst_n);
   end
 
-  // Every output in every cycle
+  // Every output in every cycle. The checker's queue heads count only when
+  // the queue holds an entry, because the triple build never writes them.
   always @(*) begin
     assert (orig_core_ar_ready == mut_core_ar_ready);
     assert (orig_core_aw_ready == mut_core_aw_ready);
@@ -439,6 +544,19 @@ module m56_miter (
     assert (orig_fab_arprot == mut_fab_arprot);
     assert (orig_fab_rready == mut_fab_rready);
     assert (orig_fab_inv_ready == mut_fab_inv_ready);
+    assert (orig_chk_ar_ready == mut_chk_ar_ready);
+    assert (orig_chk_aw_ready == mut_chk_aw_ready);
+    assert (orig_stg_rel_bvalid_chk == mut_stg_rel_bvalid_chk);
+    assert (orig_stg_rel_berr_chk == mut_stg_rel_berr_chk);
+    if (!orig_chk_r_empty) assert (orig_chk_r_head == mut_chk_r_head);
+    assert (orig_chk_r_empty == mut_chk_r_empty);
+    if (!orig_chk_b_empty) assert (orig_chk_b_head == mut_chk_b_head);
+    assert (orig_chk_b_empty == mut_chk_b_empty);
+    if (!orig_chk_inv_empty) assert (orig_chk_inv_head == mut_chk_inv_head);
+    assert (orig_chk_inv_empty == mut_chk_inv_empty);
+    assert (orig_chk_idle == mut_chk_idle);
+    assert (orig_stg_core_idle == mut_stg_core_idle);
+    assert (orig_chk_rd_room == mut_chk_rd_room);
   end
 
   // Registers of both copies are asserted equal, so that one step of induction is enough. The
@@ -455,20 +573,42 @@ module m56_miter (
     assert (u_orig.wr_held_q == u_mut.wr_held_q);
     assert (u_orig.rready_q == u_mut.rready_q);
     assert (u_orig.bready_q == u_mut.bready_q);
-    assert (u_orig.rd_total_q == u_mut.rd_total_q);
-    assert (u_orig.wr_total_q == u_mut.wr_total_q);
-    assert (u_orig.rd_out_q == u_mut.rd_out_q);
-    assert (u_orig.rd_drop_q == u_mut.rd_drop_q);
-    assert (u_orig.wr_out_q == u_mut.wr_out_q);
-    assert (u_orig.wr_drop_q == u_mut.wr_drop_q);
+    assert (u_orig.chk_ar_valid_q == u_mut.chk_ar_valid_q);
+    assert (u_orig.chk_ar_q == u_mut.chk_ar_q);
+    assert (u_orig.ar_stall_q == u_mut.ar_stall_q);
+    assert (u_orig.ar_sel_chk_q == u_mut.ar_sel_chk_q);
+    assert (u_orig.ar_prio_chk_q == u_mut.ar_prio_chk_q);
+    assert (u_orig.prio_chk_q == u_mut.prio_chk_q);
+    assert (u_orig.u_count.g_core[0].rd_total_q == u_mut.u_count.g_core[0].rd_total_q);
+    assert (u_orig.u_count.g_core[0].wr_total_q == u_mut.u_count.g_core[0].wr_total_q);
+    assert (u_orig.u_count.g_core[1].rd_total_q == u_mut.u_count.g_core[1].rd_total_q);
+    assert (u_orig.u_count.g_core[1].wr_total_q == u_mut.u_count.g_core[1].wr_total_q);
+    assert (u_orig.u_count.rd_out_q == u_mut.u_count.rd_out_q);
+    assert (u_orig.u_count.rd_drop_q == u_mut.u_count.rd_drop_q);
+    assert (u_orig.u_count.wr_out_q == u_mut.u_count.wr_out_q);
+    assert (u_orig.u_count.wr_drop_q == u_mut.u_count.wr_drop_q);
     assert (u_orig.rel_bvalid_q == u_mut.rel_bvalid_q);
     assert (u_orig.rel_berr_q == u_mut.rel_berr_q);
-    assert (u_orig.inv_ready_q == u_mut.inv_ready_q);
+    assert (u_orig.rel_bvalid_chk_q == u_mut.rel_bvalid_chk_q);
+    assert (u_orig.rel_berr_chk_q == u_mut.rel_berr_chk_q);
+    assert (u_orig.u_inv.main_room_q == u_mut.u_inv.main_room_q);
+    assert (u_orig.u_inv.chk_room_q == u_mut.u_inv.chk_room_q);
     assert (u_orig.fabric_idle_q == u_mut.fabric_idle_q);
     if (u_orig.ar_valid_q) assert (u_orig.ar_shown_q == u_mut.ar_shown_q);
   end
 
-  // Queue storage is not reset, so it powers up alike in both copies
+`ifdef RDD_TRIPLE
+  // The triple build never fills the checker's queues
+  always @(*) begin
+    assert (u_orig.u_chk_r_queue.count_q == 3'd0);
+    assert (u_orig.u_chk_b_queue.count_q == 2'd0);
+    assert (u_orig.u_inv.u_chk_queue.count_q == 3'd0);
+  end
+`endif
+
+  // Queue storage is not reset, so it powers up alike in both copies. The
+  // triple build never writes the checker's queues, so their storage is left
+  // out there.
   genvar entry;
 
   generate
@@ -496,12 +636,36 @@ module m56_miter (
         assert (u_orig.u_b_queue.mem_q[entry] == u_mut.u_b_queue.mem_q[entry]);
       end
     end
-    for (entry = 0; entry < INV_DEPTH; entry = entry + 1) begin : g_inv_queue
+`ifndef RDD_TRIPLE
+    for (entry = 0; entry < R_DEPTH; entry = entry + 1) begin : g_chk_r_queue
       always @(*) begin
-        if (!started) assume (u_orig.u_inv_queue.mem_q[entry] == u_mut.u_inv_queue.mem_q[entry]);
-        assert (u_orig.u_inv_queue.mem_q[entry] == u_mut.u_inv_queue.mem_q[entry]);
+        if (!started) assume (u_orig.u_chk_r_queue.mem_q[entry] == u_mut.u_chk_r_queue.mem_q[entry]);
+        assert (u_orig.u_chk_r_queue.mem_q[entry] == u_mut.u_chk_r_queue.mem_q[entry]);
       end
     end
+`endif
+`ifndef RDD_TRIPLE
+    for (entry = 0; entry < B_DEPTH; entry = entry + 1) begin : g_chk_b_queue
+      always @(*) begin
+        if (!started) assume (u_orig.u_chk_b_queue.mem_q[entry] == u_mut.u_chk_b_queue.mem_q[entry]);
+        assert (u_orig.u_chk_b_queue.mem_q[entry] == u_mut.u_chk_b_queue.mem_q[entry]);
+      end
+    end
+`endif
+    for (entry = 0; entry < INV_DEPTH; entry = entry + 1) begin : g_inv_queue
+      always @(*) begin
+        if (!started) assume (u_orig.u_inv.u_main_queue.mem_q[entry] == u_mut.u_inv.u_main_queue.mem_q[entry]);
+        assert (u_orig.u_inv.u_main_queue.mem_q[entry] == u_mut.u_inv.u_main_queue.mem_q[entry]);
+      end
+    end
+`ifndef RDD_TRIPLE
+    for (entry = 0; entry < INV_DEPTH; entry = entry + 1) begin : g_chk_inv_queue
+      always @(*) begin
+        if (!started) assume (u_orig.u_inv.u_chk_queue.mem_q[entry] == u_mut.u_inv.u_chk_queue.mem_q[entry]);
+        assert (u_orig.u_inv.u_chk_queue.mem_q[entry] == u_mut.u_inv.u_chk_queue.mem_q[entry]);
+      end
+    end
+`endif
   endgenerate
 
   always @(*) begin
@@ -517,9 +681,18 @@ module m56_miter (
     assert (u_orig.u_b_queue.wr_ptr_q == u_mut.u_b_queue.wr_ptr_q);
     assert (u_orig.u_b_queue.rd_ptr_q == u_mut.u_b_queue.rd_ptr_q);
     assert (u_orig.u_b_queue.count_q == u_mut.u_b_queue.count_q);
-    assert (u_orig.u_inv_queue.wr_ptr_q == u_mut.u_inv_queue.wr_ptr_q);
-    assert (u_orig.u_inv_queue.rd_ptr_q == u_mut.u_inv_queue.rd_ptr_q);
-    assert (u_orig.u_inv_queue.count_q == u_mut.u_inv_queue.count_q);
+    assert (u_orig.u_chk_r_queue.wr_ptr_q == u_mut.u_chk_r_queue.wr_ptr_q);
+    assert (u_orig.u_chk_r_queue.rd_ptr_q == u_mut.u_chk_r_queue.rd_ptr_q);
+    assert (u_orig.u_chk_r_queue.count_q == u_mut.u_chk_r_queue.count_q);
+    assert (u_orig.u_chk_b_queue.wr_ptr_q == u_mut.u_chk_b_queue.wr_ptr_q);
+    assert (u_orig.u_chk_b_queue.rd_ptr_q == u_mut.u_chk_b_queue.rd_ptr_q);
+    assert (u_orig.u_chk_b_queue.count_q == u_mut.u_chk_b_queue.count_q);
+    assert (u_orig.u_inv.u_main_queue.wr_ptr_q == u_mut.u_inv.u_main_queue.wr_ptr_q);
+    assert (u_orig.u_inv.u_main_queue.rd_ptr_q == u_mut.u_inv.u_main_queue.rd_ptr_q);
+    assert (u_orig.u_inv.u_main_queue.count_q == u_mut.u_inv.u_main_queue.count_q);
+    assert (u_orig.u_inv.u_chk_queue.wr_ptr_q == u_mut.u_inv.u_chk_queue.wr_ptr_q);
+    assert (u_orig.u_inv.u_chk_queue.rd_ptr_q == u_mut.u_inv.u_chk_queue.rd_ptr_q);
+    assert (u_orig.u_inv.u_chk_queue.count_q == u_mut.u_inv.u_chk_queue.count_q);
   end
 
 endmodule
