@@ -716,20 +716,22 @@ module rdd_top (
   wire rbk_switch_busy;
   // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
   wire rbk_switch_done;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Split-mode outputs of the store buffer
   wire vsb_all_drained;
   wire vsb_wr_err_core;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire vsb_chk_lookup_hit;
   wire vsb_rel_core;
   wire vsb_chk_fence_hold;
   wire vsb_chk_drained;
   wire vsb_chk_space_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Split-mode outputs of the stagger unit
+  wire stg_core_idle;
+  wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  wire stg_rel_bvalid_chk;
+  wire stg_rel_berr_chk;
 
   // Reset synchronizer, feeds only the unit reset stages
   rdd_rst_sync u_rst_sync (
@@ -737,14 +739,6 @@ module rdd_top (
       .rst_async_n(rst_n),
       .rst_sync_n(rst_sync_n)
   );
-
-  // Split mode outputs of the stagger unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire stg_core_idle;
-  wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
-  wire stg_rel_bvalid_chk;
-  wire stg_rel_berr_chk;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdd_stg u_stg (
       .clk(clk),
@@ -1005,13 +999,13 @@ module rdd_top (
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .vsb_chk_lookup_hit(1'b0),
+      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
-      .vsb_rel_core(1'b0),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
@@ -1020,9 +1014,9 @@ module rdd_top (
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
-      .vsb_chk_fence_hold(1'b0),
-      .vsb_chk_drained(1'b1),
-      .vsb_chk_space_ok(1'b1),
+      .vsb_chk_fence_hold(vsb_chk_fence_hold),
+      .vsb_chk_drained(vsb_chk_drained),
+      .vsb_chk_space_ok(vsb_chk_space_ok),
       .rcm_slot_ok(rcm_slot_ok),
       .ivl_tag_room(ivl_tag_room),
       .stg_rpl_req_valid(stg_rpl_req_valid),
@@ -1047,12 +1041,12 @@ module rdd_top (
       .rbk_resume_excl(rbk_resume_excl),
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
-      .rbk_split_q(1'b0),
-      .rbk_switch_busy(1'b0),
-      .rbk_chk_resume_pc({RDD_XLEN{1'b0}}),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_chk_resume_pc(rbk_chk_resume_pc),
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
-      .err_switch_start(1'b0),
+      .err_switch_start(err_switch_start),
       .stc_st_active(stc_st_active)
   );
 
@@ -1211,7 +1205,7 @@ module rdd_top (
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
-      .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
+      .stg_chk_lookup_line(stg_chk_lookup_line),
       .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
@@ -1222,8 +1216,8 @@ module rdd_top (
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
-      .stg_rel_bvalid_chk(1'b0),
-      .stg_rel_berr_chk(1'b0),
+      .stg_rel_bvalid_chk(stg_rel_bvalid_chk),
+      .stg_rel_berr_chk(stg_rel_berr_chk),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
@@ -1276,7 +1270,7 @@ module rdd_top (
       .stg_main_restore_ack_q(stg_main_restore_ack_q),
       .stg_chk_restore_ack_q(stg_chk_restore_ack_q),
       .stg_third_restore_ack_q(stg_third_restore_ack_q),
-      .stg_core_idle(1'b1),
+      .stg_core_idle(stg_core_idle),
       .ivl_target_valid(ivl_target_valid),
       .ivl_pending_cnt(ivl_pending_cnt),
       .vsb_all_drained(vsb_all_drained),
