@@ -46,7 +46,8 @@ module rdd_tb_fabric
 
     output logic                  fab_inv_valid,
     input  logic                  fab_inv_ready,
-    output logic [RDD_LINE_W-1:0] fab_inv_addr
+    output logic [RDD_LINE_W-1:0] fab_inv_addr,
+    output logic [           1:0] fab_inv_core
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -63,6 +64,7 @@ module rdd_tb_fabric
     logic [3:0] cache;
     logic [RDD_AXI_USER_W-1:0] user;
     bit gated;
+    bit slow;
   } request_t;
 
   typedef struct {
@@ -73,6 +75,7 @@ module rdd_tb_fabric
     longint unsigned due;
     int bresp_after;  // B to queue once this beat is taken, or -1
     bit gated;
+    bit slow;
   } beat_t;
 
   typedef struct {
@@ -87,9 +90,34 @@ module rdd_tb_fabric
   int unsigned inv_pct = 0;
   logic [RDD_LINE_W-1:0] inv_lines[$];
   int wrerr_store_index = -1;
+  int wrerr_core = -1;
   bit watch = 0;
   logic [RDD_PADDR_W-1:0] watch_addr;
   bit quiet = 0;
+
+  // Responses of different IDs may pass each other with reorder set. Each ID keeps its order.
+  bit reorder = 0;
+
+  // Invalidation core mask, drawn from a hash of the invalidation count while inv_mask is
+  // negative, so the mask changes no other random draw
+  int inv_mask = -1;
+  int unsigned inv_mask_sent[4] = '{default: 0};
+  int unsigned inv_split_sent = 0;
+
+  // Device reads of one core answered after a fixed latency, when not negative
+  int device_latency[2] = '{-1, -1};
+  longint unsigned slow_accepts = 0;
+  longint unsigned slow_accept_cycle = 0;
+  longint unsigned slow_response_cycle = 0;
+
+  // With b_hold_core set, the next write response of that core's released stores waits until
+  // an invalidation is taken after it fell due
+  int b_hold_core = -1;
+  bit b_hold_active = 0;
+  int unsigned b_hold_mark;
+  int unsigned b_holds = 0;
+  longint unsigned b_hold_cycle = 0;
+  longint unsigned b_hold_release_cycle = 0;
 
   // Request gates set by a test. While ar_gate (aw_gate) is set, arready (awready) follows
   // ar_open (aw_open) alone, and a request accepted there gets gate_latency, when not negative,
@@ -122,6 +150,8 @@ module rdd_tb_fabric
   // Statistics and error bookkeeping
   int unsigned errors = 0;
   int unsigned store_count = 0;
+  int unsigned core_store_count[2] = '{0, 0};
+  logic [RDD_FAB_ID_W-1:0] wrerr_id;
   int unsigned read_count = 0;
   int unsigned atomic_count = 0;
   int unsigned excl_count = 0;
@@ -139,6 +169,13 @@ module rdd_tb_fabric
   beat_t b_held[int];
   int b_token = 0;
   longint unsigned ar_due[$];
+  int r_pick;
+  bit r_in_burst;
+  int b_pick;
+  int unsigned inv_offered = 0;
+
+  // Set by the testbench while the pair is in split mode, for the invalidation counts
+  bit split_now = 0;
 
   // Image loading
   function automatic logic [RDD_AXI_DATA_W-1:0] read_gran(logic [RDD_GRAN_W-1:0] gran);
@@ -276,6 +313,51 @@ module rdd_tb_fabric
     return due_time();
   endfunction
 
+  function automatic bit slow_read(request_t req);
+    return !req.gated && req.cache[1] == 1'b0 && device_latency[fab_core(req.id)] >= 0;
+  endfunction
+
+  function automatic longint unsigned read_due(request_t req);
+    if (req.slow) begin
+      slow_accepts++;
+      slow_accept_cycle = cycle;
+      return cycle + 1 + longint'(device_latency[fab_core(req.id)]);
+    end
+    return gated_due(req.gated);
+  endfunction
+
+  // First entry of a response queue that may go next: due, and no older entry of its ID left.
+  // Without reorder only the head may go. A read burst is a run of beats and starts only at a
+  // beat whose predecessor is a last beat.
+  function automatic int ready_beat(ref beat_t queue[$]);
+    bit seen[logic [RDD_FAB_ID_W-1:0]];
+    if (queue.size() == 0) return -1;
+    if (!reorder) return (queue[0].due <= cycle) ? 0 : -1;
+    for (int i = 0; i < queue.size(); i++) begin
+      if (i > 0 && !queue[i-1].last) continue;
+      if (seen.exists(queue[i].id)) continue;
+      seen[queue[i].id] = 1;
+      if (queue[i].due <= cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  // Write responses of held stores wait for an invalidation handshake
+  function automatic bit b_blocked(beat_t beat);
+    if (b_hold_core < 0 || !fab_store_id(beat.id) || fab_core(beat.id) != b_hold_core) return 0;
+    if (!b_hold_active) begin
+      b_hold_active = 1;
+      b_hold_mark = inv_sent;
+      b_hold_cycle = cycle;
+      b_holds++;
+    end
+    if (inv_sent == b_hold_mark) return 1;
+    b_hold_active = 0;
+    b_hold_core = -1;
+    b_hold_release_cycle = cycle;
+    return 0;
+  endfunction
+
   function automatic void note_gate_accept(logic [RDD_FAB_ID_W-1:0] id, bit write);
     gate_accepts++;
     gate_accept_cycle = cycle;
@@ -292,6 +374,7 @@ module rdd_tb_fabric
     beat.due = gated_due(gated);
     beat.bresp_after = -1;
     beat.gated = gated;
+    beat.slow = 0;
     b_queue.push_back(beat);
   endfunction
 
@@ -334,6 +417,8 @@ module rdd_tb_fabric
       rbeat.last = 1;
       rbeat.due = gated_due(req.gated);
       rbeat.bresp_after = b_token;
+      rbeat.gated = req.gated;
+      rbeat.slow = 0;
       b_held[b_token] = '{
           id: req.id,
           data: '0,
@@ -341,7 +426,8 @@ module rdd_tb_fabric
           last: 1,
           due: 0,
           bresp_after: -1,
-          gated: req.gated
+          gated: req.gated,
+          slow: 0
       };
       b_token++;
       r_queue.push_back(rbeat);
@@ -374,13 +460,17 @@ module rdd_tb_fabric
       end
       apply_write(write_addr, beats[i].data, beats[i].strb);
     end
-    if (req.id == RDD_FAB_ID_STORE) begin
-      if (wrerr_store_index >= 0 && store_count == wrerr_store_index) begin
+    if (fab_store_id(req.id)) begin
+      if (wrerr_store_index >= 0 && (wrerr_core < 0 ? store_count :
+          core_store_count[fab_core(req.id)]) == wrerr_store_index &&
+          (wrerr_core < 0 || wrerr_core == fab_core(req.id)) && !wrerr_given) begin
         resp = RESP_SLVERR;
         wrerr_addr = req.addr;
+        wrerr_id = req.id;
         wrerr_given = 1;
       end
       store_count++;
+      core_store_count[fab_core(req.id)]++;
     end
     queue_b(req.id, resp);
   endfunction
@@ -426,6 +516,7 @@ module rdd_tb_fabric
       beat.due = due + i;
       beat.bresp_after = -1;
       beat.gated = req.gated;
+      beat.slow = req.slow;
       r_queue.push_back(beat);
     end
     if (req.lock) reservation[req.id] = req.addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
@@ -451,6 +542,11 @@ module rdd_tb_fabric
       fab_rresp <= '0;
       fab_rlast <= 0;
       fab_inv_addr <= '0;
+      fab_inv_core <= '0;
+      r_pick <= 0;
+      r_in_burst <= 0;
+      b_pick <= 0;
+      b_hold_active = 0;
       aw_queue.delete();
       w_queue.delete();
       ar_queue.delete();
@@ -474,6 +570,7 @@ module rdd_tb_fabric
         req.cache = fab_awcache;
         req.user = fab_awuser;
         req.gated = aw_gate;
+        req.slow = 0;
         aw_queue.push_back(req);
         if (aw_gate) note_gate_accept(fab_awid, 1);
       end
@@ -489,8 +586,9 @@ module rdd_tb_fabric
         req.cache = fab_arcache;
         req.user = '0;
         req.gated = ar_gate;
+        req.slow = slow_read(req);
         ar_queue.push_back(req);
-        ar_due.push_back(gated_due(ar_gate));
+        ar_due.push_back(read_due(req));
         if (ar_gate) note_gate_accept(fab_arid, 0);
       end
 
@@ -506,18 +604,36 @@ module rdd_tb_fabric
         execute_write(req, beats);
       end
 
-      // Reads leave in request order after their latency
+      // Reads leave in request order after their latency, or by ID with reorder
       while (ar_queue.size() > 0 && ar_due[0] <= cycle) begin
         longint unsigned due;
         req = ar_queue.pop_front();
         due = ar_due.pop_front();
         execute_read(req, due);
       end
+      if (reorder) begin
+        bit waiting[logic [RDD_FAB_ID_W-1:0]];
+        for (int i = 0; i < ar_queue.size(); i++) begin
+          if (!waiting.exists(ar_queue[i].id) && ar_due[i] <= cycle) begin
+            longint unsigned due;
+            req = ar_queue[i];
+            due = ar_due[i];
+            ar_queue.delete(i);
+            ar_due.delete(i);
+            execute_read(req, due);
+            i--;
+          end else begin
+            waiting[ar_queue[i].id] = 1;
+          end
+        end
+      end
 
       // R channel
       if (fab_rvalid && fab_rready) begin
         beat_t taken;
-        taken = r_queue.pop_front();
+        taken = r_queue[r_pick];
+        r_queue.delete(r_pick);
+        if (taken.slow && taken.last) slow_response_cycle = cycle;
         if (taken.bresp_after >= 0) begin
           beat_t b;
           b = b_held[taken.bresp_after];
@@ -532,28 +648,42 @@ module rdd_tb_fabric
         end
         fab_rvalid <= 0;
       end
-      if ((!fab_rvalid || fab_rready) && r_queue.size() > 0 && r_queue[0].due <= cycle) begin
-        fab_rvalid <= 1;
-        fab_rid <= r_queue[0].id;
-        fab_rdata <= r_queue[0].data;
-        fab_rresp <= r_queue[0].resp;
-        fab_rlast <= r_queue[0].last;
+      if (!fab_rvalid || fab_rready) begin
+        int pick;
+        pick = (r_in_burst && r_pick < r_queue.size()) ? r_pick : ready_beat(r_queue);
+        if (r_in_burst && r_queue.size() > r_pick && r_queue[r_pick].due > cycle) pick = -1;
+        if (pick >= 0) begin
+          r_pick <= pick;
+          r_in_burst <= !r_queue[pick].last;
+          fab_rvalid <= 1;
+          fab_rid <= r_queue[pick].id;
+          fab_rdata <= r_queue[pick].data;
+          fab_rresp <= r_queue[pick].resp;
+          fab_rlast <= r_queue[pick].last;
+        end
       end
 
       // B channel
       if (fab_bvalid && fab_bready) begin
         beat_t taken;
-        taken = b_queue.pop_front();
+        taken = b_queue[b_pick];
+        b_queue.delete(b_pick);
         if (taken.gated) begin
           gate_responses++;
           gate_response_cycle = cycle;
         end
         fab_bvalid <= 0;
       end
-      if ((!fab_bvalid || fab_bready) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
-        fab_bvalid <= 1;
-        fab_bid <= b_queue[0].id;
-        fab_bresp <= b_queue[0].resp;
+      if (!fab_bvalid || fab_bready) begin
+        int pick;
+        pick = ready_beat(b_queue);
+        if (pick >= 0 && b_blocked(b_queue[pick])) pick = -1;
+        if (pick >= 0) begin
+          b_pick <= pick;
+          fab_bvalid <= 1;
+          fab_bid <= b_queue[pick].id;
+          fab_bresp <= b_queue[pick].resp;
+        end
       end
 
       // Random readies
@@ -565,12 +695,17 @@ module rdd_tb_fabric
       if (fab_inv_valid && fab_inv_ready) begin
         fab_inv_valid <= 0;
         inv_sent++;
+        inv_mask_sent[fab_inv_core]++;
+        if (split_now) inv_split_sent++;
       end
       if ((!fab_inv_valid || fab_inv_ready) && inv_lines.size() > 0 && $urandom_range(
               99, 0
           ) < inv_pct) begin
         fab_inv_valid <= 1;
         fab_inv_addr  <= inv_lines[$urandom_range(inv_lines.size()-1, 0)];
+        fab_inv_core <= (inv_mask >= 0) ? 2'(inv_mask) :
+            2'(stream_hash(64'h5EED, int'(inv_offered), 9));
+        inv_offered++;
       end
     end
   end

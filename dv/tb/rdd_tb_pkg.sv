@@ -14,6 +14,28 @@ package rdd_tb_pkg;
   localparam int VOTER = RDD_CORES - 1;
   localparam int LAG = RDD_CORES;
 
+  // Fabric ID fields: the released-store bit on top and the core bit below it
+  localparam int FAB_STORE_BIT = RDD_FAB_ID_W - 1;
+  localparam int FAB_CORE_BIT = RDD_FAB_ID_W - 2;
+
+  function automatic bit fab_store_id(logic [RDD_FAB_ID_W-1:0] id);
+    return id[FAB_STORE_BIT];
+  endfunction
+
+  function automatic int fab_core(logic [RDD_FAB_ID_W-1:0] id);
+    return int'(id[FAB_CORE_BIT]);
+  endfunction
+
+  function automatic logic [RDD_FAB_ID_W-1:0] fab_id(bit store, int core,
+                                                     logic [RDD_CORE_ID_W-1:0] core_id);
+    logic [RDD_FAB_ID_W-1:0] id;
+    id = '0;
+    id[FAB_STORE_BIT] = store;
+    id[FAB_CORE_BIT] = core[0];
+    if (!store) id[RDD_CORE_ID_W-1:0] = core_id;
+    return id;
+  endfunction
+
   // Block outputs toward one core, which are exactly its staggered bundle
   typedef struct packed {
     logic ret_ready;

@@ -58,6 +58,7 @@ module tb_top;
   logic fab_inv_valid;
   logic fab_inv_ready;
   logic [RDD_LINE_W-1:0] fab_inv_addr;
+  logic [1:0] fab_inv_core;
   logic [RDD_IRQ_W-1:0] irq_lines;
   logic psel;
   logic penable;
@@ -74,6 +75,11 @@ module tb_top;
   logic [1:0] fault_latent;
   logic fault_irq;
   logic fabric_idle;
+
+  // The implicit connection of the block's instance takes fab_inv_core and mode_split as soon
+  // as the block has those ports. Before that mode_split floats, and only the tests that switch
+  // modes need it.
+  wire [1:0] mode_split;
 
   // Core ports of the block. The testbench can flip any core output for a cycle.
   wire core_in_t core_in[RDD_CORES];
@@ -400,7 +406,8 @@ module tb_top;
       .fab_rlast(fab_rlast),
       .fab_inv_valid(fab_inv_valid),
       .fab_inv_ready(fab_inv_ready),
-      .fab_inv_addr(fab_inv_addr)
+      .fab_inv_addr(fab_inv_addr),
+      .fab_inv_core(fab_inv_core)
   );
 
   rdd_tb_apb u_apb (

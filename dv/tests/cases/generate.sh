@@ -10,25 +10,34 @@ spike=${SPIKE:-spike}
 mkdir -p "$build"
 
 cflags=(-march=rv64imafd_zicsr_zifencei -mabi=lp64d -mcmodel=medany -O2
-  -ffreestanding -fno-builtin -nostdlib -nostartfiles -I "$here/src"
-  -T "$here/src/link.ld" -Wl,--no-warn-rwx-segments)
+  -ffreestanding -fno-builtin -nostdlib -nostartfiles -I "$here/src" -Wl,--no-warn-rwx-segments)
 
 programs=("$@")
-[ ${#programs[@]} -gt 0 ] || programs=(copysum sort list lock mmio reduced buserror)
+[ ${#programs[@]} -gt 0 ] || programs=(copysum sort list lock mmio reduced buserror split splitdev)
 
 for prog in "${programs[@]}"; do
   src=$here/src/$prog.c
   [ -f "$src" ] || src=$here/src/$prog.S
 
-  # The reduced builds' program brings its own start, because boot.S writes every entry
+  # The reduced builds' program brings its own start, because boot.S writes every entry. The
+  # checker's split-mode programs bring theirs too and live above the main programs in RAM.
   boot=("$here/src/boot.S")
+  link=("-T" "$here/src/link.ld")
   mode=()
-  if [ "$prog" = reduced ]; then
-    boot=()
-    mode=(--reduced)
-  fi
+  case "$prog" in
+    reduced)
+      boot=()
+      mode=(--reduced)
+      ;;
+    split | splitdev)
+      boot=()
+      link=("-T" "$here/src/split.ld")
+      src=$here/src/split.S
+      [ "$prog" = split ] || link+=(-DSPLIT_DEVICE)
+      ;;
+  esac
   elf=$build/$prog.elf
-  riscv64-unknown-elf-gcc "${cflags[@]}" -o "$elf" "${boot[@]}" "$src"
+  riscv64-unknown-elf-gcc "${cflags[@]}" "${link[@]}" -o "$elf" "${boot[@]}" "$src"
   riscv64-unknown-elf-objdump -d "$elf" >"$build/$prog.dis"
 
   # RAM as linked, plus a page of device scratch registers; the CLINT is built in
