@@ -43,6 +43,15 @@
 // pause is the first record of a two-record CSR instruction, whose second record is followed by
 // a pause of the same length. With +split_fill=1 the core reads the line of its last store at
 // the start of a pause without waiting for the data.
+//
+// Split mode: the checker model (NAME chk) with +split_trace=FILE plays that commit log from its
+// first record when a resume with restore writes carries its start PC, and goes back to the
+// trace above when a later resume with restore writes carries any other PC, at the instruction
+// end whose state equals the restore. +split_synthetic=N plays N synthetic records from
+// +split_pc (0x8004_0000) instead, with stores into a region of its own. At the end of the
+// split program the core is parked (split_parked) and retires nothing more. +stream_rewind
+// restarts a plain synthetic stream after the record whose PC a resume carries. inv_hold holds
+// inv_ready low.
 module rdd_tb_core #(
     parameter string NAME = "main"
 ) (
@@ -260,8 +269,36 @@ module rdd_tb_core #(
   logic [63:0] start_pc;
   int trace_len;
 
+  // The checker's split-mode program, and the main trace's place while it runs
+  trace_rec_t split_trace[$];
+  logic [63:0] split_old_value[$];
+  int split_inst_before[$];
+  logic [63:0] split_expected[RDD_ENTRIES];
+  trace_rec_t main_trace[$];
+  logic [63:0] main_old_value[$];
+  int main_inst_before[$];
+  logic [63:0] main_expected[RDD_ENTRIES];
+  int main_trace_len;
+  int split_trace_len;
+  bit split_program;
+  int split_synthetic;
+  logic [63:0] split_pc;
+  bit in_split;
+  bit split_parked;
+  bit split_final_ok;
+  int split_runs;
+  int split_instret;
+  int saved_position;
+  int saved_instret;
+  int saved_synthetic_done;
+  int saved_synthetic_count;
+  logic [63:0] saved_trace_state[RDD_ENTRIES];
+  bit stream_rewind;
+  bit inv_hold;
+
   // Options
   bit synthetic;
+  bit main_synthetic;
   int synthetic_count;
   int burst_body;
   int burst_pairs;
@@ -352,9 +389,13 @@ module rdd_tb_core #(
     PROBE_DONE
   } probe_state_t;
   localparam logic [RDD_PADDR_W-1:0] PROBE_AREA = 40'h00_9000_0000;
+  // The checker's synthetic stores in split mode, and the granule its probes take in a line
+  localparam logic [RDD_PADDR_W-1:0] SPLIT_STORE_AREA = 40'h00_8008_0000;
+  localparam logic [RDD_PADDR_W-1:0] SPLIT_PROBE_OFFSET = 40'h20;
   int probe_period;
   int probe_quiet;
   int probe_base;
+  int probe_lines;
   bit probe_nowrite;
   probe_state_t probe_state;
   int probe_beat;
@@ -616,6 +657,7 @@ module rdd_tb_core #(
     seed = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h1234_5678;
     if (!$value$plusargs("synthetic=%d", value)) value = 0;
     synthetic = (value != 0);
+    main_synthetic = synthetic;
     if (!$value$plusargs("synthetic_count=%d", synthetic_count)) synthetic_count = 20000;
     if (!$value$plusargs("burst_pairs=%d", burst_pairs)) burst_pairs = 0;
     if (!$value$plusargs("burst_body=%d", burst_body)) burst_body = 60;
@@ -623,6 +665,7 @@ module rdd_tb_core #(
     if (!$value$plusargs("probe_period=%d", probe_period)) probe_period = 0;
     if (!$value$plusargs("probe_quiet=%d", probe_quiet)) probe_quiet = 40;
     if (!$value$plusargs("probe_base=%d", probe_base)) probe_base = 400;
+    if (!$value$plusargs("probe_lines=%d", probe_lines)) probe_lines = 0;
     probe_nowrite = $test$plusargs("probe_nowrite");
     if (!$value$plusargs("case_stream=%s", case_stream)) case_stream = "";
     if (!$value$plusargs("case_fill=%d", case_fill)) case_fill = 8;
@@ -678,6 +721,32 @@ module rdd_tb_core #(
       end
     end
 
+    stream_rewind = $test$plusargs("stream_rewind");
+    inv_hold = 0;
+    if (!$value$plusargs("split_synthetic=%d", split_synthetic) || NAME != "chk")
+      split_synthetic = 0;
+    if (!$value$plusargs("split_pc=%h", split_pc)) split_pc = 64'h8004_0000;
+    split_program = 0;
+    split_trace_len = 0;
+    if (NAME == "chk" && split_synthetic == 0 && $value$plusargs("split_trace=%s", trace_file))
+    begin
+      string split_regs;
+      split_regs = {trace_file.substr(0, trace_file.len() - 7), ".regs"};
+      load_trace(trace_file);
+      load_regs(split_regs);
+      split_trace = trace;
+      split_old_value = old_value;
+      split_inst_before = inst_before;
+      split_expected = expected;
+      split_trace_len = trace_len;
+      split_pc = trace[0].pc;
+      split_program = 1;
+      trace.delete();
+      old_value.delete();
+      inst_before.delete();
+    end
+    if (split_synthetic > 0) split_program = 1;
+
     trace_len = 0;
     start_pc  = 64'h8000_0000;
     if (!synthetic) begin
@@ -695,6 +764,7 @@ module rdd_tb_core #(
       load_regs(regs_file);
       start_pc = trace[0].pc;
     end
+    main_trace_len = trace_len;
   end
 
   // Restart point after a rollback. We walk back from the current position, undoing the
@@ -713,7 +783,90 @@ module rdd_tb_core #(
       entry = entry_of(trace[k].cls, trace[k].index);
       if (entry >= 0) walk[entry] = old_value[k];
     end
+
+    // The checker that comes back from split mode may restart past the point it left
+    foreach (walk[e]) walk[e] = trace_state[e];
+    for (int k = position; k < trace_len; k++) begin
+      entry = entry_of(trace[k].cls, trace[k].index);
+      if (entry >= 0) walk[entry] = trace[k].value;
+      if (is_instruction(trace[k]) && trace[k].pc == pc) begin
+        same = 1;
+        for (int e = 0; e < RDD_PC_ENTRY; e++) if (walk[e] !== restored[e]) same = 0;
+        if (same) return k + 1;
+      end
+    end
     return -1;
+  endfunction
+
+  // Trace state at a restart point, from the state at the current position
+  function automatic void move_trace_state(int restart);
+    for (int k = position - 1; k >= restart; k--) begin
+      automatic int entry = entry_of(trace[k].cls, trace[k].index);
+      if (entry >= 0) trace_state[entry] = old_value[k];
+    end
+    for (int k = position; k < restart; k++) begin
+      automatic int entry = entry_of(trace[k].cls, trace[k].index);
+      if (entry >= 0) trace_state[entry] = trace[k].value;
+    end
+  endfunction
+
+  // The checker leaves the main stream for its split program, or comes back to it
+  function automatic void enter_split();
+    probe_state = PROBE_IDLE;
+    split_runs++;
+    in_split = 1;
+    split_parked = 0;
+    split_instret = 0;
+    if (synthetic) begin
+      saved_synthetic_done  = synthetic_done;
+      saved_synthetic_count = synthetic_count;
+      synthetic_done = 0;
+      synthetic_count = split_synthetic;
+    end else begin
+      saved_position = position;
+      saved_instret  = instret;
+      saved_trace_state = trace_state;
+      main_trace = trace;
+      main_old_value = old_value;
+      main_inst_before = inst_before;
+      main_expected = expected;
+    end
+    if (split_synthetic > 0) begin
+      synthetic = 1;
+      synthetic_done = 0;
+      synthetic_count = split_synthetic;
+    end else begin
+      trace = split_trace;
+      old_value = split_old_value;
+      inst_before = split_inst_before;
+      expected = split_expected;
+      trace_len = split_trace_len;
+      position = 0;
+      instret = 0;
+      foreach (trace_state[e]) trace_state[e] = '0;
+    end
+    $display("rdd_tb_core(%s): split program from %h, run %0d", NAME, resume_pc, split_runs);
+  endfunction
+
+  function automatic void leave_split();
+    probe_state = PROBE_IDLE;
+    in_split = 0;
+    if (split_synthetic > 0) begin
+      synthetic = main_synthetic;
+      synthetic_done = saved_synthetic_done;
+      synthetic_count = saved_synthetic_count;
+    end
+    if (!synthetic) begin
+      trace = main_trace;
+      old_value = main_old_value;
+      inst_before = main_inst_before;
+      expected = main_expected;
+      trace_len = main_trace_len;
+      position = saved_position;
+      instret = saved_instret;
+      trace_state = saved_trace_state;
+    end
+    $display("rdd_tb_core(%s): back to the main stream at %h", NAME, resume_pc);
   endfunction
 
   function automatic void report_restore_difference(logic [63:0] pc);
@@ -789,7 +942,7 @@ module rdd_tb_core #(
                                                   logic [63:0] word_b);
     trace_rec_t rec = empty_record();
     int entry;
-    rec.pc = 64'h8000_0000 + 64'(number) * 4;
+    rec.pc = (in_split ? split_pc : 64'h8000_0000) + 64'(number) * 4;
     entry  = (number < RDD_PC_ENTRY) ? number : int'(word_a[6:0]) % RDD_PC_ENTRY;
     if (entry < RDD_FP_BASE) begin
       rec.cls   = RDD_DST_INT;
@@ -804,7 +957,7 @@ module rdd_tb_core #(
     rec.value = word_b;
     if (number >= RDD_PC_ENTRY && word_a[15:8] < 8'd77) begin
       rec.store   = 1'b1;
-      rec.st_addr = 40'h00_8000_0000 | {24'd0, word_a[28:16], 3'b000};
+      rec.st_addr = (in_split ? SPLIT_STORE_AREA : 40'h00_8000_0000) | {24'd0, word_a[28:16], 3'b000};
       rec.st_data = ~word_b;
       rec.st_mask = 8'hFF;
     end
@@ -846,13 +999,21 @@ module rdd_tb_core #(
     return 0;
   endfunction
 
+  // Probe data of the split program are kept apart from the main stream's
+  function automatic int probe_slot(int number);
+    return probe_key(number) + (in_split ? (1 << 24) : 0);
+  endfunction
+
   function automatic int probe_key(int number);
     if (case_stream != "") return number / case_period();
     return (number - probe_base) / probe_period;
   endfunction
 
   function automatic logic [RDD_PADDR_W-1:0] probe_addr(int number);
-    return PROBE_AREA + RDD_PADDR_W'(probe_key(number)) * 64;
+    logic [RDD_PADDR_W-1:0] line;
+    line = PROBE_AREA + RDD_PADDR_W'(probe_lines > 0 ? probe_key(number) % probe_lines :
+                                     probe_key(number)) * 64;
+    return in_split ? line + SPLIT_PROBE_OFFSET : line;
   endfunction
 
   // Case streams repeat one segment, each store to a granule of its own:
@@ -957,7 +1118,7 @@ module rdd_tb_core #(
     arvalid <= 1;
     probe_line = probe_addr(number);
     arid <= ID_FILL;
-    araddr <= probe_line;
+    araddr <= {probe_line[RDD_PADDR_W-1:RDD_LINE_LSB], 6'd0};
     arlen <= 8'd3;
     arsize <= 3'd4;
     arburst <= 2'b01;
@@ -995,10 +1156,10 @@ module rdd_tb_core #(
   endtask
 
   task automatic probe_take_r();
-    int key = probe_key(synthetic_done);
+    int key = probe_slot(synthetic_done);
     logic [63:0] raw = 64'(rdata);
     if (rid != ID_FILL) wrong_response($sformatf("probe fill answered with ID %0d", rid));
-    if (probe_beat == 0 && (!probe_data.exists(key) || raw !== probe_data[key]))
+    if (probe_beat == int'(probe_line[5:4]) && (!probe_data.exists(key) || raw !== probe_data[key]))
       wrong_response($sformatf(
            "probe load %0d read %h, its store wrote %h",
            key,
@@ -1046,6 +1207,10 @@ module rdd_tb_core #(
     fill_beat = 0;
     split_fills = 0;
     restore_seen = 0;
+    if (in_split) leave_split();
+    in_split = 0;
+    split_parked = 0;
+    split_runs = 0;
     last_pc = start_pc;
     foreach (arch[e]) arch[e] = '0;
     foreach (trace_state[e]) trace_state[e] = '0;
@@ -1121,7 +1286,7 @@ module rdd_tb_core #(
         last_store_data = rec.st_data;
       end
       case (probe_role(synthetic_done))
-        1: probe_data[probe_key(synthetic_done)] = rec.st_data;
+        1: probe_data[probe_slot(synthetic_done)] = rec.st_data;
         3: begin
           probe_state = PROBE_IDLE;
           probe_loads++;
@@ -1473,6 +1638,18 @@ module rdd_tb_core #(
       responses_changed = 0;
       changes_due = 0;
       done <= 0;
+      // The checker's split start PC is not the restored PC
+      if (split_program && !in_split && resume_pc === split_pc) begin
+        enter_split();
+        done <= 0;
+        foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
+        last_pc = resume_pc;
+        excl_forced = resume_excl;
+        state = RESUMING;
+        delay = 1 + int'(draw[3][15:8]) % RESTORE_DELAY_MAX;
+        return;
+      end
+      if (in_split) leave_split();
       if (restored[RDD_PC_ENTRY] !== resume_pc)
         fail($sformatf("restored PC %h differs from resume_pc %h", restored[RDD_PC_ENTRY], resume_pc
              ));
@@ -1481,6 +1658,8 @@ module rdd_tb_core #(
         last_pc = resume_pc;
         if (burst_pairs > 0 || case_stream != "")
           synthetic_done = rdd_tb_pkg::stream_restart(resume_pc);
+        else if (stream_rewind) synthetic_done = rdd_tb_pkg::stream_restart(resume_pc) + 1;
+        if (stream_rewind) probe_state = PROBE_IDLE;
       end else begin
         restart = find_restart(resume_pc);
         if (restart < 0) begin
@@ -1490,10 +1669,7 @@ module rdd_tb_core #(
         end
         $display("rdd_tb_core(%s): rollback from position %0d to %0d (instruction %0d)", NAME,
                  position, restart, inst_before[restart]);
-        for (int k = position - 1; k >= restart; k--) begin
-          automatic int entry = entry_of(trace[k].cls, trace[k].index);
-          if (entry >= 0) trace_state[entry] = old_value[k];
-        end
+        move_trace_state(restart);
         position = restart;
         instret  = inst_before[restart];
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
@@ -1618,14 +1794,27 @@ module rdd_tb_core #(
       // Readies, with backpressure that never blocks forever
       rready <= (state != RUN) || draw[2][1:0] != 2'd0;
       bready <= (state != RUN) || draw[2][3:2] != 2'd0;
-      inv_ready <= (state != BOOT) && draw[2][5:4] != 2'd0;
+      inv_ready <= (state != BOOT) && draw[2][5:4] != 2'd0 && !inv_hold;
 
       // Next cycle's records and requests
       if (state == RUN && !halt) plan_offer();
       else offer_valid <= '0;
 
+      // End of the split program: the core waits there for good
+      if (in_split && !split_parked && state == RUN &&
+          (synthetic ? synthetic_done >= synthetic_count && fill_state == ACC_IDLE :
+           position == trace_len && acc_state == ACC_IDLE)) begin
+        split_parked = 1;
+        if (!synthetic) begin
+          final_check();
+          split_final_ok = final_ok;
+          final_ok = 0;
+        end
+        $display("rdd_tb_core(%s): split program parked after %0d instructions", NAME, instret);
+      end
+
       // End of the stream
-      if (!done && state == RUN) begin
+      if (!done && state == RUN && !in_split) begin
         if (synthetic && synthetic_done >= synthetic_count && fill_state == ACC_IDLE) begin
           if (burst_pairs > 0) final_check_burst();
           else if (case_stream != "") final_check_case();
