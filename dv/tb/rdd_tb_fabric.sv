@@ -101,8 +101,7 @@ module rdd_tb_fabric
   // Invalidation core mask, drawn from a hash of the invalidation count while inv_mask is
   // negative, so the mask changes no other random draw
   int inv_mask = -1;
-  int unsigned inv_mask_sent[4] = '{default: 0};
-  int unsigned inv_split_sent = 0;
+  int unsigned inv_mask_sent[2][4] = '{default: 0};
 
   // Device reads of one core answered after a fixed latency, when not negative
   int device_latency[2] = '{-1, -1};
@@ -338,6 +337,21 @@ module rdd_tb_fabric
       if (seen.exists(queue[i].id)) continue;
       seen[queue[i].id] = 1;
       if (queue[i].due <= cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  // Next write response, passing a held one of another ID with reorder set
+  function automatic int ready_b();
+    bit seen[logic [RDD_FAB_ID_W-1:0]];
+    if (!reorder) begin
+      if (b_queue.size() == 0 || b_queue[0].due > cycle || b_blocked(b_queue[0])) return -1;
+      return 0;
+    end
+    foreach (b_queue[i]) begin
+      if (seen.exists(b_queue[i].id)) continue;
+      seen[b_queue[i].id] = 1;
+      if (b_queue[i].due <= cycle && !b_blocked(b_queue[i])) return i;
     end
     return -1;
   endfunction
@@ -676,8 +690,7 @@ module rdd_tb_fabric
       end
       if (!fab_bvalid || fab_bready) begin
         int pick;
-        pick = ready_beat(b_queue);
-        if (pick >= 0 && b_blocked(b_queue[pick])) pick = -1;
+        pick = ready_b();
         if (pick >= 0) begin
           b_pick <= pick;
           fab_bvalid <= 1;
@@ -695,8 +708,7 @@ module rdd_tb_fabric
       if (fab_inv_valid && fab_inv_ready) begin
         fab_inv_valid <= 0;
         inv_sent++;
-        inv_mask_sent[fab_inv_core]++;
-        if (split_now) inv_split_sent++;
+        inv_mask_sent[split_now][fab_inv_core]++;
       end
       if ((!fab_inv_valid || fab_inv_ready) && inv_lines.size() > 0 && $urandom_range(
               99, 0

@@ -47,6 +47,7 @@ module rdd_tb_refmodel
     input logic fab_inv_valid,
     input logic fab_inv_ready,
     input logic [RDD_LINE_W-1:0] fab_inv_addr,
+    input logic [1:0] fab_inv_core,
     input logic [RDD_IRQ_W-1:0] irq_lines,
     input logic psel,
     input logic penable,
@@ -62,7 +63,8 @@ module rdd_tb_refmodel
     input logic [1:0] fault_uncorr,
     input logic [1:0] fault_latent,
     input logic fault_irq,
-    input logic fabric_idle
+    input logic fabric_idle,
+    input logic [1:0] mode_split
 );
 
   localparam int ROLL_NONE = 0;
@@ -138,6 +140,7 @@ module rdd_tb_refmodel
     bit released;
     bit acked;
     longint unsigned ack_cycle;
+    int ring_pos;
   } store_t;
 
   // A compared core read in checker handshake order, until it leaves the head
@@ -479,6 +482,139 @@ module rdd_tb_refmodel
   logic prev_fab_awvalid;
   logic prev_fab_awready;
 
+  // Split mode. The mode changes at the end of D of a switch, and mode_history keeps the first
+  // cycle of every mode after reset.
+  localparam int SW_NONE = 0;
+  localparam int SW_WAIT = 1;
+  localparam int SW_HALT = 2;
+  localparam int SW_DRAIN = 3;
+  localparam int SW_RESTORE = 4;
+  localparam int SWITCH_LENGTH = RDD_PAIRS + RDD_CPS_RD_LAT + 5;
+
+  typedef struct {
+    longint unsigned from;
+    bit split;
+  } mode_change_t;
+
+  // A checker store record of split mode, released in program order with free merging
+  typedef struct {
+    logic [RDD_GRAN_W-1:0] gran;
+    logic [RDD_AXI_DATA_W-1:0] data;
+    logic [RDD_AXI_STRB_W-1:0] strb;
+    bit device;
+    bit joins;
+    longint unsigned retire_cycle;
+    bit released;
+    int group;
+    bit acked;
+    longint unsigned ack_cycle;
+    int ring_pos;
+  } chk_store_t;
+
+  // A core request of split mode at its own port, until the fabric takes it
+  typedef struct {
+    request_t req;
+    longint unsigned handshake;
+  } own_request_t;
+
+  bit mode_split_port = 1;
+  bit split_mode;
+  bit mode_req;
+  bit cfg_split_en;
+  logic [63:0] cfg_split_pc;
+  bit locked;
+  mode_change_t mode_history[$];
+  longint unsigned recoverable_since;
+  longint unsigned mode_write_cycle;
+  bit mode_written;
+  int sw_phase;
+  bit sw_to_split;
+  bit sw_waited;
+  longint unsigned sw_earliest;
+  longint unsigned sw_request_from;
+  longint unsigned sw_s;
+  longint unsigned sw_a;
+  longint unsigned sw_d;
+  longint unsigned sw_r;
+  bit sw_a_known;
+  bit sw_d_known;
+  bit sw_first_diff;
+  longint unsigned sw_compare_last;
+  longint unsigned sw_idle_from;
+  longint unsigned sw_last_ack_b;
+  bit ms_expect;
+  bit ms_checked;
+  bit fault_switch;
+  longint unsigned fault_switch_from;
+  int unsigned switches = 0;
+  int unsigned switches_to_split = 0;
+  int unsigned switches_to_lockstep = 0;
+  int switch_length = -1;
+  int unsigned switch_mismatches = 0;
+  int unsigned switch_after_events = 0;
+  int unsigned switch_uncorr = 0;
+  longint unsigned switch_mismatch_cycle = 0;
+  bit sw_waited_at_s;
+  longint unsigned last_resume_before_switch;
+  int sw_pending_at_s;
+  int sw_unacked_at_s;
+  int sw_chk_unacked_at_s;
+  bit sw_chk_busy_at_s;
+  bit sw_chk_special_at_s;
+  bit sw_both_halves;
+  bit sw_half_wrapped;
+  longint unsigned last_switch_start = 0;
+  longint unsigned last_switch_a = 0;
+  longint unsigned last_switch_d = 0;
+  longint unsigned last_switch_resume = 0;
+  bit last_switch_to_split = 0;
+  int unsigned status_checks = 0;
+  int unsigned mode_errors_predicted = 0;
+  int unsigned selftest_refused = 0;
+  int unsigned inv_dropped_switch = 0;
+  int unsigned inv_dropped_mask = 0;
+  int unsigned inv_split_main = 0;
+  int unsigned inv_split_chk = 0;
+  int unsigned inv_lock_masked = 0;
+  int unsigned chk_releases = 0;
+  int unsigned chk_merged = 0;
+  int unsigned chk_special = 0;
+  int unsigned chk_requests = 0;
+  int unsigned chk_responses = 0;
+  int unsigned chk_dropped = 0;
+  int unsigned own_line_holds = 0;
+  int unsigned other_line_reads = 0;
+  int unsigned held_split_loose = 0;
+  longint unsigned chk_halt_high = 0;
+  longint unsigned chk_halt_rise = 0;
+  bit chk_halt_seen_q;
+
+  // Checker side of split mode
+  chk_store_t chk_stores[$];
+  int chk_group_seq;
+  bit chk_boundary_since;
+  int chk_fence_mark;
+  longint unsigned chk_fence_cycle;
+  bit chk_fence_seen;
+  int chk_store_waiting_b[$];
+  int chk_aw_groups[$];
+  int chk_core_outstanding;
+  bit chk_special_outstanding;
+  own_request_t main_own_ar[$];
+  own_request_t main_own_aw[$];
+  own_request_t chk_own_ar[$];
+  own_request_t chk_own_aw[$];
+  outstanding_t chk_reads[int][$];
+  outstanding_t chk_writes[int][$];
+  response_t chk_deliver_r[int][$];
+  logic [1:0] chk_deliver_b[int][$];
+  logic [RDD_LINE_W-1:0] chk_inv_queue[$];
+  int main_core_outstanding;
+
+  // Store buffer ring positions, for the tests that aim at a wrapped ring or half
+  int ring_tail;
+  int half_tail[2];
+
   function automatic void fail(string what);
     errors++;
     if (errors <= REPORT_LIMIT) $display("ERROR model, cycle %0d: %s", cycle, what);
@@ -664,6 +800,53 @@ module rdd_tb_refmodel
     foreach (hist_halt[i]) hist_halt[i] = 1;
     foreach (hist_ready[i]) hist_ready[i] = 0;
     last_halt_high = 0;
+    split_mode = 0;
+    mode_req = 0;
+    cfg_split_en = 0;
+    cfg_split_pc = '0;
+    locked = 0;
+    mode_history.delete();
+    mode_history.push_back('{0, 0});
+    recoverable_since = NEVER;
+    mode_written = 0;
+    sw_phase = SW_NONE;
+    sw_to_split = 0;
+    sw_waited = 0;
+    sw_a_known = 0;
+    sw_d_known = 0;
+    sw_first_diff = 0;
+    ms_expect = 0;
+    fault_switch = 0;
+    chk_stores.delete();
+    chk_group_seq = 0;
+    chk_boundary_since = 0;
+    chk_fence_seen = 0;
+    chk_fence_mark = -1;
+    chk_store_waiting_b.delete();
+    chk_aw_groups.delete();
+    chk_core_outstanding = 0;
+    chk_special_outstanding = 0;
+    main_own_ar.delete();
+    main_own_aw.delete();
+    chk_own_ar.delete();
+    chk_own_aw.delete();
+    chk_reads.delete();
+    chk_writes.delete();
+    chk_deliver_r.delete();
+    chk_deliver_b.delete();
+    chk_inv_queue.delete();
+    main_core_outstanding = 0;
+    chk_halt_seen_q = 1;
+    last_core_busy = 0;
+    ms_checked = 0;
+    fault_switch_from = NEVER;
+    last_switch_resume = 0;
+    chk_release_aw.delete();
+    foreach (status_hist[i]) status_hist[i] = '0;
+    foreach (fault_switch_hist[i]) fault_switch_hist[i] = 0;
+    foreach (switch_count_hist[i]) switch_count_hist[i] = 0;
+    ring_tail = 0;
+    half_tail = '{0, 0};
   endfunction
 
   // Known answer of the CRC on "123456789", the catalogue check value without its final XOR
@@ -913,6 +1096,13 @@ module rdd_tb_refmodel
       entry.released = 0;
       entry.acked = 0;
       entry.ack_cycle = 0;
+      if (split_mode) begin
+        entry.ring_pos = half_tail[MAIN];
+        half_tail[MAIN]++;
+      end else begin
+        entry.ring_pos = ring_tail;
+        ring_tail++;
+      end
       stores.push_back(entry);
       open_entries++;
       tail_open = 1;
@@ -987,6 +1177,8 @@ module rdd_tb_refmodel
     int count;
     bit close_here;
     bit by_store;
+    int unsigned close_stores;
+    close_stores = split_at(main_cycle) ? RDD_VSB_SPLIT_CLOSE_STORES : RDD_VSB_CLOSE_STORES;
     position = RDD_CLOSE_NONE;
     store_close_now = 0;
     apply_setting(ivl_len_writes, cfg_ivl_len, main_cycle);
@@ -998,9 +1190,9 @@ module rdd_tb_refmodel
       if (rec[lane].flags[RDD_FLAG_BOUNDARY]) begin
         close_here = 1;
       end else if (!rec[lane].flags[RDD_FLAG_CONT]) begin
-        close_here = close_due || open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES;
-        by_store = !close_due && open_insns < cfg_ivl_len && open_entries >= RDD_VSB_CLOSE_STORES;
-      end else if (open_insns >= cfg_ivl_len || open_entries >= RDD_VSB_CLOSE_STORES) begin
+        close_here = close_due || open_insns >= cfg_ivl_len || open_entries >= close_stores;
+        by_store = !close_due && open_insns < cfg_ivl_len && open_entries >= close_stores;
+      end else if (open_insns >= cfg_ivl_len || open_entries >= close_stores) begin
         close_due = 1;
       end
       // A length or store close that meets a boundary record in lane 1 moves after it
@@ -1081,6 +1273,7 @@ module rdd_tb_refmodel
     int rule;
     mismatches++;
     if (uncorr_state) return;
+    if (switch_classify(when, source)) return;
     if (roll_phase == ROLL_AFTER && when <= halt_wait_end()) begin
       after_events++;
       note_record(RDD_CLS_AFTER, source, when, core);
@@ -1390,6 +1583,7 @@ module rdd_tb_refmodel
 
   function automatic void declare_uncorr(longint unsigned when);
     uncorr_state = 1;
+    sw_phase = SW_NONE;
     selftest_requested = 0;
     st_halted = 0;
     st_start = NEVER;
@@ -1584,6 +1778,7 @@ module rdd_tb_refmodel
     while (output_mismatches.size() > 0 && output_mismatches[0].when <= when) begin
       output_mismatch_t item;
       item = output_mismatches.pop_front();
+      if (!output_reported(item.when - 2)) continue;
       if (in_selftest(item.when)) continue;
       if (item.when == st_start) st_start_events++;
       last_mismatch_to_fault = -1;
@@ -1825,6 +2020,9 @@ module rdd_tb_refmodel
     channel = write ? "write" : "read";
     main_cycle = write ? take_from(chk_aw_queue, req, channel) :
         take_from(chk_ar_queue, req, channel);
+    if (main_cycle < 0)
+      main_cycle = int'(write ? take_own(main_own_aw, req, channel) :
+                        take_own(main_own_ar, req, channel));
     if (main_cycle < 0) begin
       fail($sformatf(
            "%s request id %0d to 0x%0h reached the fabric with no checker copy",
@@ -1899,6 +2097,23 @@ module rdd_tb_refmodel
     special = (req.cache[1] == 1'b0);
     core_requests++;
     if (special_outstanding) fail("core read went out while a special request was outstanding");
+    if (!special && split_mode) begin
+      foreach (chk_stores[i])
+      if (!chk_stores[i].acked &&
+          chk_stores[i].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] ==
+          req.addr[RDD_PADDR_W-1:RDD_LINE_LSB]) begin
+        other_line_reads++;
+        break;
+      end
+      foreach (stores[i])
+      if (stores[i].acked && stores[i].retire_cycle < main_cycle &&
+          stores[i].ack_cycle + 8 >= cycle &&
+          stores[i].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] ==
+          req.addr[RDD_PADDR_W-1:RDD_LINE_LSB]) begin
+        own_line_holds++;
+        break;
+      end
+    end
     if (!special) begin
       if (stores_older_unacked(main_cycle, req.addr[RDD_PADDR_W-1:RDD_LINE_LSB], 0))
         fail($sformatf("read of 0x%0h passed an older buffered store to its line", req.addr));
@@ -2028,6 +2243,10 @@ module rdd_tb_refmodel
       beat = w_beats.pop_front();
       strb = w_strbs.pop_front();
       if (!beat.last) fail("single-beat write without WLAST");
+      if (seq == -3) begin
+        chk_release_paired(beat, strb);
+        continue;
+      end
       if (seq < 0) continue;
       index = store_index(seq);
       if (index < 0) continue;
@@ -2273,6 +2492,745 @@ module rdd_tb_refmodel
     return UNMARKED_NONE;
   endfunction
 
+  // Split mode
+
+  // Mode in force in a cycle, from the first cycle of every mode since reset
+  function automatic bit split_at(longint unsigned when);
+    bit mode;
+    mode = 0;
+    foreach (mode_history[i]) if (mode_history[i].from <= when) mode = mode_history[i].split;
+    return mode;
+  endfunction
+
+  // The checker's outputs follow its own state from D of a switch to split to D of the switch
+  // back, so the stagger does not hold there
+  function automatic bit stagger_exempt(longint unsigned when);
+    return split_at(when) || split_at(when + 1);
+  endfunction
+
+  // An output difference that the checker drives in T is reported only when the mode is
+  // lockstep in its T+2 and, after a switch back, T is D+2 or later
+  function automatic bit output_reported(longint unsigned t);
+    longint unsigned lock_from;
+    if (split_at(t + 2)) return 0;
+    lock_from = 0;
+    foreach (mode_history[i])
+    if (i > 0 && !mode_history[i].split && mode_history[i].from <= t + 2)
+      lock_from = mode_history[i].from;
+    return lock_from == 0 || t >= lock_from + 1;
+  endfunction
+
+  // Mode the pair is in or switching to
+  function automatic bit heading_mode();
+    return (sw_phase >= SW_HALT) ? sw_to_split : split_mode;
+  endfunction
+
+  // STATUS bits 12 and 13 as predicted for the cycle being decided
+  function automatic logic [1:0] status_split_bits();
+    bit requested;
+    requested = (sw_phase == SW_WAIT && cycle > mode_write_cycle) || sw_phase >= SW_HALT;
+    return {requested, split_at(cycle)};
+  endfunction
+
+  logic [1:0] status_hist[HISTORY];
+  bit fault_switch_hist[HISTORY];
+  int unsigned switch_count_hist[HISTORY];
+
+  function automatic bit recoverable_near();
+    if (target_recoverable() && recoverable_since != NEVER && recoverable_since + 3 < cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit recoverable_edge();
+    return target_recoverable() && recoverable_since != NEVER && recoverable_since + 3 >= cycle;
+  endfunction
+
+  function automatic void mode_write(bit value);
+    mode_written = 1;
+    mode_req = value;
+    if (sw_phase == SW_WAIT && value == split_mode) begin
+      sw_phase = SW_NONE;
+      if (verbose) $display("model, cycle %0d: switch request withdrawn", cycle);
+      return;
+    end
+    if (sw_phase == SW_NONE && value != split_mode) begin
+      sw_phase = SW_WAIT;
+      sw_earliest = cycle + 2;
+      sw_waited = 0;
+      mode_write_cycle = cycle;
+      if (verbose) $display("model, cycle %0d: switch to %s requested", cycle,
+                            value ? "split" : "lockstep");
+    end
+  endfunction
+
+  // Register accesses of split mode. Every PSLVERR the interface gives for them is predicted.
+  function automatic void apb_split(bit write, logic [RDD_APB_ADDR_W-1:0] addr,
+                                    logic [RDD_APB_DATA_W-1:0] data, logic [3:0] strb,
+                                    logic error);
+    bit expected;
+    bit known;
+    expected = 0;
+    known = 1;
+    if (!write) return;
+    case (addr)
+      RDD_REG_MODE: begin
+        expected = strb != 4'hF || (data[0] && (RDD_CORES == 3 || !cfg_split_en ||
+                                               !target_recoverable()));
+        if (strb == 4'hF && data[0] && RDD_CORES == 2 && cfg_split_en && recoverable_edge())
+          known = 0;
+        if (uncorr_state && strb == 4'hF) known = 0;
+        if (expected) mode_errors_predicted++;
+        if (!error && !uncorr_state) mode_write(data[0]);
+      end
+      RDD_REG_SPLIT_CFG: begin
+        expected = strb != 4'hF || locked || data > 1 || (RDD_CORES == 3 && data[0]);
+        if (!error) cfg_split_en = data[0];
+      end
+      RDD_REG_SPLIT_PC_LO: begin
+        expected = strb != 4'hF || locked || data[0];
+        if (!error) cfg_split_pc[31:0] = data;
+      end
+      RDD_REG_SPLIT_PC_HI: begin
+        expected = strb != 4'hF || locked;
+        if (!error) cfg_split_pc[63:32] = data;
+      end
+      RDD_REG_CNT_SWITCH: expected = 1;
+      RDD_REG_CTRL: begin
+        // Only the self-test rule of split mode is predicted here
+        known = 0;
+        if (data[0] && mode_req) begin
+          selftest_refused++;
+          if (!error) fail("self-test request accepted while MODE bit 0 is 1");
+        end
+        if (!error && data[1]) locked = 1;
+      end
+      RDD_REG_FAULT: begin
+        known = 0;
+        if (!error && strb == 4'hF && data[RDD_FAULT_SWITCH]) fault_switch = 0;
+      end
+      default: known = 0;
+    endcase
+    if (known && error !== expected)
+      fail($sformatf("APB write of 0x%0h to 0x%03h: PSLVERR %0b, the interface gives %0b", data,
+                     addr, error, expected));
+  endfunction
+
+  // Reads of the split-mode registers and status bits, compared where the prediction stands
+  // still over the read's setup and access cycles
+  function automatic void apb_split_read(logic [RDD_APB_ADDR_W-1:0] addr,
+                                         logic [RDD_APB_DATA_W-1:0] data);
+    int s0, s1, s2;
+    s0 = int'(cycle % HISTORY);
+    s1 = int'((cycle + HISTORY - 1) % HISTORY);
+    s2 = int'((cycle + HISTORY - 2) % HISTORY);
+    case (addr)
+      RDD_REG_MODE:
+      if (data[0] !== mode_req)
+        fail($sformatf("MODE reads %0b, the requested mode is %0b", data[0], mode_req));
+      RDD_REG_STATUS:
+      if (status_hist[s0] == status_hist[s1] && status_hist[s1] == status_hist[s2]) begin
+        status_checks++;
+        if (data[RDD_STATUS_SWITCH:RDD_STATUS_SPLIT] !== status_hist[s0])
+          fail($sformatf("STATUS bits 13:12 read %b, predicted %b", data[13:12], status_hist[s0]));
+      end
+      RDD_REG_FAULT:
+      if (fault_switch_hist[s0] == fault_switch_hist[s1] &&
+          fault_switch_hist[s1] == fault_switch_hist[s2] &&
+          data[RDD_FAULT_SWITCH] !== fault_switch_hist[s0])
+        fail($sformatf("FAULT bit 4 reads %0b, predicted %0b", data[RDD_FAULT_SWITCH],
+                       fault_switch_hist[s0]));
+      RDD_REG_CNT_SWITCH:
+      if (switch_count_hist[s0] == switch_count_hist[s1] &&
+          switch_count_hist[s1] == switch_count_hist[s2] && data !== switch_count_hist[s0])
+        fail($sformatf("CNT_SWITCH reads %0d, predicted %0d", data, switch_count_hist[s0]));
+      RDD_REG_SPLIT_CFG:
+      if (data !== {31'd0, cfg_split_en})
+        fail($sformatf("SPLIT_CFG reads 0x%0h, written %0b", data, cfg_split_en));
+      RDD_REG_SPLIT_PC_LO:
+      if (data !== cfg_split_pc[31:0])
+        fail($sformatf("SPLIT_PC_LO reads 0x%0h, written 0x%0h", data, cfg_split_pc[31:0]));
+      RDD_REG_SPLIT_PC_HI:
+      if (data !== cfg_split_pc[63:32])
+        fail($sformatf("SPLIT_PC_HI reads 0x%0h, written 0x%0h", data, cfg_split_pc[63:32]));
+      default: ;
+    endcase
+  endfunction
+
+  // A rollback or self-test running, starting or waiting in this cycle holds a switch back
+  function automatic bit sequence_active();
+    return roll_phase == ROLL_AFTER || roll_phase == ROLL_RESTORE || selftest_requested;
+  endfunction
+
+  function automatic void start_switch();
+    sw_phase = SW_HALT;
+    sw_s = cycle;
+    sw_to_split = mode_req;
+    sw_a_known = 0;
+    sw_d_known = 0;
+    sw_first_diff = 0;
+    sw_last_ack_b = 0;
+    last_switch_start = cycle;
+    last_switch_to_split = sw_to_split;
+    restore_count = 0;
+    restored_mask = '0;
+    dc_inv_count = 0;
+
+    // What the switch meets, for the tests that aim at a case
+    sw_waited_at_s = sw_waited;
+    last_resume_before_switch = last_resume_cycle;
+    sw_pending_at_s = pending_count();
+    sw_unacked_at_s = unacked_stores();
+    sw_chk_unacked_at_s = 0;
+    foreach (chk_stores[i]) if (!chk_stores[i].acked) sw_chk_unacked_at_s++;
+    sw_chk_busy_at_s = chk_core_outstanding != 0;
+    sw_chk_special_at_s = chk_special_outstanding;
+    begin
+      bit low, high;
+      int oldest;
+      low = 0;
+      high = 0;
+      oldest = -1;
+      foreach (stores[i])
+      if (!stores[i].acked) begin
+        if (oldest < 0) oldest = stores[i].ring_pos;
+        if (stores[i].ring_pos % RDD_VSB_ENTRIES < RDD_VSB_HALF) low = 1;
+        else high = 1;
+      end
+      sw_both_halves = !split_mode && low && high && ring_tail > RDD_VSB_ENTRIES;
+      sw_half_wrapped = split_mode && oldest >= 0 &&
+          oldest / RDD_VSB_HALF != (half_tail[MAIN] - 1) / RDD_VSB_HALF;
+    end
+    $display("model, cycle %0d: switch to %s starts (S), requested in %0d", cycle,
+             sw_to_split ? "split" : "lockstep", mode_write_cycle);
+  endfunction
+
+  // Core requests outstanding at the fabric port, or waiting on it, in this cycle
+  function automatic bit core_busy();
+    return fab_core_outstanding != 0 || chk_core_outstanding != 0 ||
+        (fab_arvalid && !fab_store_id(fab_arid)) || (fab_awvalid && !fab_store_id(fab_awid));
+  endfunction
+
+  longint unsigned last_core_busy;
+
+  // One step of a switch at the end of each cycle: the start S, the end of the halt waits A,
+  // the end of the drain D and the mode change there
+  function automatic void switch_step();
+    if (core_busy()) last_core_busy = cycle;
+    if (sw_phase == SW_WAIT) begin
+      if (uncorr_state) sw_phase = SW_NONE;
+      else if (cycle >= sw_earliest) begin
+        if (sequence_active()) sw_waited = 1;
+        else if (!sw_waited || cycle >= last_resume_cycle + 2) start_switch();
+      end
+    end
+
+    if (sw_phase == SW_HALT && main_ack_seen && chk_ack_seen && cycle >= sw_s + 3) begin
+      longint unsigned a;
+      a = (main_ack_cycle > chk_ack_cycle) ? main_ack_cycle : chk_ack_cycle;
+      foreach (ivl[id])
+      if (ivl[id].count_cycle <= sw_s + 1 && ivl[id].count_cycle + 3 >= sw_s &&
+          ivl[id].count_cycle + 3 > a)
+        a = ivl[id].count_cycle + 3;
+      if (!sw_to_split && last_core_busy + 1 > a) a = last_core_busy + 1;
+      if (a <= cycle && !(!sw_to_split && core_busy())) begin
+        sw_a = a;
+        sw_a_known = 1;
+        sw_phase = SW_DRAIN;
+        if (verbose) $display("model, cycle %0d: switch halt waits end in A = %0d", cycle, a);
+      end
+    end
+
+    // The discard in A+1 leaves released and verified stores, which must drain
+    if (sw_phase == SW_DRAIN && cycle >= sw_a + 1 && !sw_d_known) begin
+      bit drained;
+      drained = 1;
+      foreach (stores[i])
+      if (!stores[i].acked && (stores[i].interval <= target_id || stores[i].released))
+        drained = 0;
+      foreach (chk_stores[i]) if (!chk_stores[i].acked) drained = 0;
+      if (drained) begin
+        longint unsigned last;
+        last = sw_last_ack_b;
+        foreach (stores[i]) if (stores[i].acked && stores[i].ack_cycle > last) last = stores[i].ack_cycle;
+        foreach (chk_stores[i])
+        if (chk_stores[i].acked && chk_stores[i].ack_cycle > last) last = chk_stores[i].ack_cycle;
+        sw_d = (last + 2 > sw_a + 1) ? last + 2 : sw_a + 1;
+        sw_d_known = 1;
+        if (verbose) $display("model, cycle %0d: switch drain ends in D = %0d", cycle, sw_d);
+      end
+    end
+    if (sw_phase == SW_DRAIN && sw_d_known && cycle == sw_d) begin
+      split_mode = sw_to_split;
+      mode_history.push_back('{cycle + 1, sw_to_split});
+      ring_tail = 0;
+      half_tail = '{0, 0};
+      sw_phase = SW_RESTORE;
+      if (verbose)
+        $display("model, cycle %0d: mode changes to %s", cycle, split_mode ? "split" : "lockstep");
+    end
+  endfunction
+
+  // Classification during a switch. In the halt of a switch to split the first difference up to
+  // A is a recovery that the switch carries out, later ones up to A are after-effects, and
+  // one after A while the mode is still lockstep is uncorrectable. From D+2 of a switch back
+  // to R every reported difference is uncorrectable.
+  function automatic bit switch_classify(longint unsigned when, int source);
+    if (sw_phase < SW_HALT || when < sw_s) return 0;
+    if (sw_to_split && (!sw_a_known || when <= sw_a)) begin
+      if (!sw_first_diff) begin
+        sw_first_diff = 1;
+        switch_mismatches++;
+        switch_mismatch_cycle = when;
+        rollbacks++;
+        note_record(RDD_CLS_RECOVERED, source, when);
+        compares_stopped = 1;
+        if (previous_recovered !== RDD_RAIL_ON) begin
+          expect_rise[0] = 1;
+          expect_rise_loose[0] = 0;
+          expect_rise_cycle[0] = when + 1;
+        end
+        $display("model, cycle %0d: difference from source %0d in the halt of a switch, recovered",
+                 cycle, source);
+      end else begin
+        after_events++;
+        switch_after_events++;
+        note_record(RDD_CLS_AFTER, source, when);
+      end
+      return 1;
+    end
+    switch_uncorr++;
+    note_record(RDD_CLS_UNCORR, source, when);
+    $display("model, cycle %0d: difference from source %0d after A of a switch, uncorrectable",
+             cycle, source);
+    declare_uncorr(when);
+    return 1;
+  endfunction
+
+  // Every close of split mode matches in the cycle its compare would count in lockstep
+  function automatic void force_match(longint unsigned chk_cycle);
+    if (!ivl.exists(chk_open_id)) begin
+      fail($sformatf("split-mode close of interval %0d that the main stream never closed",
+                     chk_open_id));
+      chk_open_id++;
+      return;
+    end
+    ivl[chk_open_id].chk_closed = 1;
+    if (!compares_stopped) begin
+      ivl[chk_open_id].result = RESULT_MATCH;
+      ivl[chk_open_id].result_cycle = chk_cycle + 2;
+      results_due.push_back(chk_open_id);
+    end
+    chk_open_id++;
+  endfunction
+
+  // Resume of a switch: the restore equals the target, both cores resume, the length is fixed
+  function automatic void finish_switch();
+    int actual;
+    longint length;
+    if (restore_count != RDD_PAIRS || !(&restored_mask))
+      fail($sformatf("switch resumed after %0d restore cycles", restore_count));
+    if (dc_inv_count != 1) fail($sformatf("dc_inv pulsed %0d times in a switch", dc_inv_count));
+    actual = find_target();
+    if (actual < 0) begin
+      fail("the switch restored a state that equals no verified checkpoint");
+      actual = target_id;
+    end else if (actual != target_id) begin
+      fail($sformatf("switch restored interval %0d, expected the target %0d", actual, target_id));
+    end
+    if (actual >= 0) begin
+      if (core_in[MAIN].resume_pc !== ivl[actual].state[RDD_PC_ENTRY])
+        fail($sformatf("switch resume_pc 0x%0h, target PC 0x%0h", core_in[MAIN].resume_pc,
+                       ivl[actual].state[RDD_PC_ENTRY]));
+      if (core_in[MAIN].resume_excl !==
+          (replay_log.size() > 0 && replay_log[0].kind == RDD_RPL_EXCL))
+        fail($sformatf("switch resume_excl %0b with %0d logged entries", core_in[MAIN].resume_excl,
+                       replay_log.size()));
+      last_restore_insns = ivl[actual].insns;
+      last_restore_boundary = ivl[actual].boundary;
+      last_reexecuted = longint'(total_insns) - longint'(ivl[actual].insns);
+      rewind_to(actual);
+    end
+    if (sw_to_split) begin
+      if (!core_in[CHK].resume) fail("the checker did not resume with the main core at R");
+      else if (core_in[CHK].resume_pc !== cfg_split_pc || core_in[CHK].resume_excl !== 1'b0)
+        fail($sformatf("checker resumed at 0x%0h (resume_excl %0b), SPLIT_PC is 0x%0h",
+                       core_in[CHK].resume_pc, core_in[CHK].resume_excl, cfg_split_pc));
+    end else begin
+      foreach (chk_stores[i])
+      if (!chk_stores[i].acked) begin
+        fail("checker store left in the buffer at the switch back");
+        break;
+      end
+      chk_stores.delete();
+    end
+    length = longint'(cycle - sw_s) - longint'(sw_a - sw_s) - longint'(sw_d - sw_a - 1);
+    switch_length = int'(length);
+    $display("MEASURE %s %0d", sw_to_split ? "switch_to_split" : "switch_to_lockstep", length);
+    $display("model, cycle %0d: switch resumed, S %0d, A %0d, D %0d, length %0d", cycle, sw_s, sw_a,
+             sw_d, length);
+    if (length != SWITCH_LENGTH)
+      fail($sformatf("switch length %0d, the rollback's length is %0d", length, SWITCH_LENGTH));
+    if (sw_to_split) switches_to_split++;
+    else begin
+      switches_to_lockstep++;
+      ms_expect = 0;
+    end
+    switches++;
+    last_switch_a = sw_a;
+    last_switch_d = sw_d;
+    last_switch_resume = cycle;
+    fault_switch_from = cycle + 1;
+    chk_ar_queue.delete();
+    chk_aw_queue.delete();
+    read_queue.delete();
+    main_own_ar.delete();
+    main_own_aw.delete();
+    chk_own_ar.delete();
+    chk_own_aw.delete();
+    chk_boundary_since = 1;
+    chk_fence_seen = 0;
+    sw_phase = SW_NONE;
+    roll_phase = ROLL_ACKS;
+    main_restore_acked = 0;
+    chk_restore_acked = 0;
+    last_resume_cycle = cycle;
+    if (mode_req != split_mode) begin
+      sw_phase = SW_WAIT;
+      sw_waited = 1;
+      sw_earliest = cycle;
+    end
+  endfunction
+
+  // Core requests of split mode at their own ports
+  function automatic request_t port_ar(int core);
+    return request(core_out[core].arid, core_out[core].araddr, core_out[core].arlen,
+                   core_out[core].arsize, core_out[core].arburst, core_out[core].arlock,
+                   core_out[core].arcache, core_out[core].arprot, '0);
+  endfunction
+
+  function automatic request_t port_aw(int core);
+    return request(core_out[core].awid, core_out[core].awaddr, core_out[core].awlen,
+                   core_out[core].awsize, core_out[core].awburst, core_out[core].awlock,
+                   core_out[core].awcache, core_out[core].awprot, core_out[core].awuser);
+  endfunction
+
+  function automatic longint take_own(ref own_request_t queue[$], input request_t req,
+                                      string what);
+    foreach (queue[i]) begin
+      if (same_request(queue[i].req, req)) begin
+        longint unsigned handshake;
+        handshake = queue[i].handshake;
+        if (handshake >= cycle)
+          fail($sformatf("%s to 0x%0h reached the fabric in the cycle of its port handshake", what,
+                         req.addr));
+        queue.delete(i);
+        return longint'(handshake);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The checker's stores, reads and special requests against its own stores, and its reads in
+  // lines that the main core's buffered stores hold
+  function automatic bit chk_line_unacked(longint unsigned handshake,
+                                          logic [RDD_LINE_W-1:0] line);
+    foreach (chk_stores[i])
+    if (!chk_stores[i].acked && chk_stores[i].retire_cycle < handshake &&
+        chk_stores[i].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] == line)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit chk_line_recent(longint unsigned handshake,
+                                         logic [RDD_LINE_W-1:0] line);
+    foreach (chk_stores[i])
+    if (chk_stores[i].acked && chk_stores[i].retire_cycle < handshake &&
+        chk_stores[i].ack_cycle + 8 >= cycle &&
+        chk_stores[i].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] == line)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic bit main_line_unacked(logic [RDD_LINE_W-1:0] line);
+    foreach (stores[i])
+    if (!stores[i].acked && stores[i].gran[RDD_GRAN_W-1:RDD_LINE_LSB-RDD_GRAN_LSB] == line)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic void chk_check_special(string what, longint unsigned handshake);
+    if (chk_core_outstanding != 0)
+      fail($sformatf("checker %s went out with %0d of its requests outstanding", what,
+                     chk_core_outstanding));
+    foreach (chk_stores[i])
+    if (!chk_stores[i].acked && chk_stores[i].retire_cycle < handshake)
+      fail($sformatf("checker %s went out before its store to 0x%0h was acknowledged", what,
+                     {chk_stores[i].gran, 4'h0}));
+    chk_special++;
+  endfunction
+
+  function automatic void chk_fabric_read(request_t req);
+    longint handshake;
+    outstanding_t out;
+    logic [RDD_LINE_W-1:0] line;
+    handshake = take_own(chk_own_ar, req, "checker read");
+    if (handshake < 0) begin
+      fail($sformatf("checker read id %0d to 0x%0h reached the fabric with no request at its port",
+                     req.id, req.addr));
+      handshake = longint'(cycle);
+    end
+    chk_requests++;
+    line = req.addr[RDD_PADDR_W-1:RDD_LINE_LSB];
+    if (chk_special_outstanding) fail("checker read went out while its special request was out");
+    if (req.cache[1]) begin
+      if (chk_line_unacked(longint'(handshake), line))
+        fail($sformatf("checker read of 0x%0h passed its older buffered store to the line",
+                       req.addr));
+      if (chk_line_recent(longint'(handshake), line)) own_line_holds++;
+      if (main_line_unacked(line)) other_line_reads++;
+      if (chk_fence_seen && chk_fence_cycle < handshake)
+        foreach (chk_stores[i])
+        if (chk_stores[i].retire_cycle <= chk_fence_cycle && !chk_stores[i].acked)
+          fail($sformatf("checker read of 0x%0h passed its fence before store 0x%0h was acknowledged",
+                         req.addr, {chk_stores[i].gran, 4'h0}));
+    end else begin
+      chk_check_special("device read", longint'(handshake));
+      chk_special_outstanding = 1;
+    end
+    out.issue_cycle = longint'(handshake);
+    out.special = !req.cache[1];
+    out.is_write = 0;
+    out.atomic = 0;
+    out.log_index = -1;
+    chk_reads[int'(req.id)].push_back(out);
+    chk_core_outstanding++;
+  endfunction
+
+  function automatic void chk_fabric_write(request_t req);
+    longint handshake;
+    outstanding_t out;
+    handshake = take_own(chk_own_aw, req, "checker write");
+    if (handshake < 0) begin
+      fail($sformatf("checker write id %0d to 0x%0h reached the fabric with no request at its port",
+                     req.id, req.addr));
+      handshake = longint'(cycle);
+    end
+    chk_requests++;
+    if (req.user == RDD_AMO_NONE && !req.lock)
+      fail($sformatf("checker AW to 0x%0h is neither atomic nor exclusive", req.addr));
+    chk_check_special(req.lock ? "exclusive store" : "atomic", longint'(handshake));
+    chk_special_outstanding = 1;
+    out.issue_cycle = longint'(handshake);
+    out.special = 1;
+    out.is_write = 1;
+    out.atomic = (req.user != RDD_AMO_NONE);
+    out.log_index = -1;
+    if (out.atomic) chk_reads[int'(req.id)].push_back(out);
+    chk_writes[int'(req.id)].push_back(out);
+    chk_core_outstanding++;
+    aw_order.push_back(-1);
+  endfunction
+
+  function automatic bit chk_abandoned(outstanding_t out);
+    return core_in[CHK].halt || chk_halt_high >= out.issue_cycle;
+  endfunction
+
+  function automatic void chk_fabric_r(int id);
+    outstanding_t out;
+    if (!chk_reads.exists(id) || chk_reads[id].size() == 0) begin
+      fail($sformatf("read data for checker ID %0d with no read outstanding", id));
+      return;
+    end
+    out = chk_reads[id][0];
+    if (!chk_abandoned(out)) chk_deliver_r[id].push_back('{fab_rdata, fab_rresp, fab_rlast});
+    else chk_dropped++;
+    if (fab_rlast) begin
+      void'(chk_reads[id].pop_front());
+      if (!out.atomic) begin
+        chk_core_outstanding--;
+        if (out.special) chk_special_outstanding = 0;
+      end
+    end
+  endfunction
+
+  function automatic void chk_fabric_b(int id);
+    outstanding_t out;
+    if (!chk_writes.exists(id) || chk_writes[id].size() == 0) begin
+      fail($sformatf("write response for checker ID %0d with no write outstanding", id));
+      return;
+    end
+    out = chk_writes[id].pop_front();
+    if (!chk_abandoned(out)) chk_deliver_b[id].push_back(fab_bresp);
+    else chk_dropped++;
+    chk_core_outstanding--;
+    chk_special_outstanding = 0;
+  endfunction
+
+  // Responses at the checker's port in split mode come from the fabric unchanged and in order
+  function automatic void chk_core_r(int id);
+    response_t beat;
+    if (!chk_deliver_r.exists(id) || chk_deliver_r[id].size() == 0) begin
+      fail($sformatf("R to the checker ID %0d with no fabric response for it", id));
+      return;
+    end
+    beat = chk_deliver_r[id].pop_front();
+    chk_responses++;
+    if (beat.data !== core_in[CHK].rdata || beat.resp !== core_in[CHK].rresp ||
+        beat.last !== core_in[CHK].rlast)
+      fail($sformatf("R to the checker ID %0d carries %h, fabric gave %h", id, core_in[CHK].rdata,
+                     beat.data));
+  endfunction
+
+  function automatic void chk_core_b(int id);
+    logic [1:0] resp;
+    if (!chk_deliver_b.exists(id) || chk_deliver_b[id].size() == 0) begin
+      fail($sformatf("B to the checker ID %0d with no fabric response for it", id));
+      return;
+    end
+    resp = chk_deliver_b[id].pop_front();
+    chk_responses++;
+    if (resp !== core_in[CHK].bresp)
+      fail($sformatf("B to the checker ID %0d resp %0d, fabric gave %0d", id, core_in[CHK].bresp,
+                     resp));
+  endfunction
+
+  // A checker record of split mode. A store may join the one before it only while nothing
+  // closes the tail between them: the same granule, no device store, no boundary record.
+  function automatic void chk_retire(record_t rec);
+    chk_store_t entry;
+    logic [RDD_GRAN_W-1:0] gran;
+    if (rec.flags[RDD_FLAG_BOUNDARY]) chk_boundary_since = 1;
+    if (is_instruction(rec) && rec.flags[RDD_FLAG_FENCE]) begin
+      chk_fence_seen  = 1;
+      chk_fence_cycle = cycle;
+    end
+    if (!is_buffered_store(rec)) return;
+    gran = rec.st_addr[RDD_PADDR_W-1:RDD_GRAN_LSB];
+    entry.gran = gran;
+    entry.data = merge_bytes('0, place_data(rec.st_addr, rec.st_data),
+                             place_mask(rec.st_addr, rec.st_mask));
+    entry.strb = place_mask(rec.st_addr, rec.st_mask);
+    entry.device = rec.flags[RDD_FLAG_DEVICE];
+    entry.joins = chk_stores.size() > 0 && !chk_boundary_since && chk_stores[$].gran == gran &&
+        !chk_stores[$].device && !entry.device && !chk_stores[$].released;
+    entry.retire_cycle = cycle;
+    entry.released = 0;
+    entry.group = -1;
+    entry.acked = 0;
+    entry.ack_cycle = 0;
+    entry.ring_pos = half_tail[CHK];
+    if (!entry.joins) half_tail[CHK]++;
+    chk_stores.push_back(entry);
+    chk_boundary_since = 0;
+  endfunction
+
+  // A released checker store carries a run of its oldest unreleased records, merged
+  typedef struct {
+    logic [RDD_PADDR_W-1:0] addr;
+    logic [3:0] cache;
+    bit shape_ok;
+    longint unsigned cycle;
+  } chk_release_t;
+  chk_release_t chk_release_aw[$];
+
+  function automatic void chk_release_paired(response_t beat, logic [RDD_AXI_STRB_W-1:0] strb);
+    chk_release_t aw;
+    int first;
+    int best;
+    logic [RDD_AXI_DATA_W-1:0] data;
+    logic [RDD_AXI_STRB_W-1:0] mask;
+    aw = chk_release_aw.pop_front();
+    first = -1;
+    foreach (chk_stores[i]) if (first < 0 && !chk_stores[i].released) first = i;
+    if (first < 0) begin
+      fail($sformatf("checker store released to 0x%0h with nothing of the checker buffered",
+                     aw.addr));
+      return;
+    end
+    if (aw.addr !== {chk_stores[first].gran, 4'h0} || !aw.shape_ok ||
+        aw.cache !== (chk_stores[first].device ? 4'b0000 : 4'b0011)) begin
+      fail($sformatf("checker release AW to 0x%0h cache %b, its oldest buffered store is to 0x%0h%s",
+                     aw.addr, aw.cache, {chk_stores[first].gran, 4'h0},
+                     chk_stores[first].device ? " (device)" : ""));
+    end
+    best = -1;
+    data = '0;
+    mask = '0;
+    for (int k = first; k < chk_stores.size(); k++) begin
+      if (k > first && (!chk_stores[k].joins || chk_stores[k].retire_cycle >= aw.cycle)) break;
+      data = merge_bytes(data, chk_stores[k].data, chk_stores[k].strb);
+      mask |= chk_stores[k].strb;
+      if (mask === strb && merge_bytes('0, beat.data, strb) === merge_bytes('0, data, strb))
+        best = k;
+    end
+    if (best < 0) begin
+      fail($sformatf("checker store to 0x%0h carries strb %h data %h, no run of its stores from 0x%0h",
+                     aw.addr, strb, beat.data, {chk_stores[first].gran, 4'h0}));
+      best = first;
+    end
+    for (int k = first; k <= best; k++) begin
+      chk_stores[k].released = 1;
+      chk_stores[k].group = chk_group_seq;
+    end
+    if (best > first) chk_merged++;
+    chk_releases++;
+    chk_store_waiting_b.push_back(chk_group_seq);
+    chk_group_seq++;
+  endfunction
+
+  function automatic void chk_store_response(logic [1:0] resp);
+    int group;
+    if (chk_store_waiting_b.size() == 0) begin
+      fail("write response for a checker store with none released");
+      return;
+    end
+    group = chk_store_waiting_b.pop_front();
+    foreach (chk_stores[i])
+    if (chk_stores[i].group == group) begin
+      chk_stores[i].acked = 1;
+      chk_stores[i].ack_cycle = cycle;
+    end
+    if (resp != 2'b00) release_errors++;
+  endfunction
+
+  // Invalidations from the fabric: both cores in lockstep whatever the mask, the named cores
+  // in split mode, and none from S+1 to R of a switch
+  function automatic bit switch_window(longint unsigned when);
+    return sw_phase >= SW_HALT && when >= sw_s + 1;
+  endfunction
+
+  function automatic void inv_accept();
+    if (switch_window(cycle)) begin
+      inv_dropped_switch++;
+      return;
+    end
+    if (!split_mode) begin
+      if (fab_inv_core != 2'b11) inv_lock_masked++;
+      inv_queue.push_back(fab_inv_addr);
+      return;
+    end
+    if (fab_inv_core == 2'b00) inv_dropped_mask++;
+    if (fab_inv_core[0]) begin
+      inv_queue.push_back(fab_inv_addr);
+      inv_split_main++;
+    end
+    if (fab_inv_core[1]) begin
+      chk_inv_queue.push_back(fab_inv_addr);
+      inv_split_chk++;
+    end
+  endfunction
+
+  // A held-read close of split mode could fall in main cycle M
+  function automatic bit held_uncertain(longint unsigned main_cycle, int next_slot);
+    bit near;
+    if (hist_halt[next_slot] || main_cycle + 1 == stop_cycle) return 0;
+    if (merged_records() == 0 || merged_stores() == 0 || last_continued) return 0;
+    near = 0;
+    for (longint unsigned s = main_cycle - 2; s <= main_cycle + 2; s++) if (read_held(s)) near = 1;
+    return near;
+  endfunction
+
   // Per-cycle model
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -2307,6 +3265,7 @@ module rdd_tb_refmodel
         endcase
         cfg_pending = 0;
       end
+      if (psel && penable && pready) apb_split(pwrite, paddr, pwdata, pstrb, pslverr);
       if (psel && penable && pready && pwrite && !pslverr) begin
         if (paddr == RDD_REG_CTRL && pwdata[0]) selftest_requested = 1;
         case (paddr)
@@ -2378,6 +3337,18 @@ module rdd_tb_refmodel
         if (old_valid != 2'b00) idle_run = 0;
         else idle_run++;
         unmarked = (old_valid == 2'b00) ? unmarked_kind(cycle - 2, slot1, slot) : UNMARKED_NONE;
+
+        // The interface gives no cycle for the main core's reads to reach the head in split
+        // mode, so near a held read there the design's own close is followed
+        if (old_valid == 2'b00 && split_at(cycle - 2) && held_uncertain(cycle - 2, slot1)) begin
+          if (design_close == RDD_CLOSE_EMPTY && unmarked == UNMARKED_NONE) begin
+            unmarked = UNMARKED_HELD;
+            held_split_loose++;
+          end else if (design_close != RDD_CLOSE_EMPTY && unmarked == UNMARKED_HELD) begin
+            unmarked = UNMARKED_NONE;
+            held_split_loose++;
+          end
+        end
         if (trace)
           $display(
               "model trace, main cycle %0d: valid %b, ready %b %b and halt %b %b in the next two cycles, %0d pending, merged %0d records %0d stores, idle %0d, held %b",
@@ -2484,9 +3455,13 @@ module rdd_tb_refmodel
       if (boot_done && (vote_main_chk | vote_main_third) != 0)
         output_mismatches.push_back('{cycle + 2, 0, vote_main_chk, vote_main_third, vote_chk_third});
 `else
-      // Checker records of this cycle
+      // Checker records of this cycle. In split mode they are the checker's own program and the
+      // main stream's closes match without them.
       chk_valid = core_out[CHK].ret_valid & {2{core_in[CHK].ret_ready}};
-      if (!discarding) begin
+      if (split_mode) begin
+        for (int lane = 0; lane < 2; lane++) if (chk_valid[lane]) chk_retire(chk_rec[lane]);
+        if (!discarding && position != RDD_CLOSE_NONE) force_match(cycle);
+      end else if (!discarding) begin
         for (int lane = 0; lane < 2; lane++) begin
           if (chk_valid[lane]) chk_crc = crc_fold(chk_crc, record_word(chk_rec[lane]));
           if ((lane == 0 && position == RDD_CLOSE_L0) || (lane == 1 && position == RDD_CLOSE_L1))
@@ -2572,7 +3547,18 @@ module rdd_tb_refmodel
         // the block flushes them while halt is high
         deliver_r.delete();
         deliver_b.delete();
-        if (expect_halt) begin
+        if (sw_phase == SW_HALT && cycle == sw_s + 1) begin
+          // The halt of a switch, at the checker too in the same cycle when it leaves split mode
+          inv_queue.delete();
+          if (core_in[MAIN].ret_ready) fail("retirement ready high with the halt of a switch");
+          if (!sw_to_split) begin
+            if (!core_in[CHK].halt) fail("checker halt not raised with the main core's at S+1");
+            chk_inv_queue.delete();
+          end
+          if (selftest_requested) st_halted = 0;
+        end else if (sw_phase >= SW_HALT) begin
+          fail($sformatf("main halt rose in cycle %0d, the switch started in %0d", cycle, sw_s));
+        end else if (expect_halt) begin
           if (cycle != expect_halt_cycle)
             fail($sformatf("main halt rose in cycle %0d, expected %0d", cycle, expect_halt_cycle));
           last_retire_to_halt = longint'(cycle) - longint'(expect_halt_cycle) + 4;
@@ -2596,6 +3582,15 @@ module rdd_tb_refmodel
         fail($sformatf("main halt did not rise in cycle %0d", expect_halt_cycle));
         expect_halt = 0;
       end
+      if (sw_phase == SW_HALT && cycle == sw_s + 1 && !core_in[MAIN].halt)
+        fail($sformatf("main halt did not rise in cycle %0d, S+1 of a switch", cycle));
+      if (core_in[CHK].halt) chk_halt_high = cycle;
+      if (core_in[CHK].halt && !chk_halt_seen_q) begin
+        chk_halt_rise = cycle;
+        chk_deliver_r.delete();
+        chk_deliver_b.delete();
+      end
+      chk_halt_seen_q = core_in[CHK].halt;
       if (main_halt_q && !core_in[MAIN].halt) ack_armed[MAIN] = 0;
       if (chk_halt_q && !core_in[CHK].halt) ack_armed[CHK] = 0;
       if (!core_out[MAIN].halt_ack || core_out[MAIN].restore_ack) ack_armed[MAIN] = 1;
@@ -2622,8 +3617,15 @@ module rdd_tb_refmodel
       find_selftest_start();
       if (roll_phase == ROLL_AFTER && cycle > halt_wait_end()) roll_phase = ROLL_RESTORE;
       if (core_in[MAIN].dc_inv) dc_inv_count++;
+      if (sw_phase == SW_RESTORE && sw_to_split &&
+          (core_in[CHK].rst_we !== core_in[MAIN].rst_we ||
+           core_in[CHK].dc_inv !== core_in[MAIN].dc_inv ||
+           (core_in[MAIN].rst_we != 2'b00 && (core_in[CHK].rst_class !== core_in[MAIN].rst_class ||
+                                              core_in[CHK].rst_index !== core_in[MAIN].rst_index ||
+                                              core_in[CHK].rst_value !== core_in[MAIN].rst_value))))
+        fail("the checker's restore port differs from the main core's in a switch to split");
       if (core_in[MAIN].rst_we != 2'b00 && !uncorr_state) begin
-        if (roll_phase != ROLL_RESTORE || restore_count >= RDD_PAIRS) begin
+        if ((roll_phase != ROLL_RESTORE && sw_phase != SW_RESTORE) || restore_count >= RDD_PAIRS) begin
           fail("restore write outside a rollback restore");
         end else begin
           if (core_in[MAIN].rst_we != 2'b11)
@@ -2641,7 +3643,11 @@ module rdd_tb_refmodel
       end
       if (core_in[MAIN].resume) begin
         if (core_in[MAIN].halt) fail("resume while halt is still high");
-        if (roll_phase == ROLL_RESTORE) begin
+        if (sw_phase == SW_RESTORE) begin
+          finish_switch();
+        end else if (sw_phase != SW_NONE && sw_phase != SW_WAIT) begin
+          fail("resume pulse before the drain of a switch ended");
+        end else if (roll_phase == ROLL_RESTORE) begin
           finish_rollback();
           last_resume_cycle = cycle;
         end else if (selftest_requested) begin
@@ -2710,6 +3716,21 @@ module rdd_tb_refmodel
         chk_aw_queue.push_back(req);
       end
 `else
+      // In split mode each core's requests are its own, at its own port. The main core's reads
+      // still make the head read, as if its checker copy came two cycles later.
+      if (split_mode) begin
+        if (core_out[MAIN].arvalid && core_in[MAIN].arready) begin
+          req = port_ar(MAIN);
+          main_own_ar.push_back('{req, cycle});
+          read_queue.push_back('{cycle + LAG, req.id, req.addr, req.cache, 1'b0, 0});
+        end
+        if (core_out[MAIN].awvalid && core_in[MAIN].awready)
+          main_own_aw.push_back('{port_aw(MAIN), cycle});
+        if (core_out[CHK].arvalid && core_in[CHK].arready)
+          chk_own_ar.push_back('{port_ar(CHK), cycle});
+        if (core_out[CHK].awvalid && core_in[CHK].awready)
+          chk_own_aw.push_back('{port_aw(CHK), cycle});
+      end else
       // Checker requests, compared once they handshake on the checker port
       if (core_out[CHK].arvalid && core_in[CHK].arready) begin
         req = request(
@@ -2735,7 +3756,7 @@ module rdd_tb_refmodel
               core_out[CHK].arcache
           );
       end
-      if (core_out[CHK].awvalid && core_in[CHK].awready) begin
+      if (!split_mode && core_out[CHK].awvalid && core_in[CHK].awready) begin
         req = request(
           core_out[CHK].awid,
           core_out[CHK].awaddr,
@@ -2751,16 +3772,18 @@ module rdd_tb_refmodel
       end
 `endif
 
-      // New fabric requests from the cores are barred from a mismatch to its resume
+      // New fabric requests from the cores are barred from a mismatch to its resume, and from
+      // the cycle after a switch's halt to its resume
       if (fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready)) begin
-        if (rollback_blocks() || stopped())
-          fail($sformatf("new core read to 0x%0h presented during a rollback", fab_araddr));
-        else read_presented();
+        if (rollback_blocks() || stopped() || switch_window(cycle - 1))
+          fail($sformatf("new core read to 0x%0h presented during a rollback or switch",
+                         fab_araddr));
+        else if (fab_core(fab_arid) == MAIN) read_presented();
       end
       // A released store already in the AW queue at uncorrectable is still sent
       if (fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) &&
-          ((!fab_awid[RDD_FAB_ID_W-1] && rollback_blocks()) ||
-           (stopped() && (fab_awid != RDD_FAB_ID_STORE || late_releases >= FAB_AW_QUEUE_DEPTH))))
+          ((!fab_store_id(fab_awid) && (rollback_blocks() || switch_window(cycle - 1))) ||
+           (stopped() && (!fab_store_id(fab_awid) || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
 `ifdef RDD_TRIPLE
       // Core requests first presented in the classification cycle of a vote event
@@ -2792,7 +3815,7 @@ module rdd_tb_refmodel
 
       // Fabric handshakes
       if (fab_arvalid && fab_arready) begin
-        if (fab_arid[RDD_FAB_ID_W-1]) fail("fabric read with the store ID");
+        if (fab_store_id(fab_arid)) fail("fabric read with the store ID");
         req = request(
           fab_arid[RDD_CORE_ID_W-1:0],
           fab_araddr,
@@ -2804,11 +3827,33 @@ module rdd_tb_refmodel
           fab_arprot,
           '0
         );
-        fabric_read(req);
+        if (RDD_CORES == 2 && fab_core(fab_arid) == CHK) chk_fabric_read(req);
+        else fabric_read(req);
       end
       if (fab_awvalid && fab_awready) begin
-        if (fab_awid == RDD_FAB_ID_STORE) begin
+        if (fab_store_id(fab_awid) && RDD_CORES == 2 && fab_core(fab_awid) == CHK) begin
+          chk_release_aw.push_back('{fab_awaddr, fab_awcache, fab_awlen == 0 && fab_awsize == 3'd4 &&
+                                     fab_awburst == 2'b01 && !fab_awlock &&
+                                     fab_awuser == RDD_AMO_NONE &&
+                                     fab_awid == fab_id(1, CHK, '0), cycle});
+          aw_order.push_back(-3);
+        end else if (fab_store_id(fab_awid)) begin
+          if (fab_awid !== fab_id(1, MAIN, '0))
+            fail($sformatf("released store with ID 0x%0h", fab_awid));
           fabric_release();
+        end else if (RDD_CORES == 2 && fab_core(fab_awid) == CHK) begin
+          req = request(
+            fab_awid[RDD_CORE_ID_W-1:0],
+            fab_awaddr,
+            fab_awlen,
+            fab_awsize,
+            fab_awburst,
+            fab_awlock,
+            fab_awcache,
+            fab_awprot,
+            fab_awuser
+          );
+          chk_fabric_write(req);
         end else begin
           req = request(
             fab_awid[RDD_CORE_ID_W-1:0],
@@ -2830,15 +3875,46 @@ module rdd_tb_refmodel
       end
       pair_write_beats();
       if (fab_bvalid && fab_bready) begin
-        if (fab_bid == RDD_FAB_ID_STORE) fabric_store_response(fab_bresp);
+        if (fab_store_id(fab_bid) && RDD_CORES == 2 && fab_core(fab_bid) == CHK)
+          chk_store_response(fab_bresp);
+        else if (fab_store_id(fab_bid)) fabric_store_response(fab_bresp);
+        else if (RDD_CORES == 2 && fab_core(fab_bid) == CHK)
+          chk_fabric_b(int'(fab_bid[RDD_CORE_ID_W-1:0]));
         else fabric_core_b(int'(fab_bid));
       end
-      if (fab_rvalid && fab_rready) fabric_core_r(int'(fab_rid));
+      if (fab_rvalid && fab_rready) begin
+        if (RDD_CORES == 2 && fab_core(fab_rid) == CHK) chk_fabric_r(int'(fab_rid[RDD_CORE_ID_W-1:0]));
+        else fabric_core_r(int'(fab_rid));
+      end
 
       // Responses, invalidations and interrupts toward the main core
       if (core_in[MAIN].rvalid && core_out[MAIN].rready) core_r(int'(core_in[MAIN].rid));
       if (core_in[MAIN].bvalid && core_out[MAIN].bready) core_b(int'(core_in[MAIN].bid));
-      if (fab_inv_valid && fab_inv_ready) inv_queue.push_back(fab_inv_addr);
+      if (fab_inv_valid && fab_inv_ready) inv_accept();
+      if (split_mode) begin
+        if (core_in[CHK].rvalid && core_out[CHK].rready) chk_core_r(int'(core_in[CHK].rid));
+        if (core_in[CHK].bvalid && core_out[CHK].bready) chk_core_b(int'(core_in[CHK].bid));
+        if (core_in[CHK].inv_valid && core_out[CHK].inv_ready) begin
+          if (switch_window(cycle) && cycle >= chk_halt_rise && core_in[CHK].halt)
+            fail("invalidation reached the halted checker in a switch");
+          else if (chk_inv_queue.size() == 0)
+            fail("invalidation to the checker that the fabric never sent to it");
+          else if (chk_inv_queue.pop_front() !== core_in[CHK].inv_addr)
+            fail($sformatf("invalidation of line 0x%0h to the checker out of order",
+                           core_in[CHK].inv_addr));
+        end
+        if (core_in[CHK].st_drained && sw_phase == SW_NONE)
+          foreach (chk_stores[i])
+          if (!chk_stores[i].acked && chk_stores[i].retire_cycle + 8 < cycle) begin
+            fail($sformatf("chk_st_drained high with its store to 0x%0h of cycle %0d not acknowledged",
+                           {chk_stores[i].gran, 4'h0}, chk_stores[i].retire_cycle));
+            break;
+          end
+        while (chk_stores.size() > 0 && chk_stores[0].acked && chk_stores[0].ack_cycle + 16 < cycle)
+        void'(chk_stores.pop_front());
+      end
+      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready && switch_window(cycle))
+        fail("invalidation reached the main core from S+1 to R of a switch");
       if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready) begin
         if (inv_queue.size() == 0) fail("invalidation to the main core that the fabric never sent");
         else if (inv_queue.pop_front() !== core_in[MAIN].inv_addr)
@@ -2850,6 +3926,28 @@ module rdd_tb_refmodel
           irq_delay_ok[delay] = 0;
       end
       irq_delay_ok[0] = 0;
+
+      // Switch steps, the dual-rail mode output and the register predictions of this cycle
+      switch_step();
+      if (sw_phase >= SW_HALT && sw_to_split && cycle >= sw_s + 1) ms_expect = 1;
+      if (!mode_split_port) begin
+        if (mode_written && !ms_checked) begin
+          fail("mode_split is not connected, so no switch can be checked");
+          ms_checked = 1;
+        end
+      end else if (mode_split !== RDD_RAIL_ON && mode_split !== RDD_RAIL_OFF) begin
+        fail($sformatf("mode_split is %b", mode_split));
+      end else if ((mode_split === RDD_RAIL_ON) != ms_expect) begin
+        fail($sformatf("mode_split is %b, expected %s", mode_split, ms_expect ? "10" : "01"));
+      end
+      if (cycle == fault_switch_from) fault_switch = 1;
+      if (!target_recoverable()) recoverable_since = NEVER;
+      else if (recoverable_since == NEVER) recoverable_since = cycle;
+      status_hist[slot] = status_split_bits();
+      fault_switch_hist[slot] = fault_switch;
+      switch_count_hist[slot] = (cycle > last_switch_resume) ? switches :
+          (switches > 0 ? switches - 1 : 0);
+      if (psel && penable && pready && !pwrite && !pslverr) apb_split_read(paddr, prdata);
 
       // Drained status may lag, but never claims drained with an old store buffered
       if (core_in[MAIN].st_drained && boot_done) begin
@@ -2874,7 +3972,19 @@ module rdd_tb_refmodel
     if (expect_drained && !uncorr_state) begin
       if (unacked_stores() != 0)
         fail($sformatf("%0d buffered stores never released or acknowledged", unacked_stores()));
+      foreach (chk_stores[i])
+      if (!chk_stores[i].acked) begin
+        fail("a checker store of split mode was never released or acknowledged");
+        break;
+      end
     end
+    if (switches > 0 || mode_written)
+      $display("model: %0d switches (%0d to split), %0d differences in a switch's halt, %0d after-effects, %0d uncorrectable; checker %0d releases (%0d merged), %0d requests, %0d special, %0d responses, %0d dropped; invalidations %0d dropped in switches, %0d with mask 00, %0d to main and %0d to the checker in split mode, %0d masked in lockstep; %0d own-line holds, %0d reads beside the other core's stores, %0d followed held closes, %0d status reads checked",
+               switches, switches_to_split, switch_mismatches, switch_after_events, switch_uncorr,
+               chk_releases, chk_merged, chk_requests, chk_special, chk_responses, chk_dropped,
+               inv_dropped_switch, inv_dropped_mask, inv_split_main, inv_split_chk,
+               inv_lock_masked, own_line_holds, other_line_reads, held_split_loose, status_checks);
+    if (sw_phase >= SW_HALT && !uncorr_state) fail("a switch never resumed");
     if (irq_delay_ok == 0) fail("interrupt lines reach the main core with no fixed delay");
 `ifdef RDD_TRIPLE
     $display("model: %0d vote events blocked core requests from T+2, %0d with a free head read",

@@ -76,10 +76,17 @@ module tb_top;
   logic fault_irq;
   logic fabric_idle;
 
-  // The implicit connection of the block's instance takes fab_inv_core and mode_split as soon
-  // as the block has those ports. Before that mode_split floats, and only the tests that switch
-  // modes need it.
+  // The implicit connection of the block's instance takes fab_inv_core as soon as the block has
+  // that port, and mode_split where the file list defines RDD_TB_MODE_SPLIT. Without it the
+  // model is told that the output is missing, and a test that switches modes fails.
+`ifdef RDD_TB_MODE_SPLIT
   wire [1:0] mode_split;
+  localparam bit MODE_SPLIT_PORT = 1;
+`else
+  wire [1:0] mode_split = RDD_RAIL_OFF;
+  localparam bit MODE_SPLIT_PORT = 0;
+`endif
+  initial u_model.mode_split_port = MODE_SPLIT_PORT;
 
   // Core ports of the block. The testbench can flip any core output for a cycle.
   wire core_in_t core_in[RDD_CORES];
@@ -451,15 +458,21 @@ module tb_top;
   int unsigned stagger_slip = 0;
   int unsigned active_cycles = 0;
 
+  // A cycle is checked one cycle late, once the model knows whether the mode was split then
+  bit slip_q;
+  longint unsigned slip_cycle;
+
   always @(posedge clk) begin
     main_in_d1 <= core_in[MAIN];
     main_in_d2 <= main_in_d1;
     if (!rst_n) active_cycles <= 0;
     else active_cycles <= active_cycles + 1;
-    if (rst_n && active_cycles >= 2 && core_in[CHK] !== main_in_d2) begin
+    if (slip_q && !u_model.stagger_exempt(slip_cycle)) begin
       stagger_slip <= stagger_slip + 1;
-      if (stagger_slip < 5) $display("ERROR stagger slip in cycle %0d", cycle);
+      if (stagger_slip < 5) $display("ERROR stagger slip in cycle %0d", slip_cycle);
     end
+    slip_q <= rst_n && active_cycles >= 2 && core_in[CHK] !== main_in_d2;
+    slip_cycle <= cycle;
   end
 
 `ifdef RDD_TRIPLE
@@ -847,7 +860,7 @@ module tb_top;
     end
     $fclose(fd);
     if (differences != 0) fail($sformatf("%0d final registers differ", differences));
-    if (u_fabric.device_reads_left() != 0)
+    if (check_device_left && u_fabric.device_reads_left() != 0)
       fail($sformatf(
            "%0d scripted device reads never reached the device", u_fabric.device_reads_left()));
     if (retired_count[0] != log_instructions())
@@ -1794,6 +1807,8 @@ module tb_top;
     bit atomic;
     bit uncorr;
     int unsigned escalation;
+    int unsigned open_after;
+    bit switched;
     longint unsigned started;
     if (!$value$plusargs("halt=%s", halt_kind)) halt_kind = "selftest";
     if (!$value$plusargs("arrive=%s", arrive)) arrive = "high";
@@ -1803,9 +1818,18 @@ module tb_top;
     device = $test$plusargs("device");
     atomic = $test$plusargs("atomic");
     uncorr = $value$plusargs("esc_count=%d", escalation) && escalation == 1;
+    if (!$value$plusargs("open_after=%d", open_after)) open_after = 0;
     start();
     if (uncorr) check_final_state = 0;
     wait_until_recoverable();
+`ifndef RDD_TRIPLE
+    // The switch back needs the pair in split mode first
+    if (halt_kind == "switch" || halt_kind == "switch_back") split_setup();
+    if (halt_kind == "switch_back") begin
+      switch_to(1, switched);
+      if (!switched) return;
+    end
+`endif
     wait_cycles(200);
 
     // Hold requests off until one of the kind wanted waits on the port
@@ -1833,10 +1857,11 @@ module tb_top;
       return;
     end
 
-    // Open the gate in the cycle halt rises
+    // Open the gate in the cycle halt rises, or +open_after cycles later
     fork
       begin
         while (!core_in[MAIN].halt) @(negedge clk);
+        repeat (open_after) @(negedge clk);
         u_fabric.ar_open = 1;
         u_fabric.aw_open = 1;
         @(negedge clk);
@@ -1848,6 +1873,8 @@ module tb_top;
     join_none
     if (halt_kind == "selftest") begin
       apb_write(RDD_REG_CTRL, 32'h1);
+    end else if (halt_kind == "switch" || halt_kind == "switch_back") begin
+      apb_write(RDD_REG_MODE, {31'd0, halt_kind == "switch"});
     end else begin
       @(negedge clk);
       flip[core].halt_ack = 1;
@@ -1862,7 +1889,8 @@ module tb_top;
       fail("halt never rose");
       return;
     end
-    if (u_fabric.gate_accepts != 1 || u_fabric.gate_accept_cycle != halt_rose[MAIN] ||
+    if (u_fabric.gate_accepts != 1 ||
+        u_fabric.gate_accept_cycle != halt_rose[MAIN] + longint'(open_after) ||
         u_fabric.gate_accept_write != atomic)
       missed($sformatf("the held request was not accepted in the halt cycle %0d", halt_rose[MAIN]));
     held = atomic ? "atomic or exclusive store" : device ? "device read" : "cacheable read";
@@ -1893,6 +1921,30 @@ module tb_top;
                               u_fabric.gate_response_cycle >= halt_fell[MAIN]))
       missed("the held request's response came while halt was high");
 
+`ifndef RDD_TRIPLE
+    if (halt_kind == "switch" || halt_kind == "switch_back") begin
+      // The switch resumes, the main core reissues the request, and the pair ends in lockstep
+      started = cycle;
+      while (u_model.switches < (halt_kind == "switch" ? 1 : 2) && cycle - started < 40000)
+        @(negedge clk);
+      u_fabric.split_now = halt_kind == "switch";
+      check_restore_against_log();
+      if ((device || atomic) && !(halt_kind == "switch" && open_after == 0) &&
+          u_model.replay_answers == 0) begin
+        started = cycle;
+        while (u_model.replay_answers == 0 && cycle - started < 40000) @(negedge clk);
+      end
+      if (halt_kind == "switch") begin
+        wait_parked();
+        switch_to(0, switched);
+        if (!switched) return;
+      end
+      if ((device || atomic) && u_model.replay_answers == 0)
+        fail("the request abandoned at the switch's halt was not answered from the log");
+      split_end(2);
+      return;
+    end
+`endif
     wait_program_end();
     check_final();
     if ((device || atomic) && u_model.replay_answers == 0)
@@ -5242,8 +5294,752 @@ module tb_top;
   endtask
 `endif
 
+  // Split mode
+
+  // The checker's split program (+split_trace, or +split_synthetic for a synthetic stream) and
+  // the lines its program writes at fixed addresses
+  localparam logic [RDD_PADDR_W-1:0] SPLIT_MARK = 40'h00_8004_F000;
+  localparam logic [RDD_PADDR_W-1:0] SPLIT_OTHER = 40'h00_8004_F040;
+  localparam logic [RDD_PADDR_W-1:0] SPLIT_PARKED = 40'h00_8004_F080;
+  string split_prog = "";
+  logic [63:0] split_pc = 64'h8004_0000;
+  bit check_device_left = 1;
+  longint unsigned split_entered = 0;
+  longint unsigned split_left = 0;
+
+  function automatic bit split_synthetic();
+    return g_core[CHK].u_core.split_synthetic > 0;
+  endfunction
+
+  // Split image and device script into the fabric, split start address and enable
+  task automatic split_setup(bit lock_after = 0);
+    if (split_prog != "") begin
+      if (u_fabric.load_image({case_dir, "/", split_prog, ".mem"}) <= 0)
+        fail($sformatf("cannot read the memory image of %s", split_prog));
+      if (u_fabric.load_device({case_dir, "/", split_prog, ".dev"}) < 0)
+        fail($sformatf("cannot read the device script of %s", split_prog));
+      split_pc = g_core[CHK].u_core.split_pc;
+    end
+    apb_write(RDD_REG_SPLIT_PC_LO, split_pc[31:0]);
+    apb_write(RDD_REG_SPLIT_PC_HI, split_pc[63:32]);
+    apb_write(RDD_REG_SPLIT_CFG, 32'h1);
+    if (lock_after) apb_write(RDD_REG_CTRL, 32'h2);
+  endtask
+
+  // The parked flag and the watched line start clear in every run of the program
+  function automatic void split_clear_flags();
+    u_fabric.write_dword(SPLIT_MARK, '0);
+    u_fabric.write_dword(SPLIT_PARKED, '0);
+  endfunction
+
+  // One switch, from the MODE write to the resume. A switch to split waits for a recovery
+  // target first.
+  task automatic switch_to(bit split, output bit ok, input longint unsigned limit = 40000);
+    longint unsigned start_cycle;
+    int unsigned switches_before;
+    ok = 0;
+    if (split) begin
+      wait_until_recoverable();
+      if (split_prog != "" && g_core[CHK].u_core.split_runs > 0) begin
+        void'(u_fabric.load_device({case_dir, "/", split_prog, ".dev"}));
+      end
+      if (split_prog != "") split_clear_flags();
+    end
+    switches_before = u_model.switches;
+    apb_write(RDD_REG_MODE, {31'd0, split});
+    start_cycle = cycle;
+    while (u_model.switches == switches_before && !u_model.uncorr_state) begin
+      @(negedge clk);
+      if (cycle - start_cycle > limit) begin
+        fail($sformatf("the switch to %s never resumed", split ? "split" : "lockstep"));
+        return;
+      end
+    end
+    if (u_model.uncorr_state) return;
+    ok = 1;
+    if (split) split_entered = cycle;
+    else split_left = cycle;
+    u_fabric.split_now = split;
+    check_restore_against_log();
+  endtask
+
+  // The checker parks at the end of its split program, after storing its flag
+  task automatic wait_parked(longint unsigned limit = 200000);
+    longint unsigned start_cycle;
+    start_cycle = cycle;
+    while (!g_core[CHK].u_core.split_parked ||
+           (!split_synthetic() && u_fabric.read_dword(SPLIT_PARKED) !== 64'd1)) begin
+      @(negedge clk);
+      if (cycle - start_cycle > limit) begin
+        fail($sformatf("the checker never parked (core at %0d, flag %h)",
+                       g_core[CHK].u_core.position, u_fabric.read_dword(SPLIT_PARKED)));
+        return;
+      end
+    end
+  endtask
+
+  // The split program's final memory and registers, once it parked
+  task automatic check_split_final();
+    int differences;
+    if (split_prog == "") return;
+    differences = u_fabric.compare_image({case_dir, "/", split_prog, ".final"});
+    if (differences != 0)
+      fail($sformatf("%0d doublewords of the split program's final memory differ", differences));
+    if (!g_core[CHK].u_core.split_final_ok)
+      fail("the checker's registers at its park differ from the split program's final ones");
+  endtask
+
+  task automatic split_traffic();
+    u_fabric.reorder = 1;
+    for (int line = 0; line < 64; line++) begin
+      u_fabric.inv_lines.push_back(40'(64'h8000_0000 + 64 * line) >> RDD_LINE_LSB);
+      u_fabric.inv_lines.push_back(40'(64'h8004_0000 + 64 * line) >> RDD_LINE_LSB);
+    end
+    u_fabric.inv_pct = 3;
+  endtask
+
+  // Checks of every split test that ends in lockstep with both programs done
+  task automatic split_end(int unsigned switches);
+    wait_program_end();
+    u_fabric.inv_pct = 0;
+    wait_cycles(100);
+    check_final();
+    check_split_final();
+    if (u_model.switches != switches)
+      fail($sformatf("%0d switches, expected %0d", u_model.switches, switches));
+    apb_expect(RDD_REG_CNT_SWITCH, 32'hFFFF_FFFF, switches, "switch count");
+    apb_expect(RDD_REG_STATUS, 32'h3000, 32'h0, "STATUS split bits in lockstep");
+    apb_expect(RDD_REG_MODE, 32'h1, 32'h0, "MODE in lockstep");
+    if (u_model.inv_queue.size() != 0 || u_model.chk_inv_queue.size() != 0)
+      fail("an invalidation never reached its core");
+  endtask
+
+  // Switches in both directions under traffic with the checker running its own program
+  task automatic test_split_program();
+    int unsigned rounds;
+    bit ok;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
+    split_traffic();
+    start();
+    split_setup();
+    for (int unsigned r = 0; r < rounds; r++) begin
+      wait_cycles(200 + $urandom_range(400, 0));
+      switch_to(1, ok);
+      if (!ok) return;
+      apb_expect(RDD_REG_MODE, 32'h1, 32'h1, "MODE in split mode");
+      apb_expect(RDD_REG_STATUS, 32'h3000, 32'h1000, "STATUS split bits in split mode");
+      apb_expect(RDD_REG_FAULT, 32'h10, 32'h10, "switch done");
+      apb_write(RDD_REG_FAULT, 32'h10);
+      wait_parked();
+      switch_to(0, ok);
+      if (!ok) return;
+      check_split_final();
+      if (g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
+        fail($sformatf("the checker restarted at instruction %0d, the main core at %0d",
+                       g_core[CHK].u_core.instret, g_core[MAIN].u_core.instret));
+    end
+    split_end(2 * rounds);
+    if (u_model.rollbacks != 0) fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
+    if (u_model.chk_releases == 0) fail("no checker store was released");
+  endtask
+
+  // A switch in each direction while intervals are pending and stores wait for their response
+  task automatic test_split_pending();
+    bit ok;
+    bit met[2];
+    split_traffic();
+    u_fabric.latency_max = 60;
+    start();
+    split_setup();
+    wait_until_recoverable();
+    for (int direction = 1; direction >= 0; direction--) begin
+      longint unsigned started;
+      started = cycle;
+      while (!(u_model.pending_count() > 0 && u_model.unacked_stores() > 2) &&
+             cycle - started < 20000)
+        @(negedge clk);
+      switch_to(direction[0], ok);
+      if (!ok) return;
+      met[direction] = u_model.sw_pending_at_s > 0 &&
+          (u_model.sw_unacked_at_s + u_model.sw_chk_unacked_at_s) > 0;
+      $display("%s: switch to %s met %0d pending intervals and %0d main and %0d checker stores",
+               test_name, direction ? "split" : "lockstep", u_model.sw_pending_at_s,
+               u_model.sw_unacked_at_s, u_model.sw_chk_unacked_at_s);
+      if (direction == 1) wait_parked();
+    end
+    split_end(2);
+    if (!met[1]) missed("the switch to split met no pending interval beside a store in flight");
+    if (!met[0]) missed("the switch back met no pending interval beside a store in flight");
+  endtask
+
+  // A difference in the halt of a switch to split. +when=before flips the checker's record in
+  // S+2 of a fence-burst stream, so a pending interval mismatches before the checker's halt
+  // acknowledge; +when=at does it with both acknowledges as early as they come, so the last
+  // pending result and the second acknowledge fall in one cycle; +when=after holds released
+  // stores' responses and drops the checker's halt_ack for a cycle after A.
+  task automatic test_split_mismatch();
+    string when;
+    bit ok;
+    bit hit;
+    int unsigned tries;
+    if (!$value$plusargs("when=%s", when)) when = "before";
+    start();
+    split_setup();
+    hit = 0;
+    for (tries = 0; tries < 12 && !hit && !u_model.uncorr_state; tries++) begin
+      int unsigned switches_before;
+      longint unsigned s_cycle;
+      wait_until_recoverable();
+      wait_cycles(50 + $urandom_range(60, 0));
+      switches_before = u_model.switches;
+      if (when == "after") u_fabric.latency_max = 120;
+      fork
+        apb_write(RDD_REG_MODE, 32'h1);
+        begin
+          // S+2 is the checker's cycle of the main core's last records before the halt
+          while (u_model.sw_phase < u_model.SW_HALT) @(negedge clk);
+          s_cycle = u_model.sw_s;
+          if (when != "after") begin
+            while (cycle < s_cycle + 2) @(negedge clk);
+            if (model_out[CHK].ret_valid[0]) flip[CHK].ret_value[0] = 1'b1;
+            @(negedge clk);
+            flip[CHK].ret_value = '0;
+          end else begin
+            while (!u_model.sw_a_known && !u_model.uncorr_state) @(negedge clk);
+            if (u_model.unacked_stores() > 0 && u_model.sw_phase == u_model.SW_DRAIN) begin
+              flip[CHK].halt_ack = 1;
+              @(negedge clk);
+              flip[CHK].halt_ack = 0;
+            end
+          end
+        end
+      join
+      while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
+      u_fabric.latency_max = 12;
+      if (when == "after") begin
+        hit = u_model.switch_uncorr > 0;
+        break;
+      end
+      if (u_model.switch_mismatches > 0) begin
+        longint unsigned second_ack;
+        second_ack = u_model.sw_a;
+        hit = (when == "before") ? u_model.switch_mismatch_cycle < second_ack :
+            u_model.switch_mismatch_cycle == second_ack;
+        $display("%s: try %0d, difference classified in %0d, A in %0d", test_name, tries,
+                 u_model.switch_mismatch_cycle, second_ack);
+        if (hit) break;
+      end
+      wait_parked();
+      switch_to(0, ok);
+      if (!ok) return;
+    end
+    if (when == "after") begin
+      if (!hit) begin
+        missed("no difference was reported after A while the mode was still lockstep");
+        return;
+      end
+      check_final_state = 0;
+      wait_cycles(300);
+      if (!u_model.uncorr_state || u_fcu.rise_count(1) != 1)
+        fail("a difference after A of a switch was not uncorrectable");
+      if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
+      return;
+    end
+    if (!hit) begin
+      missed($sformatf("no pending interval mismatched %s the second halt acknowledge", when));
+      return;
+    end
+    if (u_model.uncorr_state) begin
+      fail("a mismatch in the halt of a switch was declared uncorrectable");
+      return;
+    end
+    if (u_fcu.rise_count(0) != 1) fail("recovered fault output not asserted once");
+    apb_expect(RDD_REG_FAULT, 32'h1, 32'h1, "recovered status after a mismatch in a switch");
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, u_model.rollbacks, "rollback count");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, u_model.mismatches, "mismatch count");
+    check_first_record();
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(u_model.switches);
+  endtask
+
+  // The checker's device read still out when the switch back starts
+  task automatic test_split_chk_device();
+    bit ok;
+    longint unsigned started;
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    u_fabric.device_latency[CHK] = 300;
+    started = cycle;
+    while (u_fabric.slow_accepts == 0 && cycle - started < 100000) @(negedge clk);
+    if (u_fabric.slow_accepts == 0) begin
+      missed("the checker's device read never reached the fabric");
+      return;
+    end
+    switch_to(0, ok);
+    if (!ok) return;
+    u_fabric.device_latency[CHK] = -1;
+    if (!u_model.sw_chk_busy_at_s) missed("the checker's device read was answered before S");
+    else if (u_model.last_switch_a <= u_fabric.slow_response_cycle)
+      fail($sformatf("the switch's halt waits ended in %0d, the checker's response came in %0d",
+                     u_model.last_switch_a, u_fabric.slow_response_cycle));
+    if (u_model.chk_dropped == 0) fail("the abandoned response reached the checker");
+    check_device_left = 0;
+    split_prog = "";
+    split_end(2);
+    if (u_fabric.device_reads_left() == 0)
+      fail("the checker's program finished, so its device read was not abandoned");
+  endtask
+
+  // Reads of each core in lines that hold the own or the other core's buffered stores
+  task automatic test_split_lines();
+    bit ok;
+    u_fabric.reorder = 1;
+    u_fabric.latency_max = 30;
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+    if (u_model.own_line_holds == 0) missed("no read waited in a line of its own core's store");
+    if (u_model.other_line_reads == 0)
+      missed("no read went out beside the other core's store to its line");
+  endtask
+
+  // Invalidations with every mask, in lockstep, in split mode and back
+  task automatic test_split_inv();
+    bit ok;
+    split_traffic();
+    u_fabric.inv_pct = 20;
+    start();
+    split_setup();
+    wait_cycles(2000);
+    switch_to(1, ok);
+    if (!ok) return;
+    wait_parked();
+    wait_cycles(2000);
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+    for (int split = 0; split < 2; split++)
+      for (int mask = 0; mask < 4; mask++) begin
+        $display("%s: %0d invalidations with mask %b in %s", test_name,
+                 u_fabric.inv_mask_sent[split][mask], 2'(mask), split ? "split mode" : "lockstep");
+        if (u_fabric.inv_mask_sent[split][mask] == 0)
+          missed($sformatf("no invalidation with mask %b in %s", 2'(mask),
+                           split ? "split mode" : "lockstep"));
+      end
+    if (u_model.inv_split_chk == 0 || u_model.inv_split_main == 0)
+      missed("no invalidation reached a core in split mode");
+  endtask
+
+  // A write error on a released store of one core in split mode
+  task automatic test_split_write_error();
+    bit ok;
+    int core;
+    logic [31:0] info, addr_lo;
+    core = corrupted_core();
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    apb_write(RDD_REG_FAULT, 32'h1F);
+    u_fabric.wrerr_core = core;
+    u_fabric.wrerr_store_index = u_fabric.core_store_count[core] + 3;
+    wait_parked();
+    wait_cycles(200);
+    switch_to(0, ok);
+    if (!ok) return;
+    if (!u_fabric.wrerr_given) begin
+      missed("no store of the chosen core got the error");
+      return;
+    end
+    apb_expect(RDD_REG_FAULT, 32'h8, 32'h8, "write error status");
+    apb_expect(RDD_REG_CNT_WRERR, 32'hFFFF_FFFF, 32'h1, "write error count");
+    apb_read(RDD_REG_LAST_INFO, info);
+    if (info[3:0] !== RDD_CLS_WRERR || info[12:8] !== RDD_SRC_WRERR || info[25:24] !== 2'(core))
+      fail($sformatf("last record 0x%08h is not a write error of core %0d", info, core));
+    apb_read(RDD_REG_LAST_ADDR_LO, addr_lo);
+    if (addr_lo !== u_fabric.wrerr_addr[31:0])
+      fail($sformatf("write error recorded at 0x%08h, the fabric refused 0x%08h", addr_lo,
+                     u_fabric.wrerr_addr[31:0]));
+    if (fab_core(u_fabric.wrerr_id) != core) fail("the error went to the other core's store");
+    split_end(2);
+  endtask
+
+  // A switch request while a rollback or a requested self-test runs starts after its resume
+  task automatic test_split_wait();
+    string during;
+    bit ok;
+    int unsigned switches_before;
+    longint unsigned started;
+    if (!$value$plusargs("during=%s", during)) during = "rollback";
+    start();
+    split_setup();
+    wait_until_recoverable();
+    wait_cycles(300);
+    if (during == "rollback") begin
+      corrupt_at[CHK].push_back(retired_count[CHK] + 40);
+      started = cycle;
+      while (u_model.roll_phase == 0 && cycle - started < 20000) @(negedge clk);
+      if (u_model.roll_phase == 0) begin
+        missed("no rollback started");
+        return;
+      end
+    end else begin
+      apb_write(RDD_REG_CTRL, 32'h1);
+    end
+    switches_before = u_model.switches;
+    apb_write(RDD_REG_MODE, 32'h1);
+    started = cycle;
+    while (u_model.switches == switches_before && cycle - started < 40000) @(negedge clk);
+    if (u_model.switches == switches_before) begin
+      fail("the switch never resumed");
+      return;
+    end
+    if (!u_model.sw_waited_at_s)
+      missed($sformatf("the switch did not wait for the %s", during));
+    else if (u_model.last_switch_start != u_model.last_resume_before_switch + 2)
+      fail($sformatf("the switch started in %0d, the %s resumed in %0d", u_model.last_switch_start,
+                     during, u_model.last_resume_before_switch));
+    u_fabric.split_now = 1;
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+  endtask
+
+  // Self-test requests while MODE bit 0 is 1 fail, and one made during the switch back runs
+  // after its resume
+  task automatic test_split_selftest();
+    bit ok;
+    int unsigned tests;
+    start();
+    split_setup();
+    wait_until_recoverable();
+    fork
+      apb_write(RDD_REG_MODE, 32'h1);
+    join
+    apb_write(RDD_REG_CTRL, 32'h1, 1);
+    while (u_model.switches == 0 && !u_model.uncorr_state) @(negedge clk);
+    u_fabric.split_now = 1;
+    apb_write(RDD_REG_CTRL, 32'h1, 1);
+    wait_parked();
+    apb_write(RDD_REG_CTRL, 32'h1, 1);
+    tests = u_model.selftests;
+    apb_write(RDD_REG_MODE, 32'h0);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    while (u_model.switches < 2 && !u_model.uncorr_state) @(negedge clk);
+    u_fabric.split_now = 0;
+    while (u_model.selftests == tests && !u_model.uncorr_state) @(negedge clk);
+    if (u_model.st_halt_cycle <= u_model.last_switch_resume)
+      fail("the self-test requested during the switch back halted the pair before its resume");
+    while (u_model.selftest_requested) @(negedge clk);
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result after a switch");
+    if (u_model.selftest_refused != 3)
+      fail($sformatf("%0d self-test requests refused, expected 3", u_model.selftest_refused));
+    split_end(2);
+  endtask
+
+  // Requests with no target, without the enable, after the lock, and the registers of split mode
+  task automatic test_split_registers();
+    bit ok;
+    logic [31:0] data;
+    start();
+    apb_expect(RDD_REG_SPLIT_CFG, 32'hFFFF_FFFF, 32'h0, "SPLIT_CFG reset");
+    apb_expect(RDD_REG_SPLIT_PC_LO, 32'hFFFF_FFFF, 32'h0, "SPLIT_PC_LO reset");
+    apb_expect(RDD_REG_SPLIT_PC_HI, 32'hFFFF_FFFF, 32'h0, "SPLIT_PC_HI reset");
+    apb_expect(RDD_REG_MODE, 32'hFFFF_FFFF, 32'h0, "MODE reset");
+    apb_expect(RDD_REG_CNT_SWITCH, 32'hFFFF_FFFF, 32'h0, "CNT_SWITCH reset");
+    apb_expect(RDD_REG_IRQ_EN, 32'h1F, 32'hF, "IRQ_EN reset, switch done off");
+
+    // Without the enable, out of range, and with no target yet
+    apb_write(RDD_REG_MODE, 32'h1, 1);
+    apb_write(RDD_REG_SPLIT_CFG, 32'h2, 1);
+    apb_write(RDD_REG_SPLIT_PC_LO, 32'h8004_0001, 1);
+    apb_write(RDD_REG_CNT_SWITCH, 32'h0, 1);
+    begin
+      bit error;
+      u_apb.write_strb(RDD_REG_MODE, 32'h1, 4'b0001, error);
+      if (!error) fail("partial-strobe write to MODE gave no PSLVERR");
+    end
+    split_setup(1);
+    if (u_model.target_recoverable()) missed("a recovery target existed before the first request");
+    else apb_write(RDD_REG_MODE, 32'h1, 1);
+    apb_expect(RDD_REG_MODE, 32'h1, 32'h0, "MODE after refused requests");
+
+    // Locked configuration, MODE still writable
+    apb_write(RDD_REG_SPLIT_CFG, 32'h0, 1);
+    apb_write(RDD_REG_SPLIT_PC_LO, 32'h0, 1);
+    apb_write(RDD_REG_SPLIT_PC_HI, 32'h0, 1);
+    apb_expect(RDD_REG_SPLIT_CFG, 32'hFFFF_FFFF, 32'h1, "SPLIT_CFG under lock");
+    apb_write(RDD_REG_IRQ_EN, 32'h1F, 1);
+    apb_write(RDD_REG_MODE, 32'h0);
+    switch_to(1, ok);
+    if (!ok) return;
+    apb_read(RDD_REG_FAULT, data);
+    if (!data[RDD_FAULT_SWITCH]) fail("FAULT bit 4 not set after a switch");
+    if (fault_irq !== 1'b0) fail("fault_irq high for switch done with IRQ_EN bit 4 clear");
+    apb_write(RDD_REG_MODE, 32'h3);
+    apb_expect(RDD_REG_MODE, 32'hFFFF_FFFF, 32'h1, "MODE reserved bits");
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+  endtask
+
+  // Block and fabric reset in split mode with traffic in flight, then accesses in the first
+  // cycle after it
+  task automatic test_split_reset();
+    bit ok;
+    logic [31:0] data;
+    bit error;
+    split_traffic();
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    wait_cycles(300 + $urandom_range(300, 0));
+    if (u_fabric.idle()) missed("the fabric was idle when the reset came");
+    g_core[CHK].u_core.seed = g_core[MAIN].u_core.seed;
+    fab_rst_n = 0;
+    rst_n = 0;
+    @(negedge clk);
+    if (core_in[MAIN].ret_ready || core_in[CHK].ret_ready || fab_bready || fab_rready ||
+        fab_inv_ready || pready || !core_in[MAIN].halt || !core_in[CHK].halt || fab_arvalid ||
+        fab_awvalid || fab_wvalid)
+      fail("a ready or valid is high, or halt low, in reset");
+    wait_cycles(4);
+    u_fabric.split_now = 0;
+    u_fabric.mem.delete();
+    u_fabric.dev_values.delete();
+    u_fabric.dev_scripted.delete();
+    load_program();
+    split_setup_image();
+    u_fabric.inv_lines.delete();
+    u_fabric.inv_lines.push_back(40'h80000000 >> RDD_LINE_LSB);
+    u_fabric.inv_pct = 100;
+    u_fabric.inv_mask = 2;
+    fab_rst_n = 1;
+    rst_n = 1;
+    fork
+      begin
+        u_apb.read(RDD_REG_MODE, data, error);
+        if (error || data !== 32'h0) fail("MODE read right after reset failed");
+        u_apb.read(RDD_REG_SPLIT_CFG, data, error);
+        if (error || data !== 32'h0) fail("SPLIT_CFG read right after reset failed");
+      end
+      begin
+        wait (u_fabric.inv_sent > 0);
+        u_fabric.inv_pct = 0;
+        u_fabric.inv_mask = -1;
+      end
+    join
+    if (mode_split !== RDD_RAIL_OFF) fail("mode_split asserted after reset");
+    wait_boot();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+  endtask
+
+  task automatic split_setup_image();
+    if (split_prog == "") return;
+    void'(u_fabric.load_image({case_dir, "/", split_prog, ".mem"}));
+    void'(u_fabric.load_device({case_dir, "/", split_prog, ".dev"}));
+  endtask
+
+  // Design review case S1: the ring wrapped with released entries live in both halves at the
+  // switch to split, and the main half wrapped with checker entries live at the switch back.
+  // Slow write responses keep released stores in the buffer, and the fabric holds the parked
+  // flag's response until the switch back drops an invalidation.
+  task automatic test_split_wrap();
+    bit ok;
+    longint unsigned started;
+    int last_store;
+    last_store = -1;
+    foreach (g_core[CHK].u_core.split_trace[i])
+    if (g_core[CHK].u_core.split_trace[i].store) last_store = i;
+    u_fabric.inv_lines.push_back(SPLIT_PARKED >> RDD_LINE_LSB);
+    start();
+    split_setup();
+    wait_until_recoverable();
+    u_fabric.latency_max = 150;
+    started = cycle;
+    while (!(u_model.ring_tail > RDD_VSB_ENTRIES && live_halves() == 2'b11) &&
+           cycle - started < 60000)
+      @(negedge clk);
+    switch_to(1, ok);
+    if (!ok) return;
+    if (!u_model.sw_both_halves) missed("the ring had not wrapped with entries live in both halves");
+    u_fabric.latency_max = 12;
+    while (g_core[CHK].u_core.position < last_store && g_core[CHK].u_core.in_split) @(negedge clk);
+    u_fabric.b_hold_core = CHK;
+    wait_parked();
+    u_fabric.latency_max = 150;
+    started = cycle;
+    while (!(u_model.half_tail[MAIN] > RDD_VSB_HALF && main_half_wrapped()) &&
+           cycle - started < 60000)
+      @(negedge clk);
+    fork
+      switch_to(0, ok);
+      begin
+        while (!core_in[MAIN].halt) @(negedge clk);
+        u_fabric.inv_pct = 100;
+      end
+    join
+    u_fabric.inv_pct = 0;
+    if (!ok) return;
+    u_fabric.latency_max = 12;
+    if (!u_model.sw_half_wrapped) missed("the main half had not wrapped at the switch back");
+    if (u_model.sw_chk_unacked_at_s == 0) missed("no checker entry was live at the switch back");
+    split_end(2);
+  endtask
+
+  function automatic logic [1:0] live_halves();
+    logic [1:0] halves;
+    halves = '0;
+    foreach (u_model.stores[i])
+    if (!u_model.stores[i].acked) halves[(u_model.stores[i].ring_pos % RDD_VSB_ENTRIES) / RDD_VSB_HALF] = 1;
+    return halves;
+  endfunction
+
+  function automatic bit main_half_wrapped();
+    foreach (u_model.stores[i])
+    if (!u_model.stores[i].acked)
+      return u_model.stores[i].ring_pos / RDD_VSB_HALF != (u_model.half_tail[MAIN] - 1) / RDD_VSB_HALF;
+    return 0;
+  endfunction
+
+  // Design review case S2: the checker's store then a fence and a load, a store then a load
+  // loop on another line, and the parked flag before wfi. The store before the loop must reach
+  // the fabric while the checker still spins.
+  task automatic test_split_tail();
+    bit ok;
+    int loop_end;
+    logic [63:0] mark_value;
+    longint unsigned started;
+    loop_end = -1;
+    mark_value = '0;
+    foreach (g_core[CHK].u_core.split_trace[i]) begin
+      if (g_core[CHK].u_core.split_trace[i].acc_addr[RDD_PADDR_W-1:RDD_LINE_LSB] ==
+          SPLIT_OTHER[RDD_PADDR_W-1:RDD_LINE_LSB])
+        loop_end = i;
+      if (g_core[CHK].u_core.split_trace[i].store &&
+          g_core[CHK].u_core.split_trace[i].st_addr == SPLIT_MARK)
+        mark_value = g_core[CHK].u_core.split_trace[i].st_data;
+    end
+    if (loop_end < 0) begin
+      fail("the split program has no load loop on its watched line");
+      return;
+    end
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    started = cycle;
+    while (u_fabric.read_dword(SPLIT_MARK) !== mark_value && cycle - started < 100000)
+      @(negedge clk);
+    $display("%s: the store before the load loop reached the fabric with the checker at record %0d, the loop ends at %0d",
+             test_name, g_core[CHK].u_core.position, loop_end);
+    if (u_fabric.read_dword(SPLIT_MARK) !== mark_value)
+      fail("the checker's store before its load loop never reached the fabric");
+    else if (!g_core[CHK].u_core.in_split || g_core[CHK].u_core.position >= loop_end)
+      fail("the checker's store before its load loop waited for the end of the loop");
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+  endtask
+
+  // Design review case S3: the stall workload on the main core in split mode, with the checker
+  // parked or running the same workload
+  task automatic test_split_stall();
+    bit ok;
+    bit both;
+    longint unsigned stall0, busy0, chk_stall0, chk_busy0;
+    real percent, chk_percent;
+    both = split_synthetic();
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    if (!both) wait_parked();
+    stall0 = g_core[MAIN].u_core.stall_cycles;
+    busy0 = g_core[MAIN].u_core.busy_cycles;
+    chk_stall0 = g_core[CHK].u_core.stall_cycles;
+    chk_busy0 = g_core[CHK].u_core.busy_cycles;
+    while (g_core[MAIN].u_core.synthetic_done < g_core[MAIN].u_core.synthetic_count - 2000 &&
+           !(both && g_core[CHK].u_core.split_parked))
+      @(negedge clk);
+    percent = 100.0 * real'(g_core[MAIN].u_core.stall_cycles - stall0) /
+        real'(g_core[MAIN].u_core.busy_cycles - busy0);
+    chk_percent = 100.0 * real'(g_core[CHK].u_core.stall_cycles - chk_stall0) /
+        real'(g_core[CHK].u_core.busy_cycles - chk_busy0 + 1);
+    if (both) begin
+      $display("MEASURE split_stall_main_both %0.2f", percent);
+      $display("MEASURE split_stall_chk_both %0.2f", chk_percent);
+    end else begin
+      $display("MEASURE split_stall_percent %0.2f", percent);
+      if (percent >= 3.0)
+        fail($sformatf("main core's retirement stalled on %0.2f%% of cycles in split mode", percent));
+    end
+    if (g_core[MAIN].u_core.busy_cycles - busy0 < 10000)
+      missed("the main core ran under 10,000 cycles in split mode");
+    wait_parked();
+    switch_to(0, ok);
+    if (!ok) return;
+    split_end(2);
+  endtask
+
+  // Design review case S5: the fabric holds the parked flag's write response until an
+  // invalidation is taken, and the main core's invalidation FIFO is full at the switch back
+  task automatic test_split_inv_hold();
+    bit ok;
+    longint unsigned started;
+    u_fabric.inv_lines.push_back(SPLIT_PARKED >> RDD_LINE_LSB);
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    g_core[MAIN].u_core.inv_hold = 1;
+    u_fabric.inv_mask = 1;
+    u_fabric.inv_pct = 100;
+    started = cycle;
+    while (!(fab_inv_valid && !fab_inv_ready) && cycle - started < 2000) @(negedge clk);
+    u_fabric.b_hold_core = CHK;
+    wait_parked();
+    started = cycle;
+    while (!u_fabric.b_hold_active && cycle - started < 2000) @(negedge clk);
+    fork
+      switch_to(0, ok);
+      begin
+        while (!core_in[MAIN].halt) @(negedge clk);
+        g_core[MAIN].u_core.inv_hold = 0;
+        u_fabric.inv_pct = 0;
+      end
+    join
+    u_fabric.inv_mask = -1;
+    if (!ok) return;
+    $display("%s: write response held from %0d, released in %0d, switch started in %0d", test_name,
+             u_fabric.b_hold_cycle, u_fabric.b_hold_release_cycle, u_model.last_switch_start);
+    if (u_fabric.b_holds == 0 || u_fabric.b_hold_release_cycle <= u_model.last_switch_start)
+      missed("the checker's write response was not held into the switch back");
+    split_end(2);
+  endtask
+
   initial begin
     string trace;
+    string split_trace;
     string kind;
     int unsigned value;
     flip[MAIN] = '0;
@@ -5268,6 +6064,13 @@ module tb_top;
       case_dir = (slash < 0) ? "." : trace.substr(0, slash - 1);
       prog = trace.substr(slash + 1, trace.len() - 7);
       if (load_trace(trace) <= 0) fail($sformatf("cannot read the commit log %s", trace));
+    end
+
+    if ($value$plusargs("split_trace=%s", split_trace)) begin
+      int slash;
+      slash = -1;
+      for (int i = 0; i < split_trace.len(); i++) if (split_trace[i] == "/") slash = i;
+      split_prog = split_trace.substr(slash + 1, split_trace.len() - 7);
     end
 
     case (kind)
@@ -5306,6 +6109,23 @@ module tb_top;
       "hidden_state_broken": test_hidden_state(1);
       "selftest_start": test_selftest_start();
       "selftest_start_sig": test_selftest_start_sig();
+`ifndef RDD_TRIPLE
+      "split_program": test_split_program();
+      "split_pending": test_split_pending();
+      "split_mismatch": test_split_mismatch();
+      "split_chk_device": test_split_chk_device();
+      "split_lines": test_split_lines();
+      "split_inv": test_split_inv();
+      "split_write_error": test_split_write_error();
+      "split_wait": test_split_wait();
+      "split_selftest": test_split_selftest();
+      "split_registers": test_split_registers();
+      "split_reset": test_split_reset();
+      "split_wrap": test_split_wrap();
+      "split_tail": test_split_tail();
+      "split_stall": test_split_stall();
+      "split_inv_hold": test_split_inv_hold();
+`endif
 `ifdef RDD_TRIPLE
       "outvote": test_outvote();
       "two_cores": test_two_cores();
