@@ -31,7 +31,8 @@
 // +burst_pairs=N (N > 0), +burst_body=M and +burst_even the fence-burst stream of rdd_tb_pkg.
 // +icache=1 turns on the instruction cache model with +icache_miss=N cycles a miss (20), and
 // +icache_keep=main|chk makes that core ignore dc_inv for it. +halt_ack_max=N draws the halt
-// acknowledge delay from 1 to N cycles instead of 1 to 40. +boot_ack_hold=N makes the core
+// acknowledge delay from 1 to N cycles instead of 1 to 40, and +halt_ack_max=0 acknowledges in
+// the cycle after the first one with halt at the port. +boot_ack_hold=N makes the core
 // acknowledge the boot halt from its first cycle out of reset and hold halt_ack for N cycles after
 // the boot halt falls at its port (N = 0 holds it until the core next sees halt).
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
@@ -698,7 +699,7 @@ module rdd_tb_core #(
     if (!$value$plusargs("icache_miss=%d", icache_miss)) icache_miss = 20;
     if (!$value$plusargs("icache_keep=%s", who)) who = "";
     icache_keep = (who == NAME);
-    if (!$value$plusargs("halt_ack_max=%d", halt_delay_max) || halt_delay_max < 1)
+    if (!$value$plusargs("halt_ack_max=%d", halt_delay_max) || halt_delay_max < 0)
       halt_delay_max = HALT_DELAY_MAX;
     boot_ack = $value$plusargs("boot_ack_hold=%d", boot_ack_hold);
     if (boot_ack && boot_ack_hold < 0)
@@ -1612,7 +1613,11 @@ module rdd_tb_core #(
     fetch_wait = 0;
     if (wrong_path) fill_wrong_path();
     if (limit > halt_delay_max) limit = halt_delay_max;
-    delay = 1 + int'(draw[3][7:0]) % limit;
+    delay = (halt_delay_max == 0) ? 0 : 1 + int'(draw[3][7:0]) % limit;
+    if (delay == 0) begin
+      halt_ack <= 1;
+      ack_raised = 1;
+    end
     restore_seen = 0;
     acc_state = ACC_IDLE;
     acc_index = -1;

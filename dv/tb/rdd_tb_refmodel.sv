@@ -539,9 +539,6 @@ module rdd_tb_refmodel
   bit sw_a_known;
   bit sw_d_known;
   bit sw_first_diff;
-  longint unsigned sw_compare_last;
-  longint unsigned sw_idle_from;
-  longint unsigned sw_last_ack_b;
   bit ms_expect;
   bit ms_checked;
   bit fault_switch;
@@ -838,6 +835,7 @@ module rdd_tb_refmodel
     main_core_outstanding = 0;
     chk_halt_seen_q = 1;
     last_core_busy = 0;
+    last_store_b = 0;
     ms_checked = 0;
     fault_switch_from = NEVER;
     last_switch_resume = 0;
@@ -2277,6 +2275,7 @@ module rdd_tb_refmodel
     end
     seq   = store_waiting_b.pop_front();
     index = store_index(seq);
+    last_store_b = cycle;
     if (index >= 0) begin
       stores[index].acked = 1;
       stores[index].ack_cycle = cycle;
@@ -2669,7 +2668,6 @@ module rdd_tb_refmodel
     sw_a_known = 0;
     sw_d_known = 0;
     sw_first_diff = 0;
-    sw_last_ack_b = 0;
     last_switch_start = cycle;
     last_switch_to_split = sw_to_split;
     restore_count = 0;
@@ -2712,11 +2710,11 @@ module rdd_tb_refmodel
   endfunction
 
   longint unsigned last_core_busy;
+  longint unsigned last_store_b;
 
   // One step of a switch at the end of each cycle: the start S, the end of the halt waits A,
   // the end of the drain D and the mode change there
   function automatic void switch_step();
-    if (core_busy()) last_core_busy = cycle;
     if (sw_phase == SW_WAIT) begin
       if (uncorr_state) sw_phase = SW_NONE;
       else if (cycle >= sw_earliest) begin
@@ -2733,7 +2731,7 @@ module rdd_tb_refmodel
           ivl[id].count_cycle + 3 > a)
         a = ivl[id].count_cycle + 3;
       if (!sw_to_split && last_core_busy + 1 > a) a = last_core_busy + 1;
-      if (a <= cycle && !(!sw_to_split && core_busy())) begin
+      if (a <= cycle) begin
         sw_a = a;
         sw_a_known = 1;
         sw_phase = SW_DRAIN;
@@ -2750,12 +2748,7 @@ module rdd_tb_refmodel
         drained = 0;
       foreach (chk_stores[i]) if (!chk_stores[i].acked) drained = 0;
       if (drained) begin
-        longint unsigned last;
-        last = sw_last_ack_b;
-        foreach (stores[i]) if (stores[i].acked && stores[i].ack_cycle > last) last = stores[i].ack_cycle;
-        foreach (chk_stores[i])
-        if (chk_stores[i].acked && chk_stores[i].ack_cycle > last) last = chk_stores[i].ack_cycle;
-        sw_d = (last + 2 > sw_a + 1) ? last + 2 : sw_a + 1;
+        sw_d = (last_store_b + 2 > sw_a + 1) ? last_store_b + 2 : sw_a + 1;
         sw_d_known = 1;
         if (verbose) $display("model, cycle %0d: switch drain ends in D = %0d", cycle, sw_d);
       end
@@ -3186,6 +3179,7 @@ module rdd_tb_refmodel
       return;
     end
     group = chk_store_waiting_b.pop_front();
+    last_store_b = cycle;
     foreach (chk_stores[i])
     if (chk_stores[i].group == group) begin
       chk_stores[i].acked = 1;
@@ -3813,7 +3807,8 @@ module rdd_tb_refmodel
         read_answered();
       main_r_waiting = core_in[MAIN].rvalid && !core_out[MAIN].rready;
 
-      // Fabric handshakes
+      // Fabric handshakes, after noting whether a core request is out or waits in this cycle
+      if (core_busy()) last_core_busy = cycle;
       if (fab_arvalid && fab_arready) begin
         if (fab_store_id(fab_arid)) fail("fabric read with the store ID");
         req = request(

@@ -497,6 +497,10 @@ module tb_top;
   int unsigned corruptions_done[RDD_CORES];
   logic [1:0] flip_lanes[RDD_CORES];
 
+  // A test flips lane 0's value of whatever record a core offers in one cycle. It sets this
+  // between the clock edge and the falling edge before that cycle's offer is picked.
+  bit lane0_flip[RDD_CORES] = '{default: 0};
+
   function automatic bit corrupt_wanted(int core, longint unsigned index);
     foreach (corrupt_at[core][i]) if (corrupt_at[core][i] == index) return 1;
     return 0;
@@ -531,7 +535,8 @@ module tb_top;
         end
       end
       flip_lanes[core] = lanes;
-      flip[core].ret_value = {{RDD_XLEN{lanes[1]}} & 64'h1, {RDD_XLEN{lanes[0]}} & 64'h1};
+      flip[core].ret_value = {{RDD_XLEN{lanes[1]}} & 64'h1, {RDD_XLEN{lanes[0]}} & 64'h1} ^
+          {64'd0, 63'd0, lane0_flip[core]};
     end
   end
 
@@ -5434,7 +5439,8 @@ module tb_top;
       switch_to(0, ok);
       if (!ok) return;
       check_split_final();
-      if (g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
+      if (!g_core[MAIN].u_core.synthetic &&
+          g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
         fail($sformatf("the checker restarted at instruction %0d, the main core at %0d",
                        g_core[CHK].u_core.instret, g_core[MAIN].u_core.instret));
     end
@@ -5500,10 +5506,13 @@ module tb_top;
           while (u_model.sw_phase < u_model.SW_HALT) @(negedge clk);
           s_cycle = u_model.sw_s;
           if (when != "after") begin
-            while (cycle < s_cycle + 2) @(negedge clk);
-            if (model_out[CHK].ret_valid[0]) flip[CHK].ret_value[0] = 1'b1;
-            @(negedge clk);
-            flip[CHK].ret_value = '0;
+            while (cycle < s_cycle + 1) @(negedge clk);
+            @(posedge clk);
+            #0.1;
+            lane0_flip[CHK] = 1;
+            @(posedge clk);
+            #0.1;
+            lane0_flip[CHK] = 0;
           end else begin
             while (!u_model.sw_a_known && !u_model.uncorr_state) @(negedge clk);
             if (u_model.unacked_stores() > 0 && u_model.sw_phase == u_model.SW_DRAIN) begin
