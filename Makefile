@@ -49,7 +49,7 @@ sweep:
 	RDD_COVERAGE=0 RDD_SEEDS=$(SEEDS) dv/run_tests.sh $(BUILD_DIR)/sweep '$(NAME)'
 
 # Target figures from the top-level tests that measure them
-MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*)|top3/(vote_.*|droop_.*|stall|program_.*)
+MEASURE_TESTS := top/(cmp_.*|sig_.*|stall|program_.*|split_.*)|top3/(vote_.*|droop_.*|stall|program_.*)
 # The figures are printed even when a test fails, and the target then fails with it. A listed
 # known failure does not fail dv/run_tests.sh, so it does not fail this target either. The logs
 # are globbed by the shell because make expands the recipe before the tests write them.
