@@ -36,7 +36,13 @@ after a rollback.
        of its choice and give that request's response a fixed latency. The
        model also fails a run in which ``fab_arvalid``, ``fab_awvalid`` or
        ``fab_wvalid`` falls, or its payload changes, before the handshake,
-       unless the block is in reset
+       unless the block is in reset. For split mode it drives
+       ``fab_inv_core`` with masks taken from a hash of the invalidation
+       count (so the mask changes no other random draw, and lockstep tests
+       see random masks too), can let responses of different IDs pass each
+       other (``reorder``), answers one core's device reads after a fixed
+       latency, and can hold one core's released-store write response until
+       an invalidation is taken
    * - ``rdd_tb_apb``
      - APB4 host tasks
    * - ``rdd_tb_fcu``
@@ -46,7 +52,8 @@ after a rollback.
      - reference model, below
    * - stagger check in ``tb_top``
      - every ``chk_`` output of the block equals the ``main_`` output of two
-       cycles earlier, counted as ``stagger_slip``
+       cycles earlier, counted as ``stagger_slip``, except from D of a switch
+       to split up to D of the switch back (Split mode, below)
 
 Reference model
 ---------------
@@ -617,6 +624,15 @@ Tests print ``MEASURE name value`` lines.
    * - ``stall_percent``
      - under 3
      - ``stall``
+   * - ``switch_to_split``, ``switch_to_lockstep``
+     - 56 in every switch, as the rollback
+     - every switch of the ``split_*`` lines
+   * - ``split_stall_percent``
+     - under 3
+     - ``split_stall`` (main core in split mode, checker parked)
+   * - ``split_stall_main_both``, ``split_stall_chk_both``
+     - measured only
+     - ``split_stall_both`` (both cores run the stall workload)
 
 Design review cases
 -------------------
@@ -665,6 +681,16 @@ Design review cases
    * - 2.6
      - ``reduced/held_dropped`` (held-read close), ``reduced/doorbell_dropped``
        (idle close), ``reduced/held_merged`` (slot-stall close)
+   * - S1
+     - ``split_wrap``
+   * - S2
+     - ``split_tail``, and the end of every ``split`` program run
+   * - S3
+     - ``split_stall``, ``split_stall_both``
+   * - S4
+     - ``split_mismatch_before``, ``split_mismatch_at``, ``split_mismatch_after``
+   * - S5
+     - ``split_inv_hold``
 
 Coverage
 --------
@@ -1511,6 +1537,182 @@ after an early fault point had made the mismatch uncorrectable
 (``reduced/older_target`` seeds 29004 and 29010), which ended in its drain
 time-out. No design failure was found.
 
+
+Split mode
+----------
+
+The dual build's split-mode tests run in the ``top`` and ``reduced`` suites,
+on the same testbench and model, and every one of them is a line whose name
+starts with ``split_``. A switch in either direction is requested by writing
+``MODE`` and checked from the request to the resume.
+
+Checker program
+~~~~~~~~~~~~~~~
+
+In split mode the checker core model plays a second commit log, ``split`` or
+``splitdev`` (``dv/tests/cases/README.rst``), from its first record, when a
+resume with restore writes brings it the program's start PC. Both programs
+write every restorable entry first, because the checker arrives there with
+the main core's restored state, and store only to their own RAM region, so
+the main program's final memory and theirs are checked side by side. When the
+checker reaches the end of its log it is parked. It retires nothing more, and
+its registers are compared with the log's final ones. A later resume with
+restore writes and any other PC brings the checker back to the main core's
+log, at the instruction end (searched back and then forward from where it
+left) whose state equals the restore, so after every switch back both cores
+replay the one log from the restored instruction count. The reduced build and
+the stall lines use a synthetic stream of the checker's own instead
+(``+split_synthetic``), with stores into a region of its own. Records of a
+synthetic stream depend on the cycle's random words and on the record number,
+so with ``+stream_rewind`` both cores restart a plain synthetic stream after
+the record whose PC a resume carries, which keeps them in step after a
+switch back.
+
+Every test clears the parked flag before a switch to split and loads the
+split program's device script again for each run, and a switch back waits
+until the flag is in the fabric's memory, as software must.
+
+Model
+~~~~~
+
+The model follows the Split mode section of the interface. In split mode it
+takes the main core's requests from the main port and the checker's from the
+checker port instead of comparing them, and it makes every close of the main
+stream a match in the cycle in which its compare would count in lockstep. So
+the release, replay and boundary-target checks of the main core run
+unchanged, with the store close at 16 entries (2 in the reduced build). The
+checker's records feed a store list of its own. A released checker store
+(ID ``6'b11_0000``) must carry the oldest unreleased checker store, merged
+with as many of the following ones as its data and mask show, where a store
+may join the one before it only while the tail could still be open: same
+granule, no device store, no boundary record between them, and retired before
+the release's AW. The checker's reads are checked against its own stores only
+(line, fence and special-request rules), its special requests are not logged,
+and responses with ID bit 4 set must reach the checker's port unchanged and
+in order per ID, unless its request was abandoned at a halt. Invalidations go
+to both cores in lockstep whatever their mask, to the named cores in split
+mode, and nowhere from S+1 to R of a switch, when neither core may see one.
+
+For a switch the model finds S (two cycles after the access phase of the
+``MODE`` write, or two cycles after the resume of a rollback or self-test
+that runs or waits then), expects the halt at S+1 (at both ports in the same
+cycle when leaving split mode), and finds A as the latest of the second
+counted halt acknowledge, the compare of the last interval closed by S+1 and,
+going back to lockstep, the cycle after the last one with a core request out
+or waiting on the port. D is the later of A+1 and the second cycle after the
+last released store's write response, and the model changes its mode at the
+end of D. At the resume it checks the restore against the target, the
+checker's restore port against the main core's (to split), the checker's
+resume at ``SPLIT_PC``, and the length (R-S)-(A-S)-(D-A-1), which must be the
+rollback's 56 cycles (12 in the reduced build). ``mode_split`` is checked in
+every cycle, 10 from S+1 of a switch to split until R of the switch back.
+
+A difference classified from S to A of a switch to split is recovered (record
+class 1, ``FAULT`` bit 0, counted as a mismatch and a rollback) the first
+time and an after-effect after that, without escalation or the
+repeated-target rule. One after A while the mode is still lockstep, and one
+reported from D+2 to R of a switch back, is uncorrectable. An output
+difference is reported only when the mode is lockstep in its T+2 and T is at
+least D+2 of the latest switch back.
+
+The model predicts every ``PSLVERR`` of ``MODE``, ``SPLIT_CFG``,
+``SPLIT_PC_LO`` and ``SPLIT_PC_HI``, refuses a self-test request while
+``MODE`` bit 0 is 1, and compares every read of those registers, of
+``CNT_SWITCH``, of ``FAULT`` bit 4 and of ``STATUS`` bits 12 and 13 in which
+its prediction stands still over the read's cycle and the two before it.
+
+Two points of the interface are read one way here, and we asked for them to
+be settled. The interface gives no cycle for a main-core read to become the
+head read in split mode, so within two cycles of a held read the model
+follows the design's own decision on a held-read close, and checks every
+other close exactly. A ``MODE`` write of 1 while the pair is uncorrectable,
+with ``SPLIT_CFG`` bit 0 clear, may be refused or accepted.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - test
+     - stimulus
+     - covers
+   * - ``split_program``, ``split_program_dev``
+     - two round trips with ``copysum`` and ``split`` (one with ``mmio`` and
+       ``splitdev``), responses reordered by ID, invalidations with random
+       masks
+     - both programs end on Spike's state and memory, restore equals the log
+       after every switch, registers of each mode, ``CNT_SWITCH``
+   * - ``split_pending``
+     - 32-instruction intervals, 60-cycle responses, each ``MODE`` write made
+       while intervals are pending and stores are out
+     - both switches with pending intervals and stores in flight
+   * - ``split_mismatch_before``, ``split_mismatch_at``,
+       ``split_mismatch_after``
+     - fence-burst stream, the checker's record of S+2 flipped so that the
+       last interval closed before the halt mismatches, with late
+       acknowledges or with both as early as they come (the compare in the
+       cycle of the second acknowledge); or the checker's ``halt_ack``
+       dropped for a cycle after A while slow responses hold D back
+     - recovered and counted however the acknowledges fall, the switch goes
+       on from the target, or uncorrectable after A
+   * - ``split_dev_wait``, ``split_dev_accept``, ``split_dev_accept_back``
+     - a main-core device read held on the port and accepted 10 cycles after
+       the switch's halt or in its cycle, in each direction
+     - the device reads once, the main core is answered from the log
+   * - ``split_chk_device``
+     - the checker's device read answered after 300 cycles, the switch back
+       requested while it is out
+     - A waits for its response, which the checker never gets
+   * - ``split_lines``
+     - synthetic probe streams on both cores into the same four lines
+       (other granules), probe loads of each core's own stores
+     - reads held by their own core's stores and not by the other's
+   * - ``split_inv``
+     - invalidations with all four masks at 20% in lockstep, split mode and
+       lockstep again
+     - delivery to the named cores in split mode and to both in lockstep
+   * - ``split_wrerr_main``, ``split_wrerr_chk``
+     - write error on a released store of one core in split mode
+     - record with the core in ``INFO`` bits 25:24, status, counter
+   * - ``split_in_rollback``, ``split_in_selftest``
+     - ``MODE`` written while a rollback or a requested self-test runs
+     - S two cycles after its resume
+   * - ``split_selftest``
+     - self-test requests with ``MODE`` bit 0 at 1, then one during the
+       switch back
+     - ``PSLVERR``, the last one runs after R
+   * - ``split_registers``
+     - requests without the enable, out of range, with no target, after the
+       lock
+     - ``PSLVERR`` rules, lock, ``IRQ_EN`` bit 4 off at reset
+   * - ``split_reset``
+     - block and fabric reset together in split mode with traffic out, an
+       APB read and an invalidation in the first cycles after it
+     - lockstep after reset, nothing lost, a switch works again
+   * - ``split_wrap``, ``split_tail``, ``split_stall``,
+       ``split_stall_both``, ``split_inv_hold``
+     - design review cases S1, S2, S3 and S5 (Design review cases, above)
+     - see below
+   * - ``reduced/split_synthetic``, ``reduced/split_mismatch_before``
+     - synthetic streams on both cores in the reduced build
+     - 12-cycle switches, both directions
+
+``split_wrap`` (S1) keeps write responses 150 cycles long so that released
+entries stay in the buffer, and requests the switch to split once the ring
+has wrapped with live entries in both halves, then the switch back once the
+main half has wrapped, with the parked flag's response held until the switch
+drops an invalidation. ``split_tail`` (S2) checks that the checker's store
+before its 400-load loop reaches the fabric while the loop still runs, and
+that the parked flag does. ``split_stall`` (S3) measures the main core's
+stall over the split period after the checker parked, with the stall
+workload, and fails at 3%. ``split_stall_both`` runs the same workload on the
+checker and only prints both figures. ``split_inv_hold`` (S5) holds the
+main core's ``inv_ready`` low in split mode until the invalidation FIFO
+toward it is full, makes the fabric hold the parked flag's write response
+until an invalidation is taken, and switches back. The switch must drop the
+invalidations and finish.
 
 Triple build
 ------------
