@@ -1621,8 +1621,8 @@ The model predicts every ``PSLVERR`` of ``MODE``, ``SPLIT_CFG``,
 ``CNT_SWITCH``, of ``FAULT`` bit 4 and of ``STATUS`` bits 12 and 13 in which
 its prediction stands still over the read's cycle and the two before it.
 
-Two points of the interface are read one way here, and we asked for them to
-be settled. The interface gives no cycle for a main-core read to become the
+The interface leaves two points open, and the model reads them as follows.
+It gives no cycle for a main-core read to become the
 head read in split mode, so within two cycles of a held read the model
 follows the design's own decision on a held-read close, and checks every
 other close exactly. A ``MODE`` write of 1 while the pair is uncorrectable,
