@@ -818,12 +818,9 @@ module rdd_tb_core #(
     in_split = 1;
     split_parked = 0;
     split_instret = 0;
-    if (synthetic) begin
-      saved_synthetic_done  = synthetic_done;
-      saved_synthetic_count = synthetic_count;
-      synthetic_done = 0;
-      synthetic_count = split_synthetic;
-    end else begin
+    saved_synthetic_done  = synthetic_done;
+    saved_synthetic_count = synthetic_count;
+    if (!synthetic) begin
       saved_position = position;
       saved_instret  = instret;
       saved_trace_state = trace_state;
@@ -832,8 +829,8 @@ module rdd_tb_core #(
       main_inst_before = inst_before;
       main_expected = expected;
     end
+    synthetic = split_synthetic > 0;
     if (split_synthetic > 0) begin
-      synthetic = 1;
       synthetic_done = 0;
       synthetic_count = split_synthetic;
     end else begin
@@ -852,11 +849,9 @@ module rdd_tb_core #(
   function automatic void leave_split();
     probe_state = PROBE_IDLE;
     in_split = 0;
-    if (split_synthetic > 0) begin
-      synthetic = main_synthetic;
-      synthetic_done = saved_synthetic_done;
-      synthetic_count = saved_synthetic_count;
-    end
+    synthetic = main_synthetic;
+    synthetic_done = saved_synthetic_done;
+    synthetic_count = saved_synthetic_count;
     if (!synthetic) begin
       trace = main_trace;
       old_value = main_old_value;
@@ -1507,7 +1502,7 @@ module rdd_tb_core #(
     indices  = '{-1, -1};
     corrupts = '{-1, -1};
 
-    if (synthetic && burst_pairs > 0) begin
+    if (synthetic && burst_pairs > 0 && !in_split) begin
       // A fence goes in lane 0 once the stores before it have drained
       for (int lane = 0; lane < 2 && synthetic_done + lane < synthetic_count; lane++) begin
         rec = stream_record(synthetic_done + lane);
@@ -1516,7 +1511,7 @@ module rdd_tb_core #(
         valid[lane] = 1;
         lanes[lane] = rec;
       end
-    end else if (synthetic && case_stream != "") begin
+    end else if (synthetic && case_stream != "" && !in_split) begin
       // Nothing is offered during a pause, and a pause record ends the cycle's offer
       if (case_wait > 0) begin
         if (split_fill && case_wait == case_pause && fill_state == ACC_IDLE) fill_launch();
