@@ -5344,7 +5344,9 @@ module tb_top;
     int unsigned switches_before;
     ok = 0;
     if (split) begin
+      // STATUS bit 4 may show the target a few cycles after the model has it
       wait_until_recoverable();
+      wait_cycles(8);
       if (split_prog != "" && g_core[CHK].u_core.split_runs > 0) begin
         void'(u_fabric.load_device({case_dir, "/", split_prog, ".dev"}));
       end
