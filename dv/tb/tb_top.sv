@@ -5876,10 +5876,6 @@ module tb_top;
   task automatic test_split_wrap();
     bit ok;
     longint unsigned started;
-    int last_store;
-    last_store = -1;
-    foreach (g_core[CHK].u_core.split_trace[i])
-    if (g_core[CHK].u_core.split_trace[i].store) last_store = i;
     u_fabric.inv_lines.push_back(SPLIT_PARKED >> RDD_LINE_LSB);
     start();
     split_setup();
@@ -5893,8 +5889,7 @@ module tb_top;
     if (!ok) return;
     if (!u_model.sw_both_halves) missed("the ring had not wrapped with entries live in both halves");
     u_fabric.latency_max = 12;
-    while (g_core[CHK].u_core.position < last_store && g_core[CHK].u_core.in_split) @(negedge clk);
-    u_fabric.b_hold_core = CHK;
+    hold_parked_response();
     wait_parked();
     u_fabric.latency_max = 150;
     started = cycle;
@@ -5914,6 +5909,17 @@ module tb_top;
     if (!u_model.sw_half_wrapped) missed("the main half had not wrapped at the switch back");
     if (u_model.sw_chk_unacked_at_s == 0) missed("no checker entry was live at the switch back");
     split_end(2);
+  endtask
+
+  // The fabric holds the write response of the parked flag, the checker's last store, until an
+  // invalidation is taken. An earlier hold would stop the checker at its fences.
+  task automatic hold_parked_response();
+    int last_store;
+    last_store = -1;
+    foreach (g_core[CHK].u_core.split_trace[i])
+    if (g_core[CHK].u_core.split_trace[i].store) last_store = i;
+    while (g_core[CHK].u_core.position < last_store && g_core[CHK].u_core.in_split) @(negedge clk);
+    u_fabric.b_hold_core = CHK;
   endtask
 
   function automatic logic [1:0] live_halves();
@@ -6027,7 +6033,7 @@ module tb_top;
     u_fabric.inv_pct = 100;
     started = cycle;
     while (!(fab_inv_valid && !fab_inv_ready) && cycle - started < 2000) @(negedge clk);
-    u_fabric.b_hold_core = CHK;
+    hold_parked_response();
     wait_parked();
     started = cycle;
     while (!u_fabric.b_hold_active && cycle - started < 2000) @(negedge clk);
