@@ -1083,18 +1083,29 @@ split needs ``SPLIT_CFG`` bit 0, which is a configuration field and so can
 only be set before the lock, and a recovery target. A write of 1 to
 ``MODE`` bit 0 returns ``PSLVERR`` in the triple build, while ``SPLIT_CFG``
 bit 0 is 0, or while there is no recovery target (``STATUS`` bit 4 is 0).
-Writes of 0 are always accepted. While the pair is uncorrectable a write to
-``MODE`` is accepted and changes nothing. A write that requests the mode the
-pair is already in or switching to has no effect, and a request that is
-withdrawn before its switch starts starts no switch.
+These conditions are taken in the write's setup phase, as a ``STATUS`` read
+there would show them, and they hold while the pair is uncorrectable too.
+Writes of 0 pass them always, so with all four strobes they are accepted.
+While the pair is uncorrectable a write to ``MODE`` that passes them is
+accepted and changes nothing, so ``MODE`` keeps reading the request made
+before. A write that requests the mode the pair is already in or switching
+to has no effect, and a request that is withdrawn before its switch starts
+starts no switch.
 
 Both switches use the rollback sequence without a fault. They differ from a
 rollback and from each other in how they start, in the waits before the
 discard and in the resume. Let W be the access phase of the ``MODE`` write.
-The switch starts in S = W+2, or, when a rollback or a self-test is running
-or starting in that cycle, in the second cycle after that sequence's resume
-(a rollback that starts in S itself wins, and the switch waits for it). A
-switch never starts while the pair is uncorrectable.
+The switch starts in S = W+2. When a rollback, a self-test or a switch in the
+other direction is running or starting in that cycle, or a self-test
+requested before the ``MODE`` write still waits, the switch starts in R+2
+instead, where R is the cycle in which
+that sequence's resume reaches the main core's port. A rollback that starts
+in S itself wins, and the switch waits for it. A ``MODE`` write made during a
+switch that requests the other mode again therefore starts the switch back in
+R+2 of the running switch. The restore acknowledges of that resume may still
+be outstanding in S, and a core's halt acknowledge then counts only after its
+``restore_ack``, as under Rollback. A switch never starts while the pair is
+uncorrectable.
 
 .. list-table:: Lockstep to split
    :header-rows: 1
@@ -1110,9 +1121,12 @@ switch never starts while the pair is uncorrectable.
        core requests are dropped. The open interval is not closed, and every
        pending interval is left to resolve
    * - A
-     - the later of the cycle in which the second halt acknowledge counts
-       (as under Rollback) and the compare cycle of the last interval
-       pending at S
+     - the later of the cycle in which the after-effect window of a
+       rollback would close (the checker's halt acknowledge counts and the
+       main core's counted at least two cycles earlier, as under Rollback)
+       and the first cycle from S+1 on in which no interval is pending. The
+       intervals that the main core's last records close, counting in S or
+       S+1, are waited for as well
    * - A+1
      - everything after the target is discarded, as in rollback step 2
    * - D
@@ -1135,10 +1149,17 @@ classified from S up to A, a signature mismatch or an output difference, is
 recorded as recovered (class 1), sets ``FAULT`` bit 0 and adds one to
 ``CNT_MISMATCH`` and ``CNT_ROLLBACK``. Results of younger pending intervals
 are then discarded, and the switch goes on from the target as it stands.
-Later differences up to A are after-effects. A difference after A, while
-the mode is still lockstep, is uncorrectable, as between halted cores in a
-rollback. A switch is not a rollback for the escalation window or the
+From the cycle after that difference on, A no longer waits for pending
+intervals. Later differences up to A are after-effects. A difference after
+A, while the mode is still lockstep, is uncorrectable, as between halted
+cores in a rollback. Outputs driven up to D are compared, so their
+differences can be reported up to D+2, and outputs driven from D+1 on are
+not. A switch is not a rollback for the escalation window or the
 repeated-target rule, and a mismatch during its halt opens no window.
+For example, when the acknowledges of a switch to split would close the
+after-effect window in S+6 and the one pending interval mismatches in S+9,
+A is S+10, the discard comes in S+11, and an output difference reported in
+S+10 is an after-effect.
 
 .. list-table:: Split to lockstep
    :header-rows: 1
@@ -1155,8 +1176,10 @@ repeated-target rule, and a mismatch during its halt opens no window.
        issues it again. The checker's outstanding requests are abandoned
        and their responses dropped
    * - A
-     - the latest of the cycle in which the second halt acknowledge counts,
-       the compare cycle of the last interval pending at S, and the cycle in
+     - the latest of the first cycle in which both halt acknowledges count
+       (halt reached both cores in S+1, so the two-cycle rule of Rollback
+       does not apply), the first cycle from S+1 on in which no interval is
+       pending (as above, with the matches of split mode), and the cycle in
        which no core request of either core is outstanding (every response
        received or dropped)
    * - A+1
@@ -1184,9 +1207,16 @@ the halted cores are compared, and a difference is uncorrectable.
 A switch's length is the number of cycles from S to R, less A-S and less the
 drain wait D-A-1. It is the rollback length, 56 cycles (12 in the reduced
 build), for every switch in either direction, and ``make measure`` prints it.
-Halt and restore acknowledges have the deadlines of a rollback, and a
-missing one, a SECDED double error or a replay request that differs from its
-log entry makes the pair uncorrectable, as in a rollback. A SECDED single
+The steps after D keep the offsets that a rollback has from its discard, with
+D in the place of the discard cycle, so R is D+55 (D+11 in the reduced
+build).
+Halt and restore acknowledges have the deadlines of a rollback, counted from
+the cycle halt or resume reaches each core's port. Halt reaches the
+checker's port in S+1 when the switch starts in split mode, and resume
+reaches it in R when the switch goes to split, so there its deadlines are
+the main core's. A missing acknowledge, a SECDED double error or a replay
+request that differs from its log entry makes the pair uncorrectable, as in
+a rollback. A SECDED single
 error is latent. The uncorrectable state halts both cores in either mode
 (in split mode in the same cycle) and holds until reset, and a switch that
 it interrupts never completes.
@@ -1198,11 +1228,18 @@ invalidates both L1 data caches and a halted core cannot refill, and it keeps
 a write response that the fabric holds until an invalidation is taken from
 blocking the drain.
 
-``STATUS`` bit 13 is high from the cycle after the access phase of a
-``MODE`` write that requests the other mode until R of the switch, or until
-the request is withdrawn. Bit 12 shows the mode, and changes at the end of
-D. Bit 1 is high from S to R as during a rollback. ``FAULT`` bit 4 (switch
-done) and ``CNT_SWITCH`` are set and counted in R+1 of every switch.
+A switch runs from S+1 to R. ``STATUS`` bit 13 is high from the cycle
+after the access phase of a ``MODE`` write that requests the other mode
+until R of the switch, or until the request is withdrawn. It is high in
+every cycle in which ``MODE`` bit 0 differs from bit 12 or a switch runs,
+except while the pair is uncorrectable, when it is low because a waiting
+request is dropped and a running switch never completes. Bit 12 shows the
+mode, and changes at the end of D. While a switch runs, bit 1 is high and
+bit 0 low, as during a rollback. ``FAULT`` bit 4 (switch done) is set, and
+``CNT_SWITCH`` counts, on the clock edge that ends R+1 of every switch, so a
+read whose setup phase is R+2 or later sees both. The bit follows the rules
+of the other ``FAULT`` bits: a set on the edge of its clear wins, and with
+``IRQ_EN`` bit 4 set ``fault_irq`` rises in R+2.
 
 Self-test and rollback in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1210,9 +1247,14 @@ Self-test and rollback in split mode
 A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE``
 bit 0 is 1, that is in split mode and while a switch to split is requested
 or running. A request made during a switch to lockstep waits for it and
-starts by the rule of the Self-test section after R. A switch requested
-during a self-test waits for its resume. No difference is detected in split
-mode, so no rollback starts there.
+starts by the rule of the Self-test section after R. The same holds for a
+request accepted while a withdrawn switch to split still runs: it waits
+through that switch and the switch back. Such a request raises its halt in
+R+2 of the switch that ends in lockstep, as a request whose access phase is
+in R-1 would, and ``STATUS`` bit 2 shows it all along. A switch requested
+during a self-test waits for its resume, and so does one requested while an
+accepted self-test request waits in lockstep for its halt. No difference is
+detected in split mode, so no rollback starts there.
 
 Fabric port in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1284,7 +1326,8 @@ other than 0 and 1 are out of range, and so is 1 in the triple build.
 ``SPLIT_PC_LO`` bit 0 must be 0. ``FAULT`` gains bit 4, switch done, and
 ``IRQ_EN`` bit 4, which is 0 at reset, so ``fault_irq`` stays as in release
 1.0 until software enables it. ``MODE`` bits [31:1] are reserved and
-ignored. A ``MODE`` read returns the requested mode in bit 0.
+ignored. A ``MODE`` read returns the requested mode in bit 0. The checker's
+start address is {``SPLIT_PC_HI``, ``SPLIT_PC_LO``}.
 
 Changes from release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~

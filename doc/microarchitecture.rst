@@ -838,13 +838,13 @@ Inter-unit signals
      - rbk
      - all
      - reg
-     - rollback steps 2 and 5 and the end of a rollback
+     - rollback steps 2 and 5 and the end of a rollback or a switch
    * - ``rbk_busy``, ``rbk_window``, ``rbk_halted``
      - rbk
      - err, stg, stc
      - reg
-     - rollback running; after-effect window; every halt acknowledge that
-       counts has been seen
+     - rollback or switch running; after-effect window (a switch's halt wait
+       up to A); every halt acknowledge that counts has been seen
    * - ``err_rollback_start``, ``err_uncorr``, ``err_freeze``
      - err
      - rbk, stg, vsb, ivl, stc
@@ -1165,12 +1165,61 @@ cores are halted, the delay line carries nothing but the halt and the store
 buffer is empty, so no unit ever sees a transfer that straddles the change.
 
 ``rdd_err`` decides the switch start in S from the requested mode, as it
-decides a rollback start, so the two never start in one cycle. ``rdd_rbk``
-runs the rollback sequence with two more waits before the discard (pending
-results and, going back to lockstep, the outstanding core requests) and one
-after it (the drain), and drives ``mode_split`` from two registers of its
-own. During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
-classified difference, so ``rdd_ivl`` goes on taking the pending results.
+decides a rollback start, so the two never start in one cycle. It registers
+the start when ``stc_mode_req`` differs from ``rbk_split_q`` and nothing else
+holds it: a rollback classified in the same cycle, the uncorrectable state, a
+self-test that ``stc_st_halt`` or ``stc_st_active`` shows, a switch already
+started or still before its resume (``rbk_switch_busy``), and a rollback or
+requested self-test from its start through the cycle after its
+``rbk_resume``, so the registered start comes in R+2.
+``rdd_rbk`` accepts the start while idle or in the restore acknowledge wait
+of the resume before.
+
+``rdd_rbk`` runs the rollback sequence with two more waits before the discard
+(pending results and, going back to lockstep, the outstanding core requests)
+and one after it (the drain), and drives ``mode_split`` from two registers of
+its own. ``rbk_busy`` and ``rbk_window`` cover a switch as they cover a
+rollback, so ``rdd_stg`` keeps retirement and core requests stopped and
+``rdd_stc`` waits with a self-test until ``rbk_done``. The halt wait takes
+``ivl_pending_cnt`` as it stands, which covers the intervals that the main
+core's records of S close in S+1, and ends early once ``err_freeze`` rises.
+
+During a switch ``rdd_err`` keeps ``err_freeze`` low until the first
+classified difference, so ``rdd_ivl`` goes on taking the pending results. A
+switch can start while the rollback before it still waits for its restore
+acknowledges, so ``rdd_err`` also clears a freeze left from that rollback at
+the switch start. Its own switch window is its start pulse in S and
+``rbk_window`` after it. There the first difference is recovered without a
+rollback start (``FAULT`` bit 0, the record and both counters, but neither
+the escalation count nor the repeated-target memory), and later ones are
+after-effects. After the window ``rbk_busy`` makes a difference
+uncorrectable, as after a rollback's halt wait. ``rdd_err`` drops every
+difference reported while ``rbk_split_q`` is high, whatever ``rdd_cmp`` and
+``rdd_sig`` report, so a stray one can never start a rollback in split mode.
+
+The compare units need little for split mode. ``rdd_cmp`` loads its checker
+compare register from the held main copy while ``rbk_split_q`` is high and
+in the cycle after it, the way it primes after reset, so outputs driven in
+split mode never differ and the compare restarts with outputs driven in D+2
+of the switch back. ``rdd_sig`` keeps its close pipeline, gates the
+mismatch of every compare with ``rbk_split_q`` and drops the valids of the
+checker's records, so the checker's accumulator only follows the closes.
+Nothing is in flight when the mode changes, so the mode of the compare cycle
+is the one of the close. ``rdd_ivl`` selects the store-close limit by
+``rbk_split_q`` and otherwise runs as in lockstep. It takes the pending
+results during the halt of a switch because ``err_freeze`` stays low, and
+it drops nothing under that halt: victims wait for ``main_halt`` to fall and
+no unmarked close is made while it is high.
+
+``rdd_stc`` holds the registers of split mode and keeps the self-test and
+the switches apart. A self-test request waits in the sequencer's idle state
+while ``rbk_split_q``, ``rbk_switch_busy`` or ``err_switch_start`` is high,
+and ``stc_st_busy`` covers a request that waits in lockstep, so
+``rdd_err`` starts no switch in the cycle after one in which it is high.
+APB transfers are at least two cycles apart, so a ``MODE`` write and a
+self-test request never race. ``FAULT`` bit 4 and ``CNT_SWITCH`` live in
+``rdd_stc`` beside ``IRQ_EN``, and ``stc_switch_irq`` carries the bit's
+interrupt to ``rdd_err``.
 
 In split mode ``rdd_stg`` forms the checker's bundle fields in the same
 bundle register as the main core's and selects them behind the last delay
@@ -1198,9 +1247,22 @@ Split mode signals
      - ``MODE`` bit 0 as accepted, ``SPLIT_CFG`` bit 0 and ``SPLIT_PC``
    * - ``err_switch_start``, ``err_switch_split``
      - err
-     - rbk, stc, stg, ivl
+     - rbk, stc (start only), stg
      - reg, S
      - switch start pulse and its direction (1 to split)
+   * - ``stc_st_busy``
+     - stc
+     - err
+     - reg
+     - a self-test runs or waits to start in lockstep: the boot test, a
+       raised self-test halt request, or a request accepted from the second
+       cycle after its access phase while ``rbk_split_q`` is low. No switch
+       starts in the cycle after one in which it is high
+   * - ``stc_switch_irq``
+     - stc
+     - err
+     - reg
+     - ``FAULT`` bit 4 with ``IRQ_EN`` bit 4, ORed into ``fault_irq``
    * - ``rbk_split_q``
      - rbk
      - stg, cmp, sig, ivl, vsb, err, stc
@@ -1210,7 +1272,8 @@ Split mode signals
      - rbk
      - err, stg, stc, vsb
      - reg
-     - a switch runs, from S+1 up to R
+     - a switch runs, from S+1 to R (the main core's resume at its port),
+       both included
    * - ``rbk_switch_done``
      - rbk
      - stc
@@ -1262,4 +1325,4 @@ Split mode signals
      - vsb
      - err
      - reg
-     - core of the store of ``vsb_wr_err_valid``
+     - core of the store of ``vsb_wr_err_valid``, one bit (1 for the checker)

@@ -627,6 +627,29 @@ that fail on the current RTL are listed in ``dv/known_failures.txt``.
        L+1 difference is an after-effect), or without a target makes the pair
        uncorrectable and drops the request. After a recovery the test starts
        by the same rule, and nothing it injects is counted
+   * - ``unit/rbk_split``
+     - ``rdd_rbk`` and ``rdd_err`` with models of both restore ports (the
+       checker behind the delay line in lockstep and beside the main core in
+       split mode), the pool reads and a pending list that takes compares as
+       ``rdd_ivl`` does. Switches in both directions with halt and restore
+       acknowledges from 1 to 64 cycles, pending intervals compared before
+       and after the second halt acknowledge, a pending interval that
+       mismatches 3 cycles before to 7 cycles after it with and without an
+       output difference behind it, a difference in S, drain waits, core
+       requests outstanding into lockstep, differences in split mode, a
+       rollback started in W+1, W+2 and before the write, a requested
+       self-test, a second write during a switch, a difference after A, a
+       double-bit error in the restore, halt and restore acknowledge
+       timeouts of either core in both modes and write errors of both cores
+     - S, A, D and R as the interface gives them from the logged
+       acknowledges, pending list, idle and drained inputs, every cycle of
+       the schedule, length 56 in every switch, the halt and resume at each
+       port, the mode, ``mode_split`` and the switch status, the restored
+       target and both resume PCs. Every pending mismatch is recovered with
+       ``ESC_COUNT`` 1, the younger result does not move the target, the
+       counters move as classified, split-mode differences are not counted,
+       the uncorrectable cases never resume or change the mode again, and
+       each timeout comes at the deadline of that core's port
    * - ``unit/resync``
      - triple build: ``rdd_ivl``, ``rdd_err``, ``rdd_rbk`` and ``rdd_cmp`` with
        models of three staggered restore ports, the pool reads and the
@@ -962,6 +985,37 @@ specification.
        access phase. The errors must split into cleared and kept at one
        offset, and the first kept one must already show in the read right
        behind the clear.
+   * - ``unit/stc_apb`` (split mode)
+     - after a second reset, the registers of split mode against a register
+       model in the testbench: reset values, every range, strobe, read-only
+       and lock case, the three refusals of a ``MODE`` write of 1 and the
+       ``CTRL`` self-test request refused while ``MODE`` reads 1, ``STATUS``
+       bits 12 and 13 right behind ``MODE`` writes, then 800 random bursts
+       over the whole map with the target, the mode and a running switch
+       changing between bursts. A switch-done pulse is swept from six cycles
+       before to three cycles after a ``FAULT`` clear, and only the pulse in
+       the clear's access phase may show in the read behind it. Last, the
+       pair is made uncorrectable and ``MODE`` writes must change nothing.
+   * - ``unit/stc`` (switch)
+     - a self-test request made in split mode waits through the switch back
+       and raises its halt in R+2, and ``stc_st_busy`` rises two cycles
+       after a request's access phase, with a switch started from the cycle
+       before holding the request back.
+   * - ``unit/cmp_split``
+     - the dual-build ``rdd_cmp`` with every group differing around both
+       mode changes and injections beside them. A model compares an output
+       driven in cycle t only when the mode is lockstep in t and t-1.
+   * - ``unit/sig`` (split mode)
+     - eight switches in each direction between runs of random records,
+       the checker retiring a program of its own in split mode. Every close
+       must compare as a match with its tag, the checker accumulator must
+       ignore the checker's records, and after each switch back the
+       signatures must again match the bit-serial model.
+   * - ``unit/ivl`` (split mode)
+     - a store-heavy stream with 24 switches, each halted right after a
+       close with the pool short. The model closes at 16 entries in split
+       mode, and every interval pending at the halt must match under it
+       with no checkpoint dropped.
    * - ``unit/rpl_wait``
      - a replayed request reaches ``rdd_rpl`` from three cycles before to two
        cycles after the response of the entry it matches, which is still

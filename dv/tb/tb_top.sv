@@ -75,6 +75,7 @@ module tb_top;
   logic [1:0] fault_latent;
   logic fault_irq;
   logic fabric_idle;
+  logic [1:0] mode_split;
 
   // The implicit connection of the block's instance takes fab_inv_core as soon as the block has
   // that port, and mode_split where the file list defines RDD_TB_MODE_SPLIT. Without it the
