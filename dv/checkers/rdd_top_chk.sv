@@ -35,6 +35,11 @@ module rdd_top_chk (
     main_ret_flags,
     main_st_drained,
     chk_st_drained,
+    chk_ret_valid,
+    chk_ret_ready,
+    chk_ret_store,
+    chk_ret_flags,
+    rbk_split_q,
     err_match,
     ivl_target_move,
     ivl_target_valid,
@@ -98,6 +103,11 @@ module rdd_top_chk (
   input wire [2*RDD_FLAGS_W-1:0] main_ret_flags;
   input wire main_st_drained;
   input wire chk_st_drained;
+  input wire [1:0] chk_ret_valid;
+  input wire chk_ret_ready;
+  input wire [1:0] chk_ret_store;
+  input wire [2*RDD_FLAGS_W-1:0] chk_ret_flags;
+  input wire rbk_split_q;
   input wire err_match;
   input wire ivl_target_move;
   input wire ivl_target_valid;
@@ -246,7 +256,21 @@ module rdd_top_chk (
 
   a_drained_falls_after_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      buffered_store |-> ##3 !main_st_drained ##2 !chk_st_drained);
+      buffered_store && !rbk_split_q |-> ##3 !main_st_drained ##2 !chk_st_drained);
+
+  // In split mode each core's st_drained covers its own half with the same latency
+  wire [1:0] chk_lane_special = {
+    chk_ret_flags[RDD_FLAGS_W+RDD_FLAG_ATOMIC] | chk_ret_flags[RDD_FLAGS_W+RDD_FLAG_EXCL],
+    chk_ret_flags[RDD_FLAG_ATOMIC] | chk_ret_flags[RDD_FLAG_EXCL]
+  };
+  wire chk_buffered_store = chk_ret_ready & |(chk_ret_valid & chk_ret_store & ~chk_lane_special);
+
+  a_split_main_drained_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buffered_store && rbk_split_q |-> ##3 !main_st_drained);
+  a_split_chk_drained_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_buffered_store && rbk_split_q |-> ##3 !chk_st_drained);
 
   a_drained_falls_only_after_store :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
@@ -388,6 +412,11 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .main_ret_flags(main_ret_flags),
     .main_st_drained(main_st_drained),
     .chk_st_drained(chk_st_drained),
+    .chk_ret_valid(chk_ret_valid),
+    .chk_ret_ready(chk_ret_ready),
+    .chk_ret_store(chk_ret_store),
+    .chk_ret_flags(chk_ret_flags),
+    .rbk_split_q(rbk_split_q),
     .err_match(u_err.u_class.rdd_err_match),
     .ivl_target_move(u_ivl.u_track.rdd_ivl_target_move),
     .ivl_target_valid(ivl_target_valid),

@@ -538,7 +538,6 @@ module rdd_tb_refmodel
     longint unsigned handshake;
   } own_request_t;
 
-  bit mode_split_port = 1;
   bit split_mode;
   bit mode_req;
   bit cfg_split_en;
@@ -561,7 +560,6 @@ module rdd_tb_refmodel
   bit sw_d_known;
   bit sw_first_diff;
   bit ms_expect;
-  bit ms_checked;
   bit fault_switch;
   longint unsigned fault_switch_from;
   int unsigned switches = 0;
@@ -863,7 +861,6 @@ module rdd_tb_refmodel
     chk_halt_seen_q = 1;
     last_core_busy = 0;
     last_store_b = 0;
-    ms_checked = 0;
     fault_switch_from = NEVER;
     last_switch_resume = 0;
     chk_release_aw.delete();
@@ -4005,12 +4002,7 @@ module rdd_tb_refmodel
       // Switch steps, the dual-rail mode output and the register predictions of this cycle
       switch_step();
       if (sw_phase >= SW_HALT && sw_to_split && cycle >= sw_s + 1) ms_expect = 1;
-      if (!mode_split_port) begin
-        if (mode_written && !ms_checked) begin
-          fail("mode_split is not connected, so no switch can be checked");
-          ms_checked = 1;
-        end
-      end else if (mode_split !== RDD_RAIL_ON && mode_split !== RDD_RAIL_OFF) begin
+      if (mode_split !== RDD_RAIL_ON && mode_split !== RDD_RAIL_OFF) begin
         fail($sformatf("mode_split is %b", mode_split));
       end else if ((mode_split === RDD_RAIL_ON) != ms_expect) begin
         fail($sformatf("mode_split is %b, expected %s", mode_split, ms_expect ? "10" : "01"));

@@ -77,17 +77,8 @@ module tb_top;
   logic fabric_idle;
   logic [1:0] mode_split;
 
-  // The implicit connection of the block's instance takes fab_inv_core as soon as the block has
-  // that port, and mode_split where the file list defines RDD_TB_MODE_SPLIT. Without it the
-  // model is told that the output is missing, and a test that switches modes fails.
-`ifdef RDD_TB_MODE_SPLIT
-  wire [1:0] mode_split;
-  localparam bit MODE_SPLIT_PORT = 1;
-`else
-  wire [1:0] mode_split = RDD_RAIL_OFF;
-  localparam bit MODE_SPLIT_PORT = 0;
-`endif
-  initial u_model.mode_split_port = MODE_SPLIT_PORT;
+  // The implicit connection of the block's instance takes fab_inv_core as soon as the block
+  // has that port
 
   // Core ports of the block. The testbench can flip any core output for a cycle.
   wire core_in_t core_in[RDD_CORES];
