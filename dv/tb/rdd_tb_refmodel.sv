@@ -571,6 +571,7 @@ module rdd_tb_refmodel
   int unsigned switch_uncorr = 0;
   longint unsigned switch_mismatch_cycle = 0;
   bit sw_waited_at_s;
+  bit st_after_switch;
   longint unsigned last_resume_before_switch;
   int sw_pending_at_s;
   int sw_unacked_at_s;
@@ -860,6 +861,7 @@ module rdd_tb_refmodel
     main_core_outstanding = 0;
     chk_halt_seen_q = 1;
     last_core_busy = 0;
+    st_after_switch = 0;
     last_store_b = 0;
     fault_switch_from = NEVER;
     last_switch_resume = 0;
@@ -2574,10 +2576,10 @@ module rdd_tb_refmodel
   endfunction
 
   // An output difference that the checker drives in T is reported only when the mode is
-  // lockstep in its T+2 and, after a switch back, T is D+2 or later
+  // lockstep in T and, after a switch back, T is D+2 or later
   function automatic bit output_reported(longint unsigned t);
     longint unsigned lock_from;
-    if (split_at(t + 2)) return 0;
+    if (split_at(t)) return 0;
     lock_from = 0;
     foreach (mode_history[i])
     if (i > 0 && !mode_history[i].split && mode_history[i].from <= t + 2)
@@ -2590,14 +2592,17 @@ module rdd_tb_refmodel
     return (sw_phase >= SW_HALT) ? sw_to_split : split_mode;
   endfunction
 
-  // STATUS bits 12 and 13 as predicted for the cycle being decided
-  function automatic logic [1:0] status_split_bits();
+  // STATUS bits 13 and 12, and whether a switch runs (bit 1 high), as predicted for the cycle
+  // being decided
+  function automatic logic [2:0] status_split_bits();
+    bit running;
     bit requested;
-    requested = (sw_phase == SW_WAIT && cycle > mode_write_cycle) || sw_phase >= SW_HALT;
-    return {requested, split_at(cycle)};
+    running = sw_phase >= SW_HALT && cycle >= sw_s + 1;
+    requested = !uncorr_state && (mode_req != split_at(cycle) || running);
+    return {running, requested, split_at(cycle)};
   endfunction
 
-  logic [1:0] status_hist[HISTORY];
+  logic [2:0] status_hist[HISTORY];
   bit fault_switch_hist[HISTORY];
   int unsigned switch_count_hist[HISTORY];
 
@@ -2644,7 +2649,6 @@ module rdd_tb_refmodel
                                                !target_recoverable()));
         if (strb == 4'hF && data[0] && RDD_CORES == 2 && cfg_split_en && recoverable_edge())
           known = 0;
-        if (uncorr_state && strb == 4'hF) known = 0;
         if (expected) mode_errors_predicted++;
         if (!error && !uncorr_state) mode_write(data[0]);
       end
@@ -2668,6 +2672,7 @@ module rdd_tb_refmodel
           selftest_refused++;
           if (!error) fail("self-test request accepted while MODE bit 0 is 1");
         end
+        if (data[0] && !error && sw_phase >= SW_HALT) st_after_switch = 1;
         if (!error && data[1]) locked = 1;
       end
       RDD_REG_FAULT: begin
@@ -2696,8 +2701,11 @@ module rdd_tb_refmodel
       RDD_REG_STATUS:
       if (status_hist[s0] == status_hist[s1] && status_hist[s1] == status_hist[s2]) begin
         status_checks++;
-        if (data[RDD_STATUS_SWITCH:RDD_STATUS_SPLIT] !== status_hist[s0])
-          fail($sformatf("STATUS bits 13:12 read %b, predicted %b", data[13:12], status_hist[s0]));
+        if (data[RDD_STATUS_SWITCH:RDD_STATUS_SPLIT] !== status_hist[s0][1:0])
+          fail($sformatf("STATUS bits 13:12 read %b, predicted %b", data[13:12],
+                         status_hist[s0][1:0]));
+        if (status_hist[s0][2] && (data[1] !== 1'b1 || data[0] !== 1'b0))
+          fail($sformatf("STATUS bits 1:0 read %b while a switch runs", data[1:0]));
       end
       RDD_REG_FAULT:
       if (fault_switch_hist[s0] == fault_switch_hist[s1] &&
@@ -2789,13 +2797,21 @@ module rdd_tb_refmodel
       end
     end
 
+    // A: the acknowledges (as the after-effect window of a rollback going to split, both
+    // counted going back), the first cycle with no interval pending, which a classified
+    // difference cuts short, and going back the first cycle with no core request out
     if (sw_phase == SW_HALT && main_ack_seen && chk_ack_seen && cycle >= sw_s + 3) begin
       longint unsigned a;
-      a = (main_ack_cycle > chk_ack_cycle) ? main_ack_cycle : chk_ack_cycle;
+      longint unsigned pending;
+      a = sw_to_split ? main_ack_cycle + 3 : main_ack_cycle + 1;
+      if (chk_ack_cycle + 1 > a) a = chk_ack_cycle + 1;
+      pending = sw_s + 1;
       foreach (ivl[id])
       if (ivl[id].count_cycle <= sw_s + 1 && ivl[id].count_cycle + 3 >= sw_s &&
-          ivl[id].count_cycle + 3 > a)
-        a = ivl[id].count_cycle + 3;
+          ivl[id].count_cycle + 4 > pending)
+        pending = ivl[id].count_cycle + 4;
+      if (sw_first_diff && switch_mismatch_cycle + 1 < pending) pending = switch_mismatch_cycle + 1;
+      if (pending > a) a = pending;
       if (!sw_to_split && last_core_busy + 1 > a) a = last_core_busy + 1;
       if (a <= cycle) begin
         sw_a = a;
@@ -3625,6 +3641,11 @@ module rdd_tb_refmodel
           expect_halt = 0;
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
+          // A request made during a switch back raises its halt in R+2 of that switch
+          if (st_after_switch && cycle != last_switch_resume + 2)
+            fail($sformatf("self-test halt in %0d, R+2 of the switch it waited for is %0d", cycle,
+                           last_switch_resume + 2));
+          st_after_switch = 0;
           selftests++;
           st_halted = 1;
           st_halt_cycle = cycle;
