@@ -1725,12 +1725,16 @@ to both cores in lockstep whatever their mask, to the named cores in split
 mode, and nowhere from S+1 to R of a switch, when neither core may see one.
 
 For a switch the model finds S (two cycles after the access phase of the
-``MODE`` write, or two cycles after the resume of a rollback or self-test
-that runs or waits then), expects the halt at S+1 (at both ports in the same
-cycle when leaving split mode), and finds A as the latest of the second
-counted halt acknowledge, the compare of the last interval closed by S+1 and,
-going back to lockstep, the cycle after the last one with a core request out
-or waiting on the port. D is the later of A+1 and the second cycle after the
+``MODE`` write, or two cycles after the resume of a rollback, self-test or
+switch in the other direction that runs or waits then), expects the halt at
+S+1 (at both ports in the same cycle when leaving split mode), and finds A as
+the latest of three cycles: the close of a rollback's after-effect window
+going to split (the checker's acknowledge seen, the main core's seen two
+cycles before), or the cycle in which both acknowledges are seen going back;
+the first cycle with no interval pending, counting the intervals that close
+in S and S+1 and ending after the first classified difference; and, going
+back to lockstep, the cycle after the last one with a core request out or
+waiting on the port. D is the later of A+1 and the second cycle after the
 last released store's write response, and the model changes its mode at the
 end of D. At the resume it checks the restore against the target, the
 checker's restore port against the main core's (to split), the checker's
@@ -1741,23 +1745,24 @@ every cycle, 10 from S+1 of a switch to split until R of the switch back.
 A difference classified from S to A of a switch to split is recovered (record
 class 1, ``FAULT`` bit 0, counted as a mismatch and a rollback) the first
 time and an after-effect after that, without escalation or the
-repeated-target rule. One after A while the mode is still lockstep, and one
-reported from D+2 to R of a switch back, is uncorrectable. An output
-difference is reported only when the mode is lockstep in its T+2 and T is at
-least D+2 of the latest switch back.
+repeated-target rule. One after A, and one reported from D+2 to R of a switch
+back, is uncorrectable. An output difference is reported only when the
+checker drove it in lockstep (up to D of a switch to split) and at least
+D+2 of the latest switch back. A self-test requested while a switch runs must
+raise its halt in R+2 of that switch.
 
 The model predicts every ``PSLVERR`` of ``MODE``, ``SPLIT_CFG``,
-``SPLIT_PC_LO`` and ``SPLIT_PC_HI``, refuses a self-test request while
-``MODE`` bit 0 is 1, and compares every read of those registers, of
-``CNT_SWITCH``, of ``FAULT`` bit 4 and of ``STATUS`` bits 12 and 13 in which
-its prediction stands still over the read's cycle and the two before it.
+``SPLIT_PC_LO`` and ``SPLIT_PC_HI`` (for ``MODE`` it leaves open the three
+cycles after the target first becomes recoverable), refuses a self-test
+request while ``MODE`` bit 0 is 1, and compares every read of those
+registers, of ``CNT_SWITCH``, of ``FAULT`` bit 4, of ``STATUS`` bits 12 and
+13, and of bits 1 and 0 while a switch runs, in which its prediction stands
+still over the read's cycle and the two before it.
 
-The interface leaves two points open, and the model reads them as follows.
-It gives no cycle for a main-core read to become the
-head read in split mode, so within two cycles of a held read the model
-follows the design's own decision on a held-read close, and checks every
-other close exactly. A ``MODE`` write of 1 while the pair is uncorrectable,
-with ``SPLIT_CFG`` bit 0 clear, may be refused or accepted.
+The interface gives no cycle for a main-core read to become the head read in
+split mode, so within two cycles of a held read the model follows the
+design's own decision on a held-read close, and checks every other close
+exactly.
 
 Tests
 ~~~~~
