@@ -572,6 +572,7 @@ module rdd_tb_refmodel
   longint unsigned switch_mismatch_cycle = 0;
   bit sw_waited_at_s;
   bit st_after_switch;
+  int sw_results_in_halt;
   longint unsigned last_resume_before_switch;
   int sw_pending_at_s;
   int sw_unacked_at_s;
@@ -2467,6 +2468,12 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
+  function automatic int chk_unacked_stores();
+    int count = 0;
+    foreach (chk_stores[i]) if (!chk_stores[i].acked) count++;
+    return count;
+  endfunction
+
   function automatic int unacked_stores();
     int count = 0;
     foreach (stores[i]) if (!stores[i].acked) count++;
@@ -2753,8 +2760,7 @@ module rdd_tb_refmodel
     last_resume_before_switch = last_resume_cycle;
     sw_pending_at_s = pending_count();
     sw_unacked_at_s = unacked_stores();
-    sw_chk_unacked_at_s = 0;
-    foreach (chk_stores[i]) if (!chk_stores[i].acked) sw_chk_unacked_at_s++;
+    sw_chk_unacked_at_s = chk_unacked_stores();
     sw_chk_busy_at_s = chk_core_outstanding != 0;
     sw_chk_special_at_s = chk_special_outstanding;
     begin
@@ -2806,10 +2812,12 @@ module rdd_tb_refmodel
       a = sw_to_split ? main_ack_cycle + 3 : main_ack_cycle + 1;
       if (chk_ack_cycle + 1 > a) a = chk_ack_cycle + 1;
       pending = sw_s + 1;
+      sw_results_in_halt = 0;
       foreach (ivl[id])
-      if (ivl[id].count_cycle <= sw_s + 1 && ivl[id].count_cycle + 3 >= sw_s &&
-          ivl[id].count_cycle + 4 > pending)
-        pending = ivl[id].count_cycle + 4;
+      if (ivl[id].count_cycle <= sw_s + 1 && ivl[id].count_cycle + 3 >= sw_s) begin
+        sw_results_in_halt++;
+        if (ivl[id].count_cycle + 4 > pending) pending = ivl[id].count_cycle + 4;
+      end
       if (sw_first_diff && switch_mismatch_cycle + 1 < pending) pending = switch_mismatch_cycle + 1;
       if (pending > a) a = pending;
       if (!sw_to_split && last_core_busy + 1 > a) a = last_core_busy + 1;

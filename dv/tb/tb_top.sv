@@ -5657,14 +5657,15 @@ module tb_top;
 
   // One switch, from the MODE write to the resume. A switch to split waits for a recovery
   // target first.
-  task automatic switch_to(bit split, output bit ok, input longint unsigned limit = 40000);
+  task automatic switch_to(bit split, output bit ok, input longint unsigned limit = 40000,
+                           input bit settle = 1);
     longint unsigned start_cycle;
     int unsigned switches_before;
     ok = 0;
     if (split) begin
       // STATUS bit 4 may show the target a few cycles after the model has it
       wait_until_recoverable();
-      wait_cycles(8);
+      if (settle) wait_cycles(8);
       if (split_prog != "" && g_core[CHK].u_core.split_runs > 0) begin
         void'(u_fabric.load_device({case_dir, "/", split_prog, ".dev"}));
       end
@@ -5769,33 +5770,38 @@ module tb_top;
     if (u_model.chk_releases == 0) fail("no checker store was released");
   endtask
 
-  // A switch in each direction while intervals are pending and stores wait for their response
+  // A switch in each direction with interval results still to come in its halt and stores
+  // waiting for their response. A round trip that misses either is made again.
   task automatic test_split_pending();
     bit ok;
     bit met[2];
+    int unsigned tries;
     split_traffic();
     u_fabric.latency_max = 60;
     start();
     split_setup();
     wait_until_recoverable();
-    for (int direction = 1; direction >= 0; direction--) begin
-      longint unsigned started;
-      started = cycle;
-      while (!(u_model.pending_count() > 0 && u_model.unacked_stores() > 2) &&
-             cycle - started < 20000)
-        @(negedge clk);
-      switch_to(direction[0], ok);
-      if (!ok) return;
-      met[direction] = u_model.sw_pending_at_s > 0 &&
-          (u_model.sw_unacked_at_s + u_model.sw_chk_unacked_at_s) > 0;
-      $display("%s: switch to %s met %0d pending intervals and %0d main and %0d checker stores",
-               test_name, direction ? "split" : "lockstep", u_model.sw_pending_at_s,
-               u_model.sw_unacked_at_s, u_model.sw_chk_unacked_at_s);
-      if (direction == 1) wait_parked();
+    met = '{0, 0};
+    for (tries = 0; tries < 8 && !(met[0] && met[1]); tries++) begin
+      for (int direction = 1; direction >= 0; direction--) begin
+        longint unsigned started;
+        if (direction == 0) wait_parked();
+        started = cycle;
+        while (u_model.unacked_stores() + u_model.chk_unacked_stores() < 3 && cycle - started < 20000)
+          @(negedge clk);
+        switch_to(direction[0], ok, 40000, 0);
+        if (!ok) return;
+        if (u_model.sw_results_in_halt > 0 &&
+            u_model.sw_unacked_at_s + u_model.sw_chk_unacked_at_s > 0)
+          met[direction] = 1;
+        $display("%s: switch to %s met %0d interval results and %0d main and %0d checker stores",
+                 test_name, direction ? "split" : "lockstep", u_model.sw_results_in_halt,
+                 u_model.sw_unacked_at_s, u_model.sw_chk_unacked_at_s);
+      end
     end
-    split_end(2);
-    if (!met[1]) missed("the switch to split met no pending interval beside a store in flight");
-    if (!met[0]) missed("the switch back met no pending interval beside a store in flight");
+    split_end(2 * tries);
+    if (!met[1]) missed("no switch to split met an interval result beside a store in flight");
+    if (!met[0]) missed("no switch back met an interval result beside a store in flight");
   endtask
 
   // A difference in the halt of a switch to split. +when=before flips the checker's record in
