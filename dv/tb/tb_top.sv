@@ -5857,11 +5857,12 @@ module tb_top;
       end
       if (u_model.switch_mismatches > 0) begin
         longint unsigned second_ack;
-        second_ack = u_model.sw_a;
+        second_ack = (u_model.main_ack_cycle > u_model.chk_ack_cycle) ? u_model.main_ack_cycle :
+            u_model.chk_ack_cycle;
         hit = (when == "before") ? u_model.switch_mismatch_cycle < second_ack :
             u_model.switch_mismatch_cycle == second_ack;
-        $display("%s: try %0d, difference classified in %0d, A in %0d", test_name, tries,
-                 u_model.switch_mismatch_cycle, second_ack);
+        $display("%s: try %0d, difference classified in %0d, second halt acknowledge in %0d, A in %0d",
+                 test_name, tries, u_model.switch_mismatch_cycle, second_ack, u_model.sw_a);
         if (hit) break;
       end
       wait_parked();
