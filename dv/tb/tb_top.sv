@@ -5820,10 +5820,12 @@ module tb_top;
     hit = 0;
     for (tries = 0; tries < 12 && !hit && !u_model.uncorr_state; tries++) begin
       int unsigned switches_before;
+      int unsigned mismatches_before;
       longint unsigned s_cycle;
       wait_until_recoverable();
       wait_cycles(50 + $urandom_range(60, 0));
       switches_before = u_model.switches;
+      mismatches_before = u_model.switch_mismatches;
       if (when == "after") u_fabric.latency_max = 120;
       fork
         apb_write(RDD_REG_MODE, 32'h1);
@@ -5855,7 +5857,7 @@ module tb_top;
         hit = u_model.switch_uncorr > 0;
         break;
       end
-      if (u_model.switch_mismatches > 0) begin
+      if (u_model.switch_mismatches > mismatches_before) begin
         longint unsigned second_ack;
         second_ack = (u_model.main_ack_cycle > u_model.chk_ack_cycle) ? u_model.main_ack_cycle :
             u_model.chk_ack_cycle;
