@@ -700,6 +700,35 @@ module rdd_top (
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
 
+  // Split mode configuration and self-test state toward the switch control
+  wire stc_mode_req;
+  wire cfg_split_en;
+  wire [RDD_XLEN-1:0] cfg_split_pc;
+  wire stc_st_busy;
+  wire stc_switch_irq;
+
+  // Split mode switch, from rdd_err and rdd_rbk
+  wire err_switch_start;
+  wire err_switch_split;
+  wire rbk_split_q;
+  wire rbk_switch_busy;
+  // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
+  wire rbk_switch_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Split-mode outputs of the store buffer
+  wire vsb_all_drained;
+  wire vsb_wr_err_core;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire vsb_chk_lookup_hit;
+  wire vsb_rel_core;
+  wire vsb_chk_fence_hold;
+  wire vsb_chk_drained;
+  wire vsb_chk_space_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Reset synchronizer, feeds only the unit reset stages
   rdd_rst_sync u_rst_sync (
       .clk(clk),
@@ -1013,7 +1042,7 @@ module rdd_top (
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .err_vote_mask_valid(err_vote_mask_valid),
       .err_mask_core(err_mask_core),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .cmp_mismatch_q(cmp_mismatch_q),
       .cmp_main_out_q(cmp_main_out_q),
       .cmp_vote_q(cmp_vote_q),
@@ -1033,7 +1062,7 @@ module rdd_top (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -1065,7 +1094,7 @@ module rdd_top (
       .rbk_done(rbk_done),
       .stc_st_active(stc_st_active),
       .err_resync_start(err_resync_start),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .ivl_close_r2(ivl_close_r2),
       .ivl_close_tag_r2(ivl_close_tag_r2),
       .ivl_close_ckpt_r2(ivl_close_ckpt_r2),
@@ -1141,10 +1170,14 @@ module rdd_top (
       .cps_rd_dbe(cps_rd_dbe)
   );
 
+
   rdd_vsb u_vsb (
       .clk(clk),
       .rst_n(rst_sync_n),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
       .stg_main_rec_r1(stg_main_rec_r1),
+      .stg_chk_rec_r1(stg_chk_rec_r1),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
       .ivl_close_r2(ivl_close_r2),
       .ivl_commit_valid(ivl_commit_valid),
@@ -1154,19 +1187,29 @@ module rdd_top (
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
       .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
       .vsb_rel_strb(vsb_rel_strb),
       .vsb_rel_device(vsb_rel_device),
+      .vsb_rel_core(vsb_rel_core),
       .stg_rel_ready(stg_rel_ready),
       .stg_rel_bvalid(stg_rel_bvalid),
       .stg_rel_berr(stg_rel_berr),
+      .stg_rel_bvalid_chk(1'b0),
+      .stg_rel_berr_chk(1'b0),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .vsb_space_ok(vsb_space_ok),
+      .vsb_chk_fence_hold(vsb_chk_fence_hold),
+      .vsb_chk_drained(vsb_chk_drained),
+      .vsb_chk_space_ok(vsb_chk_space_ok),
+      .vsb_all_drained(vsb_all_drained),
       .vsb_wr_err_valid(vsb_wr_err_valid),
-      .vsb_wr_err_addr(vsb_wr_err_addr)
+      .vsb_wr_err_addr(vsb_wr_err_addr),
+      .vsb_wr_err_core(vsb_wr_err_core)
   );
 
   rdd_rpl u_rpl (
@@ -1193,16 +1236,6 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch)
   );
 
-  // Split mode switch, from rdd_err and rdd_rbk
-  wire err_switch_start;
-  wire err_switch_split;
-  wire rbk_split_q;
-  wire rbk_switch_busy;
-  // rdd_stc counts the switches and rdd_stg resumes the checker in split mode
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire rbk_switch_done;
-  wire [RDD_XLEN-1:0] rbk_chk_resume_pc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdd_rbk u_rbk (
       .clk(clk),
@@ -1222,7 +1255,7 @@ module rdd_top (
       .stg_core_idle(1'b1),
       .ivl_target_valid(ivl_target_valid),
       .ivl_pending_cnt(ivl_pending_cnt),
-      .vsb_all_drained(1'b1),
+      .vsb_all_drained(vsb_all_drained),
       .cps_wr_idle(cps_wr_idle),
       .cps_live_pc(cps_live_pc),
       .cps_rd_valid(cps_rd_valid),
@@ -1231,7 +1264,7 @@ module rdd_top (
       .rpl_head_excl(rpl_head_excl),
       .stc_st_halt(stc_st_halt),
       .stc_boot_done(stc_boot_done),
-      .cfg_split_pc({RDD_XLEN{1'b0}}),
+      .cfg_split_pc(cfg_split_pc),
       .rbk_halt_req(rbk_halt_req),
       .rbk_dc_inv(rbk_dc_inv),
       .rbk_rst_we(rbk_rst_we),
@@ -1298,13 +1331,15 @@ module rdd_top (
       .rpl_mismatch(rpl_mismatch),
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
-      .vsb_wr_err_core(1'b0),
+      .vsb_wr_err_core(vsb_wr_err_core),
       .stc_st_active(stc_st_active),
       .stc_st_halt(stc_st_halt),
+      .stc_st_busy(stc_st_busy),
+      .stc_switch_irq(stc_switch_irq),
       .stc_st_miss(stc_st_miss),
       .stc_fault_clear(stc_fault_clear),
-      .stc_mode_req(1'b0),
-      .cfg_split_en(1'b0),
+      .stc_mode_req(stc_mode_req),
+      .cfg_split_en(cfg_split_en),
       .cfg_esc_count(cfg_esc_count),
       .cfg_esc_window(cfg_esc_window),
       .cfg_irq_en(cfg_irq_en),
@@ -1339,13 +1374,6 @@ module rdd_top (
       .fault_irq(fault_irq)
   );
 
-  // Split mode configuration and self-test state toward the switch control
-  wire stc_mode_req;
-  wire cfg_split_en;
-  wire [RDD_XLEN-1:0] cfg_split_pc;
-  wire stc_st_busy;
-  wire stc_switch_irq;
-
   rdd_stc u_stc (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -1372,12 +1400,12 @@ module rdd_top (
       .ivl_pending_cnt(ivl_pending_cnt),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
-      .rbk_split_q(1'b0),
-      .rbk_switch_busy(1'b0),
-      .rbk_switch_done(1'b0),
+      .rbk_split_q(rbk_split_q),
+      .rbk_switch_busy(rbk_switch_busy),
+      .rbk_switch_done(rbk_switch_done),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
-      .err_switch_start(1'b0),
+      .err_switch_start(err_switch_start),
       .stg_fabric_idle(stg_fabric_idle),
       .err_fault_status(err_fault_status),
       .err_first_info(err_first_info),
