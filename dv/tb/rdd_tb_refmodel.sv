@@ -2822,10 +2822,26 @@ module rdd_tb_refmodel
       if (pending > a) a = pending;
       if (!sw_to_split && last_core_busy + 1 > a) a = last_core_busy + 1;
       if (a <= cycle) begin
+        bit left;
+        bit kept;
         sw_a = a;
         sw_a_known = 1;
         sw_phase = SW_DRAIN;
         if (verbose) $display("model, cycle %0d: switch halt waits end in A = %0d", cycle, a);
+
+        // D is A+1 when the buffer is empty at the end of A, and A+2 when the discard of A+1
+        // empties it
+        left = chk_unacked_stores() != 0;
+        kept = left;
+        foreach (stores[i])
+        if (!stores[i].acked) begin
+          left = 1;
+          if (stores[i].interval <= target_id || stores[i].released) kept = 1;
+        end
+        if (!left || !kept) begin
+          sw_d = left ? sw_a + 2 : sw_a + 1;
+          sw_d_known = 1;
+        end
       end
     end
 
@@ -2838,7 +2854,7 @@ module rdd_tb_refmodel
         drained = 0;
       foreach (chk_stores[i]) if (!chk_stores[i].acked) drained = 0;
       if (drained) begin
-        sw_d = (last_store_b + 2 > sw_a + 1) ? last_store_b + 2 : sw_a + 1;
+        sw_d = last_store_b + 2;
         sw_d_known = 1;
         if (verbose) $display("model, cycle %0d: switch drain ends in D = %0d", cycle, sw_d);
       end
