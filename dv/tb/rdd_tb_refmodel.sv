@@ -4065,7 +4065,9 @@ module rdd_tb_refmodel
       if (core_in[MAIN].st_drained && boot_done) begin
         foreach (stores[i])
         if (!stores[i].acked && stores[i].retire_cycle + 8 < cycle && !uncorr_state &&
-              !discarding && !compares_stopped && !resync_rolled) begin
+              !discarding && !compares_stopped && !resync_rolled &&
+              !(sw_phase >= SW_DRAIN && !stores[i].released && stores[i].interval > target_id))
+        begin
           fail($sformatf(
                "st_drained high with the store to 0x%0h of cycle %0d not acknowledged",
                {
