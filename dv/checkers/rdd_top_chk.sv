@@ -28,6 +28,7 @@ module rdd_top_chk (
     vsb_out_rd,
     vsb_out_wr,
     vsb_rel_valid,
+    vsb_rel_core,
     rpl_wait_start,
     main_ret_valid,
     main_ret_ready,
@@ -96,6 +97,7 @@ module rdd_top_chk (
   input wire vsb_out_rd;
   input wire vsb_out_wr;
   input wire vsb_rel_valid;
+  input wire vsb_rel_core;
   input wire rpl_wait_start;
   input wire [1:0] main_ret_valid;
   input wire main_ret_ready;
@@ -188,8 +190,10 @@ module rdd_top_chk (
   a_verify_on_majority :
   assert property (@(posedge clk) disable iff (!rst_n) (vsb_commit_hit & ~entry_vote_ok) == '0)
   else $error("rdd_vsb: entry verified on an interval whose vote went against the main core");
+  // The checker's half of split mode has no tag, so only main releases count
   a_release_on_majority :
-  assert property (@(posedge clk) disable iff (!rst_n) vsb_rel_valid |-> out_approved_q[vsb_out_rd])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vsb_rel_valid && !vsb_rel_core |-> out_approved_q[vsb_out_rd])
   else $error("rdd_vsb: store released from an interval without a majority for the main core");
 
   // What the release proof assumes of rdd_sig and rdd_err. Every close is
@@ -405,6 +409,7 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .vsb_out_rd(u_vsb.u_rel.rdd_vsb_out_rd_q),
     .vsb_out_wr(u_vsb.u_rel.rdd_vsb_out_wr_q),
     .vsb_rel_valid(vsb_rel_valid),
+    .vsb_rel_core(vsb_rel_core),
     .rpl_wait_start(u_rpl.rdd_rpl_wait_start),
     .main_ret_valid(main_ret_valid),
     .main_ret_ready(main_ret_ready),
