@@ -29,6 +29,7 @@ module rdd_top_chk (
     vsb_out_wr,
     vsb_rel_valid,
     vsb_rel_core,
+    rbk_split_q,
     rpl_wait_start,
     main_ret_valid,
     main_ret_ready,
@@ -98,6 +99,7 @@ module rdd_top_chk (
   input wire vsb_out_wr;
   input wire vsb_rel_valid;
   input wire vsb_rel_core;
+  input wire rbk_split_q;
   input wire rpl_wait_start;
   input wire [1:0] main_ret_valid;
   input wire main_ret_ready;
@@ -190,10 +192,11 @@ module rdd_top_chk (
   a_verify_on_majority :
   assert property (@(posedge clk) disable iff (!rst_n) (vsb_commit_hit & ~entry_vote_ok) == '0)
   else $error("rdd_vsb: entry verified on an interval whose vote went against the main core");
-  // The checker's half of split mode has no tag, so only main releases count
+  // Split mode has no compare, and its halves do not follow this model of the
+  // release pipeline, so the check runs in lockstep only
   a_release_on_majority :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vsb_rel_valid && !vsb_rel_core |-> out_approved_q[vsb_out_rd])
+      vsb_rel_valid && !vsb_rel_core && !rbk_split_q |-> out_approved_q[vsb_out_rd])
   else $error("rdd_vsb: store released from an interval without a majority for the main core");
 
   // What the release proof assumes of rdd_sig and rdd_err. Every close is
@@ -410,6 +413,7 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .vsb_out_wr(u_vsb.u_rel.rdd_vsb_out_wr_q),
     .vsb_rel_valid(vsb_rel_valid),
     .vsb_rel_core(vsb_rel_core),
+    .rbk_split_q(rbk_split_q),
     .rpl_wait_start(u_rpl.rdd_rpl_wait_start),
     .main_ret_valid(main_ret_valid),
     .main_ret_ready(main_ret_ready),

@@ -9,7 +9,10 @@ to the last verified checkpoint in a fixed number of cycles, without reset.
 A triple-core build adds a third core three cycles behind the main core and
 turns every compare into a two-out-of-three vote, so an outvoted trailing
 core is resynchronized instead of rolled back. The dual build is release 1.0,
-and the triple build is in progress (below).
+and the triple build is in progress (below). Split mode, a run-time switch of
+the dual build between lockstep and two independent cores, is being built:
+its specification and RTL are in, and its top-level tests do not pass yet
+(Known issues).
 
 ```
             main core                         checker core
@@ -294,6 +297,32 @@ RTL faults that stood in its way, then to the triple-core build.
   memory. `syn/rtl_equiv.sh` proves a unit's RTL equivalent to an earlier
   commit with Yosys, which carries the dual err, cmp and rbk layouts over
   the mask change and the named constants of `rdd_rbk`.
+- `rdd_cps` at reduced size is routed clean on its second attempt (layout
+  table).
+- Split mode of the dual build (interface, Split mode): a run-time switch
+  between lockstep and split mode, in which the two cores run programs of
+  their own behind the one fabric port. Both switches use the rollback
+  sequence without a fault. In split mode the main core keeps its intervals,
+  checkpoints, replay log and store release on forced matches, so the switch
+  back restores both cores from its last close. The checker core has a
+  request path, response and invalidation FIFOs and a store-buffer half of
+  its own. This changes the dual build's ports for every user, also with
+  split mode left disabled: the fabric IDs have six bits (released stores
+  use ID 32 instead of 16, bit 4 names the core), and `fab_inv_core` (the
+  core mask of an invalidation) and `mode_split` (dual-rail, the pair is not
+  in lockstep) are new. With `SPLIT_CFG` at its reset value the block behaves
+  as in release 1.0 apart from these IDs. New registers: `SPLIT_CFG`,
+  `SPLIT_PC_LO`, `SPLIT_PC_HI`, `MODE`, `CNT_SWITCH`, `STATUS` bits 12 and 13,
+  `FAULT` and `IRQ_EN` bit 4 (`sw/rdd_regs.h`).
+  The rumur message model has a split variant, `ivl_split`, which checks
+  both switches, the forced matches, the two halves and the drain
+  (`doc/protocol_models.rst`). The unit tests `stg_split`, `vsb_split`,
+  `vsb_split_reduced`, `rbk_split` and `cmp_split`, and new cases in
+  `unit/stc_apb`, `unit/stc`, `unit/sig` and `unit/ivl`, check the units
+  against models written from the interface, and the bound checkers carry
+  the split-mode invariants. The split-mode top-level suite (`top/split_*`,
+  `reduced/split_*`) and the reference model's split mode are in, but most
+  of the suite fails on the integrated RTL (Known issues).
 
 ## Measured results
 
