@@ -633,3 +633,84 @@ test or run that shows it.
        ``top/hold_fill``, ``top/hold_device``, ``top/hold_atomic`` and
        ``top/hold_excl`` load each kind of request in T+1 of a mismatch in
        another group and fail on the RTL before the change
+
+Review of the split-mode plan
+-----------------------------
+
+The plan of split mode was reviewed the same way before its RTL was
+written, from the requirements, the released architecture and the plan. The
+top-level tests named here are in the suite but do not pass on the
+integrated RTL yet (``dv/known_failures.txt``), so each fix is shown so far
+by unit tests, bound checkers and the protocol model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Lockstep to split with the ring's head at 40 and 30 released entries
+       still in it at resume: the checker's first stores overwrite main
+       entries in its half. Split to lockstep with the main half wrapped
+       (head 28, tail 4): the rejoined ring takes in the checker's released
+       entries 32 to 63 and sends them again.
+     - high
+     - The mode changes in either direction only once the whole buffer is
+       empty with every write response in (the drain, cycle D), and the
+       halves or the ring start from their bases.
+     - ``unit/vsb_split``, ``unit/vsb_split_reduced`` (switches each way
+       with entries live in both halves, bases checked after each change),
+       the mode-change assertions of ``rdd_vsb_chk`` and ``rdd_rbk_chk``,
+       ``ivl_split`` (fails without the drain wait and without the base
+       reset), ``top/split_wrap`` (listed)
+   * - S2
+     - The checker stores to normal memory, then fences and loads, spins on
+       another line, or parks in WFI after writing its parked flag. Its tail
+       entry never closes, so the load waits forever, the main core never
+       sees the flag, and the switch back never drains.
+     - high
+     - The checker's tail closes as soon as the release side could take it,
+       at every boundary record and at halt.
+     - ``unit/vsb_split`` (a checker store followed by a fence and loads, a
+       load loop and nothing), ``ivl_split`` (deadlocks without the closes),
+       ``top/split_tail`` (listed)
+   * - S3
+     - Split mode, checker parked, stall workload: the store close at 32
+       entries fills the main half, so every close waits for match, release
+       and the registered ready (12 to 16% stall), and at 31 entries ready
+       never rises again until the idle close. Strictly alternating RAM turns
+       give the main core 0.5 granules a cycle against 0.6 needed.
+     - medium
+     - In split mode the main core's store close comes at 16 entries, and
+       the RAM write and release-read turns are work-conserving.
+     - ``unit/ivl`` (the close at 16 in split mode), ``unit/vsb_split`` (the
+       turn assertions), ``top/split_stall`` and ``top/split_stall_both``
+       (listed, so the stall figure is not measured yet)
+   * - S4
+     - Switch to split, halt at H, pending interval P compares at H+3. With
+       acknowledges at H+1 and H+3 P's mismatch counts as after the second
+       acknowledge and is uncorrectable, with slower acknowledges it is a
+       counted rollback, so one transient gets either class.
+     - medium
+     - Every pending result of a switch is recoverable and counted. The
+       after-acknowledge rule starts at A, the later of the second
+       acknowledge and the last pending result.
+     - ``unit/rbk_split`` (a pending mismatch from three cycles before to
+       seven after the second halt acknowledge, with ``ESC_COUNT`` 1),
+       ``top/split_mismatch_before``, ``_at`` and ``_after`` (listed)
+   * - S5
+     - Split to lockstep: the main core is halted holding line L, the
+       checker's store to L is released, the fabric holds its write response
+       until the main core's invalidation is taken, and the halted main
+       core's invalidation FIFO is full. The drain never ends.
+     - medium
+     - While the pair is halted for a switch, the fabric's invalidations are
+       accepted and dropped and both invalidation FIFOs emptied, which is
+       safe because the switch invalidates both L1 data caches and a halted
+       core cannot refill.
+     - ``unit/stg_split`` (the held write response), ``ivl_split``
+       (deadlocks without the drop), ``top/split_inv_hold`` (listed)
