@@ -488,9 +488,13 @@ nor the simulator.
   placement. That synthesis ran on 960bbde, before the change to the mask of
   the outvoted core in `rdd_err` and `rdd_cmp` (Since release 1.0), whose
   routed triple layouts are the figures for that change.
-  The first attempt at the triple `rdd_sig` was stopped for time in
-  detailed routing, after global routing had left -0.6 ps at the slow corner
-  from the input `stg_chk_rec_r1` through the checker's CRC update.
+  The triple `rdd_sig` has had two attempts, and neither got through the
+  first detailed-routing pass: the first was stopped for time, and the
+  second (on 15bc36e) was killed at 13.4 GB when the machine ran out of
+  memory, at 50% of that pass with 1,864 violations. Its best figure is
+  -0.6 ps at the slow corner after global routing, in both attempts, from
+  the input `stg_chk_rec_r1` through the checker's CRC update, so the unit
+  misses the 450 MHz sign-off by that margin before detailed routing.
 - The store-watermark close in the cycle of an outvote cannot happen in the
   full triple build, for the same reason as in the dual build (a full-build
   interval does not reach 32 buffered stores before the halt). It runs in the
@@ -514,18 +518,41 @@ nor the simulator.
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
   runs, ivl, err, stc, cmp, rbk, rcm, rpl and cps_pool are routed clean on
-  the RTL of this tree, stg on its second attempt with its pins one track
-  apart. sig has had two attempts that did not converge in detailed routing
+  the RTL before split mode, stg on its second attempt with its pins one track
+  apart, and cps at reduced size on its second attempt. sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in
   the release attempt, 3,378 after the first pass of the second) and has not
   been laid out since its CRC restructure and registered compare. vsb at
   reduced size has had two attempts (best: global routing with a -75.9 ps
-  reset recovery check, before the unit reset stage that is its fix). cps at
-  reduced size has had one attempt (3,759 violations after the first pass)
-  and no routed run. Detailed routing of a unit of 24,000 to 80,000
+  reset recovery check, before the unit reset stage that is its fix).
+  Detailed routing of a unit of 24,000 to 80,000
   instances needs 8 to 14 GB and one to two hours here. The paths between units are timed only
   through the SDC's port budgets (40% of the period on each side), and the
   block as a whole only by `make synth` before placement.
+- Split mode is not finished. Its specification, the RTL of every unit it
+  touches, the unit tests and the rumur model are in, and with split mode
+  disabled (its reset state) every earlier test passes. Of the 26 split-mode
+  top-level lines (`top/split_*`, `reduced/split_*`), 21 failed on the
+  integrated RTL in their first run and are listed in
+  `dv/known_failures.txt`, each with the first failure it showed: 18 at a
+  store-release check of the top-level checker that modelled the lockstep
+  release pipeline and now runs in lockstep only, which have not been rerun
+  since, and three (`split_mismatch_after`, `split_program_dev`,
+  `split_dev_accept_back`) at faults not yet analysed. So no switch length,
+  split-mode stall or both-core throughput figure has been measured at the
+  top level, and review cases S1 to S5 are shown only by the unit tests and
+  the model (`doc/design_review.rst`). The switch length of 56 cycles is
+  checked by `unit/rbk_split` and the bound checker of `rdd_rbk`. There is
+  no proof of split mode yet (the store proofs and the rollback bound proof
+  cover lockstep and hold with the mode tied to lockstep), no `make synth`
+  of the split-mode RTL and no layout of any unit it changed, so its new
+  paths (among them the store buffer's release-read address through the
+  turn choice and the checker tail's close into its merge logic) are
+  untimed. The split rumur model (`ivl_split`) leaves out a buffer of more
+  than two entries, plain reads, data and cycle timing
+  (`doc/protocol_models.rst`). The checker's request path
+  (`rdd_stg_chk_issue`) repeats parts of the main path's issue logic
+  (`rdd_stg_issue`), where one shared module could serve both.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
