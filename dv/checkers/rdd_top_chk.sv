@@ -41,7 +41,6 @@ module rdd_top_chk (
     chk_ret_ready,
     chk_ret_store,
     chk_ret_flags,
-    rbk_split_q,
     err_match,
     ivl_target_move,
     ivl_target_valid,
@@ -111,7 +110,6 @@ module rdd_top_chk (
   input wire chk_ret_ready;
   input wire [1:0] chk_ret_store;
   input wire [2*RDD_FLAGS_W-1:0] chk_ret_flags;
-  input wire rbk_split_q;
   input wire err_match;
   input wire ivl_target_move;
   input wire ivl_target_valid;
@@ -425,7 +423,6 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
     .chk_ret_ready(chk_ret_ready),
     .chk_ret_store(chk_ret_store),
     .chk_ret_flags(chk_ret_flags),
-    .rbk_split_q(rbk_split_q),
     .err_match(u_err.u_class.rdd_err_match),
     .ivl_target_move(u_ivl.u_track.rdd_ivl_target_move),
     .ivl_target_valid(ivl_target_valid),
