@@ -552,7 +552,11 @@ nor the simulator.
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
   (`rdd_stg_chk_issue`) repeats parts of the main path's issue logic
-  (`rdd_stg_issue`), where one shared module could serve both.
+  (`rdd_stg_issue`), where one shared module could serve both. In split
+  mode `fab_rready` and `fab_bready` need room in both cores' response
+  FIFOs, so a checker core that stops taking responses also holds back the
+  main core's, and `fab_inv_ready` follows `fab_inv_core` through a few
+  gates in the same cycle (interface, Fabric port in split mode).
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
