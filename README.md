@@ -556,7 +556,11 @@ nor the simulator.
   mode `fab_rready` and `fab_bready` need room in both cores' response
   FIFOs, so a checker core that stops taking responses also holds back the
   main core's, and `fab_inv_ready` follows `fab_inv_core` through a few
-  gates in the same cycle (interface, Fabric port in split mode).
+  gates in the same cycle (interface, Fabric port in split mode). The split
+  rumur model took decisions that the RTL and the interface have not all
+  taken yet (protocol models, Decisions of the split variant), among them
+  that after uncorrectable the block accepts and drops the invalidations of
+  both halted cores, and its counterexamples are not yet top-level tests.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
