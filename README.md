@@ -370,9 +370,10 @@ miters, none waived and none open (Known issues). `make coverage` measures
 of `dv/coverage/exclusions.txt`, every unit is above the 90% bars for lines
 and branches (98.4%, 98.1% and 93.9% for the whole RTL before the
 exclusions), and every cover point but the one waived is hit. `make model`
-(outside CI) checked `ivl_msg` (12,362,344 states in 64 s), `ivl_triple`
-(3,044,325 states in 15 s) and `ivl_cycle` (577,703 states in 78 s) with no
-error, on 5a20435, whose models are those of this tree. `make measure`
+(outside CI) checked the models of this tree, `ivl_msg` (12,362,344 states
+in 145 s), `ivl_triple` (3,044,325 states in 47 s), `ivl_split` (3,389,301
+states in 49 s) and `ivl_cycle` (577,703 states in 115 s), with no error and
+a load average of 16 to 20 from other jobs. `make measure`
 passed its 52 tests there, with every figure as in the table above.
 `make sweep` ran later on the `top`, `top3` and `reduced3` lines of commits
 5a20435 and 16e409e, which are older than this tree (`doc/verification.rst`,
