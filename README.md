@@ -321,8 +321,13 @@ RTL faults that stood in its way, then to the triple-core build.
   `unit/stc_apb`, `unit/stc`, `unit/sig` and `unit/ivl`, check the units
   against models written from the interface, and the bound checkers carry
   the split-mode invariants. The split-mode top-level suite (`top/split_*`,
-  `reduced/split_*`) and the reference model's split mode are in, but most
-  of the suite fails on the integrated RTL (Known issues).
+  `reduced/split_*`) and the reference model's split mode are in, and 12 of
+  its 26 lines still fail (Known issues). Where the suite passes, every
+  switch took 56 cycles (42 switches to split and 40 back in one `make
+  test`), and with both cores running the stall workload in split mode the
+  main core's retirement stalled on 45.24% of cycles and the checker's on
+  45.65% (`top/split_stall_both`), which the fabric's single write channel
+  bounds.
 
 ## Measured results
 
@@ -533,22 +538,22 @@ nor the simulator.
 - Split mode is not finished. Its specification, the RTL of every unit it
   touches, the unit tests and the rumur model are in, and with split mode
   disabled (its reset state) every earlier test passes. Of the 26 split-mode
-  top-level lines (`top/split_*`, `reduced/split_*`), 21 failed on the
-  integrated RTL in their first run and are listed in
-  `dv/known_failures.txt`, each with the first failure it showed: 18 at a
-  store-release check of the top-level checker that modelled the lockstep
-  release pipeline and now runs in lockstep only, which have not been rerun
-  since, and three (`split_mismatch_after`, `split_program_dev`,
-  `split_dev_accept_back`) at faults not yet analysed. So no switch length,
-  split-mode stall or both-core throughput figure has been measured at the
-  top level, and review cases S1 to S5 are shown only by the unit tests and
-  the model (`doc/design_review.rst`). The switch length of 56 cycles is
-  checked by `unit/rbk_split` and the bound checker of `rdd_rbk`. There is
-  no proof of split mode yet (the store proofs and the rollback bound proof
-  cover lockstep and hold with the mode tied to lockstep), no `make synth`
-  of the split-mode RTL and no layout of any unit it changed, so its new
-  paths (among them the store buffer's release-read address through the
-  turn choice and the checker tail's close into its merge logic) are
+  top-level lines (`top/split_*`, `reduced/split_*`), 14 pass and 12 fail in
+  the `.ci/run` below and are listed in `dv/known_failures.txt`, each with
+  the failure it showed. Among them is `top/split_stall`, which misses the
+  split-mode stall target: with the checker core parked the main core's
+  retirement stalled on 14.29% of cycles, against under 3%. The others are
+  faults not yet analysed (restart counts after a switch back, an
+  invalidation lost or out of order, the checker program's final memory,
+  two `rdd_rbk_chk` assertions, the self-test start after a switch, a reset
+  in split mode) and one case that its line does not reach. Review cases S1
+  and S3 are therefore shown only by unit tests and the model
+  (`doc/design_review.rst`). There is no proof of split mode yet (the store
+  proofs and the rollback bound proof cover lockstep and hold with the mode
+  tied to lockstep), no mutant row over its lines, no `make synth` of the
+  split-mode RTL and no layout of any unit it changed, so its new paths
+  (among them the store buffer's release-read address through the turn
+  choice and the checker tail's close into its merge logic) are
   untimed. The split rumur model (`ivl_split`) leaves out a buffer of more
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
