@@ -639,9 +639,9 @@ Review of the split-mode plan
 
 The plan of split mode was reviewed the same way before its RTL was
 written, from the requirements, the released architecture and the plan. The
-top-level tests named here are in the suite but do not pass on the
-integrated RTL yet (``dv/known_failures.txt``), so each fix is shown so far
-by unit tests, bound checkers and the protocol model.
+top-level tests named here marked "listed" still fail on the integrated RTL
+(``dv/known_failures.txt``), so those fixes are shown so far by unit tests,
+bound checkers and the protocol model only.
 
 .. list-table::
    :header-rows: 1
@@ -677,7 +677,7 @@ by unit tests, bound checkers and the protocol model.
        at every boundary record and at halt.
      - ``unit/vsb_split`` (a checker store followed by a fence and loads, a
        load loop and nothing), ``ivl_split`` (deadlocks without the closes),
-       ``top/split_tail`` (listed)
+       ``top/split_tail`` (passes)
    * - S3
      - Split mode, checker parked, stall workload: the store close at 32
        entries fills the main half, so every close waits for match, release
@@ -689,7 +689,9 @@ by unit tests, bound checkers and the protocol model.
        the RAM write and release-read turns are work-conserving.
      - ``unit/ivl`` (the close at 16 in split mode), ``unit/vsb_split`` (the
        turn assertions), ``top/split_stall`` and ``top/split_stall_both``
-       (listed, so the stall figure is not measured yet)
+       (``split_stall`` is listed: with the checker parked the main core
+       stalled on 14.29% of cycles, against under 3%; ``split_stall_both``
+       passes and measured 45.24% for the main core)
    * - S4
      - Switch to split, halt at H, pending interval P compares at H+3. With
        acknowledges at H+1 and H+3 P's mismatch counts as after the second
@@ -701,7 +703,8 @@ by unit tests, bound checkers and the protocol model.
        acknowledge and the last pending result.
      - ``unit/rbk_split`` (a pending mismatch from three cycles before to
        seven after the second halt acknowledge, with ``ESC_COUNT`` 1),
-       ``top/split_mismatch_before``, ``_at`` and ``_after`` (listed)
+       ``top/split_mismatch_before`` (passes), ``_at`` (listed, misses its
+       case) and ``_after`` (listed)
    * - S5
      - Split to lockstep: the main core is halted holding line L, the
        checker's store to L is released, the fabric holds its write response
@@ -713,4 +716,4 @@ by unit tests, bound checkers and the protocol model.
        safe because the switch invalidates both L1 data caches and a halted
        core cannot refill.
      - ``unit/stg_split`` (the held write response), ``ivl_split``
-       (deadlocks without the drop), ``top/split_inv_hold`` (listed)
+       (deadlocks without the drop), ``top/split_inv_hold`` (passes)
