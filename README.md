@@ -359,27 +359,32 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 40070e9 with an
-empty HOME, on eight cores with nothing beside it, and passed in 18 minutes
-(formal 11 min 11 s beside test 12 min 55 s, then mutants 4 min 37 s).
-`make test` ran 29 unit tests, 67 full-build, 12 reduced-build, 129
-triple-build and 4 reduced-triple-build top-level tests: 239 passed, none
-failed, and 2 are listed known failures (`top/merged` and `unit/stg_head`,
-below). `make formal` ran 19 tasks: 12 properties proved unbounded by
-k-induction, among them the three triple-build proofs, and 7 cover tasks
-that reach every cover (`doc/formal.rst`). `make mutants` ran all 49 rows of
-`dv/mutants/mutants.tsv`: 44 killed, 5 proved equivalent by unbounded
-miters, none waived and none open (Known issues). `make coverage` measures
-100.0% of the RTL's lines (2,298 of 2,299), 99.9% of its branches (910 of
-911) and 98.4% of its expression terms (3,019 of 3,068) after the exclusions
-of `dv/coverage/exclusions.txt`, every unit is above the 90% bars for lines
-and branches (98.4%, 98.1% and 93.9% for the whole RTL before the
-exclusions), and every cover point but the one waived is hit. `make model`
+On the current tree `.ci/run` ran on a clean clone of commit 6aafcd0, whose
+`rtl/` and `dv/` are those of this tree but for the list of known failures,
+with an empty HOME on eight cores, and passed in 31 minutes 40 s (formal
+14 min 58 s beside test 20 min 25 s, then mutants 9 min 58 s), over the
+25-minute aim, with one other proof job running beside it. `make test` ran
+34 unit tests, 82 full-build (among them 24 split-mode lines), 14
+reduced-build, 129 triple-build and 4 reduced-triple-build top-level lines:
+263 passed, none failed, and 13 are listed known failures (`top/merged` and
+twelve split-mode lines, below). Nine split-mode lines that were listed
+passed there and left the list afterwards. `make formal` ran 21 tasks, 13
+properties proved unbounded by k-induction and 8 cover tasks that reach
+every cover (`doc/formal.rst`). `make mutants` ran all 53 rows of
+`dv/mutants/mutants.tsv`: 47 killed, 6 proved equivalent by unbounded
+miters, none waived and none open (Known issues). `make coverage` measured
+99.8% of the RTL's lines (2,636 of 2,640), 99.6% of its branches (1,103 of
+1,107) and 94.5% of its expression terms (4,031 of 4,265) after the
+exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
+for lines and branches (98.5%, 98.1% and 91.5% for the whole RTL before the
+exclusions), and every cover point but the one waived is hit. The split-mode
+lines that fail write no coverage data, so the split logic is covered by
+the unit tests and the passing lines only. `make model`
 (outside CI) checked the models of this tree, `ivl_msg` (12,362,344 states
 in 145 s), `ivl_triple` (3,044,325 states in 47 s), `ivl_split` (3,389,301
 states in 49 s) and `ivl_cycle` (577,703 states in 115 s), with no error and
-a load average of 16 to 20 from other jobs. `make measure`
-passed its 52 tests there, with every figure as in the table above.
+a load average of 16 to 20 from other jobs. `make measure` has not run on
+this tree; its figures in the table above are from commit 02da697.
 `make sweep` ran later on the `top`, `top3` and `reduced3` lines of commits
 5a20435 and 16e409e, which are older than this tree (`doc/verification.rst`,
 Sweep results).
@@ -623,9 +628,9 @@ nor the simulator.
 - The core must not trust `st_drained` for 3 cycles after it retires a
   buffered store (core contract rule 7). The testbench cores wait 8, so the
   edge of that window is not exercised.
-- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 49
-  deliberate one-line faults and no row is waived. Five survivors (m17, m20,
-  m34, m50, m52) are proved equivalent by SymbiYosys miters in mode prove,
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 53
+  deliberate one-line faults and no row is waived. Six survivors (m17, m20,
+  m34, m50, m52, m56) are proved equivalent by SymbiYosys miters in mode prove,
   unbounded (verification plan, Mutants). Two of those proofs cover the
   reduced build only, because the full-size models did not finish (m17 in
   `rdd_cps`, m52 in `rdd_cps_pool`, both with two copies of the four 128-row
