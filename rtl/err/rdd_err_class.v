@@ -199,10 +199,9 @@ module rdd_err_class (
   wire rdd_err_st_masked = stc_st_active & ~rdd_err_st_given_back;
 
   // Compare detections, ignored while self-test drives them. Split mode has no
-  // compare, so anything reported there is dropped too.
+  // compare, so flags reported there are dropped too, except in its first two
+  // cycles, which still carry outputs driven in lockstep up to D.
   wire rdd_err_cmp_hit = |rdd_err_cmp_groups;
-  // Flags in the first two cycles of split mode belong to outputs driven in
-  // lockstep, up to D, so they are still classified.
   reg [1:0] rdd_err_split_age_q;
   wire rdd_err_split_quiet = rbk_split_q & (&rdd_err_split_age_q);
   wire rdd_err_mismatch = (rdd_err_cmp_hit | rdd_err_sig_hit) & ~rdd_err_st_masked &
