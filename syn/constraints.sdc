@@ -9,13 +9,16 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # register clock pins. Once the tree is built their launch and capture edges
 # then carry our insertion delay instead of none.
 # On the long path we give them 40% of the period and keep 60% for our side.
-# On the short path an input moves no earlier than the sender's fastest
-# clock-to-output and route (5%), and an output must hold for the receiving
-# flop's hold time (1%).
+# On the short path both sides use one figure, so a unit laid out alone holds
+# its outputs exactly as long as its neighbours assume. 30 ps sits below the
+# fastest clock-to-output of the netlist's flops at the fast corner
+# (DFFASRHQNx1, 33.8 ps into a light load), which also bounds the cores' and
+# the fabric's flops on this tree.
 set io_max_in [expr {0.40 * $clk_period}]
-set io_min_in [expr {0.05 * $clk_period}]
 set io_max_out [expr {0.40 * $clk_period}]
-set io_min_out [expr {-0.01 * $clk_period}]
+set io_min_hold 30
+set io_min_in $io_min_hold
+set io_min_out [expr {-$io_min_hold}]
 
 set data_inputs [all_inputs -no_clocks]
 set clock_ref [lindex [all_registers -edge_triggered -clock_pins] 0]
