@@ -2132,6 +2132,13 @@ that no store held is kept back in T+2.
        record is read again after the deadline and printed, since the
        interface does not say whether a timeout after uncorrectable is
        recorded
+   * - ``outvote_wrerr_before``, ``outvote_wrerr_same``,
+       ``outvote_wrerr_after``
+     - the testbench holds a write error response to a released store so
+       that it is taken one cycle before, in, or one cycle after T+2 of a
+       checker outvote. In the shared cycle the records take the recovered
+       outvote, before it the first record is the write error and after it
+       the latest record is. ``CNT_WRERR`` counts the error every time
    * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
        ``resync_mask_after_resume``
      - the mask edges, counted in the cycle a difference is reported (its

@@ -126,6 +126,12 @@ module rdd_tb_fabric
   bit aw_gate = 0;
   bit aw_open = 0;
   int gate_latency = -1;
+
+  // While b_error_gate is set, an error write response waits for b_error_open, so a test can
+  // place it in a chosen cycle
+  bit b_error_gate = 0;
+  bit b_error_open = 0;
+
   logic ar_ready_q;
   logic aw_ready_q;
   longint unsigned gate_accepts = 0;
@@ -345,15 +351,21 @@ module rdd_tb_fabric
   function automatic int ready_b();
     bit seen[logic [RDD_FAB_ID_W-1:0]];
     if (!reorder) begin
-      if (b_queue.size() == 0 || b_queue[0].due > cycle || b_blocked(b_queue[0])) return -1;
+      if (b_queue.size() == 0 || b_queue[0].due > cycle || b_blocked(b_queue[0]) ||
+          b_error_held(b_queue[0]))
+        return -1;
       return 0;
     end
     foreach (b_queue[i]) begin
       if (seen.exists(b_queue[i].id)) continue;
       seen[b_queue[i].id] = 1;
-      if (b_queue[i].due <= cycle && !b_blocked(b_queue[i])) return i;
+      if (b_queue[i].due <= cycle && !b_blocked(b_queue[i]) && !b_error_held(b_queue[i])) return i;
     end
     return -1;
+  endfunction
+
+  function automatic bit b_error_held(beat_t beat);
+    return b_error_gate && !b_error_open && beat.resp[1];
   endfunction
 
   // Write responses of held stores wait for an invalidation handshake

@@ -5354,6 +5354,163 @@ module tb_top;
     expect_releases();
   endtask
 
+  // The checker outvoted on its acknowledge with a write error response to a released store
+  // handshaked at the vote's T+2 plus +offset. At offset 0 both events meet in one cycle and the
+  // records take the recovered outvote. At -1 the write error comes first and at 1 it comes
+  // last. CNT_WRERR counts it in every case.
+  task automatic test_outvote_wrerr_cycle();
+    int offset;
+    int unsigned tries;
+    int unsigned outvotes;
+    longint unsigned c;
+    longint unsigned vote;
+    longint unsigned response;
+    bit hit;
+    bit done;
+    logic [RDD_PADDR_W-1:0] address;
+    if (!$value$plusargs("offset=%d", offset)) offset = 0;
+    if (!$value$plusargs("tries=%d", tries)) tries = 6;
+    if (offset < -1 || offset > 1) begin
+      fail("+offset must be -1, 0 or 1");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    hit = 0;
+    outvotes = 0;
+    u_fabric.b_error_gate = 1;
+    while (!hit && outvotes < tries && !(&core_done) && !u_model.uncorr_state) begin
+      int unsigned earlier;
+      wait_outvote_ready();
+      u_fabric.wrerr_given = 0;
+      u_fabric.wrerr_store_index = u_fabric.store_count;
+      while (!u_fabric.wrerr_given && !(&core_done)) @(negedge clk);
+      u_fabric.wrerr_store_index = -1;
+      if (&core_done) break;
+      earlier = wrerr_cycles.size();
+      c = cycle + 1;
+      vote = c + LAG - core_lag(CHK) + 2;
+      fork
+        flip_at(CHK, RDD_GRP_ACK, c, done);
+        begin
+          while (cycle + 1 < longint'(vote) + offset) @(negedge clk);
+          u_fabric.b_error_open = 1;
+          while (wrerr_cycles.size() == earlier && cycle < vote + 400) @(negedge clk);
+          u_fabric.b_error_open = 0;
+        end
+      join
+      outvotes++;
+      if (wrerr_cycles.size() == earlier) begin
+        fail($sformatf(
+             "the write error response was not taken by %0d (B queue %0d, bready %b)",
+             vote + 400,
+             u_fabric.b_queue.size(),
+             fab_bready
+             ));
+        break;
+      end
+      response = wrerr_cycles[earlier];
+      $display("%s: outvote %0d classified in %0d (model %0d), write error response in %0d",
+               test_name, outvotes, vote, u_model.last_vote_cycle, response);
+      if (u_model.last_vote_cycle == vote && response == longint'(vote) + offset) begin
+        hit = 1;
+        address = u_fabric.wrerr_addr;
+      end
+      wait_sequence_end(outvotes - 1);
+    end
+    u_fabric.b_error_gate = 0;
+    if (!hit) begin
+      missed($sformatf("no write error response arrived in T+2 plus %0d of an outvote", offset));
+      wait_program_end();
+      return;
+    end
+    if (outvotes != 1) fail($sformatf("%0d outvotes before the case was reached", outvotes));
+    wait_program_end();
+    check_final();
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h9, "fault status after an outvote and a write error");
+    apb_expect(RDD_REG_CNT_WRERR, 32'hFFFF_FFFF, 32'd1, "write error count");
+    if (offset >= 0) expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
+    else
+      apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_SRC_WRERR), 4'd0, RDD_CLS_WRERR},
+                 "first error record");
+    if (offset <= 0)
+      apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+                 6'd0, 2'(CHK), 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_RECOVERED},
+                 "latest error record");
+    else begin
+      apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_SRC_WRERR), 4'd0, RDD_CLS_WRERR},
+                 "latest error record");
+      apb_expect(RDD_REG_LAST_ADDR_LO, 32'hFFFF_FFFF, address[31:0], "latest record address");
+    end
+    expect_counts(0, 1);
+    expect_model_counts();
+    expect_releases();
+  endtask
+
+  // A continued-flag rollback, then a main core outvote right after its last restore
+  // acknowledge, before any interval matches, so the second rollback returns to the same
+  // target. The interface exempts the first rollback from the repeated-target rule and does
+  // not say whether it sets the remembered target. The outcome is printed with the registers.
+  task automatic test_resync_split_repeat();
+    int first_target;
+    logic [31:0] info;
+    logic [31:0] rollbacks;
+    bit placed;
+    bit done;
+    if (g_core[MAIN].u_core.case_stream != "doorbell" || !g_core[MAIN].u_core.case_split) begin
+      fail("give +case_stream=doorbell +case_split=1");
+      return;
+    end
+    start();
+    wait_until_recoverable();
+    placed = 0;
+    while (!placed && !(&core_done)) begin
+      int newest;
+      @(negedge clk);
+      newest = model_out[MAIN].ret_valid[1] ? 1 : 0;
+      if (core_in[MAIN].ret_ready && model_out[MAIN].ret_valid[0] &&
+          model_out[MAIN].ret_flags[newest*RDD_FLAGS_W+RDD_FLAG_CONT]) begin
+        @(negedge clk);
+        flip_group(CHK, RDD_GRP_ACK, 1);
+        @(negedge clk);
+        clear_flips(CHK);
+        placed = 1;
+      end
+    end
+    if (!placed) begin
+      fail("the main core never paused inside an instruction");
+      return;
+    end
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("the outvote was declared uncorrectable");
+      return;
+    end
+    if (u_model.cont_rollbacks == 0) begin
+      missed("the main core's last record before the halt ended its instruction");
+      wait_program_end();
+      return;
+    end
+    first_target = u_model.target_id;
+    flip_at(MAIN, RDD_GRP_ACK, cycle + 1, done);
+    wait_cycles(8);
+    if (u_model.ivl[u_model.target_id].insns != u_model.ivl[first_target].insns)
+      missed("the target moved before the main core was outvoted");
+    wait_cycles(200);
+    apb_read(RDD_REG_LAST_INFO, info);
+    apb_read(RDD_REG_CNT_ROLLBACK, rollbacks);
+    $display(
+        "%s: after the continued-flag rollback to interval %0d, main outvote: %s, latest record 0x%08h, CNT_ROLLBACK %0d",
+        test_name, first_target, (fault_uncorr === RDD_RAIL_ON) ? "uncorrectable" : "recovered",
+        info, rollbacks);
+    if (u_model.uncorr_state) check_final_state = 0;
+    else wait_program_end();
+    check_final();
+    expect_model_counts();
+    expect_releases();
+  endtask
+
   // The checker outvoted on its acknowledge, then changed again so that the new difference is
   // reported in main_resume plus +offset: up to 0 it is masked and ignored, from 1 it meets the
   // wait for the restore acknowledges and is uncorrectable. +span=n changes the acknowledge in
@@ -6498,6 +6655,8 @@ module tb_top;
       "resync_write_error": test_resync_write_error();
       "resync_ack_timeout": test_resync_ack_timeout();
       "resync_restore_timeout": test_resync_restore_timeout();
+      "outvote_wrerr_cycle": test_outvote_wrerr_cycle();
+      "resync_split_repeat": test_resync_split_repeat();
       "resync_mask_edge": test_resync_mask_edge();
       "resync_masked_sig": test_resync_masked_sig();
       "resync_again": test_resync_again();
