@@ -2112,6 +2112,15 @@ that no store held is kept back in T+2.
        does not raise the escalation count again), and with the third
        core's acknowledge different in S, which counts the sequence twice in
        ``CNT_ROLLBACK``
+   * - ``resync_split_repeat``
+     - ``resync_split``, then the main core outvoted right after its
+       restore acknowledge, before any interval matches, so the rollback
+       returns to the continued-flag rollback's target. The interface
+       exempts that rollback from the repeated-target rule but does not say
+       whether it sets the remembered target. The reference model takes it
+       as not set, so the second rollback is recovered. The counters must
+       agree with the model and the run must end on the stream's final
+       registers, and the latest record is printed
    * - ``resync_st_before``, ``resync_st_during``, ``resync_st_restore``
      - a self-test requested with its access phase in S-4, S+20 and S+58 of
        a checker resynchronization. ``STATUS`` shows the request beside the
@@ -2135,10 +2144,14 @@ that no store held is kept back in T+2.
    * - ``outvote_wrerr_before``, ``outvote_wrerr_same``,
        ``outvote_wrerr_after``
      - the testbench holds a write error response to a released store so
-       that it is taken one cycle before, in, or one cycle after T+2 of a
-       checker outvote. In the shared cycle the records take the recovered
+       that its handshake on the fabric port falls one cycle before, in, or
+       one cycle after T+2 of a checker outvote, and counts the error in
+       that cycle. In the shared cycle the records take the recovered
        outvote, before it the first record is the write error and after it
-       the latest record is. ``CNT_WRERR`` counts the error every time
+       the latest record is. ``CNT_WRERR`` reads 1, and the first outvote
+       must reach the case, with one resynchronization and no rollback.
+       ``ESC_COUNT`` is 255, so a try that misses leaves the run
+       recoverable and later tries show whether another one would land
    * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
        ``resync_mask_after_resume``
      - the mask edges, counted in the cycle a difference is reported (its

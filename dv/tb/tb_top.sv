@@ -5355,23 +5355,26 @@ module tb_top;
   endtask
 
   // The checker outvoted on its acknowledge with a write error response to a released store
-  // handshaked at the vote's T+2 plus +offset. At offset 0 both events meet in one cycle and the
-  // records take the recovered outvote. At -1 the write error comes first and at 1 it comes
-  // last. CNT_WRERR counts it in every case.
+  // handshaked at the vote's T+2 plus +offset (-3 to 1). At offset 0 both events meet in one
+  // cycle and the records take the recovered outvote. Below 0 the write error comes first and
+  // at 1 it comes last. CNT_WRERR counts it in every case. The first outvote must reach the
+  // case, and later tries, up to +tries, only show whether another one would have.
   task automatic test_outvote_wrerr_cycle();
     int offset;
     int unsigned tries;
     int unsigned outvotes;
+    int unsigned earlier_recoveries;
     longint unsigned c;
     longint unsigned vote;
+    longint unsigned wanted;
     longint unsigned response;
     bit hit;
     bit done;
     logic [RDD_PADDR_W-1:0] address;
     if (!$value$plusargs("offset=%d", offset)) offset = 0;
     if (!$value$plusargs("tries=%d", tries)) tries = 6;
-    if (offset < -1 || offset > 1) begin
-      fail("+offset must be -1, 0 or 1");
+    if (offset < -3 || offset > 1) begin
+      fail("+offset must be from -3 to 1");
       return;
     end
     start();
@@ -5383,18 +5386,30 @@ module tb_top;
     while (!hit && outvotes < tries && !(&core_done) && !u_model.uncorr_state) begin
       int unsigned earlier;
       wait_outvote_ready();
+
+      // Error on the next released store, held until it is the next write response
       u_fabric.wrerr_given = 0;
       u_fabric.wrerr_store_index = u_fabric.store_count;
       while (!u_fabric.wrerr_given && !(&core_done)) @(negedge clk);
       u_fabric.wrerr_store_index = -1;
+      while (!(&core_done) && !(u_fabric.b_queue.size() > 0 && u_fabric.b_queue[0].resp[1] &&
+                                u_fabric.b_queue[0].due <= cycle && !fab_bvalid))
+      @(negedge clk);
       if (&core_done) break;
+
+      // Outvote, and the response let go so that its handshake falls in T+2 plus offset
       earlier = wrerr_cycles.size();
+      earlier_recoveries = recoveries();
       c = cycle + 1;
       vote = c + LAG - core_lag(CHK) + 2;
+
+      // The offset is cast on its own, because a signed int beside unsigned cycle counts would
+      // be zero-extended and -1 would wait for 2^32 cycles
+      wanted = vote + longint'(offset);
       fork
         flip_at(CHK, RDD_GRP_ACK, c, done);
         begin
-          while (cycle + 1 < longint'(vote) + offset) @(negedge clk);
+          while (cycle + 1 < wanted) @(negedge clk);
           u_fabric.b_error_open = 1;
           while (wrerr_cycles.size() == earlier && cycle < vote + 400) @(negedge clk);
           u_fabric.b_error_open = 0;
@@ -5411,29 +5426,42 @@ module tb_top;
         break;
       end
       response = wrerr_cycles[earlier];
-      $display("%s: outvote %0d classified in %0d (model %0d), write error response in %0d",
-               test_name, outvotes, vote, u_model.last_vote_cycle, response);
-      if (u_model.last_vote_cycle == vote && response == longint'(vote) + offset) begin
+
+      // The model has classified T+2 and started the resynchronization by S+1
+      while (cycle < vote + 2) @(negedge clk);
+      $display(
+          "%s: outvote %0d, T+2 %0d, model vote %0d, S %0d, write error response in %0d, fault_irq rose in %0d",
+          test_name, outvotes, vote, u_model.last_vote_cycle,
+          u_model.resync ? longint'(u_model.resync_start) : -1, response,
+          u_fcu.irq_rises.size() > 0 ? longint'(u_fcu.irq_rises[$]) : -1);
+      if (done && u_model.last_vote_cycle == vote && u_model.resync &&
+          u_model.resync_start == vote + 1 && response == wanted) begin
         hit = 1;
         address = u_fabric.wrerr_addr;
       end
-      wait_sequence_end(outvotes - 1);
+      wait_sequence_end(earlier_recoveries);
     end
+
+    // The held response goes in every case, so the buffer can drain
     u_fabric.b_error_gate = 0;
+    u_fabric.b_error_open = 0;
+    if (u_model.uncorr_state) fail("the pair became uncorrectable");
+    if (outvotes != 1) fail($sformatf("%0d outvotes, the case needs the first", outvotes));
     if (!hit) begin
       missed($sformatf("no write error response arrived in T+2 plus %0d of an outvote", offset));
       wait_program_end();
       return;
     end
-    if (outvotes != 1) fail($sformatf("%0d outvotes before the case was reached", outvotes));
     wait_program_end();
     check_final();
     apb_expect(RDD_REG_FAULT, 32'hF, 32'h9, "fault status after an outvote and a write error");
     apb_expect(RDD_REG_CNT_WRERR, 32'hFFFF_FFFF, 32'd1, "write error count");
     if (offset >= 0) expect_first(RDD_CLS_RECOVERED, RDD_GRP_ACK, CHK);
-    else
+    else begin
       apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_SRC_WRERR), 4'd0, RDD_CLS_WRERR},
                  "first error record");
+      apb_expect(RDD_REG_FIRST_ADDR_LO, 32'hFFFF_FFFF, address[31:0], "first record address");
+    end
     if (offset <= 0)
       apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
                  6'd0, 2'(CHK), 11'd0, 5'(RDD_GRP_ACK), 4'd0, RDD_CLS_RECOVERED},
