@@ -704,19 +704,26 @@ acknowledgements:
 5. ``resume`` pulses with ``resume_pc`` and halt falls. Both ``restore_ack``
    pulses are awaited, each within 64 cycles.
 
-The rollback length is the number of cycles from the rollback start (T+3) to
-the main core's ``resume`` at its port, less the cycles from the rollback
-start until the after-effect window closes (below), which is the wait for
-the acknowledges.
-It is 56 cycles for every rollback (12 in the reduced build), against a limit
-of 72, and ``make measure`` prints the measured figure. A core must drop
+The rollback starts in S = T+3. A halt acknowledge is seen in the cycle after
+it is high at the core's port, and the after-effect window closes in the
+first cycle E, no earlier than S+1, in which the checker's halt acknowledge
+has been seen and the main core's was seen at least two cycles earlier,
+because the checker's outputs are compared with the main core's of two cycles
+before. A difference classified in E itself is an after-effect. ``dc_inv``
+comes in E+3, the restore pairs in E+7 to E+54 (pair p in E+7+p) and
+``resume`` in E+56 at the main core's port (E+7 to E+10 and E+12 in the
+reduced build), the checker two cycles later. A rollback or switch ends in
+the second cycle after its last restore acknowledge is high at its port, and
+a difference classified after E up to that cycle is uncorrectable.
+
+The rollback length is the number of cycles from S to the main core's
+``resume`` at its port, less E-S, which is the wait for the acknowledges. It
+is 56 cycles for every rollback (12 in the reduced build), against a limit of
+72, and ``make measure`` prints the measured figure. A core must drop
 ``halt_ack`` no later than its ``restore_ack`` pulse.
 
-The after-effect window closes once the checker's halt acknowledge has been
-seen and the main core's was seen at least two cycles earlier, because the
-checker's outputs are compared with the main core's of two cycles before. A
-halt acknowledge counts only once that core has pulsed ``restore_ack`` for any
-earlier resume. Once halt has been low at a core's port after reset, which
+A halt acknowledge counts only once that core has pulsed ``restore_ack`` for
+any earlier resume. Once halt has been low at a core's port after reset, which
 first happens at the end of the boot halt, that core's acknowledge also counts
 only after ``halt_ack`` has been low at the port in the first such cycle or
 later. While halt has stayed high since reset, the acknowledges of the boot
@@ -743,9 +750,9 @@ Errors and fault outputs
      - recovered, rollback starts
    * - mismatch with no recoverable target
      - uncorrectable
-   * - mismatch between the rollback start and the second halt acknowledge
+   * - mismatch classified from the rollback start up to E (Rollback)
      - after-effect: counted and recorded, not escalated
-   * - mismatch after both halt acknowledges of a rollback, until its end
+   * - mismatch classified after E, until the rollback ends (Rollback)
      - uncorrectable
    * - a rollback to the same target as the previous rollback (a target
        reached without retiring an instruction counts as the same)
@@ -1205,8 +1212,9 @@ software must have parked it before the request. The main core re-executes
 from its last close in lockstep, with the usual replay. The restored
 checkpoint is a recovery target from the first cycle of lockstep, as the
 boot state is, so a mismatch in the first interval rolls back to it. Output
-differences are not reported for outputs driven before D+2. From D+2 until R
-the halted cores are compared, and a difference is uncorrectable.
+differences are not reported for outputs driven before D+2. From D+2 the
+cores are compared again, and a difference is uncorrectable until the switch
+ends (Rollback).
 
 A switch's length is the number of cycles from S to R, less A-S and less the
 drain wait D-A-1. It is the rollback length, 56 cycles (12 in the reduced
@@ -1233,18 +1241,18 @@ switch invalidates both L1 data caches and a halted core cannot refill, and
 it keeps a write response that the fabric holds until an invalidation is
 taken from blocking the drain.
 
-A switch runs from S+1 to R. ``STATUS`` bit 13 is high from the cycle
-after the access phase of a ``MODE`` write that requests the other mode
-until R of the switch, or until the request is withdrawn. It is high in
-every cycle in which ``MODE`` bit 0 differs from bit 12 or a switch runs,
-except while the pair is uncorrectable, when it is low because a waiting
-request is dropped and a running switch never completes. Bit 12 shows the
-mode, and changes at the end of D. While a switch runs, bit 1 is high and
-bit 0 low, as during a rollback. ``FAULT`` bit 4 (switch done) is set, and
-``CNT_SWITCH`` counts, on the clock edge that ends R+1 of every switch, so a
-read whose setup phase is R+2 or later sees both. The bit follows the rules
-of the other ``FAULT`` bits: a set on the edge of its clear wins, and with
-``IRQ_EN`` bit 4 set ``fault_irq`` rises in R+2.
+``STATUS`` bit 13 is high from the cycle after the access phase of a ``MODE``
+write that requests the other mode until R of the switch, or until the request
+is withdrawn. It is high in every cycle in which ``MODE`` bit 0 differs from
+bit 12 or that lies from S+1 to R of a switch, except while the pair is
+uncorrectable, when it is low because a waiting request is dropped and a
+running switch never completes. Bit 12 shows the mode, and changes at the end
+of D. While a switch runs, bit 1 is high and bit 0 low, as during a rollback.
+``FAULT`` bit 4 (switch done) is set, and ``CNT_SWITCH`` counts, on the clock
+edge that ends R+1 of every switch, so a read whose setup phase is R+2 or
+later sees both. The bit follows the rules of the other ``FAULT`` bits: a set
+on the edge of its clear wins, and with ``IRQ_EN`` bit 4 set ``fault_irq``
+rises in R+2.
 
 Self-test and rollback in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1633,8 +1641,7 @@ The after-effect window of a rollback closes in the first cycle E, no earlier
 than S+1, in which the third core's halt acknowledge has been seen, the
 checker's was seen at least one cycle earlier and the main core's at least
 three cycles earlier. These are the offsets at which the three cores' copies
-meet in one vote. A halt acknowledge is seen in the cycle after it is high at
-the core's port, and counts only under the rules of the dual build
+meet in one vote. A halt acknowledge is seen and counts as in the dual build
 (Rollback).
 
 Where events meet in one cycle or overlap:

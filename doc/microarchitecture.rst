@@ -1330,8 +1330,8 @@ Split mode signals
      - rbk
      - err, stg, stc, vsb
      - reg
-     - a switch runs, from S+1 to R (the main core's resume at its port),
-       both included
+     - from S+1 to R of a switch (R is the main core's resume at its
+       port), both included
    * - ``rbk_switch_done``
      - rbk
      - stc
