@@ -378,11 +378,14 @@ Intervals are compared in close order. A match retires the oldest pending
 interval. If its checkpoint is still kept, the target moves to it, the old
 target's checkpoint is freed, the store buffer may release everything up to
 the new target, and the replay log frees entries up to it. If its checkpoint
-was dropped, the match is only recorded and the target moves at the next
-match that has a checkpoint. A mismatch stops all further compares until the
-rollback has discarded them. The target is recoverable once its checkpoint
-holds every entry written since reset. Before that, targets still move for
-store release, but a mismatch is uncorrectable.
+was dropped, the match is only recorded and the target moves at the next match
+that has a checkpoint. After a signature or output mismatch, no compare is
+applied until the rollback has discarded the pending intervals. A match then
+moves nothing and frees nothing, and a mismatch is classified by the table of
+Errors and fault outputs (an after-effect up to E of the rollback). The target
+is recoverable once its checkpoint holds every entry written since reset.
+Before that, targets still move for store release, but a mismatch is
+uncorrectable.
 
 Unmarked closes
 ~~~~~~~~~~~~~~~
@@ -513,10 +516,12 @@ change in these cycles:
 While the pool is short, the oldest pending checkpoint is dropped in cycle x
 when all of these hold:
 
-- the oldest pending interval still has its checkpoint;
+- the oldest pending interval that has not merged with a younger pending one
+  still has its checkpoint;
 - it is not the only pending interval with no record retired after its
   closing record on the main port up to cycle x-2;
-- no close and no match counts in x;
+- no close counts in x, and no match counts in x other than that of an
+  interval that has merged with a younger pending one;
 - no match that moved the target away from an earlier one and no drop
   counted in cycles x-4 to x-1, leaving out a match or drop whose
   checkpoint's place a new checkpoint took;
@@ -1693,7 +1698,7 @@ the restore writes and resume reach each core with its own stagger, and every
 core's halt and restore acknowledge is awaited within its deadline. The fixed
 schedule runs from E, the end of the after-effect window under
 Classification, so the rollback length stays 56 cycles (12 in the reduced
-triple build), counted as in the dual build. Compares stop from the
+triple build), counted as in the dual build. No compare is applied from the
 classification, as in the dual build.
 
 Resynchronization
