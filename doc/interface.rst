@@ -842,18 +842,20 @@ in cycle 200, the self-test's halt reaches it in 202, and the core drops
 205.
 
 Every difference reported up to and including L is classified under the
-ordinary rules (Errors and fault outputs), recorded and counted. For an
-output difference that is the case when its T+2 is L or earlier. A rollback
-that it starts (in L+1) or that starts earlier while the self-test waits runs
-to its resume first. Halt is then raised again, and the self-test starts by
-the rule above. A difference that makes the pair uncorrectable drops the
+ordinary rules (Errors and fault outputs), recorded and counted. For an output
+difference that is the case when its T+2 is L or earlier. A rollback that it
+starts (in L+1) or that starts earlier while the self-test waits runs to its
+resume first. Halt is then raised again in R+2, where R is the cycle of that
+resume at the main core's port, as a request whose access phase is in R-1
+would raise it, whatever the restore acknowledges. The self-test then starts
+by the rule above. A difference that makes the pair uncorrectable drops the
 request, as a request made while the pair is uncorrectable is dropped.
 
-Otherwise the test runs, and from L+1 until it ends, differences are not
-classified and reach neither the fault outputs nor the records and counters.
-A difference that a step does not expect makes that step fail instead, which
-is a self-test miss. One reported in L+1 fails the first step, the checker's
-AR step (``ST_RESULT`` bit 0).
+Otherwise the test runs, and from L+1 until two cycles before its resume pulse
+at the main core's port, differences are not classified and reach neither the
+fault outputs nor the records and counters. A difference that a step does not
+expect makes that step fail instead, which is a self-test miss. One reported
+in L+1 fails the first step, the checker's AR step (``ST_RESULT`` bit 0).
 
 This is a change from release 1.0 in the dual build. There a difference
 reported in L was neither classified nor graded, so it was lost. Now it is
@@ -881,9 +883,10 @@ cycle right before the read's setup phase. A self-test request made during a
 self-test runs after it, and one made while the pair is uncorrectable is
 dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
 phase and covers the wait for the halt as well as the test itself. A request
-made while the pair is uncorrectable never shows in it, and one dropped
-later (Self-test) stops showing when it is dropped. Bit 0 falls two cycles
-after bit 2 rises, when the halt is raised. The boot self-test takes about
+made while the pair is uncorrectable never shows in it, and one dropped later
+(Self-test) stops showing when it is dropped. Bit 0 falls two cycles after bit
+2 rises, when the halt is raised (``main_halt`` at the port two cycles later,
+in W+5 for a request whose access phase is W). The boot self-test takes about
 36 cycles from reset release.
 
 A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
@@ -1262,17 +1265,17 @@ rises in R+2.
 Self-test and rollback in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE``
-bit 0 is 1, that is in split mode and while a switch to split is requested
-or running. A request made during a switch to lockstep waits for it and
-starts by the rule of the Self-test section after R. The same holds for a
-request accepted while a withdrawn switch to split still runs: it waits
-through that switch and the switch back. Such a request raises its halt in
-R+2 of the switch that ends in lockstep, as a request whose access phase is
-in R-1 would, and ``STATUS`` bit 2 shows it all along. A switch requested
-during a self-test waits for its resume, and so does one requested while an
-accepted self-test request waits in lockstep for its halt. No difference is
-detected in split mode, so no rollback starts there.
+A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE`` bit 0
+is 1, that is in split mode and while a switch to split is requested or
+running. A request made during a switch to lockstep waits for it and starts by
+the rule of the Self-test section after R. The same holds for a request
+accepted while a withdrawn switch to split still runs: it waits through that
+switch and the switch back. Such a request raises its halt in R+2 of the
+switch that ends in lockstep (``main_halt`` at the port in R+4), as a request
+whose access phase is in R-1 would, and ``STATUS`` bit 2 shows it all along. A
+switch requested during a self-test waits for its resume, and so does one
+requested while an accepted self-test request waits in lockstep for its halt.
+No difference is detected in split mode, so no rollback starts there.
 
 Fabric port in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1661,8 +1664,8 @@ Where events meet in one cycle or overlap:
 - An outvote reported while a requested self-test waits for its halt or for
   pending intervals, or in its start cycle L, starts its recovery, which runs
   to its resume, and the self-test starts after it, as with a rollback in the
-  dual build (Self-test). From L+1 until the test ends, votes are not
-  classified.
+  dual build (Self-test). From L+1 until two cycles before the self-test's
+  resume pulse, votes are not classified.
 - After the pair is uncorrectable, further vote events are still counted and
   recorded, and start nothing.
 
@@ -1883,13 +1886,13 @@ and never reach the fault outputs. A requested self-test never runs during a
 rollback or resynchronization, so no core is masked while it runs.
 
 A requested self-test starts in cycle L by the rule of the dual build, with
-the third core's ``halt_ack`` among those awaited. A vote event reported up
-to and including L is classified as usual, and the self-test starts after
-the recovery that the event causes, so a resynchronization that it starts
-has its S in L+1. From L+1 until the test ends, vote events are not
-classified. In the triple build the boot self-test starts one cycle later
-than in the dual build, because the compare registers fill from the held
-main copy for three cycles after reset release.
+the third core's ``halt_ack`` among those awaited. A vote event reported up to
+and including L is classified as usual, and the self-test starts after the
+recovery that the event causes, so a resynchronization that it starts has its
+S in L+1. From L+1 until two cycles before the self-test's resume pulse, vote
+events are not classified. In the triple build the boot self-test starts one
+cycle later than in the dual build, because the compare registers fill from
+the held main copy for three cycles after reset release.
 
 Registers of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
