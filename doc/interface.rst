@@ -1111,12 +1111,13 @@ Both switches use the rollback sequence without a fault. They differ from a
 rollback and from each other in how they start, in the waits before the
 discard and in the resume. Let W be the access phase of the ``MODE`` write.
 The switch starts in S = W+2. When a rollback, a self-test or a switch in the
-other direction is running or starting in that cycle, or a self-test
-requested before the ``MODE`` write still waits, the switch starts in R+2
-instead, where R is the cycle in which
-that sequence's resume reaches the main core's port. A rollback that starts
-in S itself wins, and the switch waits for it. A ``MODE`` write made during a
-switch that requests the other mode again therefore starts the switch back in
+other direction is running or starting in that cycle, or a self-test requested
+before the ``MODE`` write still waits, the switch starts in R+2 instead, where
+R is the cycle in which that sequence's resume reaches the main core's port. A
+rollback, self-test or switch still counts as running in R+1 of its resume. A
+rollback that starts in S itself wins, and the switch waits for it. A ``MODE``
+write whose access phase is S or later no longer withdraws the request. The
+switch runs, and the write requests the switch back, which therefore starts in
 R+2 of the running switch. The restore acknowledges of that resume may still
 be outstanding in S, and a core's halt acknowledge then counts only after its
 ``restore_ack``, as under Rollback. A switch never starts while the pair is
