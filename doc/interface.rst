@@ -42,9 +42,10 @@ The block must be reset together with the fabric, or only while
 outside this specification, because a late response could be taken as the
 answer to a new request. ``fabric_idle`` is low in every cycle in which
 ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` is high, a transaction is
-outstanding or a write beat is owed, so it can be sampled in any cycle. Once
-the port has nothing left, it rises in the second cycle after the last
-response handshake. After reset release the boot self-test runs with both
+outstanding or a write beat is owed, so it can be sampled in any cycle. It
+also stays low while a compared core read waits in the block for the fabric
+port. Once the port has nothing left, it rises in the second cycle after the
+last response handshake. After reset release the boot self-test runs with both
 cores held in halt. Halt then falls without a resume pulse and the cores start
 from their own reset state. A transfer offered on any port in the first cycle
 after reset release is either accepted under the normal rules or held off by a
@@ -145,7 +146,8 @@ them in either order.
        [39:6])
    * - ``irq``
      - 16
-     - interrupt lines
+     - interrupt lines. ``main_irq`` is ``irq_lines`` of two cycles earlier
+       (see Replay log for the hold after a rollback)
    * - ``st_drained``
      - 1
      - no store is buffered or waiting for its write response
@@ -242,12 +244,14 @@ The cores must follow these rules. The testbench core models obey them.
    the core retires a boundary record. It has no destination and no store,
    counts as no instruction, and its PC is the address of the instruction it
    announces. That instruction, or a trap taken in its place, retires before
-   the next boundary record. A device read, atomic or exclusive store is issued on AXI only
-   after its boundary record, is single-beat, and is the only such access
-   outstanding. The instruction retires after its response, with the device,
-   atomic or exclusive flag set. Exactly one record of such an instruction
-   carries that flag, and the exclusive flag marks exclusive stores only,
-   never an exclusive load.
+   the next boundary record. A device read, atomic or exclusive store is
+   issued on AXI only after its boundary record, is single-beat, and is the
+   only such access outstanding. It carries the same AXI ID each time it is
+   issued, because the replay log compares the whole request, ID included. The
+   instruction retires after its response, with the device, atomic or
+   exclusive flag set. Exactly one record of such an instruction carries that
+   flag, and the exclusive flag marks exclusive stores only, never an
+   exclusive load.
 5. A trap taken after such a request has gone out on AXI (an access fault on
    an error response, for example) ends that instruction. The trap's first
    record retires after the response and carries the device, atomic or
@@ -420,7 +424,9 @@ checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
 falls without halt for pool slots, for store-buffer space or for tag room, and
 each of the three makes the stall close. The close lets the next match free
-the old target's slots and move the target.
+the old target's slots and move the target. After a resume with restore
+writes, retirement ready stays low until both restore acknowledges have been
+seen.
 Like every close, an unmarked close never falls between the records of one
 instruction, because a checkpoint taken there would resume the core after an
 instruction that was only partly restored. The rest of the instruction still
@@ -444,7 +450,8 @@ head read is held in cycle s when it is cacheable (``arcache[1]`` is 1) and
 its 64-byte line holds a buffered store in s. A buffered store is in the line
 in s when its record retired on the main port in s-1 or earlier and the
 write response of the released write that carries it was not accepted on the
-fabric port (``fab_bvalid`` and ``fab_bready``) before s-1.
+fabric port (``fab_bvalid`` and ``fab_bready``) before s-1. A head read that
+is not held in s can be valid on ``fab_arvalid`` from s+1.
 
 No unmarked close is made in M while ``main_halt`` is high in M+1, or when
 M+1 is T+3 of a mismatch that starts a rollback or is uncorrectable (halt is
@@ -578,9 +585,11 @@ exact.
 So a signature mismatch raises ``main_halt`` exactly 4 cycles after T, and an
 output mismatch changes the fault outputs exactly 3 cycles after T (and, when
 recoverable, raises ``main_halt`` in T+4). The fault outputs of a signature
-mismatch change in T+3 too, with the rollback start. For an unmarked close there is no
-closing record. Its T is the checker-side cycle of the empty retirement cycle
-in which the close was made, two cycles after that cycle on the main side.
+mismatch change in T+3 too, with the rollback start. For an unmarked close
+there is no closing record. Its T is the checker-side cycle of the empty
+retirement cycle in which the close was made, two cycles after that cycle on
+the main side. A checker record retired in T of an unmarked close belongs to
+the next interval.
 In the triple build T is taken in the third core's cycle instead, three
 cycles after the main side (see Triple build).
 
@@ -611,10 +620,11 @@ device stores, and their write responses return in order. These rules hold:
 - After a fence retires, later core reads wait until every store before the
   fence has its write response.
 - A device read, atomic or exclusive store waits until the target is the
-  boundary just before it (no pending interval and nothing retired since that
-  boundary), every store before it has its write response, and no other core
-  request is outstanding. It then goes out alone, and nothing else from the
-  cores goes out until its response has returned.
+  boundary just before it (no pending interval and nothing retired on the main
+  port since that boundary up to three cycles before the request is first
+  valid on the port), every store before it has its write response, and no
+  other core request is outstanding. It then goes out alone, and nothing else
+  from the cores goes out until its response has returned.
 - From T+2 of every difference that is classified (every output or
   signature mismatch outside self-test, whether it is recovered, an
   after-effect or uncorrectable) until resume, no new core request is
@@ -622,8 +632,11 @@ device stores, and their write responses return in order. These rules hold:
   in before that cycle but had not yet presented is held off the port and
   withdrawn at the halt. The triple build applies the same rule to every
   classified vote event (see Output vote). Core requests not yet sent are
-  dropped at every halt (rollback, resynchronization or self-test), and the
-  cores issue them again after resume.
+  dropped at every halt (rollback, resynchronization, self-test or switch),
+  and the cores issue them again after resume. A core request that the
+  fabric master took in before halt rises at the main core's port can still
+  be presented in that cycle, and none is first presented after it until
+  resume.
 
   This is a change from release 1.0 in the dual build, which gave this rule
   no cycle. There a core request that the fabric master loaded in T+1 of a
@@ -642,7 +655,9 @@ device stores, and their write responses return in order. These rules hold:
   (T+3 of the classification). A released store that the fabric port took
   into its AW queue before that cycle is still sent, so up to two such
   stores, the queue depth, can show on ``fab_awvalid`` from T+3 on. Such a
-  store belongs to an interval that matched before the fault.
+  store belongs to an interval that matched before the fault. After the pair
+  is uncorrectable the block keeps accepting the fabric's invalidations, in
+  either mode.
 
 Outside these rules the order between released stores and core reads of other
 lines is free, and so is the order among core reads. Arbitration between the
@@ -675,13 +690,25 @@ replay pointer returns to the oldest entry, and the interrupt lines to both
 cores are held low, with the stagger, until the pointer reaches the tail. A
 compared request that finds the pointer short of the tail is compared with
 that entry and answered from the log without reaching the fabric. If it
-differs from the entry, the pair is uncorrectable. An entry is freed only when
-its instruction has retired again since the last rollback and the target has
-passed the interval in which it retired. After a requested self-test the
-pointer moves back to the oldest entry whose instruction has not retired, so a
-request that the cores abandoned at the halt is answered from the log. When
-that entry is still waiting for the fabric's response to the abandoned
-request, the answer waits for the response and carries it.
+differs from the entry, the pair is uncorrectable.
+
+For a replayed request let P be the seventh cycle after its checker AR
+handshake, or the sixth after the later of its checker AW and W handshakes,
+plus every cycle that it waits under the rule of the Fabric port for device
+reads, atomics and exclusive stores. A request that differs from its entry
+changes ``fault_uncorr`` in P and the record (class 2, source 12 and the
+target's tag) in P+1. When the entry already holds its response, the log's
+answer is valid at the main core's port from P+1, unless an earlier response
+still waits there, and after the last replayed request ``main_irq`` follows
+``irq_lines`` again from P.
+
+An entry is freed only when its instruction has retired again since the last
+rollback and the target has passed the interval in which it retired. After a
+requested self-test the pointer moves back to the oldest entry whose
+instruction has not retired, so a request that the cores abandoned at the halt
+is answered from the log. When that entry is still waiting for the fabric's
+response to the abandoned request, the answer waits for the response and
+carries it.
 
 A replayed request is answered whether or not all 16 entries are in use. Only
 a request that finds the pointer at the tail needs a new entry, and while all
@@ -790,11 +817,12 @@ order: uncorrectable mismatch, halt acknowledge timeout, restore acknowledge
 timeout, double-bit error, replay mismatch, recovered, after-effect,
 single-bit error, write error, self-test miss. A record's tag is the interval
 tag of a signature mismatch, 0 for a write error and the target's tag
-otherwise. The address of a SECDED error is the entry number. Single-bit
-errors in both lanes of one restore read are one latent event, which adds 1 to
-``CNT_LATENT`` and records the even entry. Records and counters change two
-cycles after the detection. After uncorrectable, further mismatches are still
-counted and recorded.
+otherwise. The address of a SECDED error is the entry number and that of a
+write error the granule address. The address is 0 in every other record.
+Single-bit errors in both lanes of one restore read are one latent event,
+which adds 1 to ``CNT_LATENT`` and records the even entry. Records and
+counters change two cycles after the detection. After uncorrectable, further
+mismatches are still counted and recorded.
 
 The escalation window opens at a rollback and lasts ``ESC_WINDOW`` cycles.
 Rollbacks are counted from the one that opened it. When it expires, the next
@@ -803,13 +831,14 @@ kept, releases nothing more, and holds until reset.
 
 Each fault output is a dual-rail pair, 10 while its status bit in ``FAULT`` is
 set and 01 otherwise. A status bit is set by its event and stays set until
-software writes 1 to it. ``fault_irq`` is high while any status bit enabled in
-``IRQ_EN`` is set. The block keeps the first and the latest error record
-(class, source, interval tag, address) and saturating event counters. A
-self-test miss goes into the latest record only. Its outcome already has its
-own status bits (``STATUS`` bits 9 and 10), and the first record is kept for
-the first fault of the running pair, which a miss at the boot self-test would
-otherwise take for good.
+software writes 1 to it. A write error sets ``FAULT`` bit 3 in the third cycle
+after its response's handshake on the fabric port. ``fault_irq`` is high while
+any status bit enabled in ``IRQ_EN`` is set. The block keeps the first and the
+latest error record (class, source, interval tag, address) and saturating
+event counters. A self-test miss goes into the latest record only. Its outcome
+already has its own status bits (``STATUS`` bits 9 and 10), and the first
+record is kept for the first fault of the running pair, which a miss at the
+boot self-test would otherwise take for good.
 
 Self-test
 ---------
@@ -1318,7 +1347,9 @@ turns with released stores on AW. ``fab_rready`` and ``fab_bready`` need room
 in the response FIFOs of both cores, so a core that stops taking its
 responses also holds back the other core's. A checker read reaches the head
 of the checker's path, where its line is looked up, three cycles after its AR
-handshake at the earliest. After the uncorrectable state a read that waits in
+handshake at the earliest. It waits for every store of its line that the
+checker retired before its AR handshake at the checker's port, and a younger
+store does not hold it. After the uncorrectable state a read that waits in
 the fabric master behind the other core's read is dropped like an unsent
 request, and only the read on the port completes.
 
