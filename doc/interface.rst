@@ -1077,11 +1077,11 @@ Reduced build
 The reduced build exists for formal proofs. It has 16 slots in four banks of
 four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
 pending checkpoints, an 8-entry store buffer that closes an interval at four
-entries, a 4-entry replay log and a reserve of at most 2. Its ports are those
-of the full build. Records with destinations outside its entries must not be
-driven. A parity group has 8 slots and its prefetch queues count 8, so the
-pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as
-specified above. Its rollback takes 12 cycles.
+entries, a 4-entry replay log and a reserve of at most 2. ``RESERVE`` resets
+to 1. Its ports are those of the full build. Records with destinations outside
+its entries must not be driven. A parity group has 8 slots and its prefetch
+queues count 8, so the pool is short whenever ``RESERVE`` is at least 1.
+Everything else behaves as specified above. Its rollback takes 12 cycles.
 
 Split mode
 ----------

@@ -63,6 +63,7 @@
 #define RDD_IVL_LEN_MAX 1024u
 #define RDD_IVL_LEN_RESET 256u
 
+/* RESERVE limit and reset value of the full build (2 and 1 in the reduced build) */
 #define RDD_RESERVE_MASK 0xFFu
 #define RDD_RESERVE_MAX 80u
 #define RDD_RESERVE_RESET 16u
