@@ -1145,7 +1145,7 @@ before the ``MODE`` write still waits, the switch starts in R+2 instead, where
 R is the cycle in which that sequence's resume reaches the main core's port. A
 rollback, self-test or switch still counts as running in R+1 of its resume. A
 rollback that starts in S itself wins, and the switch waits for it. A ``MODE``
-write whose access phase is S or later no longer withdraws the request. The
+write whose access phase is S-1 or later no longer withdraws the request. The
 switch runs, and the write requests the switch back, which therefore starts in
 R+2 of the running switch. The restore acknowledges of that resume may still
 be outstanding in S, and a core's halt acknowledge then counts only after its
