@@ -4,8 +4,8 @@ module tb_xcheck;
   `include "rdd_defs.vh"
 
   localparam RESET_CYCLES = 4;
-  localparam CONTROL_COUNT = 39;
-  localparam SIGNAL_COUNT = 79;
+  localparam CONTROL_COUNT = 40;
+  localparam SIGNAL_COUNT = 80;
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -103,6 +103,7 @@ module tb_xcheck;
   reg fab_rlast;
   reg fab_inv_valid;
   reg [RDD_LINE_W-1:0] fab_inv_addr;
+  reg [1:0] fab_inv_core;
   reg [RDD_IRQ_W-1:0] irq_lines;
   reg psel;
   reg penable;
@@ -197,6 +198,7 @@ module tb_xcheck;
   wire [1:0] fault_latent;
   wire fault_irq;
   wire fabric_idle;
+  wire [1:0] mode_split;
 
   always #1.11 clk = ~clk;
 
@@ -219,6 +221,9 @@ module tb_xcheck;
      fab_inv_valid, fab_inv_addr, irq_lines} = 0;
     {psel, penable, pwrite, paddr, pwdata, pstrb, pprot} = 0;
     {main_bready, main_rready, main_inv_ready, chk_bready, chk_rready, chk_inv_ready, fab_awready, fab_wready, fab_arready} = {9{1'b1}};
+    // fab_inv_ready follows the core mask in the same cycle, so the mask names
+    // both cores and the ready then depends on both invalidation FIFOs.
+    fab_inv_core = 2'b11;
   end
 
   // Each core raises halt_ack three cycles after halt and drops it three
@@ -289,7 +294,8 @@ module tb_xcheck;
       fault_uncorr,
       fault_latent,
       fault_irq,
-      fabric_idle
+      fabric_idle,
+      mode_split
   } === 1'bx;
 
   // Per-signal record of X cycles
@@ -358,46 +364,47 @@ module tb_xcheck;
       `GLS_CONTROL(36, fault_latent)
       `GLS_CONTROL(37, fault_irq)
       `GLS_CONTROL(38, fabric_idle)
-      `GLS_PAYLOAD(39, main_bvalid, main_bid)
-      `GLS_PAYLOAD(40, main_bvalid, main_bresp)
-      `GLS_PAYLOAD(41, main_rvalid, main_rid)
-      `GLS_PAYLOAD(42, main_rvalid, main_rresp)
-      `GLS_PAYLOAD(43, main_rvalid, main_rlast)
-      `GLS_PAYLOAD(44, main_inv_valid, main_inv_addr)
-      `GLS_PAYLOAD(45, |main_rst_we, main_rst_class)
-      `GLS_PAYLOAD(46, |main_rst_we, main_rst_index)
-      `GLS_PAYLOAD(47, main_resume, main_resume_pc)
-      `GLS_PAYLOAD(48, main_resume, main_resume_excl)
-      `GLS_PAYLOAD(49, chk_bvalid, chk_bid)
-      `GLS_PAYLOAD(50, chk_bvalid, chk_bresp)
-      `GLS_PAYLOAD(51, chk_rvalid, chk_rid)
-      `GLS_PAYLOAD(52, chk_rvalid, chk_rresp)
-      `GLS_PAYLOAD(53, chk_rvalid, chk_rlast)
-      `GLS_PAYLOAD(54, chk_inv_valid, chk_inv_addr)
-      `GLS_PAYLOAD(55, |chk_rst_we, chk_rst_class)
-      `GLS_PAYLOAD(56, |chk_rst_we, chk_rst_index)
-      `GLS_PAYLOAD(57, chk_resume, chk_resume_pc)
-      `GLS_PAYLOAD(58, chk_resume, chk_resume_excl)
-      `GLS_PAYLOAD(59, fab_awvalid, fab_awid)
-      `GLS_PAYLOAD(60, fab_awvalid, fab_awaddr)
-      `GLS_PAYLOAD(61, fab_awvalid, fab_awlen)
-      `GLS_PAYLOAD(62, fab_awvalid, fab_awsize)
-      `GLS_PAYLOAD(63, fab_awvalid, fab_awburst)
-      `GLS_PAYLOAD(64, fab_awvalid, fab_awlock)
-      `GLS_PAYLOAD(65, fab_awvalid, fab_awcache)
-      `GLS_PAYLOAD(66, fab_awvalid, fab_awprot)
-      `GLS_PAYLOAD(67, fab_awvalid, fab_awuser)
-      `GLS_PAYLOAD(68, fab_wvalid, fab_wstrb)
-      `GLS_PAYLOAD(69, fab_wvalid, fab_wlast)
-      `GLS_PAYLOAD(70, fab_arvalid, fab_arid)
-      `GLS_PAYLOAD(71, fab_arvalid, fab_araddr)
-      `GLS_PAYLOAD(72, fab_arvalid, fab_arlen)
-      `GLS_PAYLOAD(73, fab_arvalid, fab_arsize)
-      `GLS_PAYLOAD(74, fab_arvalid, fab_arburst)
-      `GLS_PAYLOAD(75, fab_arvalid, fab_arlock)
-      `GLS_PAYLOAD(76, fab_arvalid, fab_arcache)
-      `GLS_PAYLOAD(77, fab_arvalid, fab_arprot)
-      `GLS_PAYLOAD(78, psel & penable & pready, prdata)
+      `GLS_CONTROL(39, mode_split)
+      `GLS_PAYLOAD(40, main_bvalid, main_bid)
+      `GLS_PAYLOAD(41, main_bvalid, main_bresp)
+      `GLS_PAYLOAD(42, main_rvalid, main_rid)
+      `GLS_PAYLOAD(43, main_rvalid, main_rresp)
+      `GLS_PAYLOAD(44, main_rvalid, main_rlast)
+      `GLS_PAYLOAD(45, main_inv_valid, main_inv_addr)
+      `GLS_PAYLOAD(46, |main_rst_we, main_rst_class)
+      `GLS_PAYLOAD(47, |main_rst_we, main_rst_index)
+      `GLS_PAYLOAD(48, main_resume, main_resume_pc)
+      `GLS_PAYLOAD(49, main_resume, main_resume_excl)
+      `GLS_PAYLOAD(50, chk_bvalid, chk_bid)
+      `GLS_PAYLOAD(51, chk_bvalid, chk_bresp)
+      `GLS_PAYLOAD(52, chk_rvalid, chk_rid)
+      `GLS_PAYLOAD(53, chk_rvalid, chk_rresp)
+      `GLS_PAYLOAD(54, chk_rvalid, chk_rlast)
+      `GLS_PAYLOAD(55, chk_inv_valid, chk_inv_addr)
+      `GLS_PAYLOAD(56, |chk_rst_we, chk_rst_class)
+      `GLS_PAYLOAD(57, |chk_rst_we, chk_rst_index)
+      `GLS_PAYLOAD(58, chk_resume, chk_resume_pc)
+      `GLS_PAYLOAD(59, chk_resume, chk_resume_excl)
+      `GLS_PAYLOAD(60, fab_awvalid, fab_awid)
+      `GLS_PAYLOAD(61, fab_awvalid, fab_awaddr)
+      `GLS_PAYLOAD(62, fab_awvalid, fab_awlen)
+      `GLS_PAYLOAD(63, fab_awvalid, fab_awsize)
+      `GLS_PAYLOAD(64, fab_awvalid, fab_awburst)
+      `GLS_PAYLOAD(65, fab_awvalid, fab_awlock)
+      `GLS_PAYLOAD(66, fab_awvalid, fab_awcache)
+      `GLS_PAYLOAD(67, fab_awvalid, fab_awprot)
+      `GLS_PAYLOAD(68, fab_awvalid, fab_awuser)
+      `GLS_PAYLOAD(69, fab_wvalid, fab_wstrb)
+      `GLS_PAYLOAD(70, fab_wvalid, fab_wlast)
+      `GLS_PAYLOAD(71, fab_arvalid, fab_arid)
+      `GLS_PAYLOAD(72, fab_arvalid, fab_araddr)
+      `GLS_PAYLOAD(73, fab_arvalid, fab_arlen)
+      `GLS_PAYLOAD(74, fab_arvalid, fab_arsize)
+      `GLS_PAYLOAD(75, fab_arvalid, fab_arburst)
+      `GLS_PAYLOAD(76, fab_arvalid, fab_arlock)
+      `GLS_PAYLOAD(77, fab_arvalid, fab_arcache)
+      `GLS_PAYLOAD(78, fab_arvalid, fab_arprot)
+      `GLS_PAYLOAD(79, psel & penable & pready, prdata)
 `ifdef GLS_PROBE
       `include "probe.vh"
 `endif
@@ -444,7 +451,8 @@ module tb_xcheck;
     end
     $display("%0d control outputs checked for %0d cycles: %0d with X; %0d payload fields checked while valid: %0d with X",
              CONTROL_COUNT, cycles, control_bad, SIGNAL_COUNT - CONTROL_COUNT, payload_bad);
-    $display("halt main %b chk %b, fault_uncorr %b, fabric_idle %b at the end", main_halt, chk_halt, fault_uncorr, fabric_idle);
+    $display("halt main %b chk %b, fault_uncorr %b, mode_split %b, fabric_idle %b at the end", main_halt, chk_halt, fault_uncorr,
+             mode_split, fabric_idle);
     if (!start_x) $display("TEST FAILED: no control output was X before reset, so the netlist did not start from X");
     else if (control_bad == 0 && payload_bad == 0) $display("TEST PASSED");
     else $display("TEST FAILED: outputs with X after reset release");
