@@ -392,28 +392,34 @@ Sweep results).
 `make synth` (outside CI) synthesizes the full-size dual block with the
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
-does the same for the full-size triple build (`rtl/triple.f`). Both builds
-ran on commit 960bbde, whose RTL is that of this tree. Before placement
-nothing fails in either build:
+does the same for the full-size triple build (`rtl/triple.f`). The dual
+build ran on commit d437698, whose RTL has split mode. The triple build ran
+on commit 960bbde, before split mode and the mask change of the outvoted
+core, and with the SDC's earlier minimum port delays (111 ps on inputs,
+-22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build | triple build |
+| figure, measured by `make synth` | dual build (d437698) | triple build (960bbde) |
 |---|---|---|
-| cells | 217,957 | 240,185 |
+| cells | 242,756 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 32,592.7 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +148.7 ps (`psel` to `prdata`, input to output), +843.6 ps register to register, no failing endpoint of 37,925 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
-| hold at the fast corner, worst slack | +20.2 ps, no failing endpoint | +20.2 ps, no failing endpoint |
+| area | 35,932.0 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +148.6 ps (`psel` to `prdata`, input to output), +734.8 ps register to register, no failing endpoint of 43,301 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| hold at the fast corner, worst slack | +18.6 ps (`stc_switch_irq` to `fault_irq`), no failing endpoint | +20.2 ps, no failing endpoint |
 
-In both builds the worst register-to-register paths end in `rdd_sig`'s
-accumulators and registered differences (+843.6 ps dual, +846.1 ps triple),
-so the compare moved ahead of `sig_cmp_*` fits the period. The APB read path
-from `psel` to `prdata` is combinational by the protocol and is timed with
-the 40% budgets at both ends.
+In the dual build the worst register-to-register path runs 28 cells deep
+from the replay log's target tag to the store buffer's fence hold
+(+734.8 ps), and the signature accumulators follow at +797.9 ps. In the
+triple build the worst end in `rdd_sig`'s accumulators and registered
+differences (+846.1 ps). The APB read path from `psel` to `prdata` is
+combinational by the protocol and is timed with the 40% budgets at both
+ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit 960bbde,
-which passes, and checks in Icarus that the netlist, started from X, leaves
-reset with all 39 control outputs known for 500 cycles and 40 payload fields
-known while valid, which holds. The triple netlist has no gate-level run.
+`make gls` runs `program_copysum` on the dual netlist of commit d437698,
+which passes (10,511 cycles, 7,268 instructions on each core, 282 releases),
+and checks in Icarus that the netlist, started from X, leaves reset with all
+40 control outputs known for 500 cycles (both rails of `mode_split` among
+them) and 40 payload fields known while valid, which holds. The triple
+netlist has no gate-level run.
 
 The block is far past 40,000 cells (the reduced build is 97,549), so
 `make pnr` lays it out unit by unit from the one config (`syn/config.mk`) and
@@ -422,6 +428,24 @@ full size so that the four pool macros are placed. A unit laid out alone sees
 the other units only through the SDC's port budgets (40% of the period on each
 side), so no path between units is timed with real wires. For the block as a whole the figure is the `make synth` slack
 above, taken before placement.
+
+Hold between units laid out alone, and from the cores, is covered only by
+the SDC's minimum port delays, because the whole-block hold check of `make
+synth` uses ideal clocks. Every input has a minimum delay of 30 ps and every
+output -30 ps, so a sending unit is signed off to hold its outputs for 30 ps
+after the clock edge and a receiving unit repairs hold for inputs that change
+no earlier than that. We keep the figure below the fastest clock-to-output of
+the netlist's flops at the fast corner, 33.8 ps (DFFASRHQNx1, QN falling into
+0.5 fF at an ideal clock edge, and 31.1 ps with no load at all), so an output
+taken straight from a flop meets its budget without hold buffers and no
+receiver assumes its inputs hold longer than a flop on this clock holds them.
+These clock-to-output figures were measured with OpenSTA on the PDK's SEQ RVT
+FF library, outside any make target. The cores' and the fabric's flops are
+taken to be of the same library and on the same clock tree. The 3.8 ps
+between the budget and the fastest flop is the only allowance for skew
+between the clock trees of units laid out apart, which no run measures.
+Every layout row below was signed off with the earlier minimum delays
+(111 ps on inputs, -22.2 ps on outputs).
 
 Layout figures from `make pnr`, run one unit at a time (`RDD_UNITS`).
 "Routed" means the stock flow ran to its final report and the sign-off check
@@ -538,8 +562,9 @@ nor the simulator.
   reset recovery check, before the unit reset stage that is its fix).
   Detailed routing of a unit of 24,000 to 80,000
   instances needs 8 to 14 GB and one to two hours here. The paths between units are timed only
-  through the SDC's port budgets (40% of the period on each side), and the
-  block as a whole only by `make synth` before placement.
+  through the SDC's port budgets (40% of the period on each side for setup,
+  30 ps for hold), and the block as a whole only by `make synth` before
+  placement.
 - Split mode is not finished. Its specification, the RTL of every unit it
   touches, the unit tests and the rumur model are in, and with split mode
   disabled (its reset state) every earlier test passes. Of the 26 split-mode
@@ -555,11 +580,11 @@ nor the simulator.
   and S3 are therefore shown only by unit tests and the model
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
-  tied to lockstep), no mutant row over its lines, no `make synth` of the
-  split-mode RTL and no layout of any unit it changed, so its new paths
-  (among them the store buffer's release-read address through the turn
-  choice and the checker tail's close into its merge logic) are
-  untimed. The split rumur model (`ivl_split`) leaves out a buffer of more
+  tied to lockstep), no mutant row over its lines and no layout of any unit
+  it changed, so its new paths (among them the store buffer's release-read
+  address through the turn choice and the checker tail's close into its
+  merge logic) are timed only by `make synth` before placement, where none
+  fails (Measured results). The split rumur model (`ivl_split`) leaves out a buffer of more
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
   (`rdd_stg_chk_issue`) repeats parts of the main path's issue logic
