@@ -983,6 +983,7 @@ module rdd_stg (
       .core_aw_ready(core_aw_ready),
       .core_idle(core_idle),
       .core_withdraw(core_withdraw),
+      .chk_ar_shown(fab_arvalid & fab_arid[RDD_FAB_ID_CORE_BIT]),
       .vote_hold(vote_hold),
       .rd_room(rd_room),
       .r_space(r_space),

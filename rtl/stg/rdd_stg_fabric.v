@@ -289,10 +289,10 @@ module rdd_stg_fabric (
   wire chk_ar_free = !chk_ar_valid_q | chk_ar_done;
   wire chk_ar_load = chk_ar_valid & chk_ar_ready;
 
-  // After the uncorrectable state only the read on the port may still go, so
-  // a read waiting behind the other core's is withdrawn
-  wire chk_ar_withdraw = err_uncorr & chk_ar_valid_q & !ar_sel_chk;
-  wire main_ar_withdraw = ar_withdraw | (err_uncorr & ar_valid_q & ar_sel_chk);
+  // From the cycle before halt rises until resume, and after the uncorrectable
+  // state, only the read on the port may still go, so a read waiting behind the
+  // other core's is withdrawn
+  wire chk_ar_withdraw = dropping & chk_ar_valid_q & !ar_sel_chk;
 
   assign core_ar_ready = run_q & ar_free & !err_uncorr;
   assign chk_ar_ready  = run_q & chk_ar_free & !err_uncorr;
@@ -304,7 +304,7 @@ module rdd_stg_fabric (
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
       ar_q <= core_ar_req;
-    end else if (ar_done | main_ar_withdraw) begin
+    end else if (ar_done | ar_withdraw) begin
       ar_valid_q <= 1'b0;
     end
   end
@@ -486,7 +486,7 @@ module rdd_stg_fabric (
   assign fab_awvalid = !aw_empty & !wr_hide;
   assign fab_wvalid = !w_empty & !wr_hide;
   assign ar_done = main_ar_show & main_ar_grant;
-  assign ar_withdraw = dropping & ar_valid_q & ar_hide;
+  assign ar_withdraw = dropping & ar_valid_q & (ar_hide | ar_sel_chk);
   assign wr_withdraw = dropping & wr_hide;
   assign aw_pop = (fab_awready & !wr_hide) | wr_withdraw;
   assign w_pop = (fab_wready & !wr_hide) | wr_withdraw;
@@ -562,7 +562,7 @@ module rdd_stg_fabric (
       .aw_fire({chk_aw_fire, core_aw_fire}),
       .aw_atomic({chk_atomic, core_atomic}),
       .aw_id({chk_aw_id, core_aw_id}),
-      .ar_void({chk_ar_withdraw, main_ar_withdraw}),
+      .ar_void({chk_ar_withdraw, ar_withdraw}),
       .ar_void_id({chk_ar_core_id, ar_core_id}),
       .head_rd_void(atomic_withdraw),
       .head_wr_void(wr_withdraw),

@@ -56,6 +56,7 @@ module rdd_stg_issue (
     core_aw_ready,
     core_idle,
     core_withdraw,
+    chk_ar_shown,
     vote_hold,
     rd_room,
     r_space,
@@ -154,6 +155,7 @@ module rdd_stg_issue (
   input wire core_aw_ready;
   input wire core_idle;
   input wire core_withdraw;
+  input wire chk_ar_shown;
   output wire vote_hold;
   input wire rd_room;
   input wire r_space;
@@ -468,15 +470,21 @@ module rdd_stg_issue (
   assign stg_rpl_resp = rpl_resp_q;
 
   // Log entry of a special request
-  // The fabric master can still withdraw a special request in the cycle after its send, so we
-  // tell the log one cycle later and only when the request showed.
-  reg rpl_shown_q;
+  // The fabric master can still withdraw a special request until it shows, so we tell the log in
+  // the cycle after it first shows. In split mode a read can wait there behind the checker's.
+  reg  rpl_wait_q;
+  reg  rpl_shown_q;
+
+  wire rpl_sent = rpl_issue_q | rpl_wait_q;
+  wire rpl_behind = !sp_wp_q & chk_ar_shown;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rpl_wait_q  <= 1'b0;
       rpl_shown_q <= 1'b0;
     end else begin
-      rpl_shown_q <= rpl_issue_q & !vote_hold;
+      rpl_wait_q  <= rpl_sent & rpl_behind & !vote_hold & !core_withdraw;
+      rpl_shown_q <= rpl_sent & !rpl_behind & !vote_hold;
     end
   end
 
