@@ -617,8 +617,10 @@ device stores, and their write responses return in order. These rules hold:
   in before that cycle but had not yet presented is held off the port and
   withdrawn at the halt. The triple build applies the same rule to every
   classified vote event (see Output vote). Core requests not yet sent are
-  dropped at every halt (rollback, resynchronization or self-test), and the
-  cores issue them again after resume.
+  dropped at every halt (rollback, resynchronization, self-test or switch),
+  and the cores issue them again after resume. A request that the fabric
+  master took in before halt rises at the main core's port may still first
+  show in that cycle. None first shows from the next cycle until resume.
 
   This is a change from release 1.0 in the dual build, which gave this rule
   no cycle. There a core request that the fabric master loaded in T+1 of a
@@ -1301,9 +1303,9 @@ turns with released stores on AW. ``fab_rready`` and ``fab_bready`` need room
 in the response FIFOs of both cores, so a core that stops taking its
 responses also holds back the other core's. A checker read reaches the head
 of the checker's path, where its line is looked up, three cycles after its AR
-handshake at the earliest. After the uncorrectable state a read that waits in
-the fabric master behind the other core's read is dropped like an unsent
-request, and only the read on the port completes.
+handshake at the earliest. At every halt, and after the uncorrectable state, a
+read that waits in the fabric master behind the other core's read is dropped
+like an unsent request, and only the read on the port completes.
 
 Invalidations carry a core mask, ``fab_inv_core`` (bit 0 main, bit 1
 checker). In lockstep every invalidation goes to both cores with the

@@ -970,9 +970,10 @@ signal, and with it ``core_ar_ready``, now also depends on ``vote_hold``,
 which stays inside the unit.
 
 A special request needs its log entry to agree. ``stg_rpl_issue`` comes in
-the cycle after the request first shows, and only when ``vote_hold`` was low
-in that first cycle, so a withdrawn request leaves no entry waiting for a
-response that will never come. The special engine goes from its wait state
+the cycle after the request first shows on the port, so a withdrawn request
+leaves no entry waiting for a response that will never come. The issue stage
+sees that a request has not shown from ``vote_hold`` and, for a read in split
+mode, from a checker read on ``fab_arvalid`` (ID bit 4) that it waits behind. The special engine goes from its wait state
 back to idle when the fabric master withdraws its request. After the resume
 the cores issue the request again and it goes out once, like any request
 dropped at a halt. The response still reaches the log after
@@ -1243,7 +1244,16 @@ ports carry the main core's copy there.
 ``rdd_stg_fabric`` keeps a second AR register for the checker. The port shows
 one of the two through a select formed from registers only, which stays on a
 read until its handshake and otherwise gives the checker the port when the
-main register is empty or the last read was the main core's. The AW queue
+main register is empty or the last read was the main core's. While
+``rbk_halt_req`` or ``err_uncorr`` is high, a register whose read is not the
+one on the port is cleared and its read counts are taken back, as for a held
+request. ``rbk_halt_req`` rises a cycle before halt at the ports and both
+issue stages load nothing while it is high, so from the cycle halt rises
+until resume no read first shows on ``fab_arvalid``. For example, at a switch
+back with the main core's read waiting on the port and a checker read behind
+it, the checker read is dropped in S and only the main core's read goes out.
+A core write never waits in this way, because it enters only empty AW and W
+queues and shows in the next cycle unless ``vote_hold`` keeps it off. The AW queue
 takes the main core's special write, the checker's and released stores. A
 flag picks between the two special writes, and the existing round robin then
 picks between that winner and the store, both on ``*_aw_want``, so the rule

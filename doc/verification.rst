@@ -969,7 +969,15 @@ back must drain and resume, and the checker's read that was outstanding at
 the halt must be answered before the resume and dropped. The checker's
 retirement ready, ``st_drained``, interrupt lines (without the replay hold
 that the main core gets) and resume PC are checked against one register of
-their terms. Sixteen one-line faults of the split logic were each run
+their terms. Two more switches back run with ``fab_arready`` low, one core's
+read on the port and the other core's read waiting behind it in the fabric
+master, the main core's read first and then the checker's. The waiting read
+is a checker read in the first and a main device read in the second. From
+the cycle after halt rises up to the resume no read may first show on AR,
+exactly one read (the one on the port) may be taken, and the dropped device
+read must not reach the replay log. The bound checker's ``a_halt_no_new_ar``
+and ``a_halt_no_new_aw`` state the rule for core reads and writes in every
+test that binds it. Sixteen one-line faults of the split logic were each run
 against this test once and all were caught. With the drop during a switch
 turned off (and its assertion with it) the S5 switch stuck before its mode
 change.

@@ -733,6 +733,27 @@ module rdd_stg_chk (
       vote_block |-> !(fab_wvalid && w_core_q && !fab_w_owed_q))
   else $error("rdd_stg: core write data first shown between T+2 of a mismatch and the resume");
 
+  // Halt: a core request that the fabric master took in before halt rises at the main core's
+  // port may still first show in that cycle. From the next cycle until resume none first shows,
+  // and a request that was not on the port is dropped.
+  logic halt_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) halt_seen_q <= 1'b0;
+    else halt_seen_q <= main_halt;
+  end
+
+  wire halt_hold = main_halt && halt_seen_q && !main_resume;
+
+  a_halt_no_new_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_hold |-> !(fab_arvalid && !fab_arid[5] && !fab_ar_owed_q))
+  else $error("rdd_stg: core read %h id %h first shown after halt rose", fab_araddr, fab_arid);
+  a_halt_no_new_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt_hold |-> !(fab_awvalid && !fab_awid[5] && !fab_aw_owed_q))
+  else $error("rdd_stg: core write %h id %h first shown after halt rose", fab_awaddr, fab_awid);
+
   // Fabric channels: valid held until ready, payload stable
   a_fab_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) fab_arvalid && !fab_arready |=>

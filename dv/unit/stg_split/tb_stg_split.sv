@@ -1231,6 +1231,65 @@ module tb_stg_split;
       if (inv_seen[Main] != seen + 12) fail("lockstep invalidations lost after the switch back");
     end
 
+    // Switch back with one core's read on the port and the other core's read
+    // waiting behind it in the fabric master. From the cycle after halt rises
+    // until the resume no read may first show on AR, so the waiting one is
+    // dropped and only the read on the port reaches the fabric. A main device
+    // read dropped that way never went out, so the replay log hears nothing.
+    for (int first = Main; first <= Chk; first++) begin
+      automatic int second = 1 - first;
+      automatic int ar_before;
+      automatic int issues_before;
+      automatic int resps_before;
+      automatic int shown_late = 0;
+      automatic int sent_in_halt = 0;
+      automatic string waiting = (second == Main) ? "main device" : "checker";
+      automatic string shown = (first == Main) ? "main" : "checker";
+      $display("[%0d] switch back with a %s read waiting behind the %s read on the port", now,
+               waiting, shown);
+      switch_mode(1'b1, 2000);
+      ready_pct = 0;
+      cycles(4);
+      read(first, 4'd2, {20'h001B0, 14'(first), 6'h0}, 8'd0);
+      while (!(fab_arvalid && fab_arid[4] == first[0])) @(negedge clk);
+      issues_before = rpl_issues;
+      resps_before = rpl_resps;
+      if (second == Main) device_read(Main, 4'd3, 40'h00_0F10_0030);
+      else read(Chk, 4'd3, 40'h00_02B0_0000, 8'd0);
+      while (!(u_stg.u_fabric.ar_valid_q && u_stg.u_fabric.chk_ar_valid_q)) @(negedge clk);
+      cycles(3);
+      if (!(fab_arvalid && fab_arid[4] == first[0])) fail("the first read left the port");
+      ar_before = fab_ar_count[Main] + fab_ar_count[Chk];
+      fork
+        switch_mode(1'b0, 3000);
+        begin
+          automatic logic owed;
+          // Cycle H, in which halt rises: the read on the port stays
+          @(posedge main_halt);
+          ready_pct = 70;
+          @(negedge clk);
+          if (!fab_arvalid || fab_arid[4] != first[0]) fail("the read on the port left at the halt");
+          owed = fab_arvalid && !fab_arready;
+          // H+1 up to and including the resume
+          do begin
+            @(negedge clk);
+            if (fab_arvalid && !owed) shown_late++;
+            if (fab_arvalid && fab_arready) sent_in_halt++;
+            owed = fab_arvalid && !fab_arready;
+          end while (!main_resume);
+        end
+      join
+      if (shown_late != 0) fail($sformatf("%0d reads first shown on AR during the halt", shown_late));
+      if (sent_in_halt != 1)
+        fail($sformatf("%0d reads taken by the fabric during the halt, one expected", sent_in_halt));
+      if (fab_ar_count[Main] + fab_ar_count[Chk] != ar_before + 1)
+        fail("the waiting read reached the fabric after the halt");
+      if (rpl_issues != issues_before || rpl_resps != resps_before)
+        fail("a dropped main device read reached the replay log");
+      ar_given[second].delete();
+      cycles(10);
+    end
+
     // Uncorrectable in split mode with a read of each core in the fabric
     // master: only the read on the port may still go
     $display("[%0d] uncorrectable with both cores' reads waiting", now);
