@@ -1349,9 +1349,9 @@ responses also holds back the other core's. A checker read reaches the head
 of the checker's path, where its line is looked up, three cycles after its AR
 handshake at the earliest. It waits for every store of its line that the
 checker retired before its AR handshake at the checker's port, and a younger
-store does not hold it. After the uncorrectable state a read that waits in
-the fabric master behind the other core's read is dropped like an unsent
-request, and only the read on the port completes.
+store does not hold it. At every halt, and after the uncorrectable state, a
+read that waits in the fabric master behind the other core's read is dropped
+like an unsent request, and only the read on the port completes.
 
 Invalidations carry a core mask, ``fab_inv_core`` (bit 0 main, bit 1
 checker). In lockstep every invalidation goes to both cores with the
