@@ -42,9 +42,10 @@ The block must be reset together with the fabric, or only while
 outside this specification, because a late response could be taken as the
 answer to a new request. ``fabric_idle`` is low in every cycle in which
 ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` is high, a transaction is
-outstanding or a write beat is owed, so it can be sampled in any cycle. It
-also stays low while a compared core read waits in the block for the fabric
-port. Once the port has nothing left, it rises in the second cycle after the
+outstanding or a write beat is owed, so it can be sampled in any cycle. A
+core read that the block has taken but not yet presented does not hold it
+low, because a reset drops that read with the rest of the block's state and
+the cores start again from their own reset state. Once the port has nothing left, it rises in the second cycle after the
 last response handshake. After reset release the boot self-test runs with both
 cores held in halt. Halt then falls without a resume pulse and the cores start
 from their own reset state. A transfer offered on any port in the first cycle
