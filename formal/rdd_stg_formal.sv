@@ -831,7 +831,8 @@ module rdd_stg_formal (
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
       .err_switch_start(err_switch_start),
-      .stc_st_active(stc_st_active)
+      .stc_st_active(stc_st_active),
+      .stc_ret_hold(1'b0)
   );
 
 `ifdef RDD_FORMAL_VOTE

@@ -19,6 +19,7 @@ module rdd_ivl (
     rcm_slot_ok,
     vsb_space_ok,
     rbk_halt_req,
+    stc_ret_hold,
     stg_main_halt,
     stg_read_held,
     err_freeze,
@@ -53,6 +54,7 @@ module rdd_ivl (
     ivl_victim_evt,
     ivl_close_evt,
     ivl_resync_rollback,
+    ivl_mid_instr,
     ivl_tag_room
 );
 
@@ -77,6 +79,7 @@ module rdd_ivl (
   input wire rcm_slot_ok;
   input wire vsb_space_ok;
   input wire rbk_halt_req;
+  input wire stc_ret_hold;
   input wire stg_main_halt;
   input wire stg_read_held;
   input wire err_freeze;
@@ -110,6 +113,7 @@ module rdd_ivl (
   output wire ivl_victim_evt;
   output wire ivl_close_evt;
   output wire ivl_resync_rollback;
+  output wire ivl_mid_instr;
   output wire ivl_tag_room;
 
   // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
@@ -142,6 +146,7 @@ module rdd_ivl (
       .rcm_slot_ok(rcm_slot_ok),
       .vsb_space_ok(vsb_space_ok),
       .rbk_halt_req(rbk_halt_req),
+      .stc_ret_hold(stc_ret_hold),
       .stg_main_halt(stg_main_halt),
       .stg_read_held(stg_read_held),
       .rbk_discard(rbk_discard),
@@ -166,7 +171,8 @@ module rdd_ivl (
       .ivl_entry_r2(ivl_entry_r2),
       .ivl_lane_tag_r2(ivl_lane_tag_r2),
       .ivl_close_evt(ivl_close_evt),
-      .ivl_resync_rollback(ivl_resync_rollback)
+      .ivl_resync_rollback(ivl_resync_rollback),
+      .ivl_mid_instr(ivl_mid_instr)
   );
 
   rdd_ivl_track u_track (

@@ -14,6 +14,7 @@ module rdd_ivl_close (
     rcm_slot_ok,
     vsb_space_ok,
     rbk_halt_req,
+    stc_ret_hold,
     stg_main_halt,
     stg_read_held,
     rbk_discard,
@@ -38,7 +39,8 @@ module rdd_ivl_close (
     ivl_entry_r2,
     ivl_lane_tag_r2,
     ivl_close_evt,
-    ivl_resync_rollback
+    ivl_resync_rollback,
+    ivl_mid_instr
 );
 
   `include "rdd_defs.vh"
@@ -59,6 +61,7 @@ module rdd_ivl_close (
   input wire rcm_slot_ok;
   input wire vsb_space_ok;
   input wire rbk_halt_req;
+  input wire stc_ret_hold;
   input wire stg_main_halt;
   input wire stg_read_held;
   input wire rbk_discard;
@@ -87,6 +90,7 @@ module rdd_ivl_close (
   output reg [2*RDD_TAG_W-1:0] ivl_lane_tag_r2;
   output reg ivl_close_evt;
   output wire ivl_resync_rollback;
+  output wire ivl_mid_instr;
 
   // Open interval state
   reg [CNT_W-1:0] rdd_ivl_cnt_q;
@@ -172,9 +176,10 @@ module rdd_ivl_close (
   wire rdd_ivl_idle_close_r1 = (rdd_ivl_idle_run_r1 >= {1'b0, cfg_idle_close})
       & rdd_ivl_merged_stores_r1;
   // The terms of the retirement ready before its port register, so a stall for
-  // slots, store-buffer space or tag room shows at the main port one cycle after this.
-  wire rdd_ivl_stall_close_r1 = ~(rcm_slot_ok & vsb_space_ok & track_tag_room) & ~rbk_halt_req
-      & track_pend_empty;
+  // slots, store-buffer space or tag room, or the hold before a self-test's halt, shows at the
+  // main port one cycle after this.
+  wire rdd_ivl_stall_close_r1 = (~(rcm_slot_ok & vsb_space_ok & track_tag_room) | stc_ret_hold)
+      & ~rbk_halt_req & track_pend_empty;
   // No unmarked close falls between the records of one instruction. Waiting is
   // safe because the last record still retires: a slot or tag-room stall cannot
   // last while nothing is pending, and a buffer stall ends as released stores drain.
@@ -221,6 +226,8 @@ module rdd_ivl_close (
       assign ivl_resync_rollback = 1'b0;
     end
   endgenerate
+
+  assign ivl_mid_instr = rdd_ivl_mid_instr_q;
 
   assign close_valid_r1 = rdd_ivl_close_l0_r1 | rdd_ivl_close_l1_r1 | rdd_ivl_close_empty_r1;
   assign close_tag_r1 = rdd_ivl_open_tag_q;

@@ -233,6 +233,8 @@ module rdd_rbk (
   reg rdd_rbk_sw_busy_q;
   reg rdd_rbk_sw_done_q;
   reg rdd_rbk_resumed_q;
+  reg rdd_rbk_resumed_old_q;
+  reg rdd_rbk_done_owed_q;
   reg rdd_rbk_mode_p_q;
   reg rdd_rbk_mode_n_q;
 
@@ -306,6 +308,12 @@ module rdd_rbk (
   // A self-test resume gives way to a rollback started in the same cycle
   wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~rdd_rbk_start & ~err_uncorr;
 
+  // A self-test that waited for a rollback or a switch halts the cores again from R+2 on, as one
+  // requested in R-1, whatever the restore acknowledges. Its halt acknowledges count only after
+  // them, and rbk_done still follows the last one.
+  wire rdd_rbk_test_after = stc_st_halt & ~rdd_rbk_test_q & ~rdd_rbk_resumed_q &
+      ~rdd_rbk_resumed_old_q;
+
 
   // Next state
   always @(*) begin
@@ -340,6 +348,7 @@ module rdd_rbk (
       end
       ST_ACK_WAIT: begin
         if ((rdd_rbk_start & rdd_rbk_test_q) | rdd_rbk_sw_start) rdd_rbk_state_next = ST_HALT;
+        else if (rdd_rbk_test_after) rdd_rbk_state_next = ST_TEST_HALT;
         else if (~rdd_rbk_any_owed) rdd_rbk_state_next = ST_IDLE;
       end
       ST_TEST_HALT: begin
@@ -368,8 +377,12 @@ module rdd_rbk (
   wire rdd_rbk_in_restore_next = rdd_rbk_state_next == ST_RESTORE;
   wire rdd_rbk_test_next = (rdd_rbk_state_q == ST_TEST_HALT) ? 1'b1 :
       (rdd_rbk_state_q == ST_RESTORE) ? 1'b0 : rdd_rbk_test_q;
-  wire rdd_rbk_done_next = (rdd_rbk_state_q == ST_ACK_WAIT) &
-      (rdd_rbk_state_next == ST_IDLE) & ~rdd_rbk_test_q;
+  wire rdd_rbk_done_due = ((rdd_rbk_state_q == ST_ACK_WAIT) & ~rdd_rbk_test_q) |
+      rdd_rbk_done_owed_q;
+  wire rdd_rbk_done_next = rdd_rbk_done_due & ~rdd_rbk_any_owed &
+      ((rdd_rbk_state_next == ST_IDLE) | (rdd_rbk_state_next == ST_TEST_HALT));
+  wire rdd_rbk_done_owed_next = rdd_rbk_done_due & rdd_rbk_any_owed &
+      (rdd_rbk_state_next == ST_TEST_HALT);
   wire rdd_rbk_rollback_next = (rdd_rbk_state_next == ST_HALT) |
       (rdd_rbk_state_next == ST_RESTORE) | (rdd_rbk_state_next == ST_DRAIN) |
       (((rdd_rbk_state_next == ST_RESUME) | (rdd_rbk_state_next == ST_ACK_WAIT)) &
@@ -519,6 +532,7 @@ module rdd_rbk (
       rdd_rbk_live_q <= 1'b0;
       rdd_rbk_resume_q <= 1'b0;
       rdd_rbk_done_q <= 1'b0;
+      rdd_rbk_done_owed_q <= 1'b0;
       rdd_rbk_busy_q <= 1'b0;
       rdd_rbk_window_q <= 1'b0;
       rdd_rbk_halted_q <= 1'b0;
@@ -537,7 +551,8 @@ module rdd_rbk (
       rdd_rbk_live_q <= rdd_rbk_in_restore_next & (rdd_rbk_step_next == STEP_LIVE[STEP_W-1:0]);
       rdd_rbk_resume_q <= rdd_rbk_state_next == ST_RESUME;
       rdd_rbk_done_q <= rdd_rbk_done_next;
-      rdd_rbk_busy_q <= rdd_rbk_rollback_next | rdd_rbk_done_next;
+      rdd_rbk_done_owed_q <= rdd_rbk_done_owed_next;
+      rdd_rbk_busy_q <= rdd_rbk_rollback_next | rdd_rbk_done_next | rdd_rbk_done_owed_next;
       rdd_rbk_window_q <= rdd_rbk_window_next;
       rdd_rbk_halted_q <= rdd_rbk_halting_next & rdd_rbk_all_seen;
       rdd_rbk_halt_to_q <= rdd_rbk_halt_late & ~err_uncorr;
@@ -572,6 +587,7 @@ module rdd_rbk (
       rdd_rbk_to_split_q <= 1'b0;
       rdd_rbk_split_q <= RDD_MODE_LOCKSTEP;
       rdd_rbk_resumed_q <= 1'b0;
+      rdd_rbk_resumed_old_q <= 1'b0;
       rdd_rbk_sw_busy_q <= 1'b0;
       rdd_rbk_sw_done_q <= 1'b0;
       rdd_rbk_mode_p_q <= 1'b0;
@@ -580,13 +596,14 @@ module rdd_rbk (
       if (rdd_rbk_sw_start) begin
         rdd_rbk_switch_q   <= 1'b1;
         rdd_rbk_to_split_q <= err_switch_split;
-      end else if (rdd_rbk_state_next == ST_IDLE) begin
+      end else if ((rdd_rbk_state_next == ST_IDLE) | (rdd_rbk_state_next == ST_TEST_HALT)) begin
         rdd_rbk_switch_q <= 1'b0;
       end
       if (rdd_rbk_drain_end) rdd_rbk_split_q <= rdd_rbk_to_split_q;
 
       // The main core sees the resume one cycle after us, in R
       rdd_rbk_resumed_q <= rdd_rbk_resume_now;
+      rdd_rbk_resumed_old_q <= rdd_rbk_resumed_q;
       rdd_rbk_sw_busy_q <= rdd_rbk_sw_start | (rdd_rbk_sw_busy_q & ~rdd_rbk_resumed_q);
       rdd_rbk_sw_done_q <= rdd_rbk_sw_busy_q & rdd_rbk_resumed_q;
 

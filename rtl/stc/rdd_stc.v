@@ -46,6 +46,9 @@ module rdd_stc (
     err_cnt_close,
     err_cnt_resync,
     err_mask_valid,
+    stg_main_valid_r1,
+    stg_main_cont_r1,
+    ivl_mid_instr,
     err_mask_core,
     cfg_ivl_len,
     cfg_reserve,
@@ -66,6 +69,7 @@ module rdd_stc (
     stc_st_miss,
     stc_st_end,
     stc_st_busy,
+    stc_ret_hold,
     stc_fault_clear,
     stc_switch_irq
 );
@@ -124,6 +128,9 @@ module rdd_stc (
   input wire [31:0] err_cnt_close;
   input wire [31:0] err_cnt_resync;
   input wire err_mask_valid;
+  input wire [1:0] stg_main_valid_r1;
+  input wire [1:0] stg_main_cont_r1;
+  input wire ivl_mid_instr;
   input wire [RDD_CORE_W-1:0] err_mask_core;
   // Configuration
   output wire [10:0] cfg_ivl_len;
@@ -146,6 +153,7 @@ module rdd_stc (
   output wire stc_st_miss;
   output wire stc_st_end;
   output wire stc_st_busy;
+  output wire stc_ret_hold;
   output wire [3:0] stc_fault_clear;
   output wire stc_switch_irq;
 
@@ -279,6 +287,9 @@ module rdd_stc (
       .err_uncorr(err_uncorr),
       .err_switch_start(err_switch_start),
       .err_mask_valid(err_mask_valid),
+      .stg_main_valid_r1(stg_main_valid_r1),
+      .stg_main_cont_r1(stg_main_cont_r1),
+      .ivl_mid_instr(ivl_mid_instr),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
@@ -289,6 +300,7 @@ module rdd_stc (
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
       .stc_st_busy(stc_st_busy),
+      .stc_ret_hold(stc_ret_hold),
       .st_busy(rdd_stc_st_busy),
       .st_done(rdd_stc_st_done),
       .st_pass(rdd_stc_st_pass),

@@ -31,6 +31,9 @@ module rdd_stc_test (
     err_uncorr,
     err_switch_start,
     err_mask_valid,
+    stg_main_valid_r1,
+    stg_main_cont_r1,
+    ivl_mid_instr,
     stc_cmp_inject,
     stc_cmp_inject_core,
     stc_sig_test,
@@ -41,6 +44,7 @@ module rdd_stc_test (
     stc_st_miss,
     stc_st_end,
     stc_st_busy,
+    stc_ret_hold,
     st_busy,
     st_done,
     st_pass,
@@ -78,6 +82,9 @@ module rdd_stc_test (
   input wire err_rollback_start;
   input wire err_uncorr;
   input wire err_switch_start;
+  input wire [1:0] stg_main_valid_r1;
+  input wire [1:0] stg_main_cont_r1;
+  input wire ivl_mid_instr;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   output reg stc_sig_test;
@@ -88,6 +95,7 @@ module rdd_stc_test (
   output reg stc_st_miss;
   output reg stc_st_end;
   output wire stc_st_busy;
+  output wire stc_ret_hold;
   output wire st_busy;
   output reg st_done;
   output reg st_pass;
@@ -128,6 +136,8 @@ module rdd_stc_test (
   reg [RDD_CMP_GROUPS-1:0] rdd_stc_cmp_seen_q;
   reg rdd_stc_sig_seen_q;
   reg rdd_stc_active_q;
+  reg rdd_stc_quiet_q;
+  reg rdd_stc_release_q;
 
   // Pass control, constant in the dual build
   wire rdd_stc_core_chk;
@@ -177,6 +187,20 @@ module rdd_stc_test (
   wire rdd_stc_switch_hold = rbk_split_q | rbk_switch_busy | err_switch_start;
   assign stc_st_busy = rdd_stc_boot_q | stc_st_halt | (rdd_stc_request_q & ~rbk_split_q);
 
+  // Instruction boundary
+  // The halt reaches the main port two cycles after stc_st_halt, too late to see the records
+  // retired meanwhile. So a request first holds retirement ready low, and we raise the halt only
+  // in a cycle whose port ready was low and whose newest main record ends its instruction. The
+  // hold stays up until rdd_rbk takes the halt. While the newest record is continued we drop the
+  // hold for one cycle in three, so that the rest of the instruction retires and we see it.
+  wire rdd_stc_newest_cont = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
+      stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
+  wire rdd_stc_idle_free = (rdd_stc_state_q == ST_IDLE) & ~rdd_stc_boot_q & ~rdd_stc_switch_hold &
+      ~err_uncorr;
+  assign stc_ret_hold = ((st_request | rdd_stc_request_q) & rdd_stc_idle_free & ~rdd_stc_release_q) |
+      stc_st_halt;
+  wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_release_q & ~rdd_stc_newest_cont;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rdd_stc_state_q <= ST_IDLE;
@@ -191,6 +215,8 @@ module rdd_stc_test (
       stc_cmp_inject <= {RDD_CMP_GROUPS{1'b0}};
       stc_sig_test <= 1'b0;
       rdd_stc_active_q <= 1'b0;
+      rdd_stc_quiet_q <= 1'b0;
+      rdd_stc_release_q <= 1'b0;
       stc_st_halt <= 1'b0;
       stc_boot_done <= 1'b0;
       stc_st_miss <= 1'b0;
@@ -204,6 +230,11 @@ module rdd_stc_test (
       stc_sig_test <= 1'b0;
       stc_st_miss <= 1'b0;
       stc_st_end <= 1'b0;
+
+      // Port ready low in the next cycle: our hold, a sequence of rdd_rbk or its halt
+      rdd_stc_quiet_q <= stc_ret_hold | rbk_busy | rdd_stc_boot_q | (rdd_stc_state_q != ST_IDLE);
+      rdd_stc_release_q <= rdd_stc_newest_cont & rdd_stc_quiet_q & ~rdd_stc_release_q;
+
       if (st_request) begin
         rdd_stc_request_q <= 1'b1;
       end
@@ -218,7 +249,8 @@ module rdd_stc_test (
 
       case (rdd_stc_state_q)
         ST_IDLE: begin
-          if (!rdd_stc_boot_q && rdd_stc_request_q && (err_uncorr || !rdd_stc_switch_hold)) begin
+          if (!rdd_stc_boot_q && rdd_stc_request_q &&
+              (err_uncorr || (!rdd_stc_switch_hold && rdd_stc_boundary))) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
             if (!err_uncorr) begin

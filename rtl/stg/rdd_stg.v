@@ -309,7 +309,8 @@ module rdd_stg (
     err_uncorr,
     err_resync_start,
     err_switch_start,
-    stc_st_active
+    stc_st_active,
+    stc_ret_hold
 );
 
   `include "rdd_defs.vh"
@@ -624,6 +625,7 @@ module rdd_stg (
   input wire err_resync_start;
   input wire err_switch_start;
   input wire stc_st_active;
+  input wire stc_ret_hold;
 
   // Unit reset stage: drives this unit's reset tree (microarchitecture, Reset)
   wire rdd_stg_rst_n;
@@ -1188,7 +1190,7 @@ module rdd_stg (
 
   // Input bundle and checker delay line
   wire ret_ready_d = vsb_space_ok & rcm_slot_ok & ivl_tag_room & !rbk_halt_req & !rbk_busy &
-                     !err_uncorr & !stc_st_active;
+                     !err_uncorr & !stc_st_active & !stc_ret_hold;
   wire [RDD_IRQ_W-1:0] irq_d = rpl_replay_pending ? {RDD_IRQ_W{1'b0}} : irq_q;
   wire chk_ret_ready_d = vsb_chk_space_ok & !rbk_halt_req & !rbk_busy & !err_uncorr;
 

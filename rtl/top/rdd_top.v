@@ -709,6 +709,17 @@ module rdd_top (
   wire stc_st_busy;
   wire stc_switch_irq;
 
+  // Retirement hold before a requested self-test's halt, and the newest main record it watches
+  wire stc_ret_hold;
+  wire ivl_mid_instr;
+  wire [1:0] stg_main_valid_r1 = {
+    stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT], stg_main_rec_r1[RDD_REC_VALID_BIT]
+  };
+  wire [1:0] stg_main_cont_r1 = {
+    stg_main_rec_r1[RDD_REC_W+RDD_REC_FLAGS_LSB+RDD_FLAG_CONT],
+    stg_main_rec_r1[RDD_REC_FLAGS_LSB+RDD_FLAG_CONT]
+  };
+
   // Split mode switch, from rdd_err and rdd_rbk
   wire err_switch_start;
   wire err_switch_split;
@@ -1047,7 +1058,8 @@ module rdd_top (
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
       .err_switch_start(err_switch_start),
-      .stc_st_active(stc_st_active)
+      .stc_st_active(stc_st_active),
+      .stc_ret_hold(stc_ret_hold)
   );
 
   rdd_cmp u_cmp (
@@ -1105,6 +1117,7 @@ module rdd_top (
       .rcm_slot_ok(rcm_slot_ok),
       .vsb_space_ok(vsb_space_ok),
       .rbk_halt_req(rbk_halt_req),
+      .stc_ret_hold(stc_ret_hold),
       .stg_main_halt(main_halt),
       .stg_read_held(stg_read_held),
       .err_freeze(err_freeze),
@@ -1139,6 +1152,7 @@ module rdd_top (
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .ivl_resync_rollback(ivl_resync_rollback),
+      .ivl_mid_instr(ivl_mid_instr),
       .ivl_tag_room(ivl_tag_room)
   );
 
@@ -1440,6 +1454,9 @@ module rdd_top (
       .err_cnt_resync(err_cnt_resync),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .stg_main_valid_r1(stg_main_valid_r1),
+      .stg_main_cont_r1(stg_main_cont_r1),
+      .ivl_mid_instr(ivl_mid_instr),
       .cfg_ivl_len(cfg_ivl_len),
       .cfg_reserve(cfg_reserve),
       .cfg_idle_close(cfg_idle_close),
@@ -1459,6 +1476,7 @@ module rdd_top (
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
       .stc_st_busy(stc_st_busy),
+      .stc_ret_hold(stc_ret_hold),
       .stc_fault_clear(stc_fault_clear),
       .stc_switch_irq(stc_switch_irq)
   );

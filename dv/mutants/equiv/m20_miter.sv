@@ -297,6 +297,8 @@ module m20_miter (
     assert (u_orig.rdd_rbk_to_split_q == u_mut.rdd_rbk_to_split_q);
     assert (u_orig.rdd_rbk_split_q == u_mut.rdd_rbk_split_q);
     assert (u_orig.rdd_rbk_resumed_q == u_mut.rdd_rbk_resumed_q);
+    assert (u_orig.rdd_rbk_resumed_old_q == u_mut.rdd_rbk_resumed_old_q);
+    assert (u_orig.rdd_rbk_done_owed_q == u_mut.rdd_rbk_done_owed_q);
     assert (u_orig.rdd_rbk_sw_busy_q == u_mut.rdd_rbk_sw_busy_q);
     assert (u_orig.rdd_rbk_sw_done_q == u_mut.rdd_rbk_sw_done_q);
     assert (u_orig.rdd_rbk_mode_p_q == u_mut.rdd_rbk_mode_p_q);

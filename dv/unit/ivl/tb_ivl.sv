@@ -103,7 +103,9 @@ module tb_ivl;
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .stc_ret_hold(1'b0),
+      .ivl_mid_instr()
   );
 
   // Run state

@@ -123,7 +123,9 @@ module tb_ivl_err;
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .stc_ret_hold(1'b0),
+      .ivl_mid_instr()
   );
 
   rdd_err u_err (

@@ -76,7 +76,9 @@ module tb_ivl_split;
       .ivl_pending_cnt(ivl_pending_cnt),
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
-      .ivl_close_evt(ivl_close_evt)
+      .ivl_close_evt(ivl_close_evt),
+      .stc_ret_hold(1'b0),
+      .ivl_mid_instr()
   );
 
   function automatic logic [RDD_REC_W-1:0] record(logic [1:0] cls, logic [4:0] idx, bit cont,

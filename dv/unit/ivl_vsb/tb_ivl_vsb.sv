@@ -102,7 +102,9 @@ module tb_ivl_vsb;
       .ivl_special_ok(ivl_special_ok),
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
-      .ivl_tag_room(ivl_tag_room)
+      .ivl_tag_room(ivl_tag_room),
+      .stc_ret_hold(1'b0),
+      .ivl_mid_instr()
   );
 
   rdd_vsb u_vsb (

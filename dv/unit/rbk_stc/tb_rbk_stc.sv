@@ -350,7 +350,11 @@ module tb_rbk_stc;
       .st_third_cmp_detect(),
       .st_third_sig_detect(),
       .st_main_cmp_detect(),
-      .st_main_sig_detect()
+      .st_main_sig_detect(),
+      .stg_main_valid_r1(2'b00),
+      .stg_main_cont_r1(2'b00),
+      .ivl_mid_instr(1'b0),
+      .stc_ret_hold()
   );
 
   // Target map reads come back RDD_CPS_RD_LAT cycles later

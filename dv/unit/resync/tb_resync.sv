@@ -182,7 +182,9 @@ module tb_resync;
       .ivl_victim_evt(ivl_victim_evt),
       .ivl_close_evt(ivl_close_evt),
       .ivl_resync_rollback(ivl_resync_rollback),
-      .ivl_tag_room(ivl_tag_room)
+      .ivl_tag_room(ivl_tag_room),
+      .stc_ret_hold(1'b0),
+      .ivl_mid_instr()
   );
 
   // Comparator

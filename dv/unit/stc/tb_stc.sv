@@ -151,7 +151,11 @@ module tb_stc;
       .stc_boot_done(stc_boot_done),
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
-      .stc_fault_clear(stc_fault_clear)
+      .stc_fault_clear(stc_fault_clear),
+      .stg_main_valid_r1(2'b00),
+      .stg_main_cont_r1(2'b00),
+      .ivl_mid_instr(1'b0),
+      .stc_ret_hold()
   );
 
   task automatic fail(input string reason);
@@ -884,12 +888,15 @@ module tb_stc;
       @(negedge clk);
       err_switch_start = 1'b0;
       rbk_switch_busy = 1'b1;
+      rbk_busy = 1'b1;
       busy_rise = -1;
       halt_rise = -1;
       for (int k = 0; k < 40; k++) begin
         // D is S+12 and R is S+20
         if (cyc + 1 == switch_start + 13) rbk_split_q = 1'b0;
         if (cyc + 1 == switch_start + 21) rbk_switch_busy = 1'b0;
+        // rdd_rbk stays busy until the restore acknowledges, here in R+4
+        if (cyc + 1 == switch_start + 25) rbk_busy = 1'b0;
         #1;
         if (stc_st_busy && busy_rise < 0) busy_rise = cyc + 1;
         if (stc_st_halt && halt_rise < 0) halt_rise = cyc + 1;
@@ -919,6 +926,7 @@ module tb_stc;
       @(negedge clk);
       err_switch_start = 1'b0;
       rbk_switch_busy  = 1'b1;
+      rbk_busy = 1'b1;
       repeat (8) begin
         @(negedge clk);
         if (stc_st_halt || stc_st_active) fail("self-test started beside a switch start");
@@ -929,6 +937,8 @@ module tb_stc;
       if (stc_st_halt) fail("halt raised in R+1");
       @(negedge clk);
       if (!stc_st_halt || cyc + 1 != release_cycle + 2) fail("halt not raised in R+2");
+      repeat (2) @(negedge clk);
+      rbk_busy = 1'b0;
       wait_runs(runs_before + 1, 200);
       expect_result(RESULT_ALL, 0);
 

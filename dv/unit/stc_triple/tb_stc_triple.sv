@@ -166,7 +166,11 @@ module tb_stc_triple;
       .stc_boot_done(stc_boot_done),
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
-      .stc_fault_clear(stc_fault_clear)
+      .stc_fault_clear(stc_fault_clear),
+      .stg_main_valid_r1(2'b00),
+      .stg_main_cont_r1(2'b00),
+      .ivl_mid_instr(1'b0),
+      .stc_ret_hold()
   );
 
   task automatic fail(input string reason);

@@ -136,6 +136,7 @@ module tb_stg;
   logic [127:0] rbk_rst_value;
   logic [ 63:0] rbk_resume_pc;
   logic err_uncorr, stc_st_active;
+  logic stc_ret_hold = 1'b0;
 
   rdd_stg u_stg (.*);
 

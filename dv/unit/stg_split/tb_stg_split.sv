@@ -126,6 +126,7 @@ module tb_stg_split;
   logic [63:0] rbk_resume_pc = '0, rbk_chk_resume_pc = '0;
   logic rbk_split_q = 1'b0, rbk_switch_busy = 1'b0, err_switch_start = 1'b0;
   logic err_uncorr = 1'b0, err_resync_start = 1'b0, stc_st_active = 1'b0;
+  logic stc_ret_hold = 1'b0;
 
   rdd_stg u_stg (.*);
 

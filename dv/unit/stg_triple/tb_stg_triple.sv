@@ -151,6 +151,7 @@ module tb_stg_triple;
   logic [127:0] rbk_rst_value;
   logic [ 63:0] rbk_resume_pc;
   logic err_uncorr, err_resync_start, stc_st_active;
+  logic stc_ret_hold = 1'b0;
 
   rdd_stg u_stg (.*);
 
