@@ -45,7 +45,8 @@ module rdd_rbk_chk (
     input wire rbk_switch_busy,
     input wire rbk_switch_done,
     input wire [1:0] mode_split,
-    input wire drain_end
+    input wire drain_end,
+    input wire stc_st_halt
 );
 
   `include "rdd_defs.vh"
@@ -89,6 +90,29 @@ module rdd_rbk_chk (
   end
 
   wire live = ~err_uncorr & ~dead_q;
+
+  // Halt of a self-test that waited for a rollback or a switch
+  // Such a sequence discards before its resume, a self-test never does. The main core sees the
+  // resume in R, one cycle after rbk_resume, and a self-test halt present in R+2 must be raised
+  // in that cycle whatever the restore acknowledges, so halt leaves us in R+3.
+  reg discarded_q;
+  reg [1:0] since_resume_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarded_q <= 1'b0;
+      since_resume_q <= 2'd0;
+    end else begin
+      if (rbk_discard) discarded_q <= 1'b1;
+      else if (rbk_resume) discarded_q <= 1'b0;
+      if (rbk_resume && discarded_q) since_resume_q <= 2'd1;
+      else if (since_resume_q != 2'd0) since_resume_q <= since_resume_q + 2'd1;
+    end
+  end
+
+  ast_test_halt_after_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (since_resume_q == 2'd3 && stc_st_halt && live) |=> rbk_halt_req);
 
   // Boot and uncorrectable halt
   ast_boot_halt :
@@ -521,5 +545,6 @@ bind rdd_rbk rdd_rbk_chk u_rbk_chk (
     .rbk_switch_busy(rbk_switch_busy),
     .rbk_switch_done(rbk_switch_done),
     .mode_split(mode_split),
-    .drain_end(rdd_rbk_drain_end)
+    .drain_end(rdd_rbk_drain_end),
+    .stc_st_halt(stc_st_halt)
 );

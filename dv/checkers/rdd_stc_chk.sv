@@ -51,6 +51,10 @@ module rdd_stc_chk (
     cfg_split_pc,
     stc_mode_req,
     stc_st_busy,
+    stc_ret_hold,
+    stg_main_valid_r1,
+    stg_main_cont_r1,
+    ivl_mid_instr,
     stc_switch_irq,
     irq_en,
     switch_done_q,
@@ -118,6 +122,10 @@ module rdd_stc_chk (
   input wire [RDD_XLEN-1:0] cfg_split_pc;
   input wire stc_mode_req;
   input wire stc_st_busy;
+  input wire stc_ret_hold;
+  input wire [1:0] stg_main_valid_r1;
+  input wire [1:0] stg_main_cont_r1;
+  input wire ivl_mid_instr;
   input wire stc_switch_irq;
   input wire [RDD_FAULT_BITS-1:0] irq_en;
   input wire switch_done_q;
@@ -281,6 +289,22 @@ module rdd_stc_chk (
 
   a_busy_covers_halt :
   assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |-> stc_st_busy);
+
+  // Whole instructions at a requested test's halt
+  // The r1 records of cycle c are those retired at the main port in c-1, and ivl_mid_instr holds
+  // the continued flag of the newest one before them. No record retires from the cycle the halt
+  // is raised until the test resumes, and the newest one retired before it is never continued.
+  wire newest_continued = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
+      stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
+
+  a_test_halt_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |=> (stg_main_valid_r1 == 2'b00));
+
+  a_test_halt_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(stc_st_halt) |=> !newest_continued);
+
+  a_hold_covers_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |-> stc_ret_hold);
 
   // Self-test outputs
   a_inject_active :
@@ -666,6 +690,10 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .cfg_split_pc(cfg_split_pc),
     .stc_mode_req(stc_mode_req),
     .stc_st_busy(stc_st_busy),
+    .stc_ret_hold(stc_ret_hold),
+    .stg_main_valid_r1(stg_main_valid_r1),
+    .stg_main_cont_r1(stg_main_cont_r1),
+    .ivl_mid_instr(ivl_mid_instr),
     .stc_switch_irq(stc_switch_irq),
     .irq_en(u_regs.rdd_stc_irq_en_q),
     .switch_done_q(u_regs.rdd_stc_switch_done_q),

@@ -1122,6 +1122,93 @@ module tb_rbk_split;
     check_switch(w + 2, 1'b0, int'(target_tag_q), t);
   endtask
 
+  // A requested self-test that waits for the switch back (with_rollback 0) or for a rollback
+  // started while the pair is halted for it (with_rollback 1). Its halt reaches the main core's
+  // port in R+4 and the checker's in R+6, as for a request whose access phase is R-1, and not
+  // after the restore acknowledges, which come late here. A halt acknowledge counts only after
+  // that core's restore_ack, and rbk_done follows the last restore acknowledge.
+  task automatic test_self_test_after(input bit with_rollback);
+    int w, r, rm, rc, done, halted, guard, k;
+    string what;
+    switch_t t;
+    what = with_rollback ? "self-test waiting for a rollback" : "self-test waiting for a switch back";
+    set_delays(2, 3, 9, 14);
+    tick(3);
+    if (with_rollback) begin
+      // The rollbacks of earlier cases count towards escalation
+      cfg_esc_count = 8'd255;
+      // A match moves the target first, or the repeated-target rule would apply
+      plan_interval(cyc + 1, cyc + 4, 1'b0, k);
+      tick(6);
+      stc_st_halt = 1'b1;
+      tick(12);
+      cmp_at.push_back(cyc + 1);
+      mark_counters();
+    end else begin
+      write_mode(1'b1, w);
+      tick(HMAX + LEN + RMAX + 40);
+      check_switch(w + 2, 1'b1, int'(target_tag_q), t);
+      write_mode(1'b0, w);
+    end
+
+    // R, the resume at the main core's port
+    r = -1;
+    guard = 0;
+    while (r < 0 && guard < 600) begin
+      tick(1);
+      if (log_main_resume_port[cyc-1]) r = cyc - 1;
+      guard++;
+    end
+    if (r < 0) begin
+      fail({what, ": no resume"});
+      stc_st_halt = 1'b0;
+      return;
+    end
+
+    // rdd_stc raises the halt of a request in R+2 and holds it until the test ends
+    while (cyc < r + 2) tick(1);
+    stc_st_halt = 1'b1;
+    halted = -1;
+    guard = 0;
+    while (halted < 0 && guard < HMAX + RMAX + 40) begin
+      tick(1);
+      if (rbk_halted) halted = cyc;
+      guard++;
+    end
+    tick(5);
+    stc_st_halt = 1'b0;
+    tick(HMAX + RMAX + 40);
+    if (!with_rollback) check_switch(w + 2, 1'b0, int'(target_tag_q), t, -2);
+    else expect_counts(what, 1, 1, 0);
+    cfg_esc_count = 8'd4;
+
+    rm = -1;
+    rc = -1;
+    for (int c = r; c < r + RMAX + 8; c++) begin
+      if (rm < 0 && log_main_rack[c]) rm = c;
+      if (rc < 0 && log_chk_rack[c]) rc = c;
+    end
+    if (rm < 0 || rc < 0 || halted < 0) begin
+      fail({what, ": restore acknowledges or the test's halt never seen"});
+      return;
+    end
+    done = ((rm > rc) ? rm : rc) + 1;
+    if (done <= r + 6) fail({what, ": restore acknowledges too early for this check"});
+    for (int c = r; c <= r + 8; c++) begin
+      expect_bit({what, ": main halt port"}, log_main_halt_port[c], c >= r + 4, c);
+      expect_bit({what, ": checker halt port"}, log_chk_halt_port[c], c < r + 2 || c >= r + 6, c);
+    end
+    for (int c = r; c <= done + 2; c++) begin
+      expect_bit({what, ": done"}, log_done[c], c == done, c);
+      expect_bit({what, ": busy"}, log_busy[c], c <= done, c);
+    end
+    if (halted <= done)
+      fail($sformatf("%s: halt wait ended in %0d, before the restore acknowledges counted", what,
+                     halted));
+    $display("%s: R %0d, main halt at R+4, restore acknowledges in R+%0d and R+%0d, halted in R+%0d",
+             what, r, rm - r, rc - r, halted - r);
+  endtask
+
   // A second MODE write during a switch: the switch back starts two cycles after the resume
   task automatic test_back_to_back();
     int w, w2;
@@ -1286,6 +1373,8 @@ module tb_rbk_split;
     test_during_rollback(0);
     test_during_rollback(-10);
     test_during_self_test();
+    test_self_test_after(1'b0);
+    test_self_test_after(1'b1);
     test_back_to_back();
     test_write_error_core();
     test_uncorr(1'b0, 1'b1);

@@ -480,6 +480,22 @@ module tb_rbk_stc;
     active_prev = rst_n && stc_st_active;
   end
 
+  // A requested test that waits for a rollback raises its halt in R+2, R being the cycle after
+  // rbk_resume, as a request whose access phase is R-1 would. Halt then leaves rdd_rbk in R+3,
+  // before the restore acknowledges of the checker and the third core.
+  int   waited_halts = 0;
+  logic halt_at_r2 = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n && last_resume >= 0 && !err_uncorr) begin
+      if (cycle == last_resume + 3) halt_at_r2 = stc_st_halt;
+      if (cycle == last_resume + 4 && halt_at_r2) begin
+        waited_halts++;
+        if (!rbk_halt_req)
+          fail($sformatf("self-test halt not raised in R+2 of the resume in %0d", last_resume));
+      end
+    end
+  end
+
   // A self-test request, and `offset` cycles later an output mismatch. A mismatch
   // reported up to the test's start cycle must be recovered, and one reported later
   // is masked. When it is recovered, either a second mismatch follows after the
@@ -722,6 +738,7 @@ module tb_rbk_stc;
       run_offset(offset, 1'b0, raced);
     end
     if (races == 0) fail("no offset started a rollback while the halted pair waited for the test");
+    if (waited_halts == 0) fail("no self-test waited for a rollback's resume");
 
     // every group and the signature path, in every core's copy
     for (int core = 0; core < RDD_CORES; core++) begin

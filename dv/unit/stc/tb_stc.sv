@@ -82,6 +82,12 @@ module tb_stc;
   wire [3:0] stc_fault_clear;
   wire stc_mode_req;
   wire stc_st_busy;
+  wire stc_ret_hold;
+
+  // Main core retirement, as rdd_stg and rdd_ivl show it
+  logic [1:0] main_valid_r1;
+  logic [1:0] main_cont_r1;
+  logic main_mid_q;
 
   rdd_stc u_dut (
       .clk(clk),
@@ -117,6 +123,10 @@ module tb_stc;
       .cfg_split_pc(),
       .stc_mode_req(stc_mode_req),
       .stc_st_busy(stc_st_busy),
+      .stc_ret_hold(stc_ret_hold),
+      .stg_main_valid_r1(main_valid_r1),
+      .stg_main_cont_r1(main_cont_r1),
+      .ivl_mid_instr(main_mid_q),
       .stc_switch_irq(),
       .err_rollback_start(err_rollback_start),
       .err_uncorr(err_uncorr),
@@ -151,11 +161,7 @@ module tb_stc;
       .stc_boot_done(stc_boot_done),
       .stc_st_miss(stc_st_miss),
       .stc_st_end(stc_st_end),
-      .stc_fault_clear(stc_fault_clear),
-      .stg_main_valid_r1(2'b00),
-      .stg_main_cont_r1(2'b00),
-      .ivl_mid_instr(1'b0),
-      .stc_ret_hold()
+      .stc_fault_clear(stc_fault_clear)
   );
 
   task automatic fail(input string reason);
@@ -219,6 +225,81 @@ module tb_stc;
       halt_count <= stc_st_halt ? halt_count + 1 : 0;
       rbk_halted <= stc_st_halt && (halt_count >= halt_delay);
     end
+  end
+
+  // Main core retirement model
+  // Instructions of one to core_multi records, all but the last continued, retire up to two
+  // records a cycle while ready is high and halt is low at the main port. The port's ready
+  // follows stc_ret_hold one cycle later and its halt follows stc_st_halt two cycles later, as
+  // through rdd_rbk and the port bundle. The r1 records of a cycle are those retired at the port
+  // in the cycle before, and the continued flag of the newest one before them is kept as
+  // rdd_ivl keeps it.
+  bit core_run = 0;
+  int core_multi = 1;
+  int core_left = 0;
+  logic port_ready;
+  logic port_halt;
+  logic halt_d1;
+  logic [1:0] port_valid;
+  logic [1:0] port_cont;
+  logic newest_port;
+  int port_halt_rise = -1;
+
+  always @(posedge clk or negedge unit_rst_n) begin
+    logic ready_next;
+    logic halt_next;
+    logic [1:0] valid_next;
+    logic [1:0] cont_next;
+    int count;
+    if (!unit_rst_n) begin
+      port_ready <= 1'b0;
+      port_halt <= 1'b1;
+      halt_d1 <= 1'b1;
+      port_valid <= 2'b00;
+      port_cont <= 2'b00;
+      newest_port <= 1'b0;
+      main_valid_r1 <= 2'b00;
+      main_cont_r1 <= 2'b00;
+      main_mid_q <= 1'b0;
+      core_left = 0;
+    end else begin
+      ready_next = !stc_ret_hold;
+      halt_next = halt_d1;
+      valid_next = 2'b00;
+      cont_next = 2'b00;
+      if (core_run && ready_next && !halt_next) begin
+        count = $urandom_range(0, 2);
+        for (int lane = 0; lane < count; lane++) begin
+          if (core_left == 0) core_left = $urandom_range(1, core_multi);
+          core_left--;
+          valid_next[lane] = 1'b1;
+          cont_next[lane] = (core_left != 0);
+        end
+      end
+      port_ready <= ready_next;
+      port_halt <= halt_next;
+      halt_d1 <= stc_st_halt;
+      port_valid <= valid_next;
+      port_cont <= cont_next;
+      if (port_valid[1]) newest_port <= port_cont[1];
+      else if (port_valid[0]) newest_port <= port_cont[0];
+      main_valid_r1 <= port_valid;
+      main_cont_r1 <= port_cont;
+      if (main_valid_r1[1]) main_mid_q <= main_cont_r1[1];
+      else if (main_valid_r1[0]) main_mid_q <= main_cont_r1[0];
+    end
+  end
+
+  // The halt of a requested test reaches the main port after the last record of an instruction
+  logic port_halt_prev = 1'b1;
+  always @(posedge clk) begin
+    if (unit_rst_n && stc_boot_done && core_run && port_halt && !port_halt_prev) begin
+      // cyc is one short of the cycle ending at this edge
+      port_halt_rise = cyc + 1;
+      if (newest_port)
+        fail($sformatf("halt at the main port in cycle %0d inside an instruction", cyc + 1));
+    end
+    port_halt_prev = !unit_rst_n || port_halt;
   end
 
   // Self-test monitor
@@ -973,6 +1054,51 @@ module tb_stc;
       write_expect(RDD_REG_SPLIT_CFG, 32'h0, 0);
       ivl_target_recoverable = 1'b0;
       requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+    end
+
+    // Halt at an instruction boundary
+    // With single-record instructions the halt of a request whose access phase is W reaches the
+    // main port in W+5. With instructions of up to three records it can come later, never
+    // inside an instruction and never before W+5.
+    $display("self-test halt at an instruction boundary");
+    begin
+      int access;
+      int late;
+      int longest;
+      int runs_before;
+      core_run = 1;
+      core_multi = 1;
+      for (int k = 0; k < 8; k++) begin
+        runs_before = runs;
+        repeat ($urandom_range(3, 12)) @(negedge clk);
+        port_halt_rise = -1;
+        write_expect(RDD_REG_CTRL, 32'h1, 0);
+        access = cyc;
+        wait_runs(runs_before + 1, 200);
+        if (port_halt_rise != access + 5)
+          fail($sformatf("halt at the main port in W+%0d with single-record instructions",
+                         port_halt_rise - access));
+      end
+      core_multi = 3;
+      late = 0;
+      longest = 0;
+      for (int k = 0; k < 60; k++) begin
+        runs_before = runs;
+        repeat ($urandom_range(1, 9)) @(negedge clk);
+        port_halt_rise = -1;
+        write_expect(RDD_REG_CTRL, 32'h1, 0);
+        access = cyc;
+        wait_runs(runs_before + 1, 300);
+        if (port_halt_rise < access + 5 || port_halt_rise > access + 100)
+          fail($sformatf("halt at the main port in W+%0d", port_halt_rise - access));
+        if (port_halt_rise > access + 5) late++;
+        if (port_halt_rise - access > longest) longest = port_halt_rise - access;
+      end
+      if (late == 0) fail("no request met an instruction in retirement");
+      $display("  %0d of 60 halts waited for the last record of an instruction, the latest in W+%0d",
+               late, longest);
+      core_run = 0;
+      core_multi = 1;
     end
 
     // Lock

@@ -792,7 +792,7 @@ module tb_stg;
       irq_d2 <= irq_d1;
       pending_d1 <= rpl_replay_pending;
       ready_model_d1 <= vsb_space_ok & rcm_slot_ok & ivl_tag_room & !rbk_halt_req & !rbk_busy &
-                        !err_uncorr & !stc_st_active;
+                        !err_uncorr & !stc_st_active & !stc_ret_hold;
       halt_d1 <= rbk_halt_req;
       rst_value_d1 <= rbk_rst_value;
       resume_pc_d1 <= rbk_resume_pc;
@@ -1086,6 +1086,14 @@ module tb_stg;
     stc_st_active = 1'b0;
     rbk_halt_req  = 1'b0;
     cycles(10);
+
+    // The hold before a self-test's halt drops retirement ready one cycle later, without halt
+    for (int k = 1; k <= 4; k++) begin
+      stc_ret_hold = 1'b1;
+      cycles(k);
+      stc_ret_hold = 1'b0;
+      cycles(3);
+    end
     drain("after compare groups", 2000);
     if (fab_ar_addrs.size() > 0 && fab_ar_addrs[$] == 40'h00_0777_0000)
       fail("corrupted read reached the fabric");
