@@ -856,6 +856,17 @@ testbench waits for ``STATUS`` bit 9.
 A requested self-test halts the pair, waits for every halt acknowledge and
 for every pending interval to resolve, and then runs the same sequence as at
 boot. It ends with a resume pulse carrying the live PC and no restore writes.
+
+The halt falls only between whole instructions, because the resume restarts
+the main core at the live PC. Let W be the access phase of the ``CTRL``
+write. Retirement ready falls at the main core's port in W+2 (at the
+checker's two cycles later), and halt reaches the main core's port three
+cycles after the first cycle with ready low there in which the newest main
+record retired before it ends its instruction. Without a part-retired
+instruction that is W+5. Otherwise ready is raised again for one cycle in
+every three until the rest of the instruction has retired. For example, if a
+CSR instruction's first record retires in W+1 and its second in W+4, ready is
+high in W+4 only and halt reaches the main core's port in W+8.
 Its start cycle L is the later of A+3 and C+2, where A is the cycle in which
 the last of the cores' ``halt_ack`` is first high at its port after the
 self-test's halt, and C is the compare cycle of the last interval pending at
@@ -914,9 +925,9 @@ self-test runs after it, and one made while the pair is uncorrectable is
 dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
 phase and covers the wait for the halt as well as the test itself. A request
 made while the pair is uncorrectable never shows in it, and one dropped later
-(Self-test) stops showing when it is dropped. Bit 0 falls two cycles after bit
-2 rises, when the halt is raised (``main_halt`` at the port two cycles later,
-in W+5 for a request whose access phase is W). The boot self-test takes about
+(Self-test) stops showing when it is dropped. Bit 0 falls when the halt is
+raised, two cycles before ``main_halt`` reaches the port (in W+3 for a request
+whose access phase is W when no instruction is part-retired, see Self-test). The boot self-test takes about
 36 cycles from reset release.
 
 A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
