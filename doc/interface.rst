@@ -423,8 +423,9 @@ close, match and drop that counts in M or earlier. The close takes the
 checkpoint as it stands after the last retired record, its T is M+2 (the
 checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
-falls without halt for pool slots, for store-buffer space or for tag room, and
-each of the three makes the stall close. The close lets the next match free
+falls without halt for pool slots, for store-buffer space, for tag room or
+before a requested self-test's halt (Self-test), and each of the four makes
+the stall close. The close lets the next match free
 the old target's slots and move the target. After a resume with restore
 writes, retirement ready stays low until both restore acknowledges have been
 seen.
