@@ -42,9 +42,11 @@ The block must be reset together with the fabric, or only while
 outside this specification, because a late response could be taken as the
 answer to a new request. ``fabric_idle`` is low in every cycle in which
 ``fab_arvalid``, ``fab_awvalid`` or ``fab_wvalid`` is high, a transaction is
-outstanding or a write beat is owed, so it can be sampled in any cycle. Once
-the port has nothing left, it rises in the second cycle after the last
-response handshake. After reset release the boot self-test runs with both
+outstanding or a write beat is owed, so it can be sampled in any cycle. A
+core read that the block has taken but not yet presented does not hold it
+low, because a reset drops that read with the rest of the block's state and
+the cores start again from their own reset state. Once the port has nothing left, it rises in the second cycle after the
+last response handshake. After reset release the boot self-test runs with both
 cores held in halt. Halt then falls without a resume pulse and the cores start
 from their own reset state. A transfer offered on any port in the first cycle
 after reset release is either accepted under the normal rules or held off by a
@@ -145,7 +147,8 @@ them in either order.
        [39:6])
    * - ``irq``
      - 16
-     - interrupt lines
+     - interrupt lines. ``main_irq`` is ``irq_lines`` of two cycles earlier
+       (see Replay log for the hold after a rollback)
    * - ``st_drained``
      - 1
      - no store is buffered or waiting for its write response
@@ -242,12 +245,14 @@ The cores must follow these rules. The testbench core models obey them.
    the core retires a boundary record. It has no destination and no store,
    counts as no instruction, and its PC is the address of the instruction it
    announces. That instruction, or a trap taken in its place, retires before
-   the next boundary record. A device read, atomic or exclusive store is issued on AXI only
-   after its boundary record, is single-beat, and is the only such access
-   outstanding. The instruction retires after its response, with the device,
-   atomic or exclusive flag set. Exactly one record of such an instruction
-   carries that flag, and the exclusive flag marks exclusive stores only,
-   never an exclusive load.
+   the next boundary record. A device read, atomic or exclusive store is
+   issued on AXI only after its boundary record, is single-beat, and is the
+   only such access outstanding. It carries the same AXI ID each time it is
+   issued, because the replay log compares the whole request, ID included. The
+   instruction retires after its response, with the device, atomic or
+   exclusive flag set. Exactly one record of such an instruction carries that
+   flag, and the exclusive flag marks exclusive stores only, never an
+   exclusive load.
 5. A trap taken after such a request has gone out on AXI (an access fault on
    an error response, for example) ends that instruction. The trap's first
    record retires after the response and carries the device, atomic or
@@ -378,11 +383,14 @@ Intervals are compared in close order. A match retires the oldest pending
 interval. If its checkpoint is still kept, the target moves to it, the old
 target's checkpoint is freed, the store buffer may release everything up to
 the new target, and the replay log frees entries up to it. If its checkpoint
-was dropped, the match is only recorded and the target moves at the next
-match that has a checkpoint. A mismatch stops all further compares until the
-rollback has discarded them. The target is recoverable once its checkpoint
-holds every entry written since reset. Before that, targets still move for
-store release, but a mismatch is uncorrectable.
+was dropped, the match is only recorded and the target moves at the next match
+that has a checkpoint. After a signature or output mismatch, no compare is
+applied until the rollback has discarded the pending intervals. A match then
+moves nothing and frees nothing, and a mismatch is classified by the table of
+Errors and fault outputs (an after-effect up to E of the rollback). The target
+is recoverable once its checkpoint holds every entry written since reset.
+Before that, targets still move for store release, but a mismatch is
+uncorrectable.
 
 Unmarked closes
 ~~~~~~~~~~~~~~~
@@ -415,9 +423,12 @@ close, match and drop that counts in M or earlier. The close takes the
 checkpoint as it stands after the last retired record, its T is M+2 (the
 checker-side cycle of M) and it counts in M+1. At most one close falls in a
 cycle, so when several conditions hold one close is made. Retirement ready
-falls without halt for pool slots, for store-buffer space or for tag room, and
-each of the three makes the stall close. The close lets the next match free
-the old target's slots and move the target.
+falls without halt for pool slots, for store-buffer space, for tag room or
+before a requested self-test's halt (Self-test), and each of the four makes
+the stall close. The close lets the next match free
+the old target's slots and move the target. After a resume with restore
+writes, retirement ready stays low until both restore acknowledges have been
+seen.
 Like every close, an unmarked close never falls between the records of one
 instruction, because a checkpoint taken there would resume the core after an
 instruction that was only partly restored. The rest of the instruction still
@@ -441,7 +452,8 @@ head read is held in cycle s when it is cacheable (``arcache[1]`` is 1) and
 its 64-byte line holds a buffered store in s. A buffered store is in the line
 in s when its record retired on the main port in s-1 or earlier and the
 write response of the released write that carries it was not accepted on the
-fabric port (``fab_bvalid`` and ``fab_bready``) before s-1.
+fabric port (``fab_bvalid`` and ``fab_bready``) before s-1. A head read that
+is not held in s can be valid on ``fab_arvalid`` from s+1.
 
 No unmarked close is made in M while ``main_halt`` is high in M+1, or when
 M+1 is T+3 of a mismatch that starts a rollback or is uncorrectable (halt is
@@ -513,10 +525,12 @@ change in these cycles:
 While the pool is short, the oldest pending checkpoint is dropped in cycle x
 when all of these hold:
 
-- the oldest pending interval still has its checkpoint;
+- the oldest pending interval that has not merged with a younger pending one
+  still has its checkpoint;
 - it is not the only pending interval with no record retired after its
   closing record on the main port up to cycle x-2;
-- no close and no match counts in x;
+- no close counts in x, and no match counts in x other than that of an
+  interval that has merged with a younger pending one;
 - no match that moved the target away from an earlier one and no drop
   counted in cycles x-4 to x-1, leaving out a match or drop whose
   checkpoint's place a new checkpoint took;
@@ -573,9 +587,11 @@ exact.
 So a signature mismatch raises ``main_halt`` exactly 4 cycles after T, and an
 output mismatch changes the fault outputs exactly 3 cycles after T (and, when
 recoverable, raises ``main_halt`` in T+4). The fault outputs of a signature
-mismatch change in T+3 too, with the rollback start. For an unmarked close there is no
-closing record. Its T is the checker-side cycle of the empty retirement cycle
-in which the close was made, two cycles after that cycle on the main side.
+mismatch change in T+3 too, with the rollback start. For an unmarked close
+there is no closing record. Its T is the checker-side cycle of the empty
+retirement cycle in which the close was made, two cycles after that cycle on
+the main side. A checker record retired in T of an unmarked close belongs to
+the next interval.
 In the triple build T is taken in the third core's cycle instead, three
 cycles after the main side (see Triple build).
 
@@ -606,10 +622,11 @@ device stores, and their write responses return in order. These rules hold:
 - After a fence retires, later core reads wait until every store before the
   fence has its write response.
 - A device read, atomic or exclusive store waits until the target is the
-  boundary just before it (no pending interval and nothing retired since that
-  boundary), every store before it has its write response, and no other core
-  request is outstanding. It then goes out alone, and nothing else from the
-  cores goes out until its response has returned.
+  boundary just before it (no pending interval and nothing retired on the main
+  port since that boundary up to three cycles before the request is first
+  valid on the port), every store before it has its write response, and no
+  other core request is outstanding. It then goes out alone, and nothing else
+  from the cores goes out until its response has returned.
 - From T+2 of every difference that is classified (every output or
   signature mismatch outside self-test, whether it is recovered, an
   after-effect or uncorrectable) until resume, no new core request is
@@ -617,8 +634,11 @@ device stores, and their write responses return in order. These rules hold:
   in before that cycle but had not yet presented is held off the port and
   withdrawn at the halt. The triple build applies the same rule to every
   classified vote event (see Output vote). Core requests not yet sent are
-  dropped at every halt (rollback, resynchronization or self-test), and the
-  cores issue them again after resume.
+  dropped at every halt (rollback, resynchronization, self-test or switch),
+  and the cores issue them again after resume. A core request that the
+  fabric master took in before halt rises at the main core's port can still
+  be presented in that cycle, and none is first presented after it until
+  resume.
 
   This is a change from release 1.0 in the dual build, which gave this rule
   no cycle. There a core request that the fabric master loaded in T+1 of a
@@ -637,7 +657,9 @@ device stores, and their write responses return in order. These rules hold:
   (T+3 of the classification). A released store that the fabric port took
   into its AW queue before that cycle is still sent, so up to two such
   stores, the queue depth, can show on ``fab_awvalid`` from T+3 on. Such a
-  store belongs to an interval that matched before the fault.
+  store belongs to an interval that matched before the fault. After the pair
+  is uncorrectable the block keeps accepting the fabric's invalidations, in
+  either mode.
 
 Outside these rules the order between released stores and core reads of other
 lines is free, and so is the order among core reads. Arbitration between the
@@ -670,13 +692,25 @@ replay pointer returns to the oldest entry, and the interrupt lines to both
 cores are held low, with the stagger, until the pointer reaches the tail. A
 compared request that finds the pointer short of the tail is compared with
 that entry and answered from the log without reaching the fabric. If it
-differs from the entry, the pair is uncorrectable. An entry is freed only when
-its instruction has retired again since the last rollback and the target has
-passed the interval in which it retired. After a requested self-test the
-pointer moves back to the oldest entry whose instruction has not retired, so a
-request that the cores abandoned at the halt is answered from the log. When
-that entry is still waiting for the fabric's response to the abandoned
-request, the answer waits for the response and carries it.
+differs from the entry, the pair is uncorrectable.
+
+For a replayed request let P be the seventh cycle after its checker AR
+handshake, or the sixth after the later of its checker AW and W handshakes,
+plus every cycle that it waits under the rule of the Fabric port for device
+reads, atomics and exclusive stores. A request that differs from its entry
+changes ``fault_uncorr`` in P and the record (class 2, source 12 and the
+target's tag) in P+1. When the entry already holds its response, the log's
+answer is valid at the main core's port from P+1, unless an earlier response
+still waits there, and after the last replayed request ``main_irq`` follows
+``irq_lines`` again from P.
+
+An entry is freed only when its instruction has retired again since the last
+rollback and the target has passed the interval in which it retired. After a
+requested self-test the pointer moves back to the oldest entry whose
+instruction has not retired, so a request that the cores abandoned at the halt
+is answered from the log. When that entry is still waiting for the fabric's
+response to the abandoned request, the answer waits for the response and
+carries it.
 
 A replayed request is answered whether or not all 16 entries are in use. Only
 a request that finds the pointer at the tail needs a new entry, and while all
@@ -704,19 +738,26 @@ acknowledgements:
 5. ``resume`` pulses with ``resume_pc`` and halt falls. Both ``restore_ack``
    pulses are awaited, each within 64 cycles.
 
-The rollback length is the number of cycles from the rollback start (T+3) to
-the main core's ``resume`` at its port, less the cycles from the rollback
-start until the after-effect window closes (below), which is the wait for
-the acknowledges.
-It is 56 cycles for every rollback (12 in the reduced build), against a limit
-of 72, and ``make measure`` prints the measured figure. A core must drop
+The rollback starts in S = T+3. A halt acknowledge is seen in the cycle after
+it is high at the core's port, and the after-effect window closes in the
+first cycle E, no earlier than S+1, in which the checker's halt acknowledge
+has been seen and the main core's was seen at least two cycles earlier,
+because the checker's outputs are compared with the main core's of two cycles
+before. A difference classified in E itself is an after-effect. ``dc_inv``
+comes in E+3, the restore pairs in E+7 to E+54 (pair p in E+7+p) and
+``resume`` in E+56 at the main core's port (E+7 to E+10 and E+12 in the
+reduced build), the checker two cycles later. A rollback or switch ends in
+the second cycle after its last restore acknowledge is high at its port, and
+a difference classified after E up to that cycle is uncorrectable.
+
+The rollback length is the number of cycles from S to the main core's
+``resume`` at its port, less E-S, which is the wait for the acknowledges. It
+is 56 cycles for every rollback (12 in the reduced build), against a limit of
+72, and ``make measure`` prints the measured figure. A core must drop
 ``halt_ack`` no later than its ``restore_ack`` pulse.
 
-The after-effect window closes once the checker's halt acknowledge has been
-seen and the main core's was seen at least two cycles earlier, because the
-checker's outputs are compared with the main core's of two cycles before. A
-halt acknowledge counts only once that core has pulsed ``restore_ack`` for any
-earlier resume. Once halt has been low at a core's port after reset, which
+A halt acknowledge counts only once that core has pulsed ``restore_ack`` for
+any earlier resume. Once halt has been low at a core's port after reset, which
 first happens at the end of the boot halt, that core's acknowledge also counts
 only after ``halt_ack`` has been low at the port in the first such cycle or
 later. While halt has stayed high since reset, the acknowledges of the boot
@@ -743,9 +784,9 @@ Errors and fault outputs
      - recovered, rollback starts
    * - mismatch with no recoverable target
      - uncorrectable
-   * - mismatch between the rollback start and the second halt acknowledge
+   * - mismatch classified from the rollback start up to E (Rollback)
      - after-effect: counted and recorded, not escalated
-   * - mismatch after both halt acknowledges of a rollback, until its end
+   * - mismatch classified after E, until the rollback ends (Rollback)
      - uncorrectable
    * - a rollback to the same target as the previous rollback (a target
        reached without retiring an instruction counts as the same)
@@ -778,11 +819,12 @@ order: uncorrectable mismatch, halt acknowledge timeout, restore acknowledge
 timeout, double-bit error, replay mismatch, recovered, after-effect,
 single-bit error, write error, self-test miss. A record's tag is the interval
 tag of a signature mismatch, 0 for a write error and the target's tag
-otherwise. The address of a SECDED error is the entry number. Single-bit
-errors in both lanes of one restore read are one latent event, which adds 1 to
-``CNT_LATENT`` and records the even entry. Records and counters change two
-cycles after the detection. After uncorrectable, further mismatches are still
-counted and recorded.
+otherwise. The address of a SECDED error is the entry number and that of a
+write error the granule address. The address is 0 in every other record.
+Single-bit errors in both lanes of one restore read are one latent event,
+which adds 1 to ``CNT_LATENT`` and records the even entry. Records and
+counters change two cycles after the detection. After uncorrectable, further
+mismatches are still counted and recorded.
 
 The escalation window opens at a rollback and lasts ``ESC_WINDOW`` cycles.
 Rollbacks are counted from the one that opened it. When it expires, the next
@@ -791,13 +833,14 @@ kept, releases nothing more, and holds until reset.
 
 Each fault output is a dual-rail pair, 10 while its status bit in ``FAULT`` is
 set and 01 otherwise. A status bit is set by its event and stays set until
-software writes 1 to it. ``fault_irq`` is high while any status bit enabled in
-``IRQ_EN`` is set. The block keeps the first and the latest error record
-(class, source, interval tag, address) and saturating event counters. A
-self-test miss goes into the latest record only. Its outcome already has its
-own status bits (``STATUS`` bits 9 and 10), and the first record is kept for
-the first fault of the running pair, which a miss at the boot self-test would
-otherwise take for good.
+software writes 1 to it. A write error sets ``FAULT`` bit 3 in the third cycle
+after its response's handshake on the fabric port. ``fault_irq`` is high while
+any status bit enabled in ``IRQ_EN`` is set. The block keeps the first and the
+latest error record (class, source, interval tag, address) and saturating
+event counters. A self-test miss goes into the latest record only. Its outcome
+already has its own status bits (``STATUS`` bits 9 and 10), and the first
+record is kept for the first fault of the running pair, which a miss at the
+boot self-test would otherwise take for good.
 
 Self-test
 ---------
@@ -814,6 +857,17 @@ testbench waits for ``STATUS`` bit 9.
 A requested self-test halts the pair, waits for every halt acknowledge and
 for every pending interval to resolve, and then runs the same sequence as at
 boot. It ends with a resume pulse carrying the live PC and no restore writes.
+
+The halt falls only between whole instructions, because the resume restarts
+the main core at the live PC. Let W be the access phase of the ``CTRL``
+write. Retirement ready falls at the main core's port in W+2 (at the
+checker's two cycles later), and halt reaches the main core's port three
+cycles after the first cycle with ready low there in which the newest main
+record retired before it ends its instruction. Without a part-retired
+instruction that is W+5. Otherwise ready is raised again for one cycle in
+every three until the rest of the instruction has retired. For example, if a
+CSR instruction's first record retires in W+1 and its second in W+4, ready is
+high in W+4 only and halt reaches the main core's port in W+8.
 Its start cycle L is the later of A+3 and C+2, where A is the cycle in which
 the last of the cores' ``halt_ack`` is first high at its port after the
 self-test's halt, and C is the compare cycle of the last interval pending at
@@ -830,18 +884,20 @@ in cycle 200, the self-test's halt reaches it in 202, and the core drops
 205.
 
 Every difference reported up to and including L is classified under the
-ordinary rules (Errors and fault outputs), recorded and counted. For an
-output difference that is the case when its T+2 is L or earlier. A rollback
-that it starts (in L+1) or that starts earlier while the self-test waits runs
-to its resume first. Halt is then raised again, and the self-test starts by
-the rule above. A difference that makes the pair uncorrectable drops the
+ordinary rules (Errors and fault outputs), recorded and counted. For an output
+difference that is the case when its T+2 is L or earlier. A rollback that it
+starts (in L+1) or that starts earlier while the self-test waits runs to its
+resume first. Halt is then raised again in R+2, where R is the cycle of that
+resume at the main core's port, as a request whose access phase is in R-1
+would raise it, whatever the restore acknowledges. The self-test then starts
+by the rule above. A difference that makes the pair uncorrectable drops the
 request, as a request made while the pair is uncorrectable is dropped.
 
-Otherwise the test runs, and from L+1 until it ends, differences are not
-classified and reach neither the fault outputs nor the records and counters.
-A difference that a step does not expect makes that step fail instead, which
-is a self-test miss. One reported in L+1 fails the first step, the checker's
-AR step (``ST_RESULT`` bit 0).
+Otherwise the test runs, and from L+1 until two cycles before its resume pulse
+at the main core's port, differences are not classified and reach neither the
+fault outputs nor the records and counters. A difference that a step does not
+expect makes that step fail instead, which is a self-test miss. One reported
+in L+1 fails the first step, the checker's AR step (``ST_RESULT`` bit 0).
 
 This is a change from release 1.0 in the dual build. There a difference
 reported in L was neither classified nor graded, so it was lost. Now it is
@@ -869,9 +925,10 @@ cycle right before the read's setup phase. A self-test request made during a
 self-test runs after it, and one made while the pair is uncorrectable is
 dropped. ``STATUS`` bit 2 is set from the cycle after the request's access
 phase and covers the wait for the halt as well as the test itself. A request
-made while the pair is uncorrectable never shows in it, and one dropped
-later (Self-test) stops showing when it is dropped. Bit 0 falls two cycles
-after bit 2 rises, when the halt is raised. The boot self-test takes about
+made while the pair is uncorrectable never shows in it, and one dropped later
+(Self-test) stops showing when it is dropped. Bit 0 falls when the halt is
+raised, two cycles before ``main_halt`` reaches the port (in W+3 for a request
+whose access phase is W when no instruction is part-retired, see Self-test). The boot self-test takes about
 36 cycles from reset release.
 
 A write of 1 to a ``FAULT`` bit clears it on the clock edge that ends the
@@ -1033,11 +1090,11 @@ Reduced build
 The reduced build exists for formal proofs. It has 16 slots in four banks of
 four, eight map entries (x1 to x7 and the PC, no FP or CSR entries), two
 pending checkpoints, an 8-entry store buffer that closes an interval at four
-entries, a 4-entry replay log and a reserve of at most 2. Its ports are those
-of the full build. Records with destinations outside its entries must not be
-driven. A parity group has 8 slots and its prefetch queues count 8, so the
-pool is short whenever ``RESERVE`` is at least 1. Everything else behaves as
-specified above. Its rollback takes 12 cycles.
+entries, a 4-entry replay log and a reserve of at most 2. ``RESERVE`` resets
+to 1. Its ports are those of the full build. Records with destinations outside
+its entries must not be driven. A parity group has 8 slots and its prefetch
+queues count 8, so the pool is short whenever ``RESERVE`` is at least 1.
+Everything else behaves as specified above. Its rollback takes 12 cycles.
 
 Split mode
 ----------
@@ -1096,12 +1153,13 @@ Both switches use the rollback sequence without a fault. They differ from a
 rollback and from each other in how they start, in the waits before the
 discard and in the resume. Let W be the access phase of the ``MODE`` write.
 The switch starts in S = W+2. When a rollback, a self-test or a switch in the
-other direction is running or starting in that cycle, or a self-test
-requested before the ``MODE`` write still waits, the switch starts in R+2
-instead, where R is the cycle in which
-that sequence's resume reaches the main core's port. A rollback that starts
-in S itself wins, and the switch waits for it. A ``MODE`` write made during a
-switch that requests the other mode again therefore starts the switch back in
+other direction is running or starting in that cycle, or a self-test requested
+before the ``MODE`` write still waits, the switch starts in R+2 instead, where
+R is the cycle in which that sequence's resume reaches the main core's port. A
+rollback, self-test or switch still counts as running in R+1 of its resume. A
+rollback that starts in S itself wins, and the switch waits for it. A ``MODE``
+write whose access phase is S-1 or later no longer withdraws the request. The
+switch runs, and the write requests the switch back, which therefore starts in
 R+2 of the running switch. The restore acknowledges of that resume may still
 be outstanding in S, and a core's halt acknowledge then counts only after its
 ``restore_ack``, as under Rollback. A switch never starts while the pair is
@@ -1205,8 +1263,9 @@ software must have parked it before the request. The main core re-executes
 from its last close in lockstep, with the usual replay. The restored
 checkpoint is a recovery target from the first cycle of lockstep, as the
 boot state is, so a mismatch in the first interval rolls back to it. Output
-differences are not reported for outputs driven before D+2. From D+2 until R
-the halted cores are compared, and a difference is uncorrectable.
+differences are not reported for outputs driven before D+2. From D+2 the
+cores are compared again, and a difference is uncorrectable until the switch
+ends (Rollback).
 
 A switch's length is the number of cycles from S to R, less A-S and less the
 drain wait D-A-1. It is the rollback length, 56 cycles (12 in the reduced
@@ -1233,33 +1292,33 @@ switch invalidates both L1 data caches and a halted core cannot refill, and
 it keeps a write response that the fabric holds until an invalidation is
 taken from blocking the drain.
 
-A switch runs from S+1 to R. ``STATUS`` bit 13 is high from the cycle
-after the access phase of a ``MODE`` write that requests the other mode
-until R of the switch, or until the request is withdrawn. It is high in
-every cycle in which ``MODE`` bit 0 differs from bit 12 or a switch runs,
-except while the pair is uncorrectable, when it is low because a waiting
-request is dropped and a running switch never completes. Bit 12 shows the
-mode, and changes at the end of D. While a switch runs, bit 1 is high and
-bit 0 low, as during a rollback. ``FAULT`` bit 4 (switch done) is set, and
-``CNT_SWITCH`` counts, on the clock edge that ends R+1 of every switch, so a
-read whose setup phase is R+2 or later sees both. The bit follows the rules
-of the other ``FAULT`` bits: a set on the edge of its clear wins, and with
-``IRQ_EN`` bit 4 set ``fault_irq`` rises in R+2.
+``STATUS`` bit 13 is high from the cycle after the access phase of a ``MODE``
+write that requests the other mode until R of the switch, or until the request
+is withdrawn. It is high in every cycle in which ``MODE`` bit 0 differs from
+bit 12 or that lies from S+1 to R of a switch, except while the pair is
+uncorrectable, when it is low because a waiting request is dropped and a
+running switch never completes. Bit 12 shows the mode, and changes at the end
+of D. While a switch runs, bit 1 is high and bit 0 low, as during a rollback.
+``FAULT`` bit 4 (switch done) is set, and ``CNT_SWITCH`` counts, on the clock
+edge that ends R+1 of every switch, so a read whose setup phase is R+2 or
+later sees both. The bit follows the rules of the other ``FAULT`` bits: a set
+on the edge of its clear wins, and with ``IRQ_EN`` bit 4 set ``fault_irq``
+rises in R+2.
 
 Self-test and rollback in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE``
-bit 0 is 1, that is in split mode and while a switch to split is requested
-or running. A request made during a switch to lockstep waits for it and
-starts by the rule of the Self-test section after R. The same holds for a
-request accepted while a withdrawn switch to split still runs: it waits
-through that switch and the switch back. Such a request raises its halt in
-R+2 of the switch that ends in lockstep, as a request whose access phase is
-in R-1 would, and ``STATUS`` bit 2 shows it all along. A switch requested
-during a self-test waits for its resume, and so does one requested while an
-accepted self-test request waits in lockstep for its halt. No difference is
-detected in split mode, so no rollback starts there.
+A self-test request (``CTRL`` bit 0) returns ``PSLVERR`` while ``MODE`` bit 0
+is 1, that is in split mode and while a switch to split is requested or
+running. A request made during a switch to lockstep waits for it and starts by
+the rule of the Self-test section after R. The same holds for a request
+accepted while a withdrawn switch to split still runs: it waits through that
+switch and the switch back. Such a request raises its halt in R+2 of the
+switch that ends in lockstep (``main_halt`` at the port in R+4), as a request
+whose access phase is in R-1 would, and ``STATUS`` bit 2 shows it all along. A
+switch requested during a self-test waits for its resume, and so does one
+requested while an accepted self-test request waits in lockstep for its halt.
+No difference is detected in split mode, so no rollback starts there.
 
 Fabric port in split mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1301,9 +1360,11 @@ turns with released stores on AW. ``fab_rready`` and ``fab_bready`` need room
 in the response FIFOs of both cores, so a core that stops taking its
 responses also holds back the other core's. A checker read reaches the head
 of the checker's path, where its line is looked up, three cycles after its AR
-handshake at the earliest. After the uncorrectable state a read that waits in
-the fabric master behind the other core's read is dropped like an unsent
-request, and only the read on the port completes.
+handshake at the earliest. It waits for every store of its line that the
+checker retired before its AR handshake at the checker's port, and a younger
+store does not hold it. At every halt, and after the uncorrectable state, a
+read that waits in the fabric master behind the other core's read is dropped
+like an unsent request, and only the read on the port completes.
 
 Invalidations carry a core mask, ``fab_inv_core`` (bit 0 main, bit 1
 checker). In lockstep every invalidation goes to both cores with the
@@ -1633,8 +1694,7 @@ The after-effect window of a rollback closes in the first cycle E, no earlier
 than S+1, in which the third core's halt acknowledge has been seen, the
 checker's was seen at least one cycle earlier and the main core's at least
 three cycles earlier. These are the offsets at which the three cores' copies
-meet in one vote. A halt acknowledge is seen in the cycle after it is high at
-the core's port, and counts only under the rules of the dual build
+meet in one vote. A halt acknowledge is seen and counts as in the dual build
 (Rollback).
 
 Where events meet in one cycle or overlap:
@@ -1649,8 +1709,8 @@ Where events meet in one cycle or overlap:
 - An outvote reported while a requested self-test waits for its halt or for
   pending intervals, or in its start cycle L, starts its recovery, which runs
   to its resume, and the self-test starts after it, as with a rollback in the
-  dual build (Self-test). From L+1 until the test ends, votes are not
-  classified.
+  dual build (Self-test). From L+1 until two cycles before the self-test's
+  resume pulse, votes are not classified.
 - After the pair is uncorrectable, further vote events are still counted and
   recorded, and start nothing.
 
@@ -1686,7 +1746,7 @@ the restore writes and resume reach each core with its own stagger, and every
 core's halt and restore acknowledge is awaited within its deadline. The fixed
 schedule runs from E, the end of the after-effect window under
 Classification, so the rollback length stays 56 cycles (12 in the reduced
-triple build), counted as in the dual build. Compares stop from the
+triple build), counted as in the dual build. No compare is applied from the
 classification, as in the dual build.
 
 Resynchronization
@@ -1871,13 +1931,13 @@ and never reach the fault outputs. A requested self-test never runs during a
 rollback or resynchronization, so no core is masked while it runs.
 
 A requested self-test starts in cycle L by the rule of the dual build, with
-the third core's ``halt_ack`` among those awaited. A vote event reported up
-to and including L is classified as usual, and the self-test starts after
-the recovery that the event causes, so a resynchronization that it starts
-has its S in L+1. From L+1 until the test ends, vote events are not
-classified. In the triple build the boot self-test starts one cycle later
-than in the dual build, because the compare registers fill from the held
-main copy for three cycles after reset release.
+the third core's ``halt_ack`` among those awaited. A vote event reported up to
+and including L is classified as usual, and the self-test starts after the
+recovery that the event causes, so a resynchronization that it starts has its
+S in L+1. From L+1 until two cycles before the self-test's resume pulse, vote
+events are not classified. In the triple build the boot self-test starts one
+cycle later than in the dual build, because the compare registers fill from
+the held main copy for three cycles after reset release.
 
 Registers of the triple build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
