@@ -2151,15 +2151,19 @@ that no store held is kept back in T+2.
        recorded
    * - ``outvote_wrerr_before``, ``outvote_wrerr_same``,
        ``outvote_wrerr_after``
-     - the testbench holds a write error response to a released store so
-       that its handshake on the fabric port falls one cycle before, in, or
-       one cycle after T+2 of a checker outvote, and counts the error in
-       that cycle. In the shared cycle the records take the recovered
-       outvote, before it the first record is the write error and after it
-       the latest record is. ``CNT_WRERR`` reads 1, and the first outvote
-       must reach the case, with one resynchronization and no rollback.
-       ``ESC_COUNT`` is 255, so a try that misses leaves the run
-       recoverable and later tries show whether another one would land
+     - the testbench holds a write error response to a released store and
+       lets it go so that the write error counts one cycle before, in, or
+       one cycle after T+2 of a checker outvote. A write error sets
+       ``FAULT`` bit 3 in the third cycle after its handshake on the fabric
+       port, as an outvote classified in T+2 sets bit 0 in T+3, so it counts
+       two cycles after the handshake, which falls in T-1, T or T+1. In the
+       shared cycle the records take the recovered outvote, before it the
+       first record is the write error and after it the latest record is,
+       and ``fault_irq`` rises with the earlier of the two bits.
+       ``CNT_WRERR`` reads 1, and the first outvote must reach the case,
+       with one resynchronization and no rollback. ``ESC_COUNT`` is 255, so
+       a try that misses leaves the run recoverable and later tries show
+       whether another one would land
    * - ``resync_mask_start``, ``resync_mask_start_esc``, ``resync_mask_end``,
        ``resync_mask_after_resume``
      - the mask edges, counted in the cycle a difference is reported (its

@@ -5354,16 +5354,20 @@ module tb_top;
     expect_releases();
   endtask
 
-  // The checker outvoted on its acknowledge with a write error response to a released store
-  // handshaked at the vote's T+2 plus +offset (-3 to 1). At offset 0 both events meet in one
-  // cycle and the records take the recovered outvote. Below 0 the write error comes first and
-  // at 1 it comes last. CNT_WRERR counts it in every case. The first outvote must reach the
-  // case, and later tries, up to +tries, only show whether another one would have.
+  // The checker outvoted on its acknowledge beside a write error response to a released store.
+  // A write error sets FAULT bit 3 in the third cycle after its handshake, as an outvote
+  // classified in T+2 sets bit 0 in T+3, so the write error counts two cycles after its
+  // handshake, and the handshake is placed so that this falls in T+2 plus +offset (-1 to 1).
+  // At offset 0 both events meet in one cycle and the records take the recovered outvote. At -1
+  // the write error comes first and at 1 it comes last. CNT_WRERR counts it in every case. The
+  // first outvote must reach the case, and later tries, up to +tries, only show whether another
+  // one would have.
   task automatic test_outvote_wrerr_cycle();
     int offset;
     int unsigned tries;
     int unsigned outvotes;
     int unsigned earlier_recoveries;
+    int unsigned earlier_irqs;
     longint unsigned c;
     longint unsigned vote;
     longint unsigned wanted;
@@ -5373,8 +5377,8 @@ module tb_top;
     logic [RDD_PADDR_W-1:0] address;
     if (!$value$plusargs("offset=%d", offset)) offset = 0;
     if (!$value$plusargs("tries=%d", tries)) tries = 6;
-    if (offset < -3 || offset > 1) begin
-      fail("+offset must be from -3 to 1");
+    if (offset < -1 || offset > 1) begin
+      fail("+offset must be -1, 0 or 1");
       return;
     end
     start();
@@ -5397,15 +5401,16 @@ module tb_top;
       @(negedge clk);
       if (&core_done) break;
 
-      // Outvote, and the response let go so that its handshake falls in T+2 plus offset
+      // Outvote, and the response let go so that its handshake falls in T plus offset
       earlier = wrerr_cycles.size();
+      earlier_irqs = u_fcu.irq_rises.size();
       earlier_recoveries = recoveries();
-      c = cycle + 1;
+      c = cycle + 2;
       vote = c + LAG - core_lag(CHK) + 2;
 
       // The offset is cast on its own, because a signed int beside unsigned cycle counts would
       // be zero-extended and -1 would wait for 2^32 cycles
-      wanted = vote + longint'(offset);
+      wanted = vote + longint'(offset) - 2;
       fork
         flip_at(CHK, RDD_GRP_ACK, c, done);
         begin
@@ -5433,11 +5438,20 @@ module tb_top;
           "%s: outvote %0d, T+2 %0d, model vote %0d, S %0d, write error response in %0d, fault_irq rose in %0d",
           test_name, outvotes, vote, u_model.last_vote_cycle,
           u_model.resync ? longint'(u_model.resync_start) : -1, response,
-          u_fcu.irq_rises.size() > 0 ? longint'(u_fcu.irq_rises[$]) : -1);
+          u_fcu.irq_rises.size() > earlier_irqs ? longint'(u_fcu.irq_rises[earlier_irqs]) : -1);
       if (done && u_model.last_vote_cycle == vote && u_model.resync &&
           u_model.resync_start == vote + 1 && response == wanted) begin
         hit = 1;
         address = u_fabric.wrerr_addr;
+
+        // FAULT was cleared, so fault_irq rises with the earlier of bit 3 and bit 0
+        if (u_fcu.irq_rises.size() == earlier_irqs ||
+            u_fcu.irq_rises[earlier_irqs] != (offset < 0 ? response + 3 : vote + 1))
+          fail($sformatf(
+               "fault_irq rose in %0d, expected %0d",
+               u_fcu.irq_rises.size() == earlier_irqs ? -1 : longint'(u_fcu.irq_rises[earlier_irqs]),
+               offset < 0 ? response + 3 : vote + 1
+               ));
       end
       wait_sequence_end(earlier_recoveries);
     end
@@ -5448,7 +5462,7 @@ module tb_top;
     if (u_model.uncorr_state) fail("the pair became uncorrectable");
     if (outvotes != 1) fail($sformatf("%0d outvotes, the case needs the first", outvotes));
     if (!hit) begin
-      missed($sformatf("no write error response arrived in T+2 plus %0d of an outvote", offset));
+      missed($sformatf("no write error counted in T+2 plus %0d of an outvote", offset));
       wait_program_end();
       return;
     end

@@ -547,16 +547,6 @@ nor the simulator.
   26 to 31 with the other seeds). Every other `top3/` and `reduced3/` line
   of commit 16e409e (89 and 4 lines) passed with all 8 seeds of `make sweep
   SEEDS=8`. The 38 `top3/` lines added since then have not been swept.
-- `top3/outvote_wrerr_before` and `top3/outvote_wrerr_same` fail and are
-  listed in `dv/known_failures.txt`. The interface does not say in which
-  cycle a write error response counts for the records and counters. The
-  tests count it in its handshake on the fabric port, and the design two
-  cycles later, so a response taken one cycle before or in T+2 of a checker
-  outvote is recorded after the outvote. Runs of the same task by hand with
-  `+offset=-2` and `-3` (seed 237) showed a response taken in T meeting the
-  outvote in one cycle, with both records taking the recovered outvote, and
-  one taken in T-1 recorded first. Within one cycle the records follow the
-  interface's priority.
 - The triple rumur model (`ivl_triple`) leaves out checkpoint drops and
   boundary records, and with them special requests and the replay log,
   uncorrectable paths and self-test, to stay under five minutes
