@@ -1850,6 +1850,12 @@ Tests
      - the checker's device read answered after 300 cycles, the switch back
        requested while it is out
      - A waits for its response, which the checker never gets
+   * - ``split_back_atomic``, ``split_back_device``
+     - the fabric answering in 100 to 200 cycles, and the switch back
+       requested once an atomic of the main core (after the checker parked)
+       or a device read of the checker is accepted there
+     - A waits for the response, the atomic is answered from the log after
+       the switch, and the checker never gets its read's response
    * - ``split_lines``
      - synthetic probe streams on both cores into the same four lines
        (other granules), probe loads of each core's own stores
@@ -2355,13 +2361,20 @@ record closes the interval before the group at a known point.
        ``RESERVE`` 1. The case is an outvoted interval whose checkpoint a short
        pool dropped before its compare, so its match moves no target and the
        resynchronization close alone gives the restore
+   * - ``ack_deadline_rollback``, ``ack_deadline_resync``
+     - the main core (a rollback) or the checker (a resynchronization)
+       outvoted on AR, with every core raising ``halt_ack`` exactly
+       ``RDD_HALT_ACK_MAX`` cycles after halt reaches its own port (S+65,
+       S+67 and S+68), so the halt wait ends in E = S+69. The recovery keeps
+       its 12 or 18 cycles, restores Spike's state and is not uncorrectable
 
-Both outvote tests expect one resynchronization per outvote and no rollback,
-check each restore against Spike and against the main core's retired count,
-and read ``CNT_ROLLBACK``, ``CNT_RESYNC`` and the first record. The cases
-depend on the retire rates that the seed draws, so they are tuned like the
-``reduced`` streams. With the committed seeds ``watermark_at_outvote`` reaches
-its case twice in 12 outvotes and ``dropped_resync`` seven times in 24.
+``watermark_at_outvote`` and ``dropped_resync`` expect one resynchronization
+per outvote and no rollback, check each restore against Spike and against the
+main core's retired count, and read ``CNT_ROLLBACK``, ``CNT_RESYNC`` and the
+first record. The cases depend on the retire rates that the seed draws, so
+they are tuned like the ``reduced`` streams. With the committed seeds
+``watermark_at_outvote`` reaches its case twice in 12 outvotes and
+``dropped_resync`` seven times in 24.
 
 Both suites ran with ``RDD_JOBS=2 dv/run_tests.sh build/final
 '(top3|reduced3)/.*'`` on commit cdcbf88, whose RTL is that of 00e08e5, with

@@ -55,14 +55,12 @@ module rdd_rbk_chk (
   localparam integer AT_READ = 2;
   localparam integer AT_LIVE = RDD_PAIRS + RDD_CPS_RD_LAT + 2;
   localparam integer AT_RESUME = AT_LIVE + 1;
-  localparam integer HALT_WAIT_MAX = RDD_HALT_ACK_MAX + 4;
 
   reg boot_seen_q;
   reg dead_q;
   // Schedule offsets count from the discard, or from the end of a switch's
   // drain wait when it comes later
   reg [7:0] since_discard_q;
-  reg [7:0] window_age_q;
   reg [7:0] since_resync_q;
   // A switch runs from S+1 to its end, in the direction sw_split_q, and waits for the
   // drain from its discard
@@ -75,7 +73,6 @@ module rdd_rbk_chk (
       boot_seen_q <= 1'b0;
       dead_q <= 1'b0;
       since_discard_q <= 8'hFF;
-      window_age_q <= 8'd0;
       since_resync_q <= 8'hFF;
     end else begin
       if (err_resync_start && RDD_CORES == 3) since_resync_q <= 8'd1;
@@ -84,7 +81,6 @@ module rdd_rbk_chk (
       if (err_uncorr | rbk_halt_timeout | rbk_restore_timeout) dead_q <= 1'b1;
       if (rbk_discard || drain_end) since_discard_q <= 8'd1;
       else if (since_discard_q != 8'hFF) since_discard_q <= since_discard_q + 8'd1;
-      window_age_q <= rbk_window ? window_age_q + 8'd1 : 8'd0;
     end
   end
 
@@ -112,8 +108,6 @@ module rdd_rbk_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rbk_halted |-> rbk_halt_req);
   ast_window_in_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rbk_window |-> rbk_busy);
-  ast_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) window_age_q <= HALT_WAIT_MAX);
 
   // Single-cycle steps
   ast_discard_pulse :
@@ -349,6 +343,30 @@ module rdd_rbk_chk (
   wire sw_idle = sw_split_q || stg_core_idle;
   wire sw_draining = sw_q && (rbk_discard || sw_drain_q);
   wire sw_abort = err_uncorr || dead_q || dead_next;
+
+  // Halt wait bound. Halt reaches the main core's port one cycle after rdd_rbk and a trailing
+  // core's port its stagger later, and each acknowledge may rise RDD_HALT_ACK_MAX cycles after
+  // halt at its own port and is seen one cycle after that. In split mode halt reaches both cores
+  // in one cycle. Nothing bounds the responses that a switch back waits for, so the cycles in
+  // which it waits for them alone, with the acknowledges and pending results in, are not counted.
+  localparam integer LAST_STAGGER = (RDD_CORES == 3) ? RDD_THIRD_STAGGER : RDD_CHK_STAGGER;
+  localparam integer HALT_WAIT_LOCKSTEP = RDD_HALT_ACK_MAX + 2 + LAST_STAGGER;
+  localparam integer HALT_WAIT_SPLIT = RDD_HALT_ACK_MAX + 2;
+
+  logic [7:0] window_age_q;
+
+  wire window_responses = sw_q && !sw_split_q && sw_acks && sw_results && !stg_core_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) window_age_q <= 8'd0;
+    else if (!rbk_window) window_age_q <= 8'd0;
+    else if (!window_responses) window_age_q <= window_age_q + 8'd1;
+  end
+
+  ast_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_age_q <= (rbk_split_q ? HALT_WAIT_SPLIT : HALT_WAIT_LOCKSTEP))
+  else $error("rdd_rbk: halt wait of %0d cycles", window_age_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

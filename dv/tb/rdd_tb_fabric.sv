@@ -86,6 +86,7 @@ module rdd_tb_fabric
 
   // Knobs set by the test
   int unsigned ready_pct = 70;
+  int unsigned latency_min = 0;
   int unsigned latency_max = 12;
   int unsigned inv_pct = 0;
   logic [RDD_LINE_W-1:0] inv_lines[$];
@@ -304,7 +305,7 @@ module rdd_tb_fabric
   endfunction
 
   function automatic longint unsigned due_time();
-    return cycle + 1 + longint'($urandom_range(latency_max, 0));
+    return cycle + 1 + longint'($urandom_range(latency_max, latency_min));
   endfunction
 
   function automatic longint unsigned gated_due(bit gated);

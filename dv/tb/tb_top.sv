@@ -6381,6 +6381,169 @@ module tb_top;
     split_end(2);
   endtask
 
+  // Halt acknowledges at their deadline: with ack_at_deadline set, a core keeps halt_ack low
+  // from the first cycle of a halt at its port until exactly RDD_HALT_ACK_MAX cycles later, and
+  // high from then until the resume at its port
+  bit ack_at_deadline[RDD_CORES];
+  bit deadline_active[RDD_CORES];
+  bit deadline_resumed[RDD_CORES];
+  longint unsigned deadline_halt[RDD_CORES];
+  longint unsigned deadline_ack[RDD_CORES];
+
+  always @(negedge clk)
+    for (int core = 0; core < RDD_CORES; core++) begin
+      if (deadline_resumed[core]) begin
+        flip[core].halt_ack = 0;
+        deadline_resumed[core] = 0;
+        deadline_active[core] = 0;
+        ack_at_deadline[core] = 0;
+      end
+      if (ack_at_deadline[core] && !deadline_active[core] && core_in[core].halt) begin
+        deadline_active[core] = 1;
+        deadline_halt[core] = cycle;
+        deadline_ack[core] = 0;
+      end
+      if (deadline_active[core]) begin
+        bit ack;
+        ack = cycle >= deadline_halt[core] + RDD_HALT_ACK_MAX;
+        flip[core].halt_ack = model_out[core].halt_ack ^ ack;
+        if (ack && deadline_ack[core] == 0) deadline_ack[core] = cycle;
+        if (core_in[core].resume) deadline_resumed[core] = 1;
+      end
+    end
+
+`ifdef RDD_TRIPLE
+  // A rollback (+core=main) or a resynchronization (+core=chk or third) after an outvote on AR,
+  // with every core acknowledging the halt exactly at its deadline. The third core sees halt in
+  // S+4 and acknowledges in S+68, so the halt wait ends in E = S+69.
+  task automatic test_ack_deadline();
+    string which;
+    int core;
+    longint unsigned when;
+    longint unsigned start_cycle;
+    longint unsigned wait_end;
+    if (!$value$plusargs("core=%s", which)) which = "main";
+    core = core_number(which);
+    start();
+    wait_until_recoverable();
+    apb_write(RDD_REG_FAULT, 32'hF);
+    ack_at_deadline = '{default: 1};
+    corrupt_group(core, RDD_GRP_AR, when);
+    wait_recovered(1);
+    if (u_model.uncorr_state) begin
+      fail("acknowledges at their deadline were declared uncorrectable");
+      return;
+    end
+    if (u_fcu.rise_count(1) != 0) fail("uncorrectable fault output asserted");
+    start_cycle = (core == MAIN) ? u_model.last_rollback_start : u_model.resync_start;
+    wait_end = u_model.halt_wait_end();
+    $display("%s: difference in %0d, S %0d, halt wait ends in %0d", test_name, when, start_cycle,
+             wait_end);
+    for (int c = 0; c < RDD_CORES; c++) begin
+      $display("%s: core %0d halt at its port in %0d, halt_ack from %0d", test_name, c,
+               deadline_halt[c], deadline_ack[c]);
+      if (deadline_halt[c] != start_cycle + 1 + core_lag(c))
+        fail($sformatf("core %0d saw halt in %0d, S+%0d is %0d", c, deadline_halt[c],
+                       1 + core_lag(c), start_cycle + 1 + core_lag(c)));
+      if (deadline_ack[c] != deadline_halt[c] + RDD_HALT_ACK_MAX)
+        missed($sformatf("core %0d acknowledged in %0d, not at its deadline", c, deadline_ack[c]));
+    end
+    if (wait_end != start_cycle + RDD_HALT_ACK_MAX + 5)
+      fail($sformatf("the halt wait ended in %0d, S+%0d is %0d", wait_end,
+                     RDD_HALT_ACK_MAX + 5, start_cycle + RDD_HALT_ACK_MAX + 5));
+    check_restore_against_log();
+    if (core != MAIN && u_model.last_reexecuted != 0)
+      fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
+    wait_program_end();
+    check_final();
+    expect_counts(core == MAIN ? 1 : 0, core == MAIN ? 0 : 1);
+    expect_first(RDD_CLS_RECOVERED, RDD_GRP_AR, core);
+    expect_releases();
+  endtask
+`endif
+
+`ifndef RDD_TRIPLE
+  // A switch back while a core request waits for its response, with the fabric answering in
+  // 100 to 200 cycles. +request=atomic writes MODE once an atomic of the main core is accepted
+  // at the fabric, after the checker parked, and +request=device once a device read of the
+  // checker is accepted. The halt waits end only after the response.
+  task automatic test_split_back_wait();
+    string request_kind;
+    bit atomic;
+    bit ok;
+    bit watching;
+    longint unsigned started;
+    longint unsigned accepted;
+    longint unsigned answered;
+    logic [RDD_FAB_ID_W-1:0] id;
+    if (!$value$plusargs("request=%s", request_kind)) request_kind = "atomic";
+    atomic = request_kind == "atomic";
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    if (atomic) wait_parked();
+
+    // Slow fabric, then the first request of the kind accepted
+    u_fabric.latency_min = 100;
+    u_fabric.latency_max = 200;
+    started = cycle;
+    accepted = 0;
+    while (accepted == 0 && cycle - started < 100000) begin
+      @(negedge clk);
+      if (atomic && fab_awvalid && fab_awready && !fab_store_id(fab_awid) &&
+          fab_core(fab_awid) == MAIN && fab_awuser != RDD_AMO_NONE) begin
+        accepted = cycle;
+        id = fab_awid;
+      end
+      if (!atomic && fab_arvalid && fab_arready && !fab_store_id(fab_arid) &&
+          fab_core(fab_arid) == CHK && !fab_arcache[1]) begin
+        accepted = cycle;
+        id = fab_arid;
+      end
+    end
+    if (accepted == 0) begin
+      missed($sformatf("no %s reached the fabric in split mode", atomic ? "atomic" : "device read"));
+      return;
+    end
+
+    // Last response handshake of that request at the fabric port
+    answered = 0;
+    watching = 1;
+    fork
+      while (watching) begin
+        @(negedge clk);
+        if ((fab_rvalid && fab_rready && fab_rid == id) || (fab_bvalid && fab_bready && fab_bid == id))
+          answered = cycle;
+      end
+    join_none
+    switch_to(0, ok);
+    watching = 0;
+    u_fabric.latency_min = 0;
+    u_fabric.latency_max = 12;
+    if (!ok) return;
+    $display("%s: request id %0h accepted in %0d, answered in %0d, switch S %0d, A %0d", test_name,
+             id, accepted, answered, u_model.last_switch_start, u_model.last_switch_a);
+    if (answered == 0 || answered < u_model.last_switch_start)
+      missed("the request was answered before the switch started");
+    else if (u_model.last_switch_a <= answered)
+      fail($sformatf("the switch's halt waits ended in %0d, the response came in %0d",
+                     u_model.last_switch_a, answered));
+    if (atomic) begin
+      started = cycle;
+      while (u_model.replay_answers == 0 && !u_model.uncorr_state && cycle - started < 40000)
+        @(negedge clk);
+      if (u_model.replay_answers == 0)
+        fail("the atomic abandoned at the switch's halt was not answered from the log");
+    end else begin
+      if (u_model.chk_dropped == 0) fail("the abandoned response reached the checker");
+      check_device_left = 0;
+      split_prog = "";
+    end
+    split_end(2);
+  endtask
+`endif
+
   initial begin
     string trace;
     string split_trace;
@@ -6470,6 +6633,7 @@ module tb_top;
       "split_tail": test_split_tail();
       "split_stall": test_split_stall();
       "split_inv_hold": test_split_inv_hold();
+      "split_back_wait": test_split_back_wait();
 `endif
 `ifdef RDD_TRIPLE
       "outvote": test_outvote();
@@ -6503,6 +6667,7 @@ module tb_top;
       "resync_again": test_resync_again();
       "resync_masked_request": test_resync_masked_request();
       "resync_pair_selftest": test_resync_pair_selftest();
+      "ack_deadline": test_ack_deadline();
 `endif
       default: fail($sformatf("unknown test kind %s", kind));
     endcase
