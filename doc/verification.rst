@@ -1856,6 +1856,11 @@ Tests
        or a device read of the checker is accepted there
      - A waits for the response, the atomic is answered from the log after
        the switch, and the checker never gets its read's response
+   * - ``split_diff_before_d``, ``split_diff_at_d``
+     - the checker's ``inv_ready`` different in D-1 or in D of a switch to
+       split, with stores in flight so that the drain sets D
+     - uncorrectable three cycles after the difference (class 2, source 6),
+       counted in ``CNT_MISMATCH`` while the mode is already split
    * - ``split_lines``
      - synthetic probe streams on both cores into the same four lines
        (other granules), probe loads of each core's own stores

@@ -157,15 +157,18 @@ module rdd_err_chk (
   ))
   else $error("rdd_err: freeze during a switch before any difference was classified");
 
-  // Split mode has no compare, so no difference is classified there
+  // Split mode has no compare. The mode is split from D+1 of a switch to split to D of the
+  // switch back. Outputs driven up to the first D are reported up to D+2, the switch back
+  // reports outputs driven from its D+2 on, and counters change two cycles after the report,
+  // so the count holds from D+5 of the switch to split to D+5 of the switch back.
   ast_split_no_mismatch :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 2
-  ) && $past(
-      rbk_split_q, 2
-  ) && $past(
-      rbk_split_q
-  ) |-> err_cnt_mismatch == $past(
+      rst_n, 5
+  ) && ($past(
+      rbk_split_q, 4
+  ) || $past(
+      rbk_split_q, 5
+  )) |-> err_cnt_mismatch == $past(
       err_cnt_mismatch
   ));
 

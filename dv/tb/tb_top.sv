@@ -6542,6 +6542,74 @@ module tb_top;
     end
     split_end(2);
   endtask
+
+  // A difference of the checker's inv_ready in D+offset of a switch to split (+offset=-1 or 0).
+  // It comes after A while the mode is still lockstep, so it is uncorrectable, and it is counted
+  // two cycles after its report in D+offset+2. Stores in flight at the switch make the drain
+  // decide D, which is then known before D-1. A switch whose D came too soon is made again.
+  task automatic test_split_late_diff();
+    int offset;
+    bit ok;
+    bit hit;
+    longint unsigned flipped;
+    longint rise;
+    longint when;
+    if (!$value$plusargs("offset=%d", offset)) offset = -1;
+    u_fabric.latency_max = 60;
+    start();
+    split_setup();
+    hit = 0;
+    for (int unsigned tries = 0; tries < 8 && !hit && !u_model.uncorr_state; tries++) begin
+      int unsigned switches_before;
+      longint unsigned started;
+      wait_until_recoverable();
+      started = cycle;
+      while (u_model.unacked_stores() < 3 && cycle - started < 20000) @(negedge clk);
+      switches_before = u_model.switches;
+      fork
+        apb_write(RDD_REG_MODE, 32'h1);
+        begin
+          while (u_model.sw_phase < u_model.SW_HALT) @(negedge clk);
+          while (!u_model.sw_d_known && u_model.switches == switches_before) @(negedge clk);
+          when = longint'(u_model.sw_d) + offset;
+          while (u_model.sw_d_known && longint'(cycle) < when) @(negedge clk);
+          if (u_model.sw_d_known && longint'(cycle) == when) begin
+            flip[CHK].inv_ready = 1;
+            flipped = cycle;
+            hit = 1;
+            @(negedge clk);
+            flip[CHK].inv_ready = 0;
+          end
+        end
+      join
+      $display("%s: try %0d, S %0d, A %0d, D %0d, %s", test_name, tries, u_model.sw_s,
+               u_model.sw_a, u_model.sw_d, hit ? $sformatf("difference in %0d", flipped) :
+               "D came too soon");
+      if (hit) break;
+      while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
+      wait_parked();
+      switch_to(0, ok);
+      if (!ok) return;
+    end
+    if (!hit) begin
+      missed($sformatf("no switch to split had its D known before D%0d", offset));
+      return;
+    end
+    check_final_state = 0;
+    wait_cycles(300);
+    if (!u_model.uncorr_state) fail("a difference after A of a switch was not uncorrectable");
+    rise = u_fcu.last_rise(1);
+    if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
+    else if (rise != longint'(flipped) + 3)
+      fail($sformatf("uncorrectable fault output in %0d, 3 cycles after the difference is %0d",
+                     rise, flipped + 3));
+    if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
+    if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_GRP_INV), 4'd0, RDD_CLS_UNCORR},
+               "latest error record");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, u_model.mismatches, "mismatch count");
+    apb_expect(RDD_REG_STATUS, 32'h1000, {19'd0, u_model.split_mode, 12'd0}, "STATUS mode bit");
+  endtask
 `endif
 
   initial begin
@@ -6634,6 +6702,7 @@ module tb_top;
       "split_stall": test_split_stall();
       "split_inv_hold": test_split_inv_hold();
       "split_back_wait": test_split_back_wait();
+      "split_late_diff": test_split_late_diff();
 `endif
 `ifdef RDD_TRIPLE
       "outvote": test_outvote();
