@@ -89,6 +89,17 @@ Each also needs a record in the open merged interval whose newest record does
 not carry the continued flag, and none is made while ``main_halt`` is high in M+1 or when M+1 is T+3 of a mismatch that starts a
 rollback or is uncorrectable.
 
+A requested self-test's halt is predicted from its ready hold. From W+2,
+where W is the access phase of the ``CTRL`` write, ``main_ret_ready`` must be
+low, except in every third cycle while the newest main record carries the
+continued flag. The first cycle of the hold with ready low whose newest main
+record does not carry that flag gives the halt three cycles later, and
+``main_halt`` must rise at the port in exactly that cycle and nowhere else. A
+request that waits for a rollback, resynchronization or switch back holds as
+one whose access phase is R-1 of that resume. A self-test halt that no hold
+predicted fails the run, so every test that requests a self-test checks its
+halt cycle.
+
 For the free count the model numbers every write (a record whose destination
 is not none or x0) and keeps, for the live map and every checkpoint, the write
 that holds each entry. A record reaches the counted live map four cycles after
@@ -1805,8 +1816,9 @@ time and an after-effect after that, without escalation or the
 repeated-target rule. One after A, and one reported from D+2 to R of a switch
 back, is uncorrectable. An output difference is reported only when the
 checker drove it in lockstep (up to D of a switch to split) and at least
-D+2 of the latest switch back. A self-test requested while a switch runs must
-raise its halt in R+2 of that switch.
+D+2 of the latest switch back. A self-test requested while a switch runs
+holds from that switch's resume as a request in R-1, so ``main_halt`` reaches
+the port in R+4 at the earliest.
 
 The model predicts every ``PSLVERR`` of ``MODE``, ``SPLIT_CFG``,
 ``SPLIT_PC_LO`` and ``SPLIT_PC_HI`` (for ``MODE`` it leaves open the three

@@ -466,6 +466,14 @@ module rdd_tb_refmodel
   int dc_inv_count;
   bit selftest_requested;
 
+  // Ready hold of a requested self-test from W+2, where W is the access phase of the request or
+  // R-1 after a resume it waited for. The halt is due three cycles after the first held cycle
+  // whose newest main record ends its instruction.
+  bit st_hold_armed;
+  longint unsigned st_hold_w;
+  longint unsigned st_halt_due;
+  bit main_newest_continued;
+
   // Start cycle L of a requested self-test, found after the halt that the test raised
   bit st_halted;
   longint unsigned st_halt_cycle;
@@ -758,6 +766,9 @@ module rdd_tb_refmodel
     selftest_requested = 0;
     st_halted = 0;
     st_start = NEVER;
+    st_hold_armed = 0;
+    st_halt_due = NEVER;
+    main_newest_continued = 0;
     boot_done = 0;
     esc_window_open = 0;
     idle_run = 0;
@@ -1255,6 +1266,35 @@ module rdd_tb_refmodel
     if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
   endfunction
 
+  function automatic void arm_selftest_hold(longint unsigned access);
+    st_hold_armed = 1;
+    st_hold_w = access;
+    st_halt_due = NEVER;
+    if (verbose)
+      $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);
+  endfunction
+
+  // Main port in this cycle, before its records count as retired
+  function automatic void selftest_hold_step(logic ready);
+    longint unsigned offset;
+    if (!st_hold_armed || cycle < st_hold_w + 2) return;
+    offset = cycle - st_hold_w - 2;
+    if (st_halt_due == NEVER) begin
+      if (ready && (offset % 3 != 2 || !main_newest_continued))
+        fail($sformatf("retirement ready high in cycle %0d, %0d cycles into the self-test's hold",
+                       cycle, offset));
+      if (!ready && !main_newest_continued) begin
+        st_halt_due = cycle + 3;
+        if (verbose)
+          $display("model, cycle %0d: self-test halt due at the main port in %0d", cycle,
+                   st_halt_due);
+      end
+    end else if (ready) begin
+      fail($sformatf("retirement ready high in cycle %0d, before the self-test's halt in %0d",
+                     cycle, st_halt_due));
+    end
+  endfunction
+
   // From L+1 until the test ends no difference is classified, recorded or counted
   function automatic bit in_selftest(longint unsigned when);
     if (!st_halted || st_start == NEVER || when <= st_start) return 0;
@@ -1359,6 +1399,7 @@ module rdd_tb_refmodel
     stop_cycle = when + 1;
     st_halted = 0;
     st_start = NEVER;
+    st_hold_armed = 0;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1451,6 +1492,7 @@ module rdd_tb_refmodel
     stop_cycle = when + 1;
     st_halted = 0;
     st_start = NEVER;
+    st_hold_armed = 0;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1614,6 +1656,7 @@ module rdd_tb_refmodel
     selftest_requested = 0;
     st_halted = 0;
     st_start = NEVER;
+    st_hold_armed = 0;
     uncorr_cycle = when + 1;
     uncorr_events++;
     discarding = 1;
@@ -3367,7 +3410,13 @@ module rdd_tb_refmodel
       end
       if (psel && penable && pready) apb_split(pwrite, paddr, pwdata, pstrb, pslverr);
       if (psel && penable && pready && pwrite && !pslverr) begin
-        if (paddr == RDD_REG_CTRL && pwdata[0]) selftest_requested = 1;
+        if (paddr == RDD_REG_CTRL && pwdata[0]) begin
+          // One waiting for a rollback, resynchronization or switch holds from that resume on
+          if (!selftest_requested && !uncorr_state && roll_phase != ROLL_AFTER &&
+              roll_phase != ROLL_RESTORE && sw_phase < SW_HALT)
+            arm_selftest_hold(cycle);
+          selftest_requested = 1;
+        end
         case (paddr)
           RDD_REG_IVL_LEN: ivl_len_writes.push_back('{cycle, int'(pwdata[10:0])});
           RDD_REG_IDLE_CLOSE: idle_close_writes.push_back('{cycle, int'(pwdata[15:0])});
@@ -3420,6 +3469,9 @@ module rdd_tb_refmodel
       hist_irq[slot] = irq_lines;
       hist_halt[slot] = core_in[MAIN].halt;
       hist_ready[slot] = core_in[MAIN].ret_ready;
+      selftest_hold_step(core_in[MAIN].ret_ready);
+      for (int lane = 0; lane < 2; lane++)
+      if (main_valid[lane]) main_newest_continued = main_rec[lane].flags[RDD_FLAG_CONT];
 
       // Events counting in cycle c-1, in order: compares, a close from the main records of
       // c-2 or an unmarked close of main cycle c-2, then a short-pool drop. The design's close
@@ -3665,10 +3717,12 @@ module rdd_tb_refmodel
           expect_halt = 0;
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
-          // A request made during a switch back raises its halt in R+2 of that switch
-          if (st_after_switch && cycle != last_switch_resume + 2)
-            fail($sformatf("self-test halt in %0d, R+2 of the switch it waited for is %0d", cycle,
-                           last_switch_resume + 2));
+          if (!st_hold_armed)
+            fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
+          else if (cycle != st_halt_due)
+            fail($sformatf("self-test halt in %0d, the ready hold from %0d gives %0d", cycle,
+                           st_hold_w + 2, st_halt_due));
+          st_hold_armed = 0;
           st_after_switch = 0;
           selftests++;
           st_halted = 1;
@@ -3698,6 +3752,8 @@ module rdd_tb_refmodel
       chk_halt_seen_q = core_in[CHK].halt;
       if (main_halt_q && !core_in[MAIN].halt) ack_armed[MAIN] = 0;
       if (chk_halt_q && !core_in[CHK].halt) ack_armed[CHK] = 0;
+      if (verbose && core_out[MAIN].restore_ack)
+        $display("model, cycle %0d: main restore_ack", cycle);
       if (!core_out[MAIN].halt_ack || core_out[MAIN].restore_ack) ack_armed[MAIN] = 1;
       if (!core_out[CHK].halt_ack || core_out[CHK].restore_ack) ack_armed[CHK] = 1;
 `ifdef RDD_TRIPLE
@@ -3777,6 +3833,12 @@ module rdd_tb_refmodel
           last_resume_cycle = cycle;
         end else begin
           fail("resume pulse with no rollback or self-test");
+        end
+
+        // A request that waited for this resume holds as one whose access phase is R-1
+        if (selftest_requested && !uncorr_state && !split_mode) begin
+          main_newest_continued = 0;
+          arm_selftest_hold(cycle - 1);
         end
       end
       if (!core_in[MAIN].halt && main_halt_q && !core_in[MAIN].resume) begin
