@@ -441,9 +441,10 @@ tests, with their state on the current tree.
        end of the halt wait, and the length is counted from the start less
        the acknowledgement wait beyond S+6. It is 62 cycles every time.
      - ``unit/resync`` (62 cycles with the acknowledges already in and with
-       late ones), ``top3/resync_selftest`` (the outvote classified with all
-       three cores halted for a requested self-test, every acknowledge in
-       before S+6, resume in S+62) and ``top3/st_start_cmp`` (the outvote
+       late ones), ``top3/resync_selftest`` (the outvote of the stall close
+       made in a requested self-test's ready hold, classified with the main
+       core and the checker halted and S in the third core's halt cycle,
+       every acknowledge in before S+6, resume in S+62) and ``top3/st_start_cmp`` (the outvote
        classified in the self-test's start cycle)
 
 Review of the triple build as it landed

@@ -354,9 +354,10 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        passes. Restore against Spike after every rollback, counters and the
        first record
    * - ``st_start_sig``
-     - the checker's last interval before a self-test's halt corrupted, so
-       its compare comes while the test waits (no compare can fall in L)
-     - rollback before the test starts, the test after the resume
+     - the checker's copy of the interval that the stall close of the
+       self-test's ready hold takes (main cycle H-3) corrupted, so its compare
+       comes in H+1, while the test waits (no compare can fall in L)
+     - rollback from H+2 before the test starts, the test after the resume
    * - ``st_start_late``
      - as ``st_start_cmp``, one cycle later (L+1)
      - not classified, not counted, the test's first step fails (``ST_RESULT``
@@ -2021,12 +2022,13 @@ that no store held is kept back in T+2.
        waits at the fabric port behind buffered stores. The read goes out
        once after the resume
    * - ``resync_selftest``
-     - review row T4: the checker outvoted on the signature of an interval
-       that closes in one of the last two main cycles before a requested
-       self-test's halt. The vote is classified with all three cores halted,
-       every halt acknowledge is in before the resynchronization close is
-       compared in S+6, ``main_resume`` comes in S+62 and the self-test runs
-       after it
+     - review row T4: the checker outvoted on the signature of the interval
+       that the stall close of a requested self-test's ready hold takes in
+       main cycle H-3, the last close before the halt H. The vote is
+       classified in H+2 with the main core and the checker halted, S is H+3
+       as the third core's halt reaches it, every halt acknowledge is in
+       before S+6, ``main_resume`` comes in S+62 and the self-test runs after
+       it
    * - ``resync_after_selftest``
      - the checker outvoted two cycles after a requested self-test's resume,
        so the halt reaches the cores before their ``restore_ack`` of that
@@ -2121,8 +2123,10 @@ that no store held is kept back in T+2.
        it would return to that rollback's target (source 17), and a second
        difference in S+5, before E, is an after-effect
    * - ``resync_pair_selftest``
-     - a requested self-test's halt with the third core's last record
-       changed, and the checker's acknowledge different in L. The
+     - a requested self-test's halt with the third core's copy of a main
+       record left open at the halt changed (behind a length close still
+       pending in W+2, so no stall close takes it), and the checker's
+       acknowledge different in L. The
        resynchronization finds every acknowledge in (E is S+1), and its
        close's compare in S+6 is the first difference of the pair, a
        recoverable rollback although E has passed. The self-test runs after
@@ -2280,30 +2284,44 @@ core's flipped ``rready`` gives every core. The figures over that run:
      - under 3
      - 2.34
 
-In ``resync_selftest`` the outvote was classified one cycle after the
-self-test's halt rose, the halt wait ended in S+4 and ``main_resume`` came in
+In ``resync_selftest`` the outvote was classified two cycles after the
+self-test's halt rose, the halt wait ended in S+3 and ``main_resume`` came in
 S+62. ``resync_restore`` passed with the model's rule for released stores
 already queued at an uncorrectable classification. The whole ``make test``
 was not run on the triple RTL.
 
-In ``resync_selftest`` every interval is 32 instructions long, so the
-testbench knows the closing instruction of the next interval from the
-model's newest close. It writes a self-test request a few instructions before
-that close. When the main core retires the closing instruction in main cycle
-x, one of the two cycles before the halt H, the testbench flips the checker's
-copy of that record at its port in x+2, once the model has taken the main
-records up to x-1 and made no close since its newest one. Otherwise the
-self-test runs, the request moves by one instruction toward the window and
-the test tries again, up to 24 times. The compare then falls in H+2 or H+3,
-after the third core's halt in H+3, and S in H+4 or H+5. The core models
-acknowledge halt as early as they can (``+halt_ack_max=1``), so the last
-acknowledge is seen in H+6, S+1 or S+2. The test reports a miss when the
-start is not x+6, fails when the halt wait ends after S+5, checks
-``main_resume`` against the later of S+6 and the end of that wait, and checks
-the restored state against Spike at every recovery. ``st_start_sig`` and
-``st_start_sig_main`` place their signature difference the same way. The
-main core's difference of ``st_start_sig_main`` is made as the two trailing
-copies changed alike, which outvotes the main core in the same way.
+A requested self-test holds ``main_ret_ready`` low from W+2 and raises its
+halt only between whole instructions (interface specification, Self-test),
+so the last main record before the halt H retires in H-4 at the latest, and
+no marked close can fall in the last two main cycles before H any more. The
+last close before the halt is now the stall close that the ready hold makes
+in main cycle H-3, whose compare falls in H+1 (H+2 in the triple build),
+after the halt. ``resync_selftest``, ``st_start_sig`` and ``st_start_sig_main``
+corrupt that interval. The testbench writes the request while no interval is
+pending, the open interval holds records and its length close (every
+interval is 32 instructions long) is at least 14 instructions away, so
+nothing closes before the hold. It flips the trailing copies of the first
+main record retired after the request at their ports, and the try counts
+only when the model made the stall close in H-3. Otherwise the self-test
+runs and the test tries again, up to 24 times. In ``resync_selftest`` the
+outvote is then classified in H+2 and S is H+3, when the third core's halt
+reaches it. The core models acknowledge halt as early as they can
+(``+halt_ack_max=1``), so every acknowledge is in well before S+6. The test
+reports a miss when S is not M+6 of the stall close M, fails when the halt
+wait ends after S+5, checks ``main_resume`` against the later of S+6 and the
+end of that wait, and checks the restored state against Spike at every
+recovery. ``st_start_sig`` and ``st_start_sig_main`` expect the rollback to
+start in M+LAG+3. The main core's difference of ``st_start_sig_main`` is
+made as the two trailing copies changed alike, which outvotes the main core
+in the same way.
+
+``resync_pair_selftest`` needs records left open at the halt for the
+resynchronization close, so it keeps the stall close away instead. It
+requests the self-test a few instructions before a length close, and changes
+the third core's copy of a lane 0 record retired after the closing record
+only when that close came in W-LAG+1 or later, which keeps the interval
+pending in W+2 (the stall close needs none pending). Otherwise the self-test
+runs, the request moves by one instruction and the test tries again.
 
 A core model owes the ``restore_ack`` of a resume even when the next halt
 reaches it first, and then acknowledges that halt within the contract's 64

@@ -3182,106 +3182,102 @@ module tb_top;
 
   localparam int SELFTEST_TRIES = 24;
 
-  // Changes one core's signature of an interval that closes in one of the last two main cycles
-  // before a requested self-test's halt, so its compare is classified with the cores halted,
-  // before the test starts.
+  // Changes one core's signature of the interval that the stall close of a requested
+  // self-test's ready hold closes, so its compare is classified with the cores halted, before
+  // the test starts.
   //
-  // Every close is a length close at the shortest interval length, so the closing instruction
-  // follows from the model's newest close. Each try requests a self-test once the open interval
-  // is lead instructions short of it. When the main core retires that instruction in main cycle
-  // x, the trailing copies are flipped at their ports in x plus their lag, and only if x is H-2
-  // or H-1 and the model, which has then taken the main records up to x-1, has made no close
-  // since its newest one. Otherwise the self-test runs, the lead moves toward the window and we
-  // try again. The main core itself is corrupted only in the triple build, as the two trailing
-  // cores changed alike, which outvotes it the same way. In the dual build the compare cannot
-  // tell the two cores apart, so the checker's copy is changed.
-  task automatic corrupt_before_selftest(input int core, output bit armed,
-                                         output longint retired_at, output longint unsigned halt,
-                                         output longint unsigned first_access);
-    longint unsigned closing;
+  // Each try requests a self-test while no interval is pending, the open interval holds records
+  // and its length close is at least 14 instructions away, so no close counts before the hold
+  // and the stall close is made in main cycle M, three cycles before the halt (W+2 with W the
+  // request's access phase, later behind a part-retired instruction). The trailing copies of
+  // the first main record retired from the request on are flipped at their ports in its cycle
+  // plus their lag. Reached is set when the model made that stall close. Otherwise the
+  // self-test runs and we try again. The main core itself is corrupted only in the triple
+  // build, as the two trailing cores changed alike, which outvotes it the same way. In the dual
+  // build the compare cannot tell the two cores apart, so the checker's copy is changed.
+  task automatic corrupt_stall_close(input int core, output bit reached,
+                                     output longint unsigned stall, output longint unsigned halt,
+                                     output longint unsigned first_access);
+    longint unsigned newest;
     longint unsigned access;
-    longint unsigned count;
-    logic [RDD_XLEN-1:0] closing_pc;
-    int closing_lane;
-    int newest;
-    int lead;
+    longint retired_at;
+    logic [RDD_XLEN-1:0] retired_pc;
+    int retired_lane;
     int unsigned tries;
+    int unsigned flipped;
     int targets[$];
-    string note;
     if (core != MAIN) targets.push_back(core);
     else if (RDD_CORES == 2) targets.push_back(CHK);
     else targets = '{CHK, THIRD};
-    lead = 4;
-    armed = 0;
+    reached = 0;
     first_access = 0;
-    retired_at = -1;
     halt = 0;
-    for (tries = 0; tries < SELFTEST_TRIES && !armed && !(&core_done); tries++) begin
-      closing = 0;
-      while (closing == 0 && !(&core_done)) begin
+    stall = 0;
+    for (tries = 0; tries < SELFTEST_TRIES && !reached && !(&core_done); tries++) begin
+      forever begin
         @(negedge clk);
-        if (u_model.ivl.exists(u_model.open_id - 1)) begin
-          closing = u_model.ivl[u_model.open_id-1].insns + u_model.cfg_ivl_len;
-          if (closing < main_retired_now() + 8 || closing > main_retired_now() + 20) closing = 0;
-        end
+        if (&core_done) break;
+        if (!u_model.ivl.exists(u_model.open_id - 1) || u_model.pending_count() != 0) continue;
+        newest = u_model.ivl[u_model.open_id-1].insns;
+        if (main_retired_now() > newest && main_retired_now() + 14 <= newest + u_model.cfg_ivl_len)
+          break;
       end
-      newest = u_model.open_id;
-      while (main_retired_now() + lead < closing && !(&core_done)) @(negedge clk);
       access = cycle + 2;
       if (first_access == 0) first_access = access;
       retired_at = -1;
-      closing_lane = 0;
-      closing_pc = '0;
+      retired_lane = 0;
+      retired_pc = '0;
+      flipped = 0;
       fork
         apb_write(RDD_REG_CTRL, 32'h1);
         begin
-          while (!core_in[MAIN].halt) begin
-            if (retired_at < 0 && main_retired_now() >= closing) begin
-              retired_at = cycle;
-              count = retired_count[MAIN];
-              for (int lane = 0; lane < 2; lane++)
-              if (!model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
-                  !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY] &&
-                  model_out[MAIN].ret_valid[lane] && ++count == closing) begin
-                closing_lane = lane;
-                closing_pc = model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
-              end
-            end
+          while (!core_in[MAIN].halt && !(&core_done)) begin
             @(negedge clk);
+            if (retired_at < 0 && core_in[MAIN].ret_ready)
+              for (int lane = 1; lane >= 0; lane--)
+              if (model_out[MAIN].ret_valid[lane]) begin
+                retired_at = cycle;
+                retired_lane = lane;
+                retired_pc = model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
+              end
           end
           halt = cycle;
         end
-      join
-      if (retired_at >= 0 && retired_at + 2 >= halt) begin
-        foreach (targets[i]) begin
-          while (cycle < retired_at + core_lag(targets[i])) @(negedge clk);
-          if (i == 0 && u_model.open_id != newest) break;
+        begin
+          while (retired_at < 0 && !core_in[MAIN].halt && !(&core_done)) @(negedge clk);
+          if (retired_at >= 0)
+            foreach (targets[i]) begin
+              while (cycle < retired_at + core_lag(targets[i])) @(negedge clk);
 
-          // After the stimulus process of this edge, which rewrites the value flips
-          #0.2;
-          if (model_out[targets[i]].ret_pc[closing_lane*RDD_XLEN+:RDD_XLEN] === closing_pc &&
-              model_out[targets[i]].ret_valid[closing_lane]) begin
-            flip[targets[i]].ret_value[closing_lane*RDD_XLEN] = 1'b1;
-            armed = 1;
-          end
+              // After the stimulus process of this edge, which rewrites the value flips
+              #0.2;
+              if (model_out[targets[i]].ret_pc[retired_lane*RDD_XLEN+:RDD_XLEN] === retired_pc &&
+                  model_out[targets[i]].ret_valid[retired_lane]) begin
+                flip[targets[i]].ret_value[retired_lane*RDD_XLEN] = 1'b1;
+                flipped++;
+              end
+            end
         end
+      join
+
+      // The model takes main cycle M in M+2, one cycle before the halt
+      stall = halt - 3;
+      reached = flipped == targets.size() && u_model.ivl.exists(u_model.open_id - 1) &&
+          u_model.ivl[u_model.open_id-1].empty_close &&
+          u_model.ivl[u_model.open_id-1].close_cycle == stall + 2;
+      $display("self-test try %0d: access %0d, halt %0d, record of cycle %0d, %0d flipped, %s",
+               tries, access, halt, retired_at, flipped,
+               reached ? "stall close in H-3" : "no stall close in H-3");
+      if (flipped != 0 && !reached) begin
+        missed("a trailing copy was changed, and no stall close was made in H-3");
+        return;
       end
-      if (retired_at < 0) note = "not retired";
-      else if (armed) note = $sformatf("retired in %0d, corrupted", retired_at);
-      else note = $sformatf("retired in %0d", retired_at);
-      $display("self-test try %0d: access %0d, halt %0d, closing instruction %0d %s", tries, access,
-               halt, closing, note);
-      if (!armed) begin
-        if (retired_at < 0) lead = (lead > 1) ? lead - 1 : 1;
-        else if (retired_at + 2 < halt) lead++;
+      if (!reached)
         while (g_core[MAIN].u_core.selftests <= tries && !u_model.uncorr_state && !(&core_done))
           @(negedge clk);
-      end
     end
-    if (!armed)
-      missed($sformatf(
-             "no closing instruction retired in the two cycles before the halt in %0d tries", tries
-             ));
+    if (!reached)
+      missed($sformatf("no stall close in H-3 with a changed record in %0d tries", tries));
   endtask
 
   task automatic wait_recoveries(int unsigned count, longint unsigned limit = 400000);
@@ -3481,15 +3477,15 @@ module tb_top;
                "first error record");
   endtask
 
-  // One core's signature compare of the last interval closed before a requested self-test's
-  // halt, classified while the test waits for its start
+  // One core's signature compare of the stall close made in a requested self-test's ready hold,
+  // classified after the test's halt while the test waits for its start
   task automatic test_selftest_start_sig();
     string which;
     int core;
     int unsigned earlier;
     longint unsigned first_access;
+    longint unsigned stall;
     longint unsigned halt;
-    longint retired_at;
     bit armed;
     if (!$value$plusargs("core=%s", which)) which = "chk";
     core = core_number(which);
@@ -3502,7 +3498,7 @@ module tb_top;
     wait_cycles(3000);
     apb_write(RDD_REG_FAULT, 32'hF);
     check_each_restore = 1;
-    corrupt_before_selftest(core, armed, retired_at, halt, first_access);
+    corrupt_stall_close(core, armed, stall, halt, first_access);
     if (!armed) begin
       wait_program_end();
       return;
@@ -3514,11 +3510,12 @@ module tb_top;
       return;
     end
 
-    // The interval closed in main cycle x is compared in T+2, with T the voting core's x+LAG
-    if (u_model.last_rollback_start != retired_at + LAG + 3)
-      missed($sformatf("recovery start %0d, closing record in %0d, the self-test's halt %0d",
-                       u_model.last_rollback_start, retired_at, halt));
-    $display("self-test start: closing record %0d, halt %0d, recovery start %0d", retired_at, halt,
+    // The stall close of main cycle M is compared in T+2, with T the voting core's M+LAG, which
+    // is after the halt in M+3
+    if (u_model.last_rollback_start != stall + LAG + 3)
+      missed($sformatf("recovery start %0d, stall close in %0d, the self-test's halt %0d",
+                       u_model.last_rollback_start, stall, halt));
+    $display("self-test start: stall close %0d, halt %0d, recovery start %0d", stall, halt,
              u_model.last_rollback_start);
     expect_selftest_after(earlier);
     wait_program_end();
@@ -4136,8 +4133,8 @@ module tb_top;
   // is in before the resynchronization close is compared.
   task automatic test_resync_selftest();
     longint unsigned first_access;
+    longint unsigned stall;
     longint unsigned halt;
-    longint retired_at;
     longint unsigned resync_start;
     longint unsigned resume;
     longint unsigned wait_end;
@@ -4152,23 +4149,24 @@ module tb_top;
     apb_write(RDD_REG_FAULT, 32'hF);
     check_each_restore = 1;
 
-    corrupt_before_selftest(CHK, armed, retired_at, halt, first_access);
+    corrupt_stall_close(CHK, armed, stall, halt, first_access);
     if (!armed) begin
       wait_program_end();
       return;
     end
     earlier_selftests = g_core[MAIN].u_core.selftests;
 
-    // The interval closed by the record of main cycle x is compared in x+5, so S is x+6
+    // The stall close of main cycle M is compared in M+5, so S is M+6, H+3, when the third
+    // core's halt reaches it
     while (u_model.resyncs == 0 && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     if (u_model.resyncs == 0) begin
       fail("the checker's signature was never outvoted");
       return;
     end
     resync_start = u_model.resync_start;
-    if (resync_start != retired_at + 6 || (halt != retired_at + 1 && halt != retired_at + 2)) begin
-      missed($sformatf("resynchronization start %0d, closing record in %0d, halt %0d",
-                       resync_start, retired_at, halt));
+    if (resync_start != stall + 6) begin
+      missed($sformatf("resynchronization start %0d, stall close in %0d, halt %0d",
+                       resync_start, stall, halt));
       wait_program_end();
       return;
     end
@@ -5541,13 +5539,26 @@ module tb_top;
     expect_releases();
   endtask
 
-  // A requested self-test halts the cores while the third core's newest record before the halt
-  // carries a wrong PC, and the checker's acknowledge differs in L. The resynchronization that
-  // starts in L+1 finds every acknowledge in (E is S+1), and its close compares the open
-  // interval in S+6, where the third core differs from the main core. That is the first
-  // difference of the voting pair, recoverable although E has passed.
+  // A requested self-test halts the cores while the third core's copy of a main record left
+  // open at the halt carries a wrong PC, and the checker's acknowledge differs in L. The
+  // resynchronization that starts in L+1 finds every acknowledge in (E is S+1), and its close
+  // compares the open interval in S+6, where the third core differs from the main core. That is
+  // the first difference of the voting pair, recoverable although E has passed.
+  //
+  // The ready hold makes a stall close of everything retired before the halt unless an
+  // interval is still pending in its cycle W+2. So each try requests the self-test lead
+  // instructions before a length close (+ivl_len=32), and the third core's copy of a lane 0
+  // record retired after the closing one is changed only when that close is still pending in
+  // W+2, that is when the closing record came in W-LAG+1 or later. Otherwise the self-test runs,
+  // the lead moves toward the window and we try again.
   task automatic test_resync_pair_selftest();
     int unsigned earlier;
+    int unsigned tries;
+    int lead;
+    longint unsigned access;
+    longint unsigned closing;
+    longint unsigned count;
+    longint closed_at;
     longint unsigned retire_cycle;
     longint unsigned halt;
     longint unsigned flip_cycle;
@@ -5557,42 +5568,73 @@ module tb_top;
     wait_until_recoverable();
     wait_cycles(2000);
     apb_write(RDD_REG_FAULT, 32'hF);
-    earlier = g_core[MAIN].u_core.selftests;
-    retire_cycle = 0;
-    fork
-      apb_write(RDD_REG_CTRL, 32'h1);
-      while (!core_in[MAIN].halt) begin
-        if (main_lane0_retires()) begin
-          retire_cycle = cycle;
-          retire_pc = model_out[MAIN].ret_pc[RDD_XLEN-1:0];
-        end
+    done = 0;
+    lead = 4;
+    for (tries = 0; tries < SELFTEST_TRIES && !done && !(&core_done); tries++) begin
+      closing = 0;
+      while (closing == 0 && !(&core_done)) begin
         @(negedge clk);
+        closing = length_closing();
+        if (closing < main_retired_now() + 8 || closing > main_retired_now() + 20) closing = 0;
       end
-    join
-    halt = cycle;
-    if (retire_cycle + LAG < halt) begin
-      missed($sformatf(
-             "the main core's last record came in %0d, the halt in %0d", retire_cycle, halt));
+      while (main_retired_now() + lead < closing && !(&core_done)) @(negedge clk);
+      earlier = g_core[MAIN].u_core.selftests;
+      access = cycle + 2;
+      closed_at = -1;
+      retire_cycle = 0;
+      fork
+        apb_write(RDD_REG_CTRL, 32'h1);
+        begin
+          while (!core_in[MAIN].halt && !(&core_done)) begin
+            @(negedge clk);
+            if (closed_at >= 0 && cycle > closed_at && retire_cycle == 0 &&
+                main_lane0_retires()) begin
+              retire_cycle = cycle;
+              retire_pc = model_out[MAIN].ret_pc[RDD_XLEN-1:0];
+            end
+            if (closed_at < 0 && !core_in[MAIN].halt && core_in[MAIN].ret_ready) begin
+              count = retired_count[MAIN];
+              for (int lane = 0; lane < 2; lane++)
+              if (model_out[MAIN].ret_valid[lane] &&
+                  !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
+                  !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY] &&
+                  ++count == closing)
+                closed_at = cycle;
+            end
+          end
+          halt = cycle;
+        end
+        begin
+          while (retire_cycle == 0 && !core_in[MAIN].halt && !(&core_done)) @(negedge clk);
+          if (retire_cycle != 0 && closed_at + LAG >= longint'(access) + 1)
+            flip_third_record(retire_cycle, retire_pc, done);
+        end
+      join
+      $display("%s: try %0d, access %0d, closing record %0d, lane 0 after it %0d, halt %0d%s",
+               test_name, tries, access, closed_at, retire_cycle, halt,
+               done ? ", third copy changed" : "");
+      if (!done) begin
+        if (closed_at >= 0 && closed_at + LAG < longint'(access) + 1) lead++;
+        else if (lead > 1) lead--;
+        while (g_core[MAIN].u_core.selftests == earlier && !u_model.uncorr_state && !(&core_done))
+          @(negedge clk);
+      end
+    end
+    if (!done) begin
+      missed($sformatf("no main record left open behind a pending close at the halt in %0d tries",
+                       tries));
       wait_program_end();
       return;
     end
 
     // The core models acknowledge at their own lag, so L is LAG + 3 cycles after the main
     // core's acknowledge when no interval is still pending then
-    fork
-      begin
-        flip_third_record(retire_cycle, retire_pc, done);
-        if (!done) fail("the third core did not retire the main core's last record");
-      end
-      begin
-        while (!core_out[MAIN].halt_ack) @(negedge clk);
-        flip_cycle = cycle + 3 - 2 + core_lag(CHK);
-        while (cycle < flip_cycle) @(negedge clk);
-        flip_halted(CHK, RDD_GRP_ACK);
-        @(negedge clk);
-        flip_halted_clear(CHK);
-      end
-    join
+    while (!core_out[MAIN].halt_ack) @(negedge clk);
+    flip_cycle = cycle + 3 - 2 + core_lag(CHK);
+    while (cycle < flip_cycle) @(negedge clk);
+    flip_halted(CHK, RDD_GRP_ACK);
+    @(negedge clk);
+    flip_halted_clear(CHK);
     while (!core_in[MAIN].resume && !u_model.uncorr_state && !(&core_done)) @(negedge clk);
     wait_cycles(2);
     $display("%s: halt %0d, resynchronization start %0d, E %0d, pair difference %0d", test_name,
