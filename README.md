@@ -576,7 +576,11 @@ nor the simulator.
   faults not yet analysed (restart counts after a switch back, an
   invalidation lost or out of order, the checker program's final memory,
   two `rdd_rbk_chk` assertions, the self-test start after a switch, a reset
-  in split mode) and one case that its line does not reach. Review cases S1
+  in split mode) and one case that its line does not reach. The self-test
+  start after a switch (`top/split_selftest`) was a fault of the reference
+  model, which expected the halt in R+2 of the switch back where the
+  interface gives R+4. That line has passed since, run with the self-test
+  lines but not in that `.ci/run`, and is off the list. Review cases S1
   and S3 are therefore shown only by unit tests and the model
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
