@@ -35,6 +35,7 @@
 // the cycle after the first one with halt at the port. +boot_ack_hold=N makes the core
 // acknowledge the boot halt from its first cycle out of reset and hold halt_ack for N cycles after
 // the boot halt falls at its port (N = 0 holds it until the core next sees halt).
+// +restore_ack_min=N delays every restore_ack to at least N cycles after resume (N up to 40).
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
@@ -221,6 +222,7 @@ module rdd_tb_core #(
   localparam int DRAIN_LAG = 8;
   localparam int HALT_DELAY_MAX = 40;
   localparam int RESTORE_DELAY_MAX = 40;
+  int restore_ack_min;
   localparam int CACHE_SETS = 64;
 
   // Instruction cache, 16 direct-mapped lines refilled off the AXI port in icache_miss cycles
@@ -322,6 +324,7 @@ module rdd_tb_core #(
   logic [63:0] restored[RDD_ENTRIES];
   bit restore_seen;
   logic [63:0] last_pc;
+  bit last_continued;
 
   // Status
   int position;
@@ -699,6 +702,8 @@ module rdd_tb_core #(
     if (!$value$plusargs("icache_miss=%d", icache_miss)) icache_miss = 20;
     if (!$value$plusargs("icache_keep=%s", who)) who = "";
     icache_keep = (who == NAME);
+    if (!$value$plusargs("restore_ack_min=%d", restore_ack_min) || restore_ack_min > RESTORE_DELAY_MAX)
+      restore_ack_min = 0;
     if (!$value$plusargs("halt_ack_max=%d", halt_delay_max) || halt_delay_max < 0)
       halt_delay_max = HALT_DELAY_MAX;
     boot_ack = $value$plusargs("boot_ack_hold=%d", boot_ack_hold);
@@ -1208,6 +1213,7 @@ module rdd_tb_core #(
     split_parked = 0;
     split_runs = 0;
     last_pc = start_pc;
+    last_continued = 0;
     foreach (arch[e]) arch[e] = '0;
     foreach (trace_state[e]) trace_state[e] = '0;
     foreach (restored[e]) restored[e] = '0;
@@ -1268,6 +1274,7 @@ module rdd_tb_core #(
     int entry = entry_of(rec.cls, rec.index);
     if (entry >= 0) arch[entry] = rec.value;
     last_pc = rec.pc;
+    last_continued = rec.flags[RDD_FLAG_CONT];
     if (rec.store) store_quiet = 0;
     if (offer_corrupt[lane] >= 0) begin
       corrupt_fired[offer_corrupt[lane]] = 1;
@@ -1633,6 +1640,11 @@ module rdd_tb_core #(
       if (resume_pc !== last_pc)
         fail($sformatf(
              "resume without restore at %h, but the last retired PC is %h", resume_pc, last_pc));
+      // Rule 10 restarts the instruction at resume_pc, so records that it already retired would
+      // retire again
+      if (last_continued)
+        fail($sformatf("resume without restore at %h after a continued record of that instruction",
+                       resume_pc));
     end else begin
       rollbacks++;
       responses_changed = 0;
@@ -1644,9 +1656,10 @@ module rdd_tb_core #(
         done <= 0;
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
         last_pc = resume_pc;
+        last_continued = 0;
         excl_forced = resume_excl;
         state = RESUMING;
-        delay = 1 + int'(draw[3][15:8]) % RESTORE_DELAY_MAX;
+        delay = restore_delay();
         return;
       end
       if (in_split) leave_split();
@@ -1656,6 +1669,7 @@ module rdd_tb_core #(
       if (synthetic) begin
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
         last_pc = resume_pc;
+        last_continued = 0;
         if (burst_pairs > 0 || case_stream != "")
           synthetic_done = rdd_tb_pkg::stream_restart(resume_pc);
         else if (stream_rewind) synthetic_done = rdd_tb_pkg::stream_restart(resume_pc) + 1;
@@ -1674,12 +1688,18 @@ module rdd_tb_core #(
         instret  = inst_before[restart];
         foreach (arch[e]) if (e < RDD_PC_ENTRY) arch[e] = restored[e];
         last_pc = resume_pc;
+        last_continued = 0;
       end
     end
     excl_forced = resume_excl;
     state = RESUMING;
-    delay = 1 + int'(draw[3][15:8]) % RESTORE_DELAY_MAX;
+    delay = restore_delay();
   endtask
+
+  function automatic int restore_delay();
+    int cycles = 1 + int'(draw[3][15:8]) % RESTORE_DELAY_MAX;
+    return (cycles < restore_ack_min) ? restore_ack_min : cycles;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -466,6 +466,21 @@ module rdd_tb_refmodel
   int dc_inv_count;
   bit selftest_requested;
 
+  // Halt of a requested self-test at the main port: R+4 of a rollback or switch that it waited
+  // for. The halt may come later only while an instruction's records are still retiring, and
+  // never between them.
+  bit st_due_known;
+  bit st_due_skip;
+  longint unsigned st_due;
+  longint unsigned st_request_cycle;
+  bit port_continued;
+  logic [RDD_XLEN-1:0] port_continued_pc;
+  longint unsigned port_cont_cycle;
+  int unsigned st_inside_cases = 0;
+  int unsigned st_waited_halts = 0;
+  bit [2:0] restore_owed;
+  bit [1:0] port_halt_q;
+
   // Start cycle L of a requested self-test, found after the halt that the test raised
   bit st_halted;
   longint unsigned st_halt_cycle;
@@ -758,6 +773,15 @@ module rdd_tb_refmodel
     selftest_requested = 0;
     st_halted = 0;
     st_start = NEVER;
+    st_due_known = 0;
+    st_due_skip = 0;
+    st_due = NEVER;
+    st_request_cycle = NEVER;
+    port_continued = 0;
+    port_continued_pc = '0;
+    port_cont_cycle = 0;
+    restore_owed = '0;
+    port_halt_q = '1;
     boot_done = 0;
     esc_window_open = 0;
     idle_run = 0;
@@ -1234,6 +1258,40 @@ module rdd_tb_refmodel
       end
     end
     return position;
+  endfunction
+
+  // The interface gives the halt cycle only for a request that waits for a rollback or a
+  // switch, so only those are timed. A request at boot or behind a waiting switch is not.
+  function automatic void selftest_due_at_request();
+    st_request_cycle = cycle;
+    st_due_known = 0;
+    st_due_skip = !boot_done || uncorr_state || sw_phase == SW_WAIT;
+  endfunction
+
+  // A request waiting at a rollback's or switch's resume R raises its halt in R+2, which the
+  // main port shows in R+4, as for a request whose access phase is R-1
+  function automatic void selftest_due_at_resume();
+    port_continued = 0;
+    if (!selftest_requested || st_due_skip || uncorr_state) return;
+    st_due = cycle + 4;
+    st_due_known = 1;
+    st_waited_halts++;
+  endfunction
+
+  // The self-test's halt against its cycle, and never between the records of an instruction
+  function automatic void selftest_halt_check();
+    if (port_continued) begin
+      st_inside_cases++;
+      fail($sformatf(
+           "self-test halt in cycle %0d between the records of the instruction at 0x%0h: its continued record retired in %0d and its last one has not",
+           cycle, port_continued_pc, port_cont_cycle));
+    end
+    if (!st_due_known) return;
+    if (cycle == st_due) return;
+    // A halt deferred to the end of an instruction that was retiring around its cycle
+    if (cycle > st_due && port_cont_cycle + 6 >= st_due && cycle <= port_cont_cycle + 16) return;
+    fail($sformatf("self-test halt at the main port in cycle %0d, expected %0d (%s)", cycle,
+                   st_due, "R+4 of the rollback or switch it waited for"));
   endfunction
 
   // A requested self-test starts in L, the later of A+3 and C+2. A is the cycle in which the
@@ -2448,6 +2506,21 @@ module rdd_tb_refmodel
     while (aw_shown.size() > 0 && aw_shown[0].beats == 0) void'(aw_shown.pop_front());
   endfunction
 
+  // Halt high at the port of the core that owns a fabric request, in this cycle and the one before
+  function automatic bit halted_since(int core);
+    int port;
+    port = (RDD_CORES == 2 && core == CHK) ? CHK : MAIN;
+    return port_halt_q[port] && core_in[port].halt;
+  endfunction
+
+  function automatic longint unsigned halt_rose_at(int core);
+    return (RDD_CORES == 2 && core == CHK) ? chk_halt_rise : halt_rise_cycle;
+  endfunction
+
+  function automatic string core_name(int core);
+    return (RDD_CORES == 2 && core == CHK) ? "checker" : "main";
+  endfunction
+
   // Core requests are barred from the rollback start to the resume
   function automatic bit rollback_blocks();
     return (roll_phase == ROLL_AFTER || roll_phase == ROLL_RESTORE) && cycle >= last_rollback_start;
@@ -3367,7 +3440,10 @@ module rdd_tb_refmodel
       end
       if (psel && penable && pready) apb_split(pwrite, paddr, pwdata, pstrb, pslverr);
       if (psel && penable && pready && pwrite && !pslverr) begin
-        if (paddr == RDD_REG_CTRL && pwdata[0]) selftest_requested = 1;
+        if (paddr == RDD_REG_CTRL && pwdata[0]) begin
+          if (!selftest_requested) selftest_due_at_request();
+          selftest_requested = 1;
+        end
         case (paddr)
           RDD_REG_IVL_LEN: ivl_len_writes.push_back('{cycle, int'(pwdata[10:0])});
           RDD_REG_IDLE_CLOSE: idle_close_writes.push_back('{cycle, int'(pwdata[15:0])});
@@ -3655,7 +3731,10 @@ module rdd_tb_refmodel
             if (!core_in[CHK].halt) fail("checker halt not raised with the main core's at S+1");
             chk_inv_queue.delete();
           end
-          if (selftest_requested) st_halted = 0;
+          if (selftest_requested) begin
+            st_halted = 0;
+            st_due_known = 0;
+          end
         end else if (sw_phase >= SW_HALT) begin
           fail($sformatf("main halt rose in cycle %0d, the switch started in %0d", cycle, sw_s));
         end else if (expect_halt) begin
@@ -3663,12 +3742,11 @@ module rdd_tb_refmodel
             fail($sformatf("main halt rose in cycle %0d, expected %0d", cycle, expect_halt_cycle));
           last_retire_to_halt = longint'(cycle) - longint'(expect_halt_cycle) + 4;
           expect_halt = 0;
+          st_due_known = 0;
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
-          // A request made during a switch back raises its halt in R+2 of that switch
-          if (st_after_switch && cycle != last_switch_resume + 2)
-            fail($sformatf("self-test halt in %0d, R+2 of the switch it waited for is %0d", cycle,
-                           last_switch_resume + 2));
+          selftest_halt_check();
+          st_due_known = 0;
           st_after_switch = 0;
           selftests++;
           st_halted = 1;
@@ -3700,6 +3778,11 @@ module rdd_tb_refmodel
       if (chk_halt_q && !core_in[CHK].halt) ack_armed[CHK] = 0;
       if (!core_out[MAIN].halt_ack || core_out[MAIN].restore_ack) ack_armed[MAIN] = 1;
       if (!core_out[CHK].halt_ack || core_out[CHK].restore_ack) ack_armed[CHK] = 1;
+      // A halt acknowledge counts only once the core has pulsed restore_ack for its last resume
+      if (core_out[MAIN].restore_ack) restore_owed[MAIN] = 0;
+      if (core_out[CHK].restore_ack) restore_owed[CHK] = 0;
+      if (restore_owed[MAIN]) ack_armed[MAIN] = 0;
+      if (restore_owed[CHK]) ack_armed[CHK] = 0;
 `ifdef RDD_TRIPLE
       if (third_halt_q && !core_in[THIRD].halt) ack_armed[THIRD] = 0;
       if (!core_out[THIRD].halt_ack || core_out[THIRD].restore_ack) ack_armed[THIRD] = 1;
@@ -3750,11 +3833,13 @@ module rdd_tb_refmodel
         if (core_in[MAIN].halt) fail("resume while halt is still high");
         if (sw_phase == SW_RESTORE) begin
           finish_switch();
+          selftest_due_at_resume();
         end else if (sw_phase != SW_NONE && sw_phase != SW_WAIT) begin
           fail("resume pulse before the drain of a switch ended");
         end else if (roll_phase == ROLL_RESTORE) begin
           finish_rollback();
           last_resume_cycle = cycle;
+          selftest_due_at_resume();
         end else if (selftest_requested) begin
           // The test runs from L+1, after every fresh halt acknowledge
           if (st_start == NEVER || cycle <= st_start + 1)
@@ -3799,6 +3884,18 @@ module rdd_tb_refmodel
 `endif
       end
       if (uncorr_state && core_in[MAIN].resume) fail("resume after an uncorrectable fault");
+      if (core_in[MAIN].resume) restore_owed[MAIN] = 1;
+      if (core_in[CHK].resume) restore_owed[CHK] = 1;
+
+      // Newest record retired at the main port, for the self-test halt rule
+      for (int lane = 0; lane < 2; lane++)
+      if (core_out[MAIN].ret_valid[lane] && core_in[MAIN].ret_ready) begin
+        port_continued = core_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT];
+        if (port_continued) begin
+          port_continued_pc = core_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
+          port_cont_cycle = cycle;
+        end
+      end
       main_halt_q = core_in[MAIN].halt;
       chk_halt_q  = core_in[CHK].halt;
 `ifdef RDD_TRIPLE
@@ -3890,6 +3987,20 @@ module rdd_tb_refmodel
           ((!fab_store_id(fab_awid) && (rollback_blocks() || switch_window(cycle - 1))) ||
            (stopped() && (!fab_store_id(fab_awid) || late_releases >= FAB_AW_QUEUE_DEPTH))))
         fail($sformatf("new write to 0x%0h presented after the pair stopped", fab_awaddr));
+      // Core requests not yet sent are dropped at every halt, so none is first presented from
+      // the cycle after halt rises at its core's port until the resume. In lockstep every core
+      // request is the main core's.
+      if (fab_arvalid && !(prev_fab_arvalid && !prev_fab_arready) &&
+          halted_since(fab_core(fab_arid)))
+        fail($sformatf("core read id 0x%0h to 0x%0h first presented in cycle %0d, %s halt high since %0d",
+                       fab_arid, fab_araddr, cycle, core_name(fab_core(fab_arid)),
+                       halt_rose_at(fab_core(fab_arid))));
+      if (fab_awvalid && !(prev_fab_awvalid && !prev_fab_awready) && !fab_store_id(fab_awid) &&
+          halted_since(fab_core(fab_awid)))
+        fail($sformatf("core write id 0x%0h to 0x%0h first presented in cycle %0d, %s halt high since %0d",
+                       fab_awid, fab_awaddr, cycle, core_name(fab_core(fab_awid)),
+                       halt_rose_at(fab_core(fab_awid))));
+      port_halt_q = {core_in[CHK].halt, core_in[MAIN].halt};
       // Core requests first presented in T+2 of a classified difference, in either build
       if (block_cycle == cycle - 1) begin
         if (core_ar_new_q)

@@ -1785,6 +1785,127 @@ module tb_top;
     if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
 
+  // Requested self-tests placed around the records of multi-record instructions (CSR
+  // instructions and traps). Each try waits until the next continued record of the main core's
+  // trace is +lead records ahead, the lead stepping through eight values, and requests a
+  // self-test. A synthetic stream has no log to look ahead in, so there each try requests as
+  // soon as a continued record retires at the main port. A try reaches its case when the main
+  // core's newest record at the end of W+4 (W the request's access phase) is a continued one, so
+  // a halt in W+5 would cut the instruction. Up to +tries self-tests, then the program runs to
+  // its end on the commit log's state.
+  function automatic int next_continued(int from);
+    for (int i = from; i < log_flags.size(); i++) if (log_flags[i][RDD_FLAG_CONT]) return i;
+    return -1;
+  endfunction
+
+  task automatic test_selftest_inside();
+    int unsigned tries;
+    int unsigned first_lead;
+    int unsigned lead;
+    int unsigned reached;
+    int unsigned done_tests;
+    int position;
+    int target;
+    longint unsigned request;
+    longint unsigned started;
+    if (!$value$plusargs("tries=%d", tries)) tries = 40;
+    if (!$value$plusargs("lead=%d", first_lead)) first_lead = 3;
+    start();
+    reached = 0;
+    done_tests = 0;
+    for (int unsigned t = 0; t < tries; t++) begin
+      lead = first_lead + t % 8;
+
+      // Wait for the lead before the next continued record
+      target = -1;
+      while (!core_done[MAIN] && !u_model.uncorr_state) begin
+        position = g_core[MAIN].u_core.position;
+        if (log_flags.size() == 0) target = u_model.port_continued ? position : -2;
+        else target = next_continued(position);
+        if (target == -1 || (target >= 0 && target - position <= int'(lead))) break;
+        @(negedge clk);
+      end
+      if (target < 0 || core_done[MAIN] || u_model.uncorr_state) break;
+      if (log_flags.size() != 0 && g_core[MAIN].u_core.trace[position].pc !== log_pc[position])
+      begin
+        fail($sformatf("the main core model is at record %0d, PC %h, the commit log has PC %h",
+                       position, g_core[MAIN].u_core.trace[position].pc, log_pc[position]));
+        return;
+      end
+
+      apb_write(RDD_REG_CTRL, 32'h1);
+      @(negedge clk);
+      request = u_model.st_request_cycle;
+      while (cycle < request + 5) @(negedge clk);
+      if (u_model.port_continued) begin
+        reached++;
+        $display("%s: request in %0d, continued record of 0x%0h retired in %0d (lead %0d)",
+                 test_name, request, u_model.port_continued_pc, u_model.port_cont_cycle, lead);
+      end
+
+      // The self-test resumes the pair before the next try
+      started = cycle;
+      while (g_core[MAIN].u_core.selftests == done_tests && cycle - started < 20000 &&
+             !u_model.uncorr_state)
+        @(negedge clk);
+      if (g_core[MAIN].u_core.selftests == done_tests) begin
+        fail("the requested self-test never resumed the cores");
+        return;
+      end
+      done_tests++;
+    end
+    $display("%s: %0d self-tests, %0d with a continued record newest in W+4", test_name,
+             done_tests, reached);
+
+    apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the last self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
+    wait_program_end();
+    check_final();
+    if (u_model.selftests != done_tests)
+      fail($sformatf("the model saw %0d self-test halts for %0d requests", u_model.selftests,
+                     done_tests));
+    if (u_model.rollbacks != 0) fail("a rollback ran in a run with self-tests only");
+    if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
+      fail("a self-test reached the fault outputs");
+    if (reached == 0)
+      missed("no request put a continued record newest at the main port in W+4");
+  endtask
+
+  // A self-test requested while a rollback runs. Its halt must reach the main port in R+4 of
+  // the rollback's resume, whatever the restore acknowledges, which +restore_ack_min makes late.
+  task automatic test_selftest_after_rollback();
+    longint unsigned started;
+    start();
+    wait_until_recoverable();
+    wait_cycles(300);
+    corrupt_at[CHK].push_back(retired_count[CHK] + 40);
+    started = cycle;
+    while (u_model.roll_phase == 0 && cycle - started < 20000) @(negedge clk);
+    if (u_model.roll_phase == 0) begin
+      missed("no rollback started");
+      return;
+    end
+    wait_cycles(10);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    started = cycle;
+    while (u_model.selftests == 0 && cycle - started < 20000 && !u_model.uncorr_state)
+      @(negedge clk);
+    if (u_model.selftests == 0) begin
+      fail("the self-test requested during the rollback never halted the pair");
+      return;
+    end
+    $display("%s: rollback resumed in %0d, self-test halt at the main port in %0d", test_name,
+             u_model.last_resume_cycle, halt_rose[MAIN]);
+    if (u_model.st_waited_halts == 0)
+      missed("the self-test request did not wait for the rollback's resume");
+    while (u_model.selftest_requested && !u_model.uncorr_state) @(negedge clk);
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result after a rollback");
+    wait_program_end();
+    check_final();
+    if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
+    if (g_core[MAIN].u_core.selftests != 1) fail("the core saw no self-test resume");
+  endtask
+
   // A core request held at the fabric port until the cycle in which halt rises at the main port,
   // then accepted there. +halt=selftest requests a self-test, and +halt=compare flips +core's
   // halt_ack for one cycle, which starts a rollback, a resynchronization of a trailing core,
@@ -6053,6 +6174,114 @@ module tb_top;
     split_end(2);
   endtask
 
+  // Split mode with one core's read (+port=main or chk) held on the fabric port and a read of
+  // the other core waiting behind it in the fabric master. MODE 0 is written there, and the
+  // held read is accepted in the cycle halt rises. The waiting read is unsent at the halt, so
+  // it must never be presented (the model checks every fabric request against the halts).
+  longint unsigned split_read_cycle[2][$];
+  bit split_reads_on = 0;
+  bit fab_ar_held_q = 0;
+
+  always @(posedge clk) begin
+    if (split_reads_on) begin
+      for (int c = 0; c < 2; c++)
+      if (core_out[c].arvalid && core_in[c].arready) split_read_cycle[c].push_back(cycle);
+      if (fab_arvalid && !fab_ar_held_q && split_read_cycle[fab_core(fab_arid)].size() > 0)
+        void'(split_read_cycle[fab_core(fab_arid)].pop_front());
+    end
+    fab_ar_held_q = fab_arvalid && !fab_arready;
+  end
+
+  task automatic test_split_halt_waiting();
+    string which;
+    int port_core;
+    int other;
+    bit ok;
+    bit waiting_at_halt;
+    longint unsigned started;
+    longint unsigned halt_cycle;
+    if (!$value$plusargs("port=%s", which)) which = "main";
+    port_core = core_number(which);
+    other = (port_core == MAIN) ? CHK : MAIN;
+    start();
+    split_setup();
+    switch_to(1, ok);
+    if (!ok) return;
+    wait_cycles(200);
+
+    // Hold AR until the port core's read waits there and the other core's read waits behind it
+    split_read_cycle[MAIN].delete();
+    split_read_cycle[CHK].delete();
+    split_reads_on = 1;
+    u_fabric.ar_open = 0;
+    u_fabric.ar_gate = 1;
+    started = cycle;
+    forever begin
+      @(negedge clk);
+      u_fabric.ar_open = fab_arvalid && fab_core(fab_arid) != port_core;
+      if (fab_arvalid && fab_core(fab_arid) == port_core && split_read_cycle[other].size() > 0 &&
+          cycle >= split_read_cycle[other][0] + 4)
+        break;
+      if (cycle - started > 40000 || g_core[CHK].u_core.split_parked) begin
+        u_fabric.ar_gate = 0;
+        split_reads_on = 0;
+        missed($sformatf("no %s read waited behind a held %s read", core_name_of(other), which));
+        return;
+      end
+    end
+    u_fabric.ar_open = 0;
+    $display("%s: %s read id 0x%0h to 0x%0h held, %s read taken at its port in %0d waits",
+             test_name, which, fab_arid, fab_araddr, core_name_of(other),
+             split_read_cycle[other][0]);
+
+    // MODE 0, and the held read accepted in the halt cycle
+    fork
+      begin
+        while (!core_in[MAIN].halt) @(negedge clk);
+        u_fabric.ar_open = 1;
+        @(negedge clk);
+        u_fabric.ar_gate = 0;
+        u_fabric.ar_open = 0;
+      end
+    join_none
+    apb_write(RDD_REG_MODE, 32'h0);
+    while (!core_in[MAIN].halt) @(negedge clk);
+    halt_cycle = cycle;
+    waiting_at_halt = split_read_cycle[other].size() > 0;
+    if (!core_in[CHK].halt) fail("checker halt not high with the main core's after MODE 0");
+
+    // Nothing of the other core reaches the port until the switch back resumes
+    started = cycle;
+    do begin
+      @(negedge clk);
+      if (fab_arvalid && fab_core(fab_arid) == other && !fab_ar_held_q)
+        fail($sformatf("%s read id 0x%0h to 0x%0h presented after the halt of cycle %0d",
+                       core_name_of(other), fab_arid, fab_araddr, halt_cycle));
+    end while (u_model.switches < 2 && !u_model.uncorr_state && cycle - started < 40000);
+    if (u_fabric.gate_accepts == 0 || u_fabric.gate_accept_cycle != halt_cycle ||
+        fab_core(u_fabric.gate_accept_id) != port_core)
+      missed($sformatf("the held %s read was not accepted in the halt cycle %0d", which,
+                       halt_cycle));
+    if (!waiting_at_halt) missed($sformatf("no %s read waited at the halt", core_name_of(other)));
+    split_reads_on = 0;
+    if (u_model.switches < 2) begin
+      fail("the switch back never resumed");
+      return;
+    end
+    u_fabric.split_now = 0;
+    split_left = cycle;
+    check_restore_against_log();
+
+    // The checker's split program is abandoned at the switch back
+    check_device_left = 0;
+    split_prog = "";
+    split_end(2);
+  endtask
+
+  function automatic string core_name_of(int core);
+    return (core == MAIN) ? "main" : "checker";
+  endfunction
+
   // Self-test requests while MODE bit 0 is 1 fail, and one made during the switch back runs
   // after its resume
   task automatic test_split_selftest();
@@ -6454,6 +6683,8 @@ module tb_top;
       "hidden_state_broken": test_hidden_state(1);
       "selftest_start": test_selftest_start();
       "selftest_start_sig": test_selftest_start_sig();
+      "selftest_inside": test_selftest_inside();
+      "selftest_after_rollback": test_selftest_after_rollback();
 `ifndef RDD_TRIPLE
       "split_program": test_split_program();
       "split_pending": test_split_pending();
@@ -6470,6 +6701,7 @@ module tb_top;
       "split_tail": test_split_tail();
       "split_stall": test_split_stall();
       "split_inv_hold": test_split_inv_hold();
+      "split_halt_waiting": test_split_halt_waiting();
 `endif
 `ifdef RDD_TRIPLE
       "outvote": test_outvote();
