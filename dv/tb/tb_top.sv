@@ -1790,9 +1790,9 @@ module tb_top;
   // trace is +lead records ahead, the lead stepping through eight values, and requests a
   // self-test. A synthetic stream has no log to look ahead in, so there each try requests as
   // soon as a continued record retires at the main port. A try reaches its case when the main
-  // core's newest record at the end of W+4 (W the request's access phase) is a continued one, so
-  // a halt in W+5 would cut the instruction. Up to +tries self-tests, then the program runs to
-  // its end on the commit log's state.
+  // core's newest record is a continued one at the end of a cycle from W+1 (W the request's
+  // access phase) up to the halt, so the instruction is part-retired while the halt is due. Up to
+  // +tries self-tests, then the program runs to its end on the commit log's state.
   function automatic int next_continued(int from);
     for (int i = from; i < log_flags.size(); i++) if (log_flags[i][RDD_FLAG_CONT]) return i;
     return -1;
@@ -1808,6 +1808,7 @@ module tb_top;
     int target;
     longint unsigned request;
     longint unsigned started;
+    bit part_retired;
     if (!$value$plusargs("tries=%d", tries)) tries = 40;
     if (!$value$plusargs("lead=%d", first_lead)) first_lead = 3;
     start();
@@ -1836,8 +1837,17 @@ module tb_top;
       apb_write(RDD_REG_CTRL, 32'h1);
       @(negedge clk);
       request = u_model.st_request_cycle;
-      while (cycle < request + 5) @(negedge clk);
-      if (u_model.port_continued) begin
+
+      // Reached when a continued record is the newest at the main port at the end of any cycle
+      // from W+1 up to the one before the halt
+      part_retired = 0;
+      started = cycle;
+      while (!part_retired && cycle - started < 2000 && !u_model.uncorr_state) begin
+        @(negedge clk);
+        if (cycle >= request + 2 && u_model.port_continued) part_retired = 1;
+        if (core_in[MAIN].halt) break;
+      end
+      if (part_retired) begin
         reached++;
         $display("%s: request in %0d, continued record of 0x%0h retired in %0d (lead %0d)",
                  test_name, request, u_model.port_continued_pc, u_model.port_cont_cycle, lead);
@@ -1854,8 +1864,8 @@ module tb_top;
       end
       done_tests++;
     end
-    $display("%s: %0d self-tests, %0d with a continued record newest in W+4", test_name,
-             done_tests, reached);
+    $display("%s: %0d self-tests, %0d with an instruction part-retired before the halt",
+             test_name, done_tests, reached);
 
     apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the last self-test");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
@@ -1868,7 +1878,7 @@ module tb_top;
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
       fail("a self-test reached the fault outputs");
     if (reached == 0)
-      missed("no request put a continued record newest at the main port in W+4");
+      missed("no self-test found an instruction part-retired between its request and its halt");
   endtask
 
   // A self-test requested while a rollback runs. Its halt must reach the main port in R+4 of
