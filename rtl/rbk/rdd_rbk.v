@@ -308,11 +308,10 @@ module rdd_rbk (
   // A self-test resume gives way to a rollback started in the same cycle
   wire rdd_rbk_resume_now = rdd_rbk_resume_q & ~rdd_rbk_start & ~err_uncorr;
 
-  // A self-test that waited for a rollback or a switch halts the cores again from R+2 on, as one
-  // requested in R-1, whatever the restore acknowledges. Its halt acknowledges count only after
-  // them, and rbk_done still follows the last one.
-  wire rdd_rbk_test_after = stc_st_halt & ~rdd_rbk_test_q & ~rdd_rbk_resumed_q &
-      ~rdd_rbk_resumed_old_q;
+  // A self-test requested during a sequence, or from R+1 of its resume on, halts the cores from
+  // R+2 on, whatever the restore acknowledges. Its halt acknowledges count only after them, and
+  // rbk_done still follows the last one.
+  wire rdd_rbk_test_after = stc_st_halt & ~rdd_rbk_resumed_q & ~rdd_rbk_resumed_old_q;
 
 
   // Next state
