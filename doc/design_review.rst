@@ -718,3 +718,61 @@ bound checkers and the protocol model only.
        core cannot refill.
      - ``unit/stg_split`` (the held write response), ``ivl_split``
        (deadlocks without the drop), ``top/split_inv_hold`` (passes)
+
+Review of the halt rules after split mode
+-----------------------------------------
+
+These faults were found in the integrated RTL after split mode landed, by
+working concrete cases through the interface's halt and self-test rules.
+Each fix comes with a test that fails on the RTL before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - H1
+     - A ``CTRL`` self-test request in W, the first record of a CSR
+       instruction (continued flag) retired in W+4, halt at the main port in
+       W+5. The second record never retires, and the resume at the live PC
+       without restore writes executes the CSR instruction again, so a
+       register is wrong after a self-test that passed.
+     - high
+     - A requested self-test first holds retirement ready low and raises its
+       halt only in a held cycle whose newest main record ends its
+       instruction. While an instruction is part-retired, ready is raised
+       again for one cycle in three. The hold is also a stall-close cause.
+     - ``unit/stc`` (one- to three-record instructions),
+       ``top/selftest_inside_csr``, ``top/selftest_inside_pause`` (fail on
+       the RTL before the fix), the reference model's halt-cycle check in
+       every test that requests a self-test, ``rdd_stc_chk``
+   * - H2
+     - A self-test requested during a switch back or a rollback raised its
+       halt only four cycles after the last restore acknowledge, where the
+       interface gives R+2 (``main_halt`` at the port in R+4). The same held
+       for a request made from R+2 of a self-test's own resume until its
+       restore acknowledges.
+     - low
+     - ``rdd_rbk`` leaves its acknowledge wait for the self-test's halt from
+       R+2 on, and a halt acknowledge counts only after that core's
+       ``restore_ack``. ``rbk_done`` still follows the last restore
+       acknowledge.
+     - ``unit/rbk_split``, ``unit/rbk_stc``, ``top/split_selftest``,
+       ``top/selftest_after_rollback``, ``top3/st_start_late``
+   * - H3
+     - Split mode, ``fab_arready`` low with the main core's read on the
+       port and a checker read waiting behind it in the fabric master. At
+       the switch back's halt the waiting read was still presented in H+1
+       and performed with both cores halted.
+     - medium
+     - At every halt, and after uncorrectable, a read waiting in the fabric
+       master behind the other core's read is withdrawn, and the replay log
+       is told of a special read only once it has shown on the port.
+     - ``unit/stg_split``, ``top/split_halt_waiting_main`` and
+       ``top/split_halt_waiting_chk`` (fail on the RTL before the fix),
+       ``a_halt_no_new_ar`` and ``a_halt_no_new_aw`` of ``rdd_stg_chk`` and
+       the reference model's check in every top-level test
