@@ -1428,7 +1428,18 @@ Split mode changes the dual build's ports: the fabric IDs ``fab_awid``,
 ``fab_bid``, ``fab_arid`` and ``fab_rid`` have six bits instead of five, and
 released stores use ID 32 instead of 16. ``fab_inv_core`` and
 ``mode_split`` are new. With ``SPLIT_CFG`` at its reset value the block
-behaves as in release 1.0 apart from these IDs, in both builds.
+behaves as in release 1.0 apart from these IDs and the three halt rules
+below, in both builds.
+
+A requested self-test now halts the pair only between whole instructions,
+with a hold of retirement ready before its halt (Self-test), where release
+1.0 could halt the main core between the records of one instruction. A
+self-test that waits for a rollback, or is requested before a sequence's
+restore acknowledges are in, raises its halt in R+2 of that resume, where
+release 1.0 waited for the restore acknowledges. A core read that waits in
+the fabric master behind the other core's read is dropped at every halt,
+where release 1.0 dropped it only after uncorrectable (in lockstep no such
+read waits, so this shows in split mode only).
 
 Triple build
 ------------
