@@ -321,13 +321,37 @@ RTL faults that stood in its way, then to the triple-core build.
   `unit/stc_apb`, `unit/stc`, `unit/sig` and `unit/ivl`, check the units
   against models written from the interface, and the bound checkers carry
   the split-mode invariants. The split-mode top-level suite (`top/split_*`,
-  `reduced/split_*`) and the reference model's split mode are in, and 12 of
-  its 26 lines still fail (Known issues). Where the suite passes, every
+  `reduced/split_*`) and the reference model's split mode are in, and 10 of
+  its 33 lines still fail (Known issues). Where the suite passes, every
   switch took 56 cycles (42 switches to split and 40 back in one `make
   test`), and with both cores running the stall workload in split mode the
   main core's retirement stalled on 45.24% of cycles and the checker's on
   45.65% (`top/split_stall_both`), which the fabric's single write channel
   bounds.
+- Three halt rules changed in both builds (interface, Changes from release
+  1.0). A requested self-test holds retirement ready low before its halt and
+  halts only between whole instructions, because its resume restarts the
+  main core at the live PC without restore writes (release 1.0 could leave
+  the second record of a CSR instruction unretired and run the instruction
+  again). A self-test that waits for a rollback or a switch back, or is
+  requested before a sequence's restore acknowledges are in, halts in R+2
+  of that resume (`main_halt` at the port in R+4). A read waiting in the
+  fabric master behind the other core's read is dropped at every halt,
+  which in split mode kept the switch back from performing a read with both
+  cores halted. Review rows H1 to H3 list the tests that fail on the earlier
+  RTL (`top/selftest_inside_csr`, `top/selftest_inside_pause`,
+  `top/selftest_after_rollback`, `top/split_halt_waiting_main` and
+  `_chk`), and the reference model checks every self-test halt's cycle and
+  that nothing is first presented on the fabric port during a halt.
+- The SDC gives inputs a minimum delay of 30 ps and outputs -30 ps, so a unit
+  laid out alone holds its outputs as long as its neighbours assume (below).
+- Two bound-checker assertions stopped legal runs: `ast_window_bound` with
+  the third core's halt acknowledges at the deadline and while a switch back
+  waits for outstanding responses, and `ast_split_no_mismatch` after a
+  difference reported in D+1 or D+2 of a switch to split. Each now follows
+  the interface's windows (`reduced3/ack_deadline_*`,
+  `top/split_back_atomic`, `top/split_back_device`,
+  `top/split_diff_before_d`, `top/split_diff_at_d`).
 
 ## Measured results
 
@@ -567,28 +591,22 @@ nor the simulator.
   placement.
 - Split mode is not finished. Its specification, the RTL of every unit it
   touches, the unit tests and the rumur model are in, and with split mode
-  disabled (its reset state) every earlier test passes. Of the 26 split-mode
-  top-level lines (`top/split_*`, `reduced/split_*`), 14 pass and 12 fail in
-  the `.ci/run` below and are listed in `dv/known_failures.txt`, each with
-  the failure it showed. Among them is `top/split_stall`, which misses the
-  split-mode stall target: with the checker core parked the main core's
-  retirement stalled on 14.29% of cycles, against under 3%. The others are
-  faults not yet analysed (restart counts after a switch back, an
-  invalidation lost or out of order, the checker program's final memory,
-  two `rdd_rbk_chk` assertions, the self-test start after a switch, a reset
-  in split mode) and one case that its line does not reach. The self-test
-  start after a switch (`top/split_selftest`) was a fault of the reference
-  model, which expected the halt in R+2 of the switch back where the
-  interface gives R+4. That line has passed since, run with the self-test
-  lines but not in that `.ci/run`, and is off the list. Review cases S1
-  and S3 are therefore shown only by unit tests and the model
+  disabled (its reset state) every earlier test passes. Of the 33 split-mode
+  top-level lines (`top/split_*`, `reduced/split_*`), 10 fail and are listed
+  in `dv/known_failures.txt`, each with the failure it showed. Among them is
+  `top/split_stall`, which misses the split-mode stall target: with the
+  checker core parked the main core's retirement stalled on 14.29% of
+  cycles, against under 3%. The others are faults not yet analysed (restart
+  counts after a switch back, an invalidation lost or out of order, the
+  checker program's final memory, `ast_mode_change` of `rdd_rbk_chk`, a
+  reset in split mode) and one case that its line does not reach. Review
+  cases S1 and S3 are therefore shown only by unit tests and the model
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
-  tied to lockstep), no mutant row over its lines and no layout of any unit
-  it changed, so its new paths (among them the store buffer's release-read
-  address through the turn choice and the checker tail's close into its
-  merge logic) are timed only by `make synth` before placement, where none
-  fails (Measured results). The split rumur model (`ivl_split`) leaves out a buffer of more
+  tied to lockstep) and no mutant row over its lines. Of the units it
+  changed, cmp, err, stc, rbk and ivl are laid out (layout table), and the
+  paths of stg, sig and vsb are timed only by `make synth` before placement,
+  where none fails (Measured results). The split rumur model (`ivl_split`) leaves out a buffer of more
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
   (`rdd_stg_chk_issue`) repeats parts of the main path's issue logic
@@ -601,6 +619,27 @@ nor the simulator.
   taken yet (protocol models, Decisions of the split variant), among them
   that after uncorrectable the block accepts and drops the invalidations of
   both halted cores, and its counterexamples are not yet top-level tests.
+- A requested self-test waits for a held cycle in which no instruction is
+  part-retired, and until then raises retirement ready for one cycle in
+  three (interface, Self-test). The core contract lets a core retire the
+  last record of one instruction and the first, continued record of the
+  next in one cycle, so a core that does so in every open cycle (for
+  example a loop of two-record CSR instructions retired two records a cycle
+  out of step) would keep the self-test from halting, and software waiting
+  for `STATUS` bit 9 would wait for good. No test program retires such a
+  stream, and no test covers it. The halt of such a self-test also comes
+  later than W+5, so the lines that need a record retired right before the
+  halt now reach their case through the stall close made in the hold
+  (`doc/verification.rst`).
+- The interface gives a write error's `FAULT` bit 3 cycle (the third cycle
+  after its response's handshake) but not the cycle in which it is detected,
+  which the rule "records and counters change two cycles after the
+  detection" depends on. `top3/outvote_wrerr_before`, `_same` and `_after`
+  place the write error's handshake in T-1, T and T+1 of a checker outvote,
+  so that both events are classified in one cycle for `_same`.
+- `fabric_idle` covers the fabric port only. A core read that the block has
+  taken but not yet sent does not hold it low, which the interface states
+  (Clock and reset), because a reset drops that read with the cores.
 - `make gls` runs its top-level test on a netlist that Yosys has flattened,
   with two-state models of the two flop cells, zero delay and no SDF. The X
   check sees idle traffic only.
