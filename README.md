@@ -468,8 +468,10 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-Every layout row below was signed off with the earlier minimum delays
-(111 ps on inputs, -22.2 ps on outputs).
+The rows of ivl, err, stc, cmp and rbk of the dual build were laid out and
+signed off with these delays, on RTL that is that of this tree. Every other
+row was signed off with the earlier minimum delays (111 ps on inputs,
+-22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
 Layout figures from `make pnr`, run one unit at a time (`RDD_UNITS`).
 "Routed" means the stock flow ran to its final report and the sign-off check
@@ -479,13 +481,13 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 | unit | RTL laid out | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|---|
-| ivl | 960bbde | routed | +153.4 / +799.6 | +88.6 / +36.8 |
-| err | 960bbde | routed | +602.2 / +997.8 | +80.1 / +35.5 |
-| stc | 960bbde | routed | +93.5 / +291.7 | +80.4 / +35.4 |
-| cmp | 960bbde | routed | +1073.2 / +1210.5 | +68.3 / +30.6 |
-| rbk | 960bbde | routed | +192.9 / +327.0 | +80.2 / +35.9 |
+| ivl | 2d56b84 | routed | +192.9 / +810.0 | +11.3 / +17.7 |
+| err | d437698 | routed | +346.1 / +398.3 | +5.0 / +15.2 |
+| stc | 2d56b84 | routed | +126.6 / +301.8 | +11.0 / +17.9 |
+| cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
+| rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
 | rcm | 5c825c1 | routed | +95.2 / +286.8 | +84.1 / +35.4 |
-| rpl | 5c825c1 | routed | +157.1 / +803.5 | +84.3 / +34.7 |
+| rpl | 5c825c1 | routed (a run with the 30 ps minimum delays on d437698 was stopped in the second detailed-routing pass, 6,850 violations after the first, to free memory for stg) | +157.1 / +803.5 | +84.3 / +34.7 |
 | cps_pool (4 macros) | 5a20435 | routed (0 violations after five detailed-routing passes) | +196.4 / +777.7 | +65.6 / +11.0 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
@@ -498,9 +500,11 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-Every row is of the RTL before split mode (commit 15bc36e or earlier, as
-the table gives). Split mode changes the RTL of stg, cmp, sig, ivl, vsb,
-rbk, err and stc, and none of them has been laid out since (Known issues).
+The dual rows of ivl, err, stc, cmp and rbk are of the RTL of this tree
+(commits d437698, 2d56b84 and 28fae54 differ from it nowhere in those
+units). Every other row is of the RTL before split mode (commit 15bc36e or
+earlier, as the table gives). Split mode changes the RTL of stg, sig and vsb
+as well, and none of them has been laid out since (Known issues).
 Before split mode the RTL of err, cmp and rbk had
 changed since 960bbde only where the layout of the dual build cannot see it
 (the triple build's mask, a renamed port, named constants), and
@@ -576,14 +580,18 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp, rbk, rcm, rpl and cps_pool are routed clean on
-  the RTL before split mode, stg on its second attempt with its pins one track
-  apart, and cps at reduced size on its second attempt. sig has had two attempts that did not converge in detailed routing
-  (best 686 violations after three passes in
-  the release attempt, 3,378 after the first pass of the second) and has not
-  been laid out since its CRC restructure and registered compare. vsb at
-  reduced size has had two attempts (best: global routing with a -75.9 ps
-  reset recovery check, before the unit reset stage that is its fix).
+  runs, ivl, err, stc, cmp and rbk are routed clean on the RTL of this tree
+  with the SDC's 30 ps minimum port delays. rcm, rpl and cps_pool are routed
+  clean on older RTL of the same units, but with the earlier minimum delays,
+  so their hold repair assumed inputs that hold for 111 ps (a run of rpl
+  with the new delays was stopped in detailed routing to free memory). stg
+  and cps at reduced size were routed on RTL before split mode and the halt
+  fixes. sig has had two attempts that did not converge in detailed routing
+  (best 686 violations after three passes in the release attempt, 3,378
+  after the first pass of the second) and has not been laid out since its
+  CRC restructure and registered compare. vsb at reduced size has had two
+  attempts (best: global routing with a -75.9 ps reset recovery check,
+  before the unit reset stage that is its fix).
   Detailed routing of a unit of 24,000 to 80,000
   instances needs 8 to 14 GB and one to two hours here. The paths between units are timed only
   through the SDC's port budgets (40% of the period on each side for setup,
