@@ -362,6 +362,19 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
      - as ``st_start_cmp``, one cycle later (L+1)
      - not classified, not counted, the test's first step fails (``ST_RESULT``
        0x17E, a latent record with source 11)
+   * - ``selftest_inside_csr``
+     - up to 40 self-test requests at stepped leads before the two-record FP
+       instructions of ``copysum`` (the triple build has the same line)
+     - no halt between the records of one instruction, Spike's final state
+   * - ``selftest_inside_pause``
+     - a synthetic stream that pauses between the two records of a CSR
+       instruction while a self-test is requested
+     - ready raised again until the instruction is whole, halt three cycles
+       after the next held cycle, Spike's final state
+   * - ``selftest_after_rollback``
+     - a self-test requested during a rollback, every ``restore_ack`` at
+       least 12 cycles after the resume
+     - ``main_halt`` at the port in R+4, before the restore acknowledges
    * - ``st_after_boot_1`` .. ``st_after_boot_10``
      - a self-test request whose access phase is 1 to 10 cycles after the
        boot self-test ends, with the cores' boot acknowledge held until the
@@ -1899,7 +1912,12 @@ Tests
    * - ``split_selftest``
      - self-test requests with ``MODE`` bit 0 at 1, then one during the
        switch back
-     - ``PSLVERR``, the last one runs after R
+     - ``PSLVERR``, the last one halts with ``main_halt`` at the port in R+4
+   * - ``split_halt_waiting_main``, ``split_halt_waiting_chk``
+     - ``fab_arready`` low with one core's read on the port and the other
+       core's read waiting behind it, then ``MODE`` 0
+     - the waiting read never shows on ``fab_arvalid`` from the cycle after
+       the halt until resume
    * - ``split_registers``
      - requests without the enable, out of range, with no target, after the
        lock
