@@ -858,6 +858,14 @@ A requested self-test halts the pair, waits for every halt acknowledge and
 for every pending interval to resolve, and then runs the same sequence as at
 boot. It ends with a resume pulse carrying the live PC and no restore writes.
 
+Its start cycle L is the later of A+3 and C+2, where A is the cycle in which
+the last of the cores' ``halt_ack`` is first high at its port after the
+self-test's halt, and C is the compare cycle of the last interval pending at
+that halt. A halt acknowledge counts only as under Rollback. For example, if
+no interval is pending and the checker acknowledges last, in cycle 3060, then
+L is 3063. A signature compare never falls in L, because no interval is
+pending then.
+
 The halt falls only between whole instructions, because the resume restarts
 the main core at the live PC. Let W be the access phase of the ``CTRL``
 write. Retirement ready falls at the main core's port in W+2 (at the
@@ -868,13 +876,6 @@ instruction that is W+5. Otherwise ready is raised again for one cycle in
 every three until the rest of the instruction has retired. For example, if a
 CSR instruction's first record retires in W+1 and its second in W+4, ready is
 high in W+4 only and halt reaches the main core's port in W+8.
-Its start cycle L is the later of A+3 and C+2, where A is the cycle in which
-the last of the cores' ``halt_ack`` is first high at its port after the
-self-test's halt, and C is the compare cycle of the last interval pending at
-that halt. A halt acknowledge counts only as under Rollback. For example, if
-no interval is pending and the checker acknowledges last, in cycle 3060, then
-L is 3063. A signature compare never falls in L, because no interval is
-pending then.
 
 A self-test requested at boot can halt the pair again a few cycles after the
 boot halt ends, while a core still shows the boot halt's acknowledge. That
@@ -888,8 +889,9 @@ ordinary rules (Errors and fault outputs), recorded and counted. For an output
 difference that is the case when its T+2 is L or earlier. A rollback that it
 starts (in L+1) or that starts earlier while the self-test waits runs to its
 resume first. Halt is then raised again in R+2, where R is the cycle of that
-resume at the main core's port, as a request whose access phase is in R-1
-would raise it, whatever the restore acknowledges. The self-test then starts
+resume at the main core's port (``main_halt`` at the port in R+4), as a
+request whose access phase is in R-1 would raise it, whatever the restore
+acknowledges. The self-test then starts
 by the rule above. A difference that makes the pair uncorrectable drops the
 request, as a request made while the pair is uncorrectable is dropped.
 
