@@ -417,28 +417,28 @@ Sweep results).
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
 does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit d437698, whose RTL has split mode. The triple build ran
+build ran on commit 28fae54, whose RTL is that of this tree. The triple build ran
 on commit 960bbde, before split mode and the mask change of the outvoted
 core, and with the SDC's earlier minimum port delays (111 ps on inputs,
 -22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (d437698) | triple build (960bbde) |
+| figure, measured by `make synth` | dual build (28fae54) | triple build (960bbde) |
 |---|---|---|
-| cells | 242,756 | 240,185 |
+| cells | 242,895 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 35,932.0 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +148.6 ps (`psel` to `prdata`, input to output), +734.8 ps register to register, no failing endpoint of 43,301 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| area | 35,912.9 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +152.8 ps (`psel` to `prdata`, input to output), +797.8 ps register to register, no failing endpoint of 43,305 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
 | hold at the fast corner, worst slack | +18.6 ps (`stc_switch_irq` to `fault_irq`), no failing endpoint | +20.2 ps, no failing endpoint |
 
-In the dual build the worst register-to-register path runs 28 cells deep
-from the replay log's target tag to the store buffer's fence hold
-(+734.8 ps), and the signature accumulators follow at +797.9 ps. In the
+In the dual build the worst register-to-register path runs 26 cells deep
+from the interval controller's commit tag to the store buffer's fence hold
+(+797.8 ps), and the signature accumulators follow at +819.1 ps. In the
 triple build the worst end in `rdd_sig`'s accumulators and registered
 differences (+846.1 ps). The APB read path from `psel` to `prdata` is
 combinational by the protocol and is timed with the 40% budgets at both
 ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit d437698,
+`make gls` runs `program_copysum` on the dual netlist of commit 28fae54,
 which passes (10,511 cycles, 7,268 instructions on each core, 282 releases),
 and checks in Icarus that the netlist, started from X, leaves reset with all
 40 control outputs known for 500 cycles (both rails of `mode_split` among
@@ -468,8 +468,8 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-The rows of ivl, err, stc, cmp and rbk of the dual build were laid out and
-signed off with these delays, on RTL that is that of this tree. Every other
+The rows of ivl, err, stc, cmp, rbk and stg of the dual build were laid out
+and signed off with these delays, on RTL that is that of this tree. Every other
 row was signed off with the earlier minimum delays (111 ps on inputs,
 -22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
@@ -492,7 +492,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
 | cps (reduced) | 15bc36e | routed on its second attempt (0 violations after four detailed-routing passes, 44,465 instances) | +551.2 / +967.6 | +65.2 / +28.4 |
-| stg | 5a20435 | routed (pins one track apart, 30% utilization) | +142.2 / +285.2 | +43.0 / +11.0 |
+| stg | 2d56b84 | routed with the 30 ps minimum delays (114,096 instances, 0 violations after the fifth detailed-routing pass), setup not met | -52.8 / +199.6, 64 failing endpoints at the slow corner (below) | +0.1 / +4.7 |
 | cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
 | stc (triple) | 960bbde | routed | +116.5 / +297.2 | +79.1 / +35.0 |
 | err (triple) | 2203be1 | routed | +340.6 / +885.6 | +68.2 / +30.1 |
@@ -500,9 +500,17 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-The dual rows of ivl, err, stc, cmp and rbk are of the RTL of this tree
-(commits d437698, 2d56b84 and 28fae54 differ from it nowhere in those
-units). Every other row is of the RTL before split mode (commit 15bc36e or
+The dual rows of ivl, err, stc, cmp, rbk and stg are of the RTL of this
+tree (commits d437698, 2d56b84 and 28fae54 differ from it nowhere in those
+units). stg misses setup at the slow corner on its first layout of this
+RTL: every one of its 64 failing endpoints is an input-to-output path from
+the mismatch flags (`cmp_mismatch_q`, `sig_cmp_mismatch`) through the vote
+hold and the choice between the two cores' AR registers to `fab_ar*`, which
+the SDC's budgets leave 20% of the period (worst `cmp_mismatch_q[1]` to
+`fab_arvalid`, -52.8 ps). In the whole block these start at `rdd_cmp`'s and
+`rdd_sig`'s registers, and `make synth` gives register to output +728.8 ps
+before placement. The fix is left for the RTL: the AR choice would come from
+registers only, with the flags gating the valid alone. Every other row is of the RTL before split mode (commit 15bc36e or
 earlier, as the table gives). Split mode changes the RTL of stg, sig and vsb
 as well, and none of them has been laid out since (Known issues).
 Before split mode the RTL of err, cmp and rbk had
@@ -585,8 +593,10 @@ nor the simulator.
   clean on older RTL of the same units, but with the earlier minimum delays,
   so their hold repair assumed inputs that hold for 111 ps (a run of rpl
   with the new delays was stopped in detailed routing to free memory). stg
-  and cps at reduced size were routed on RTL before split mode and the halt
-  fixes. sig has had two attempts that did not converge in detailed routing
+  routes clean on the RTL of this tree but misses setup at the slow corner
+  by 52.8 ps on 64 input-to-output paths from the mismatch flags to
+  `fab_ar*` (layout table), on its first attempt. cps at reduced size was
+  routed on RTL before split mode. sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in the release attempt, 3,378
   after the first pass of the second) and has not been laid out since its
   CRC restructure and registered compare. vsb at reduced size has had two
