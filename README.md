@@ -383,24 +383,20 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 6aafcd0, whose
-`rtl/` and `dv/` are those of this tree but for the list of known failures,
-with an empty HOME on eight cores, and passed in 31 minutes 40 s (formal
-14 min 58 s beside test 20 min 25 s, then mutants 9 min 58 s), over the
-25-minute aim, with one other proof job running beside it. `make test` ran
-34 unit tests, 82 full-build (among them 24 split-mode lines), 14
-reduced-build, 129 triple-build and 4 reduced-triple-build top-level lines:
-263 passed, none failed, and 13 are listed known failures (`top/merged` and
-twelve split-mode lines, below). Nine split-mode lines that were listed
-passed there and left the list afterwards. `make formal` ran 21 tasks, 13
-properties proved unbounded by k-induction and 8 cover tasks that reach
-every cover (`doc/formal.rst`). `make mutants` ran all 53 rows of
+On the current tree `.ci/run` ran on a clean clone of commit af7bfec, whose
+`rtl/` and `dv/` are those of this tree, with an empty HOME on eight cores,
+and passed in 30 minutes 40 s (formal 11 min 52 s beside test 19 min 55 s,
+then mutants 9 min 42 s), over the 25-minute aim. `make test` ran every unit
+test and the full, reduced, triple and reduced-triple top-level lines: 281
+passed, none failed, and 11 are listed known failures (`top/merged` and ten
+split-mode lines, below). `make formal` ran 21 tasks, every one passed
+(`doc/formal.rst`). `make mutants` ran all 53 rows of
 `dv/mutants/mutants.tsv`: 47 killed, 6 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measured
-99.8% of the RTL's lines (2,636 of 2,640), 99.6% of its branches (1,103 of
-1,107) and 94.5% of its expression terms (4,031 of 4,265) after the
+99.8% of the RTL's lines (2,650 of 2,654), 99.6% of its branches (1,108 of
+1,112) and 94.7% of its expression terms (4,089 of 4,319) after the
 exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
-for lines and branches (98.5%, 98.1% and 91.5% for the whole RTL before the
+for lines and branches (98.5%, 98.1% and 91.7% for the whole RTL before the
 exclusions), and every cover point but the one waived is hit. The split-mode
 lines that fail write no coverage data, so the split logic is covered by
 the unit tests and the passing lines only. `make model`
