@@ -1244,7 +1244,11 @@ ports carry the main core's copy there.
 ``rdd_stg_fabric`` keeps a second AR register for the checker. The port shows
 one of the two through a select formed from registers only, which stays on a
 read until its handshake and otherwise gives the checker the port when the
-main register is empty or the last read was the main core's. While
+main register is empty or held, or the last read was the main core's. A main
+read that ``vote_hold`` keeps off the port in a cycle in which it has the
+select leaves the port empty for that cycle, and the checker's read goes in
+the next. That way the mismatch flags reach ``fab_arvalid`` alone and never
+the select in front of the other ``fab_ar*`` outputs. While
 ``rbk_halt_req`` or ``err_uncorr`` is high, a register whose read is not the
 one on the port is cleared and its read counts are taken back, as for a held
 request. ``rbk_halt_req`` rises a cycle before halt at the ports and both

@@ -915,6 +915,7 @@ module rdd_stg (
   wire core_aw_ready;
   wire core_idle;
   wire core_withdraw;
+  wire chk_ar_shown;
   wire vote_hold;
   wire rd_room;
   wire r_space;
@@ -985,7 +986,7 @@ module rdd_stg (
       .core_aw_ready(core_aw_ready),
       .core_idle(core_idle),
       .core_withdraw(core_withdraw),
-      .chk_ar_shown(fab_arvalid & fab_arid[RDD_FAB_ID_CORE_BIT]),
+      .chk_ar_shown(chk_ar_shown),
       .vote_hold(vote_hold),
       .rd_room(rd_room),
       .r_space(r_space),
@@ -1108,6 +1109,7 @@ module rdd_stg (
       .dropping(dropping),
       .vote_hold(vote_hold),
       .core_withdraw(core_withdraw),
+      .chk_ar_shown(chk_ar_shown),
       .resp_flush(rbk_halt_req),
       .ans_r_push(ans_r_push),
       .ans_r_data(ans_r_data),

@@ -40,6 +40,7 @@ module rdd_stg_fabric (
     dropping,
     vote_hold,
     core_withdraw,
+    chk_ar_shown,
     resp_flush,
     ans_r_push,
     ans_r_data,
@@ -182,6 +183,7 @@ module rdd_stg_fabric (
   input wire dropping;
   input wire vote_hold;
   output wire core_withdraw;
+  output wire chk_ar_shown;
   input wire resp_flush;
   input wire ans_r_push;
   input wire [R_W-1:0] ans_r_data;
@@ -278,6 +280,8 @@ module rdd_stg_fabric (
   reg [AR_REQ_W-1:0] ar_q;
   reg chk_ar_valid_q;
   reg [AR_REQ_W-1:0] chk_ar_q;
+  reg ar_shown_q;
+  reg ar_held_q;
   wire ar_done;
   wire ar_withdraw;
   wire main_ar_show;
@@ -323,13 +327,19 @@ module rdd_stg_fabric (
 
   // AR port turns
   // The select is formed from registers only, and a read on the port keeps
-  // it until its handshake.
-  reg ar_stall_q;
-  reg ar_sel_chk_q;
-  reg ar_prio_chk_q;
+  // it until its handshake. The vote hold can still hide a main read that
+  // holds the port, which then shows no read for that cycle, because letting
+  // the mismatch flags steer the select would put them in front of every
+  // fab_ar* bit.
+  reg  ar_stall_q;
+  reg  ar_sel_chk_q;
+  reg  ar_prio_chk_q;
+
+  wire main_ar_cand = ar_valid_q & !ar_held_q;
 
   assign ar_sel_chk = SPLIT_BUILD &
-      (ar_stall_q ? ar_sel_chk_q : chk_ar_valid_q & (!main_ar_show | ar_prio_chk_q));
+      (ar_stall_q ? ar_sel_chk_q : chk_ar_valid_q & (!main_ar_cand | ar_prio_chk_q));
+  assign chk_ar_shown = ar_sel_chk & chk_ar_valid_q;
 
   wire main_ar_grant = fab_arready & !ar_sel_chk;
 
@@ -474,8 +484,6 @@ module rdd_stg_fabric (
   // such a request off the port from that cycle on and withdraw it, with its outstanding counts,
   // at the halt that follows every classified difference. A core write only enters empty AW and W
   // queues, so it is the head of both in the cycle after it enters.
-  reg  ar_shown_q;
-  reg  ar_held_q;
   reg  wr_fresh_q;
   reg  wr_held_q;
 
