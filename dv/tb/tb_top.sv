@@ -1172,8 +1172,11 @@ module tb_top;
     apb_read(RDD_REG_CNT_VICTIM, victims);
     if (u_model.dropped == 0) missed("the model dropped no checkpoint before the mismatch");
     else if (victims == 0) fail("no checkpoint was dropped before the mismatch");
-    if (($test$plusargs("after_victim") || $test$plusargs("older_target")) &&
-        u_model.older_targets == 0)
+    if (($test$plusargs(
+            "after_victim"
+        ) || $test$plusargs(
+            "older_target"
+        )) && u_model.older_targets == 0)
       missed("the rollback returned to the newest matched interval, not past a merged one");
     $display("merged: %0d checkpoints dropped, %0d rollbacks to an older target", victims,
              u_model.older_targets);
@@ -1253,9 +1256,9 @@ module tb_top;
       missed($sformatf("no close found %0d pending intervals", RDD_PENDING));
     if (u_model.short_possible)
       missed($sformatf(
-           "the pool could run short from cycle %0d, so drops cannot be predicted",
-           u_model.short_possible_cycle
-           ));
+             "the pool could run short from cycle %0d, so drops cannot be predicted",
+             u_model.short_possible_cycle
+             ));
     else if (victims != u_model.dropped)
       fail($sformatf("%0d checkpoints dropped, the model expects %0d", victims, u_model.dropped));
     if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
@@ -1517,7 +1520,8 @@ module tb_top;
     foreach (TRIPLE_ONLY[i]) begin
       bit error;
       u_apb.read(TRIPLE_ONLY[i], data, error);
-      if (!error) fail($sformatf("read of 0x%03h gave no PSLVERR in the dual build", TRIPLE_ONLY[i]));
+      if (!error)
+        fail($sformatf("read of 0x%03h gave no PSLVERR in the dual build", TRIPLE_ONLY[i]));
       apb_write(TRIPLE_ONLY[i], 32'h0, 1);
     end
 `endif
@@ -1640,8 +1644,7 @@ module tb_top;
 `ifdef RDD_TRIPLE
     apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "requested self-test vote result");
     apb_expect(RDD_REG_CORES, 32'h3FF, 32'h3, "core count with no core masked");
-    if (u_model.resyncs != 0 || u_model.rollbacks != 0)
-      fail("the self-test started a recovery");
+    if (u_model.resyncs != 0 || u_model.rollbacks != 0) fail("the self-test started a recovery");
 `endif
     wait_program_end();
     check_final();
@@ -1678,8 +1681,12 @@ module tb_top;
   // and the cores while the fabric is idle, and boot again.
   function automatic void expect_core_resumes(int core, int selftests, int rollbacks);
     if (selftests != 1 || rollbacks != 0)
-      fail($sformatf("core %0d saw %0d self-test and %0d rollback resumes, expected 1 and 0",
-                     core, selftests, rollbacks));
+      fail($sformatf(
+           "core %0d saw %0d self-test and %0d rollback resumes, expected 1 and 0",
+           core,
+           selftests,
+           rollbacks
+           ));
   endfunction
 
   task automatic test_selftest_after_boot();
@@ -1717,8 +1724,8 @@ module tb_top;
     while (cycle + 2 < boot_end + after) @(negedge clk);
     apb_write(RDD_REG_CTRL, 32'h1);
     if (halt_fell[MAIN] != boot_end) begin
-      fail($sformatf("boot ended in cycle %0d, the first boot gave %0d", halt_fell[MAIN],
-                     boot_end));
+      fail($sformatf("boot ended in cycle %0d, the first boot gave %0d", halt_fell[MAIN], boot_end
+           ));
       return;
     end
 
@@ -1733,8 +1740,8 @@ module tb_top;
              boot_end, boot_end + after, halt_rose[MAIN], u_model.st_last_start,
              u_model.st_last_resume);
     for (int c = 0; c < RDD_CORES; c++)
-    if (!ack_at_halt[c])
-      missed($sformatf("core %0d had dropped its boot acknowledge before the new halt", c));
+      if (!ack_at_halt[c])
+        missed($sformatf("core %0d had dropped its boot acknowledge before the new halt", c));
     early_start  = u_model.st_last_start;
     early_length = u_model.st_last_resume - u_model.st_last_start;
     apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the early self-test");
@@ -1773,14 +1780,22 @@ module tb_top;
     $display("%s: L to resume %0d cycles right after boot, %0d mid-program", test_name,
              early_length, u_model.st_last_resume - u_model.st_last_start);
     if (early_length != u_model.st_last_resume - u_model.st_last_start)
-      fail($sformatf("the self-test after boot resumed %0d cycles after L, the later one %0d",
-                     early_length, u_model.st_last_resume - u_model.st_last_start));
+      fail($sformatf(
+           "the self-test after boot resumed %0d cycles after L, the later one %0d",
+           early_length,
+           u_model.st_last_resume - u_model.st_last_start
+           ));
     apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the second self-test");
 
     wait_program_end();
     check_final();
-    if (u_fcu.rise_count(0) != recovered_rises || u_fcu.rise_count(1) != uncorr_rises ||
-        u_fcu.rise_count(2) != latent_rises)
+    if (u_fcu.rise_count(
+            0
+        ) != recovered_rises || u_fcu.rise_count(
+            1
+        ) != uncorr_rises || u_fcu.rise_count(
+            2
+        ) != latent_rises)
       fail("a fault output rose after the second boot");
     if (u_model.rollbacks != 0) fail("a rollback ran in a run without faults");
   endtask
@@ -1815,7 +1830,7 @@ module tb_top;
     reached = 0;
     done_tests = 0;
     for (int unsigned t = 0; t < tries; t++) begin
-      lead = first_lead + t % 8;
+      lead   = first_lead + t % 8;
 
       // Wait for the lead before the next continued record
       target = -1;
@@ -1829,8 +1844,12 @@ module tb_top;
       if (target < 0 || core_done[MAIN] || u_model.uncorr_state) break;
       if (log_flags.size() != 0 && g_core[MAIN].u_core.trace[position].pc !== log_pc[position])
       begin
-        fail($sformatf("the main core model is at record %0d, PC %h, the commit log has PC %h",
-                       position, g_core[MAIN].u_core.trace[position].pc, log_pc[position]));
+        fail($sformatf(
+             "the main core model is at record %0d, PC %h, the commit log has PC %h",
+             position,
+             g_core[MAIN].u_core.trace[position].pc,
+             log_pc[position]
+             ));
         return;
       end
 
@@ -1857,23 +1876,23 @@ module tb_top;
       started = cycle;
       while (g_core[MAIN].u_core.selftests == done_tests && cycle - started < 20000 &&
              !u_model.uncorr_state)
-        @(negedge clk);
+      @(negedge clk);
       if (g_core[MAIN].u_core.selftests == done_tests) begin
         fail("the requested self-test never resumed the cores");
         return;
       end
       done_tests++;
     end
-    $display("%s: %0d self-tests, %0d with an instruction part-retired before the halt",
-             test_name, done_tests, reached);
+    $display("%s: %0d self-tests, %0d with an instruction part-retired before the halt", test_name,
+             done_tests, reached);
 
     apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the last self-test");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
     wait_program_end();
     check_final();
     if (u_model.selftests != done_tests)
-      fail($sformatf("the model saw %0d self-test halts for %0d requests", u_model.selftests,
-                     done_tests));
+      fail($sformatf(
+           "the model saw %0d self-test halts for %0d requests", u_model.selftests, done_tests));
     if (u_model.rollbacks != 0) fail("a rollback ran in a run with self-tests only");
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
       fail("a self-test reached the fault outputs");
@@ -2054,7 +2073,7 @@ module tb_top;
       // The switch resumes, the main core reissues the request, and the pair ends in lockstep
       started = cycle;
       while (u_model.switches < (halt_kind == "switch" ? 1 : 2) && cycle - started < 40000)
-        @(negedge clk);
+      @(negedge clk);
       u_fabric.split_now = halt_kind == "switch";
       check_restore_against_log();
       if ((device || atomic) && !(halt_kind == "switch" && open_after == 0) &&
@@ -2133,21 +2152,22 @@ module tb_top;
   function automatic bit hold_kind_matches(bit write, logic [3:0] cache, logic lock,
                                            logic [RDD_AXI_USER_W-1:0] user);
     case (hold_request)
-      "read": return !write && cache[1];
+      "read":   return !write && cache[1];
       "device": return !write && !cache[1];
       "atomic": return write && user != RDD_AMO_NONE;
-      default: return write && user == RDD_AMO_NONE && lock;
+      default:  return write && user == RDD_AMO_NONE && lock;
     endcase
   endfunction
 
   function automatic bit hold_main_handshake();
     if (core_in[MAIN].halt) return 0;
     if (hold_write())
-      return model_out[MAIN].awvalid && core_in[MAIN].awready &&
-          hold_kind_matches(1, model_out[MAIN].awcache, model_out[MAIN].awlock,
-                            model_out[MAIN].awuser);
-    return model_out[MAIN].arvalid && core_in[MAIN].arready &&
-        hold_kind_matches(0, model_out[MAIN].arcache, model_out[MAIN].arlock, '0);
+      return model_out[MAIN].awvalid && core_in[MAIN].awready && hold_kind_matches(
+          1, model_out[MAIN].awcache, model_out[MAIN].awlock, model_out[MAIN].awuser
+      );
+    return model_out[MAIN].arvalid && core_in[MAIN].arready && hold_kind_matches(
+        0, model_out[MAIN].arcache, model_out[MAIN].arlock, '0
+    );
   endfunction
 
   function automatic logic [RDD_PADDR_W-1:0] hold_main_addr();
@@ -2300,11 +2320,14 @@ module tb_top;
       @(negedge clk);
     hold_measure = 0;
     if (hold_leads.size() < HOLD_SAMPLES) begin
-      fail($sformatf("only %0d %s requests reached the fabric port to measure their lead",
-                     hold_leads.size(), hold_request));
+      fail($sformatf(
+           "only %0d %s requests reached the fabric port to measure their lead",
+           hold_leads.size(),
+           hold_request
+           ));
       return;
     end
-    lead = hold_leads.min()[0];
+    lead = hold_leads.min() [0];
     begin
       string leads;
       leads = "";
@@ -2313,8 +2336,11 @@ module tb_top;
                leads, lead);
     end
     if (lead < LAG + 2) begin
-      fail($sformatf("a %s request showed %0d cycles after its main handshake, too early to place a mismatch before it",
-                     hold_request, lead));
+      fail($sformatf(
+           "a %s request showed %0d cycles after its main handshake, too early to place a mismatch before it",
+           hold_request,
+           lead
+           ));
       return;
     end
 
@@ -2389,13 +2415,14 @@ module tb_top;
       end
     end
     if (planted == 0) begin
-      fail($sformatf("no %s request met a live %0d group after the first target", hold_request,
-                     group));
+      fail($sformatf(
+           "no %s request met a live %0d group after the first target", hold_request, group));
       return;
     end
     if (!reached) begin
-      missed($sformatf("no %s request was due for the fabric port in T+1 in %0d tries",
-                       hold_request, planted));
+      missed($sformatf(
+             "no %s request was due for the fabric port in T+1 in %0d tries", hold_request, planted
+             ));
       wait_program_end();
       return;
     end
@@ -2405,14 +2432,15 @@ module tb_top;
     while (hold_state != HOLD_ANSWERED && cycle - started < 20000 && !(&core_done)) @(negedge clk);
     hold_watch = 0;
     if (hold_early != 0)
-      fail($sformatf("the held request showed at the fabric port %0d times before the resume",
-                     hold_early));
+      fail($sformatf(
+           "the held request showed at the fabric port %0d times before the resume", hold_early));
     if (hold_state != HOLD_ANSWERED)
-      fail($sformatf("the main core never reissued the held request or got no answer (step %0d)",
-                     hold_state));
+      fail($sformatf(
+           "the main core never reissued the held request or got no answer (step %0d)", hold_state
+           ));
     else if (hold_sent != 1)
-      fail($sformatf("the reissue of cycle %0d reached the fabric port %0d times", hold_reissue,
-                     hold_sent));
+      fail($sformatf(
+           "the reissue of cycle %0d reached the fabric port %0d times", hold_reissue, hold_sent));
     wait_program_end();
     check_final();
     if (u_model.rollbacks != planted)
@@ -2556,11 +2584,21 @@ module tb_top;
         a = u_model.stores[i].interval;
       end
       if (!found || u_model.open_id != a + 1 || u_model.open_stores != 0 ||
-          u_model.ivl[a].result != 1 || !short_dropped(a)) begin
+          u_model.ivl[a].result != 1 || !short_dropped(
+              a
+          )) begin
         if (skipped < 12)
-          $display("held_merged: probe %0d outside the case (store %0s, interval %0d, open %0d with %0d stores, dropped %0b)",
-                   key, found ? "buffered" : "gone", a, u_model.open_id, u_model.open_stores,
-                   short_dropped(a));
+          $display(
+              "held_merged: probe %0d outside the case (store %0s, interval %0d, open %0d with %0d stores, dropped %0b)",
+              key,
+              found ? "buffered" : "gone",
+              a,
+              u_model.open_id,
+              u_model.open_stores,
+              short_dropped(
+                  a
+              )
+          );
         skipped++;
         continue;
       end
@@ -2594,16 +2632,17 @@ module tb_top;
           (u_model.idle_predicted != idle_before) ? "idle" : "other";
       $display(
           "held_merged: probe %0d store in interval %0d (dropped), read held at %0d, %s close of %0d at %0d (%s), match at %0d, store out at %0d, read out at %0d, %0d cycles held",
-          key, a, hold, empty ? "unmarked" : "marked", a + 1, close_cycle, how,
-          u_model.ivl.exists(a + 1) ? u_model.ivl[a+1].result_cycle : 0, release_cycle,
-          fabric_cycle, fabric_cycle - hold);
+          key, a, hold, empty ? "unmarked" : "marked", a + 1, close_cycle, how, u_model.ivl.exists(
+          a + 1) ? u_model.ivl[a+1].result_cycle : 0, release_cycle, fabric_cycle,
+          fabric_cycle - hold);
       if (close_cycle == 0 || fabric_cycle < close_cycle || release_cycle == 0 ||
           fabric_cycle < release_cycle)
-        fail($sformatf("probe %0d: the read left before the close and release that should free it",
-                       key));
+        fail($sformatf(
+             "probe %0d: the read left before the close and release that should free it", key));
       else if (!empty) skipped++;
-      else if (!u_model.ivl.exists(a + 1) || u_model.ivl[a+1].result != 1 ||
-               u_model.ivl[a+1].result_cycle > release_cycle)
+      else if (!u_model.ivl.exists(
+              a + 1
+          ) || u_model.ivl[a+1].result != 1 || u_model.ivl[a+1].result_cycle > release_cycle)
         fail($sformatf("probe %0d: store released without the match of interval %0d", key, a + 1));
       else reached++;
     end
@@ -2674,8 +2713,9 @@ module tb_top;
     if (ready_low_cycles != 0)
       fail($sformatf("retirement ready was low in %0d cycles outside a halt", ready_low_cycles));
     if (u_model.stall_closes != 0)
-      fail($sformatf("%0d slot-stall closes in a stream that must never stall for slots",
-                     u_model.stall_closes));
+      fail($sformatf(
+           "%0d slot-stall closes in a stream that must never stall for slots", u_model.stall_closes
+           ));
   endtask
 
   task automatic test_held_dropped();
@@ -2738,13 +2778,14 @@ module tb_top;
         fail($sformatf("read of 0x%0h held from cycle %0d never completed", line, hold));
         break;
       end
-      if (close_cycle == 0 || !u_model.ivl.exists(a + 1) || !u_model.ivl[a+1].empty_close ||
-          u_model.held_closes == held_before)
+      if (close_cycle == 0 || !u_model.ivl.exists(
+              a + 1
+          ) || !u_model.ivl[a+1].empty_close || u_model.held_closes == held_before)
         fail($sformatf("read held from cycle %0d was not freed by a held-read close", hold));
       else if (u_model.ivl[a+1].result != 1 || release_cycle == 0 ||
                u_model.ivl[a+1].result_cycle > release_cycle || fabric_cycle < release_cycle)
-        fail($sformatf("read of 0x%0h left without the match of interval %0d and the release",
-                       line, a + 1));
+        fail($sformatf(
+             "read of 0x%0h left without the match of interval %0d and the release", line, a + 1));
       else reached++;
     end
     case_stream_end(reached, outside, "held read");
@@ -2793,12 +2834,14 @@ module tb_top;
           "%s: doorbell to 0x%0h, core waits from %0d behind interval %0d (dropped), close of %0d at %0d, store out at %0d",
           test_name, addr, rung, a, a + 1, close_cycle, release_cycle);
       if (release_cycle == 0) begin
-        fail($sformatf("doorbell store to 0x%0h of cycle %0d did not leave while the core waited",
-                       addr, rung));
+        fail($sformatf(
+             "doorbell store to 0x%0h of cycle %0d did not leave while the core waited", addr, rung
+             ));
         break;
       end
-      if (close_cycle == 0 || !u_model.ivl.exists(a + 1) || !u_model.ivl[a+1].empty_close ||
-          u_model.idle_predicted == idle_before)
+      if (close_cycle == 0 || !u_model.ivl.exists(
+              a + 1
+          ) || !u_model.ivl[a+1].empty_close || u_model.idle_predicted == idle_before)
         fail($sformatf("doorbell store of cycle %0d was not freed by an idle close", rung));
       else if (u_model.ivl[a+1].result != 1 || u_model.ivl[a+1].result_cycle > release_cycle)
         fail($sformatf("doorbell store left without the match of interval %0d", a + 1));
@@ -2951,7 +2994,12 @@ module tb_top;
     if (y_seen)
       $display(
           "watermark: interval %0d close counted in cycle %0d after %0d instructions and %0d stores, pc %h",
-          x + 1, y_close, y_insns, y_stores, y_pc);
+          x + 1,
+          y_close,
+          y_insns,
+          y_stores,
+          y_pc
+      );
     $display("watermark: fourth store retired on the main port in cycle %0d, fault output in %0d",
              watermark_retire, rise);
 
@@ -2973,11 +3021,12 @@ module tb_top;
              ));
     else begin
       if (watermark_close != RDD_CLOSE_L1 || watermark_close_pc != watermark_pc)
-        fail($sformatf("no close after the segment's fourth store counted in cycle %0d",
-                       effective));
+        fail($sformatf("no close after the segment's fourth store counted in cycle %0d", effective
+             ));
       if (rise != longint'(watermark_retire) + 2)
-        fail($sformatf("fault output in cycle %0d, the watermark store retired in %0d", rise,
-                       watermark_retire));
+        fail($sformatf(
+             "fault output in cycle %0d, the watermark store retired in %0d", rise, watermark_retire
+             ));
 
       // The model stops following the main stream at an uncorrectable classification, so only a
       // recoverable one leaves its prediction of the close
@@ -2985,8 +3034,12 @@ module tb_top;
         fail($sformatf("the model closed no interval after %0d by cycle %0d", x, effective));
       if (recovered && y_seen) begin
         if (y_close != effective)
-          fail($sformatf("interval %0d closed in cycle %0d, the mismatch was classified in %0d",
-                         x + 1, y_close, effective));
+          fail($sformatf(
+               "interval %0d closed in cycle %0d, the mismatch was classified in %0d",
+               x + 1,
+               y_close,
+               effective
+               ));
         if (!y_marked || y_stores != stores || y_insns != stores || y_pc != watermark_pc)
           fail($sformatf("interval %0d was not closed by the segment's store watermark", x + 1));
       end
@@ -3009,11 +3062,17 @@ module tb_top;
       check_final_state = 0;
       if (!core_in[MAIN].halt || !core_in[CHK].halt)
         fail("cores not halted after an uncorrectable fault");
-      if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
+      if (!fabric_idle || !u_fabric.idle())
+        fail("fabric port not idle after an uncorrectable fault");
       foreach (u_model.stores[i])
       if (u_model.stores[i].interval > x && u_model.stores[i].released)
-        fail($sformatf("store to 0x%0h of interval %0d left after the mismatch",
-                       {u_model.stores[i].gran, 4'h0}, u_model.stores[i].interval));
+        fail($sformatf(
+             "store to 0x%0h of interval %0d left after the mismatch",
+             {
+               u_model.stores[i].gran, 4'h0
+             },
+             u_model.stores[i].interval
+             ));
       apb_expect(RDD_REG_STATUS, 32'h8, 32'h8, "status after uncorrectable");
     end
     check_first_record();
@@ -3030,12 +3089,18 @@ module tb_top;
     $display("first error record: class %0d source %0d, the model predicts class %0d source %0d",
              info[3:0], info[12:8], u_model.first_record_class, u_model.first_record_source);
     if (u_model.first_record_source < 0)
-      fail($sformatf("the model's first event of cycle %0d has no predicted source",
-                     u_model.first_record_cycle));
+      fail(
+          $sformatf(
+          "the model's first event of cycle %0d has no predicted source", u_model.first_record_cycle
+          ));
     else if (info[3:0] != 4'(u_model.first_record_class) ||
              info[12:8] != 5'(u_model.first_record_source))
-      fail($sformatf("first error record 0x%08h, the model predicts class %0d source %0d", info,
-                     u_model.first_record_class, u_model.first_record_source));
+      fail($sformatf(
+           "first error record 0x%08h, the model predicts class %0d source %0d",
+           info,
+           u_model.first_record_class,
+           u_model.first_record_source
+           ));
   endtask
 
   // Doorbell pauses that fall inside a two-record CSR instruction, with a line fill of the last
@@ -3057,20 +3122,21 @@ module tb_top;
         u_model.split_held_pauses, u_model.split_idle_pauses);
     if (u_model.split_held_pauses < minimum)
       missed($sformatf(
-           "only %0d pauses inside an instruction met the held-read condition, %0d needed",
-           u_model.split_held_pauses,
-           minimum
-           ));
+             "only %0d pauses inside an instruction met the held-read condition, %0d needed",
+             u_model.split_held_pauses,
+             minimum
+             ));
     if (u_model.split_idle_pauses < minimum)
       missed($sformatf(
-           "only %0d pauses inside an instruction met the idle condition, %0d needed",
-           u_model.split_idle_pauses,
-           minimum
-           ));
+             "only %0d pauses inside an instruction met the idle condition, %0d needed",
+             u_model.split_idle_pauses,
+             minimum
+             ));
     if (u_model.held_closes < minimum)
-      missed($sformatf(
-           "only %0d held-read closes in the pauses after an instruction ended", u_model.held_closes
-           ));
+      missed(
+          $sformatf(
+          "only %0d held-read closes in the pauses after an instruction ended", u_model.held_closes
+          ));
     if (u_model.rollbacks != 0)
       fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
   endtask
@@ -3234,7 +3300,9 @@ module tb_top;
       if (u_fcu.last_rise(1) - diverged != 3)
         fail($sformatf(
              "uncorrectable fault output %0d cycles after the checker left step",
-             u_fcu.last_rise(1) - diverged
+             u_fcu.last_rise(
+                 1
+             ) - diverged
              ));
     end
     if (!core_in[MAIN].halt || !core_in[CHK].halt)
@@ -3367,9 +3435,9 @@ module tb_top;
             if (retired_at < 0 && core_in[MAIN].ret_ready)
               for (int lane = 1; lane >= 0; lane--)
               if (model_out[MAIN].ret_valid[lane]) begin
-                retired_at = cycle;
+                retired_at   = cycle;
                 retired_lane = lane;
-                retired_pc = model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
+                retired_pc   = model_out[MAIN].ret_pc[lane*RDD_XLEN+:RDD_XLEN];
               end
           end
           halt = cycle;
@@ -3393,9 +3461,8 @@ module tb_top;
 
       // The model takes main cycle M in M+2, one cycle before the halt
       stall = halt - 3;
-      reached = flipped == targets.size() && u_model.ivl.exists(u_model.open_id - 1) &&
-          u_model.ivl[u_model.open_id-1].empty_close &&
-          u_model.ivl[u_model.open_id-1].close_cycle == stall + 2;
+      reached = flipped == targets.size() && u_model.ivl.exists(u_model.open_id - 1) && u_model.ivl[
+          u_model.open_id-1].empty_close && u_model.ivl[u_model.open_id-1].close_cycle == stall + 2;
       $display("self-test try %0d: access %0d, halt %0d, record of cycle %0d, %0d flipped, %s",
                tries, access, halt, retired_at, flipped,
                reached ? "stall close in H-3" : "no stall close in H-3");
@@ -3405,7 +3472,7 @@ module tb_top;
       end
       if (!reached)
         while (g_core[MAIN].u_core.selftests <= tries && !u_model.uncorr_state && !(&core_done))
-          @(negedge clk);
+        @(negedge clk);
     end
     if (!reached)
       missed($sformatf("no stall close in H-3 with a changed record in %0d tries", tries));
@@ -3515,7 +3582,7 @@ module tb_top;
       // A target past the previous rollback's, so no rollback repeats it
       while (!(&core_done) && !(u_model.target_valid &&
                                 u_model.ivl[u_model.target_id].insns > target_insns + 64))
-        @(negedge clk);
+      @(negedge clk);
       target_insns = u_model.ivl[u_model.target_id].insns;
       earlier = g_core[MAIN].u_core.selftests;
       apb_write(RDD_REG_CTRL, 32'h1);
@@ -3536,8 +3603,12 @@ module tb_top;
       while (cycle < start_cycle + 3) @(negedge clk);
       if (late) begin
         if (u_model.st_window_events != done_groups + 1) begin
-          missed($sformatf("group %0d: L is %0d in the model, the testbench aimed at %0d", g,
-                           u_model.st_start, start_cycle));
+          missed($sformatf(
+                 "group %0d: L is %0d in the model, the testbench aimed at %0d",
+                 g,
+                 u_model.st_start,
+                 start_cycle
+                 ));
           wait_program_end();
           return;
         end
@@ -3557,8 +3628,12 @@ module tb_top;
         continue;
       end
       if (u_model.st_start_events != done_groups + 1) begin
-        missed($sformatf("group %0d: L is %0d in the model, the testbench aimed at %0d", g,
-                         u_model.st_start, start_cycle));
+        missed($sformatf(
+               "group %0d: L is %0d in the model, the testbench aimed at %0d",
+               g,
+               u_model.st_start,
+               start_cycle
+               ));
         wait_program_end();
         return;
       end
@@ -3585,27 +3660,55 @@ module tb_top;
     check_final();
     expect_model_counts();
     if (late) begin
-      if (u_fcu.rise_count(2) != latent_rises + done_groups || u_fcu.rise_count(0) != 0 ||
-          u_fcu.rise_count(1) != 0)
-        fail($sformatf("latent output rose %0d times for %0d self-test misses, recovered %0d times",
-                       u_fcu.rise_count(2) - latent_rises, done_groups, u_fcu.rise_count(0)));
+      if (u_fcu.rise_count(
+              2
+          ) != latent_rises + done_groups || u_fcu.rise_count(
+              0
+          ) != 0 || u_fcu.rise_count(
+              1
+          ) != 0)
+        fail($sformatf(
+             "latent output rose %0d times for %0d self-test misses, recovered %0d times",
+             u_fcu.rise_count(
+                 2
+             ) - latent_rises,
+             done_groups,
+             u_fcu.rise_count(
+                 0
+             )
+             ));
       apb_expect(RDD_REG_CNT_LATENT, 32'hFFFF_FFFF, latent_before + done_groups, "latent count");
       return;
     end
     if (u_model.st_window_events != 0)
       fail($sformatf("%0d differences left unclassified after L", u_model.st_window_events));
     if (u_fcu.rise_count(0) != done_groups || u_fcu.rise_count(1) != 0)
-      fail($sformatf("recovered output rose %0d times, uncorrectable %0d times, for %0d groups",
-                     u_fcu.rise_count(0), u_fcu.rise_count(1), done_groups));
+      fail($sformatf(
+           "recovered output rose %0d times, uncorrectable %0d times, for %0d groups",
+           u_fcu.rise_count(
+               0
+           ),
+           u_fcu.rise_count(
+               1
+           ),
+           done_groups
+           ));
     if (restores_checked != done_groups)
-      fail($sformatf("%0d restores checked against the commit log, expected %0d",
-                     restores_checked, done_groups));
+      fail(
+          $sformatf(
+          "%0d restores checked against the commit log, expected %0d", restores_checked, done_groups
+          ));
     if (u_model.first_record_class != RDD_CLS_RECOVERED ||
         u_model.first_record_source != ((group >= 0) ? group : 0))
       fail("the model's first record is not the first group's recovery");
-    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(u_model.first_record_core), 11'd0,
-               5'(u_model.first_record_source), 4'd0, 4'(u_model.first_record_class)},
-               "first error record");
+    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {
+               6'd0,
+               2'(u_model.first_record_core),
+               11'd0,
+               5'(u_model.first_record_source),
+               4'd0,
+               4'(u_model.first_record_class)
+               }, "first error record");
   endtask
 
   // One core's signature compare of the stall close made in a requested self-test's ready hold,
@@ -3644,15 +3747,24 @@ module tb_top;
     // The stall close of main cycle M is compared in T+2, with T the voting core's M+LAG, which
     // is after the halt in M+3
     if (u_model.last_rollback_start != stall + LAG + 3)
-      missed($sformatf("recovery start %0d, stall close in %0d, the self-test's halt %0d",
-                       u_model.last_rollback_start, stall, halt));
+      missed($sformatf(
+             "recovery start %0d, stall close in %0d, the self-test's halt %0d",
+             u_model.last_rollback_start,
+             stall,
+             halt
+             ));
     $display("self-test start: stall close %0d, halt %0d, recovery start %0d", stall, halt,
              u_model.last_rollback_start);
     expect_selftest_after(earlier);
     wait_program_end();
     check_final();
-    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 ||
-        u_fcu.last_rise(2) > longint'(first_access))
+    if (u_fcu.rise_count(
+            0
+        ) != 1 || u_fcu.rise_count(
+            1
+        ) != 0 || u_fcu.last_rise(
+            2
+        ) > longint'(first_access))
       fail("fault outputs other than one recovered fault after the first request");
     if (restores_checked != 1)
       fail($sformatf("%0d restores checked against the commit log, expected 1", restores_checked));
@@ -3660,8 +3772,10 @@ module tb_top;
     if (u_model.first_record_class != RDD_CLS_RECOVERED ||
         u_model.first_record_source != RDD_SRC_SIG)
       fail("the model's first record is not the signature recovery");
-    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(u_model.first_record_core), 11'd0,
-               5'(RDD_SRC_SIG), 4'd0, 4'(RDD_CLS_RECOVERED)}, "first error record");
+    apb_expect(
+        RDD_REG_FIRST_INFO, 32'h0300_1F0F, {
+        6'd0, 2'(u_model.first_record_core), 11'd0, 5'(RDD_SRC_SIG), 4'd0, 4'(RDD_CLS_RECOVERED)},
+        "first error record");
   endtask
 
 `ifdef RDD_TRIPLE
@@ -3748,16 +3862,19 @@ module tb_top;
 
   // First record: class, source and the core it names
   task automatic expect_first(int record_class, int source, int core);
-    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {6'd0, 2'(core), 11'd0, 5'(source), 4'd0,
-                                                  4'(record_class)}, "first error record");
+    apb_expect(RDD_REG_FIRST_INFO, 32'h0300_1F0F, {
+               6'd0, 2'(core), 11'd0, 5'(source), 4'd0, 4'(record_class)}, "first error record");
   endtask
 
   task automatic expect_counts(int unsigned rollbacks, int unsigned resyncs);
     if (u_model.rollbacks != rollbacks)
       fail($sformatf("%0d rollbacks, expected %0d", u_model.rollbacks, rollbacks));
     if (u_model.resyncs - u_model.resync_rollbacks != resyncs)
-      fail($sformatf("%0d resynchronizations, expected %0d",
-                     u_model.resyncs - u_model.resync_rollbacks, resyncs));
+      fail($sformatf(
+           "%0d resynchronizations, expected %0d",
+           u_model.resyncs - u_model.resync_rollbacks,
+           resyncs
+           ));
     apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, rollbacks, "rollback count");
     apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, u_model.resyncs, "resynchronization count");
   endtask
@@ -3765,8 +3882,10 @@ module tb_top;
   // Each buffered store reached the fabric once
   task automatic expect_releases();
     if (u_model.releases != u_fabric.store_count)
-      fail($sformatf("%0d stores at the fabric, the model released %0d", u_fabric.store_count,
-                     u_model.releases));
+      fail(
+          $sformatf(
+          "%0d stores at the fabric, the model released %0d", u_fabric.store_count, u_model.releases
+          ));
   endtask
 
   // One core outvoted in one compare group (+group) or on its signature (+at)
@@ -3811,8 +3930,10 @@ module tb_top;
       else begin
         $display("MEASURE vote_to_fault %0d", rise - vote_cycle);
         if (rise - vote_cycle != 3)
-          fail($sformatf("fault output %0d cycles after the third core's cycle of the difference",
-                         rise - vote_cycle));
+          fail($sformatf(
+               "fault output %0d cycles after the third core's cycle of the difference",
+               rise - vote_cycle
+               ));
       end
     end
     // CORES shows the mask while the resynchronization runs
@@ -3824,8 +3945,8 @@ module tb_top;
         logic [31:0] data;
         apb_read(RDD_REG_CORES, data);
         if (data[10:0] !== {2'(core), 1'b1, 6'd0, 2'd3})
-          fail($sformatf("CORES reads 0x%03h during a resynchronization of core %0d", data[10:0],
-                         core));
+          fail($sformatf(
+               "CORES reads 0x%03h during a resynchronization of core %0d", data[10:0], core));
         else cores_masked++;
       end
     end
@@ -3838,13 +3959,24 @@ module tb_top;
     if (signature) begin
       $display("MEASURE retire_to_recovery %0d", u_model.last_retire_to_halt);
       if (u_model.last_retire_to_halt != 4)
-        fail($sformatf("halt rose %0d cycles after the third core's last retire",
-                       u_model.last_retire_to_halt));
+        fail($sformatf(
+             "halt rose %0d cycles after the third core's last retire", u_model.last_retire_to_halt
+             ));
     end
     check_restore_against_log();
     if (group == RDD_GRP_RESP && !signature)
-      $display("outvote: %0d, %0d and %0d wrong responses taken before the restore",
-               responses_tolerated(MAIN), responses_tolerated(CHK), responses_tolerated(THIRD));
+      $display(
+          "outvote: %0d, %0d and %0d wrong responses taken before the restore",
+          responses_tolerated(
+              MAIN
+          ),
+          responses_tolerated(
+              CHK
+          ),
+          responses_tolerated(
+              THIRD
+          )
+      );
     if (core != MAIN && cores_masked == 0) fail("CORES never showed the outvoted core masked");
     if (core != MAIN && u_model.last_reexecuted != 0)
       fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
@@ -3866,9 +3998,9 @@ module tb_top;
     longint unsigned main_cycle;
     bit alike;
     if (!$value$plusargs("pair=%s", which)) which = "chk_third";
-    first = (which == "chk_third") ? CHK : MAIN;
+    first  = (which == "chk_third") ? CHK : MAIN;
     second = (which == "main_chk") ? CHK : THIRD;
-    alike = $test$plusargs("alike");
+    alike  = $test$plusargs("alike");
     if (!$value$plusargs("group=%d", group)) group = RDD_GRP_AR;
     if (alike && first == MAIN) begin
       fail("a disturbance can make only the two trailing cores wrong alike");
@@ -3886,7 +4018,7 @@ module tb_top;
       wait_until_recoverable();
       apb_write(RDD_REG_FAULT, 32'hF);
       do @(negedge clk); while (!group_live(MAIN, group));
-      main_cycle = cycle;
+      main_cycle   = cycle;
       second_value = alike ? 1 : 2;
       fork
         begin
@@ -3904,8 +4036,13 @@ module tb_top;
       join
       wait_cycles(10);
       if (u_fcu.last_rise(0) - longint'(main_cycle + LAG) != 3)
-        fail($sformatf("fault output in cycle %0d, the third core's cycle of the difference is %0d",
-                       u_fcu.last_rise(0), main_cycle + LAG));
+        fail($sformatf(
+             "fault output in cycle %0d, the third core's cycle of the difference is %0d",
+             u_fcu.last_rise(
+                 0
+             ),
+             main_cycle + LAG
+             ));
     end
     wait_recovered(1);
     if (u_model.uncorr_state) begin
@@ -3936,15 +4073,16 @@ module tb_top;
       return;
     end
     if (phase == "drain") begin
-      do @(negedge clk);
-      while (!(model_out[THIRD].ret_valid != 0 && core_in[THIRD].ret_ready) && !core_in[THIRD].halt);
+      do
+      @(negedge clk);
+      while (!(model_out[THIRD].ret_valid != 0 && core_in[THIRD].ret_ready) &&
+             !core_in[THIRD].halt);
       flip_group(THIRD, core_in[THIRD].halt ? RDD_GRP_ACK : RDD_GRP_RET, 1);
       @(negedge clk);
       clear_flips(THIRD);
       wait_recovered(1);
       if (u_model.uncorr_state) fail("a difference during the drain was declared uncorrectable");
-      if (u_model.resync_rollbacks != 1)
-        fail("the resynchronization did not become a rollback");
+      if (u_model.resync_rollbacks != 1) fail("the resynchronization did not become a rollback");
       check_restore_against_log();
       wait_program_end();
       check_final();
@@ -4006,15 +4144,25 @@ module tb_top;
       fail("cores not halted after an uncorrectable fault");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
     if (kind != "early" && !mixed && u_model.resyncs != count - 1)
-      fail($sformatf("%0d resynchronizations before escalation, expected %0d", u_model.resyncs,
-                     count - 1));
+      fail($sformatf(
+           "%0d resynchronizations before escalation, expected %0d", u_model.resyncs, count - 1));
     if (kind != "early" && mixed &&
         (u_model.resyncs != count / 2 || u_model.rollbacks != (count - 1) / 2))
-      fail($sformatf("%0d resynchronizations and %0d rollbacks before escalation, expected %0d and %0d",
-                     u_model.resyncs, u_model.rollbacks, count / 2, (count - 1) / 2));
+      fail($sformatf(
+           "%0d resynchronizations and %0d rollbacks before escalation, expected %0d and %0d",
+           u_model.resyncs,
+           u_model.rollbacks,
+           count / 2,
+           (count - 1) / 2
+           ));
     apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
-               6'd0, 2'(last_core), 11'd0, (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE, 4'd0,
-               RDD_CLS_UNCORR}, "last error record");
+               6'd0,
+               2'(last_core),
+               11'd0,
+               (kind == "early") ? RDD_SRC_NO_TARGET : RDD_SRC_ESCALATE,
+               4'd0,
+               RDD_CLS_UNCORR
+               }, "last error record");
     expect_releases();
   endtask
 
@@ -4110,7 +4258,7 @@ module tb_top;
     while (cycle < u_model.resync_start) @(negedge clk);
     reached = 0;
     foreach (u_model.read_queue[i])
-    if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) reached = 1;
+      if (!u_model.read_queue[i].sent && !u_model.read_queue[i].cache[1]) reached = 1;
     if (!reached) missed("the device read left before the resynchronization started");
     wait_recovered(1);
     u_fabric.latency_max = 12;
@@ -4180,8 +4328,9 @@ module tb_top;
     expect_counts(0, outvotes);
     expect_releases();
     if (restores_checked != outvotes)
-      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
-                     outvotes));
+      fail($sformatf(
+           "%0d restores checked against the commit log, expected %0d", restores_checked, outvotes
+           ));
   endtask
 
   // Atomic (awuser set) or exclusive store (awlock) compared at least AGE cycles ago and still
@@ -4254,8 +4403,9 @@ module tb_top;
     expect_counts(0, outvotes);
     expect_releases();
     if (restores_checked != outvotes)
-      fail($sformatf("%0d restores checked against the commit log, expected %0d", restores_checked,
-                     outvotes));
+      fail($sformatf(
+           "%0d restores checked against the commit log, expected %0d", restores_checked, outvotes
+           ));
   endtask
 
   // Review row T4: the checker outvoted on the signature of an interval that closes in one of
@@ -4296,8 +4446,9 @@ module tb_top;
     end
     resync_start = u_model.resync_start;
     if (resync_start != stall + 6) begin
-      missed($sformatf("resynchronization start %0d, stall close in %0d, halt %0d",
-                       resync_start, stall, halt));
+      missed($sformatf(
+             "resynchronization start %0d, stall close in %0d, halt %0d", resync_start, stall, halt
+             ));
       wait_program_end();
       return;
     end
@@ -4306,8 +4457,8 @@ module tb_top;
     $display("resync_selftest: halt %0d, S %0d, E S+%0d", halt, resync_start,
              wait_end - resync_start);
     if (wait_end > resync_start + u_model.RESYNC_COMPARE - 1)
-      fail($sformatf("the halt wait ended in S+%0d, after the close's compare",
-                     wait_end - resync_start));
+      fail($sformatf(
+           "the halt wait ended in S+%0d, after the close's compare", wait_end - resync_start));
 
     // The schedule runs from the later of the close's compare in S+6 and E
     schedule = resync_start + u_model.RESYNC_COMPARE;
@@ -4319,8 +4470,11 @@ module tb_top;
       return;
     end
     if (resume != schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE)
-      fail($sformatf("main_resume in S+%0d, the schedule gives S+%0d", resume - resync_start,
-                     schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE - resync_start));
+      fail($sformatf(
+           "main_resume in S+%0d, the schedule gives S+%0d",
+           resume - resync_start,
+           schedule + u_model.RESYNC_LENGTH - u_model.RESYNC_COMPARE - resync_start
+           ));
     if (g_core[MAIN].u_core.selftests != earlier_selftests)
       fail("the self-test ran before the resynchronization");
 
@@ -4336,8 +4490,13 @@ module tb_top;
     apb_expect(RDD_REG_CORES, 32'h7FF, 32'h3, "core count with no core masked");
     wait_program_end();
     check_final();
-    if (u_fcu.rise_count(0) != 1 || u_fcu.rise_count(1) != 0 ||
-        u_fcu.last_rise(2) > longint'(first_access))
+    if (u_fcu.rise_count(
+            0
+        ) != 1 || u_fcu.rise_count(
+            1
+        ) != 0 || u_fcu.last_rise(
+            2
+        ) > longint'(first_access))
       fail("fault outputs other than one recovered fault after the first request");
     if (restores_checked != 1)
       fail($sformatf("%0d restores checked against the commit log, expected 1", restores_checked));
@@ -4372,12 +4531,19 @@ module tb_top;
       fail("an outvote right after a self-test was declared uncorrectable");
       return;
     end
-    $display("resync_after_selftest: self-test resume %0d, checker flipped in %0d, S %0d",
-             resume, when, u_model.resync_start);
+    $display("resync_after_selftest: self-test resume %0d, checker flipped in %0d, S %0d", resume,
+             when, u_model.resync_start);
     if (u_model.resync_start != when + LAG - core_lag(CHK) + 3)
-      fail($sformatf("resynchronization start %0d, the vote of cycle %0d gives %0d",
-                     u_model.resync_start, when + LAG - core_lag(CHK),
-                     when + LAG - core_lag(CHK) + 3));
+      fail($sformatf(
+           "resynchronization start %0d, the vote of cycle %0d gives %0d",
+           u_model.resync_start,
+           when + LAG - core_lag(
+               CHK
+           ),
+           when + LAG - core_lag(
+               CHK
+           ) + 3
+           ));
     if (g_core[MAIN].u_core.rollbacks != 1)
       fail("the main core model saw no resume with restore writes");
     wait_program_end();
@@ -4540,21 +4706,23 @@ module tb_top;
   function automatic bit request_kind_matches(bit write, logic [3:0] cache,
                                               logic [RDD_AXI_USER_W-1:0] user);
     case (sweep_request)
-      "read": return !write && cache[1];
+      "read":   return !write && cache[1];
       "device": return !write && !cache[1];
       "atomic": return write && user != RDD_AMO_NONE;
-      default: return write && user == RDD_AMO_NONE;
+      default:  return write && user == RDD_AMO_NONE;
     endcase
   endfunction
 
   // Main core handshake of a request of the swept kind in this cycle
   function automatic bit sweep_handshake();
     if (core_in[MAIN].halt) return 0;
-    if (model_out[MAIN].arvalid && core_in[MAIN].arready &&
-        request_kind_matches(0, model_out[MAIN].arcache, '0))
+    if (model_out[MAIN].arvalid && core_in[MAIN].arready && request_kind_matches(
+            0, model_out[MAIN].arcache, '0
+        ))
       return 1;
-    return model_out[MAIN].awvalid && core_in[MAIN].awready &&
-        request_kind_matches(1, model_out[MAIN].awcache, model_out[MAIN].awuser);
+    return model_out[MAIN].awvalid && core_in[MAIN].awready && request_kind_matches(
+        1, model_out[MAIN].awcache, model_out[MAIN].awuser
+    );
   endfunction
 
   always @(posedge clk) begin
@@ -4566,13 +4734,21 @@ module tb_top;
     if (rst_n && block_from != NO_CYCLE && cycle >= block_from && (ar_new || aw_new)) begin
       if (ar_new) channel = "read";
       else channel = "write";
-      fail($sformatf("new core %s to 0x%0h at the fabric port in cycle %0d, %0d cycles after T+2 (%s)",
-                     channel, ar_new ? fab_araddr : fab_awaddr, cycle, cycle - block_from,
-                     block_case));
+      fail($sformatf(
+           "new core %s to 0x%0h at the fabric port in cycle %0d, %0d cycles after T+2 (%s)",
+           channel,
+           ar_new ? fab_araddr : fab_awaddr,
+           cycle,
+           cycle - block_from,
+           block_case
+           ));
     end
     if (core_in[MAIN].resume) block_from = NO_CYCLE;
-    if (rst_n && ((ar_new && request_kind_matches(0, fab_arcache, '0)) ||
-                  (aw_new && request_kind_matches(1, fab_awcache, fab_awuser))))
+    if (rst_n && ((ar_new && request_kind_matches(
+            0, fab_arcache, '0
+        )) || (aw_new && request_kind_matches(
+            1, fab_awcache, fab_awuser
+        ))))
       sweep_shows.push_back(cycle);
     fab_ar_busy <= rst_n && fab_arvalid && !fab_arready;
     fab_aw_busy <= rst_n && fab_awvalid && !fab_awready;
@@ -4600,10 +4776,10 @@ module tb_top;
   function automatic void sweep_score(int group, longint unsigned vote);
     foreach (sweep_heads[i])
     if (sweep_heads[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_heads[i])
-      sweep_cells[group][int'(vote - sweep_heads[i])+SWEEP_SPAN]++;
+      sweep_cells[group][int'(vote-sweep_heads[i])+SWEEP_SPAN]++;
     foreach (sweep_shows[i])
     if (sweep_shows[i] + SWEEP_SPAN >= vote && vote + SWEEP_SPAN >= sweep_shows[i])
-      sweep_show_cells[group][int'(vote - sweep_shows[i])+SWEEP_SPAN]++;
+      sweep_show_cells[group][int'(vote-sweep_shows[i])+SWEEP_SPAN]++;
   endfunction
 
   // The next rollback must not return to the target of the last one
@@ -4710,7 +4886,7 @@ module tb_top;
 
       // Signature: a boundary record retired now closes its interval, which is voted with
       // T+2 five cycles later. Whether a request follows is scored afterwards.
-      lane = boundary_lane();
+      lane  = boundary_lane();
       group = -1;
       if (lane >= 0 && groups[SWEEP_SIG] && sig_attempts < cell_tries * SWEEP_OFFSETS) begin
         for (offset = -SWEEP_SPAN; offset <= SWEEP_SPAN; offset++)
@@ -4736,8 +4912,8 @@ module tb_top;
         for (int g = 0; g < RDD_CMP_GROUPS; g++)
         for (int k = 0; k < SWEEP_OFFSETS; k++)
         if (groups[g] && sweep_cells[g][k] == 0 && cell_attempts[g][k] < best) begin
-          best = cell_attempts[g][k];
-          group = g;
+          best   = cell_attempts[g][k];
+          group  = g;
           offset = k - SWEEP_SPAN;
         end
         if (group < 0) continue;
@@ -4745,8 +4921,8 @@ module tb_top;
         cell_attempts[group][offset+SWEEP_SPAN]++;
         vote = longint'(head) + longint'(offset);
         block_from = vote;
-        block_case = $sformatf("%s outvoted in group %0d, T+2 in %0d, head %0d", which, group,
-                               vote, head);
+        block_case =
+            $sformatf("%s outvoted in group %0d, T+2 in %0d, head %0d", which, group, vote, head);
         if (core == MAIN && vote - 2 - LAG < cycle) flip_trailing_alike(group, vote - 2, done);
         else flip_at(core, group, vote - 2 - (LAG - core_lag(core)), done);
       end else begin
@@ -4761,7 +4937,8 @@ module tb_top;
       while (cycle < vote + 3) @(negedge clk);
       found = 0;
       foreach (vote_cycles[i]) if (vote_cycles[i] == vote) found = 1;
-      if (!found) fail($sformatf("%s: the model classified no vote event in %0d", block_case, vote));
+      if (!found)
+        fail($sformatf("%s: the model classified no vote event in %0d", block_case, vote));
       else sweep_score(group, vote);
       wait_recovered(planted);
       if (u_model.uncorr_state) fail($sformatf("%s was declared uncorrectable", block_case));
@@ -4781,8 +4958,10 @@ module tb_top;
         heads = {heads, $sformatf(" %2d", sweep_cells[g][k])};
         shows = {shows, $sformatf(" %2d", sweep_show_cells[g][k])};
         if (require[g] && sweep_cells[g][k] == 0)
-          missed($sformatf("%s %s: group %0d never voted at offset %0d", which, sweep_request, g,
-                           k - SWEEP_SPAN));
+          missed(
+              $sformatf(
+              "%s %s: group %0d never voted at offset %0d", which, sweep_request, g, k - SWEEP_SPAN
+              ));
       end
       $display("sweep group %0d, offsets -3..3 from the head:%s, from the first show:%s", g, heads,
                shows);
@@ -4804,8 +4983,11 @@ module tb_top;
       if (!check_each_restore) check_restore_against_log();
       if (u_model.resync && !u_model.resync_rolled &&
           u_model.last_restore_insns != retired_count[MAIN])
-        fail($sformatf("resynchronization restored instruction %0d, the main core retired %0d",
-                       u_model.last_restore_insns, retired_count[MAIN]));
+        fail($sformatf(
+             "resynchronization restored instruction %0d, the main core retired %0d",
+             u_model.last_restore_insns,
+             retired_count[MAIN]
+             ));
     end
 
   // Reduced triple build
@@ -4908,9 +5090,9 @@ module tb_top;
     check_final();
     $display("%s: %0d outvotes planned, %0d resynchronizations, %0d restores compared", test_name,
              planned, u_model.resyncs, restores_checked);
-    $display("%s: %0d short-pool drops, %0d store-watermark closes, %0d in the cycle of an outvote",
-             test_name, u_model.short_drops, u_model.store_closes,
-             u_model.store_close_coincidences);
+    $display(
+        "%s: %0d short-pool drops, %0d store-watermark closes, %0d in the cycle of an outvote",
+        test_name, u_model.short_drops, u_model.store_closes, u_model.store_close_coincidences);
     expect_counts(0, planned);
     expect_first(RDD_CLS_RECOVERED, RDD_SRC_SIG, CHK);
     expect_releases();
@@ -4940,8 +5122,11 @@ module tb_top;
     start();
     run_outvotes(planned);
     if (boundary_flips_done != planned)
-      fail($sformatf("%0d of %0d chosen boundary records retired on the checker port",
-                     boundary_flips_done, planned));
+      fail($sformatf(
+           "%0d of %0d chosen boundary records retired on the checker port",
+           boundary_flips_done,
+           planned
+           ));
     if (u_model.store_close_coincidences == 0)
       missed("no store-watermark close counted in the cycle of an outvote");
   endtask
@@ -5928,7 +6113,8 @@ module tb_top;
               if (model_out[MAIN].ret_valid[lane] &&
                   !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_CONT] &&
                   !model_out[MAIN].ret_flags[lane*RDD_FLAGS_W+RDD_FLAG_BOUNDARY] &&
-                  ++count == closing)
+                  ++count
+                  == closing)
                 closed_at = cycle;
             end
           end
@@ -5947,12 +6133,12 @@ module tb_top;
         if (closed_at >= 0 && closed_at + LAG < longint'(access) + 1) lead++;
         else if (lead > 1) lead--;
         while (g_core[MAIN].u_core.selftests == earlier && !u_model.uncorr_state && !(&core_done))
-          @(negedge clk);
+        @(negedge clk);
       end
     end
     if (!done) begin
-      missed($sformatf("no main record left open behind a pending close at the halt in %0d tries",
-                       tries));
+      missed($sformatf(
+             "no main record left open behind a pending close at the halt in %0d tries", tries));
       wait_program_end();
       return;
     end
@@ -6065,12 +6251,18 @@ module tb_top;
   task automatic wait_parked(longint unsigned limit = 200000);
     longint unsigned start_cycle;
     start_cycle = cycle;
-    while (!g_core[CHK].u_core.split_parked ||
-           (!split_synthetic() && u_fabric.read_dword(SPLIT_PARKED) !== 64'd1)) begin
+    while (!g_core[CHK].u_core.split_parked || (!split_synthetic() && u_fabric.read_dword(
+        SPLIT_PARKED
+    ) !== 64'd1)) begin
       @(negedge clk);
       if (cycle - start_cycle > limit) begin
-        fail($sformatf("the checker never parked (core at %0d, flag %h)",
-                       g_core[CHK].u_core.position, u_fabric.read_dword(SPLIT_PARKED)));
+        fail($sformatf(
+             "the checker never parked (core at %0d, flag %h)",
+             g_core[CHK].u_core.position,
+             u_fabric.read_dword(
+                 SPLIT_PARKED
+             )
+             ));
         return;
       end
     end
@@ -6134,11 +6326,15 @@ module tb_top;
       check_split_final();
       if (!g_core[MAIN].u_core.synthetic &&
           g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
-        fail($sformatf("the checker restarted at instruction %0d, the main core at %0d",
-                       g_core[CHK].u_core.instret, g_core[MAIN].u_core.instret));
+        fail($sformatf(
+             "the checker restarted at instruction %0d, the main core at %0d",
+             g_core[CHK].u_core.instret,
+             g_core[MAIN].u_core.instret
+             ));
     end
     split_end(2 * rounds);
-    if (u_model.rollbacks != 0) fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
+    if (u_model.rollbacks != 0)
+      fail($sformatf("%0d rollbacks in a run without faults", u_model.rollbacks));
     if (u_model.chk_releases == 0) fail("no checker store was released");
   endtask
 
@@ -6160,7 +6356,7 @@ module tb_top;
         if (direction == 0) wait_parked();
         started = cycle;
         while (u_model.unacked_stores() + u_model.chk_unacked_stores() < 3 && cycle - started < 20000)
-          @(negedge clk);
+        @(negedge clk);
         switch_to(direction[0], ok, 40000, 0);
         if (!ok) return;
         if (u_model.sw_results_in_halt > 0 &&
@@ -6196,7 +6392,7 @@ module tb_top;
       longint unsigned s_cycle;
       wait_until_recoverable();
       wait_cycles(50 + $urandom_range(60, 0));
-      switches_before = u_model.switches;
+      switches_before   = u_model.switches;
       mismatches_before = u_model.switch_mismatches;
       if (when == "after") u_fabric.latency_max = 120;
       fork
@@ -6235,8 +6431,9 @@ module tb_top;
             u_model.chk_ack_cycle;
         hit = (when == "before") ? u_model.switch_mismatch_cycle < second_ack :
             u_model.switch_mismatch_cycle == second_ack;
-        $display("%s: try %0d, difference classified in %0d, second halt acknowledge in %0d, A in %0d",
-                 test_name, tries, u_model.switch_mismatch_cycle, second_ack, u_model.sw_a);
+        $display(
+            "%s: try %0d, difference classified in %0d, second halt acknowledge in %0d, A in %0d",
+            test_name, tries, u_model.switch_mismatch_cycle, second_ack, u_model.sw_a);
         if (hit) break;
       end
       wait_parked();
@@ -6294,8 +6491,11 @@ module tb_top;
     u_fabric.device_latency[CHK] = -1;
     if (!u_model.sw_chk_busy_at_s) missed("the checker's device read was answered before S");
     else if (u_model.last_switch_a <= u_fabric.slow_response_cycle)
-      fail($sformatf("the switch's halt waits ended in %0d, the checker's response came in %0d",
-                     u_model.last_switch_a, u_fabric.slow_response_cycle));
+      fail($sformatf(
+           "the switch's halt waits ended in %0d, the checker's response came in %0d",
+           u_model.last_switch_a,
+           u_fabric.slow_response_cycle
+           ));
     if (u_model.chk_dropped == 0) fail("the abandoned response reached the checker");
     check_device_left = 0;
     split_prog = "";
@@ -6342,8 +6542,9 @@ module tb_top;
         $display("%s: %0d invalidations with mask %b in %s", test_name,
                  u_fabric.inv_mask_sent[split][mask], 2'(mask), split ? "split mode" : "lockstep");
         if (u_fabric.inv_mask_sent[split][mask] == 0)
-          missed($sformatf("no invalidation with mask %b in %s", 2'(mask),
-                           split ? "split mode" : "lockstep"));
+          missed($sformatf(
+                 "no invalidation with mask %b in %s", 2'(mask), split ? "split mode" : "lockstep"
+                 ));
       end
     if (u_model.inv_split_chk == 0 || u_model.inv_split_main == 0)
       missed("no invalidation reached a core in split mode");
@@ -6377,8 +6578,11 @@ module tb_top;
       fail($sformatf("last record 0x%08h is not a write error of core %0d", info, core));
     apb_read(RDD_REG_LAST_ADDR_LO, addr_lo);
     if (addr_lo !== u_fabric.wrerr_addr[31:0])
-      fail($sformatf("write error recorded at 0x%08h, the fabric refused 0x%08h", addr_lo,
-                     u_fabric.wrerr_addr[31:0]));
+      fail($sformatf(
+           "write error recorded at 0x%08h, the fabric refused 0x%08h",
+           addr_lo,
+           u_fabric.wrerr_addr[31:0]
+           ));
     if (fab_core(u_fabric.wrerr_id) != core) fail("the error went to the other core's store");
     split_end(2);
   endtask
@@ -6413,11 +6617,14 @@ module tb_top;
       fail("the switch never resumed");
       return;
     end
-    if (!u_model.sw_waited_at_s)
-      missed($sformatf("the switch did not wait for the %s", during));
+    if (!u_model.sw_waited_at_s) missed($sformatf("the switch did not wait for the %s", during));
     else if (u_model.last_switch_start != u_model.last_resume_before_switch + 2)
-      fail($sformatf("the switch started in %0d, the %s resumed in %0d", u_model.last_switch_start,
-                     during, u_model.last_resume_before_switch));
+      fail($sformatf(
+           "the switch started in %0d, the %s resumed in %0d",
+           u_model.last_switch_start,
+           during,
+           u_model.last_resume_before_switch
+           ));
     u_fabric.split_now = 1;
     wait_parked();
     switch_to(0, ok);
@@ -6470,12 +6677,14 @@ module tb_top;
     forever begin
       @(negedge clk);
       u_fabric.ar_open = fab_arvalid && fab_core(fab_arid) != port_core;
-      if (fab_arvalid && fab_core(fab_arid) == port_core && split_read_cycle[other].size() > 0 &&
-          cycle >= split_read_cycle[other][0] + 4)
+      if (fab_arvalid && fab_core(
+              fab_arid
+          ) == port_core && split_read_cycle[other].size() > 0 &&
+              cycle >= split_read_cycle[other][0] + 4)
         break;
       if (cycle - started > 40000 || g_core[CHK].u_core.split_parked) begin
         u_fabric.ar_gate = 0;
-        split_reads_on = 0;
+        split_reads_on   = 0;
         missed($sformatf("no %s read waited behind a held %s read", core_name_of(other), which));
         return;
       end
@@ -6506,13 +6715,21 @@ module tb_top;
     do begin
       @(negedge clk);
       if (fab_arvalid && fab_core(fab_arid) == other && !fab_ar_held_q)
-        fail($sformatf("%s read id 0x%0h to 0x%0h presented after the halt of cycle %0d",
-                       core_name_of(other), fab_arid, fab_araddr, halt_cycle));
+        fail($sformatf(
+             "%s read id 0x%0h to 0x%0h presented after the halt of cycle %0d",
+             core_name_of(
+                 other
+             ),
+             fab_arid,
+             fab_araddr,
+             halt_cycle
+             ));
     end while (u_model.switches < 2 && !u_model.uncorr_state && cycle - started < 40000);
-    if (u_fabric.gate_accepts == 0 || u_fabric.gate_accept_cycle != halt_cycle ||
-        fab_core(u_fabric.gate_accept_id) != port_core)
-      missed($sformatf("the held %s read was not accepted in the halt cycle %0d", which,
-                       halt_cycle));
+    if (u_fabric.gate_accepts == 0 || u_fabric.gate_accept_cycle != halt_cycle || fab_core(
+            u_fabric.gate_accept_id
+        ) != port_core)
+      missed($sformatf("the held %s read was not accepted in the halt cycle %0d", which, halt_cycle
+             ));
     if (!waiting_at_halt) missed($sformatf("no %s read waited at the halt", core_name_of(other)));
     split_reads_on = 0;
     if (u_model.switches < 2) begin
@@ -6655,7 +6872,7 @@ module tb_top;
       end
       begin
         wait (u_fabric.inv_sent > 0);
-        u_fabric.inv_pct = 0;
+        u_fabric.inv_pct  = 0;
         u_fabric.inv_mask = -1;
       end
     join
@@ -6694,7 +6911,8 @@ module tb_top;
       @(negedge clk);
     switch_to(1, ok);
     if (!ok) return;
-    if (!u_model.sw_both_halves) missed("the ring had not wrapped with entries live in both halves");
+    if (!u_model.sw_both_halves)
+      missed("the ring had not wrapped with entries live in both halves");
     u_fabric.latency_max = 12;
     hold_parked_response();
     wait_parked();
@@ -6724,7 +6942,7 @@ module tb_top;
     int last_store;
     last_store = -1;
     foreach (g_core[CHK].u_core.split_trace[i])
-    if (g_core[CHK].u_core.split_trace[i].store) last_store = i;
+      if (g_core[CHK].u_core.split_trace[i].store) last_store = i;
     while (g_core[CHK].u_core.position < last_store && g_core[CHK].u_core.in_split) @(negedge clk);
     u_fabric.b_hold_core = CHK;
   endtask
@@ -6733,7 +6951,8 @@ module tb_top;
     logic [1:0] halves;
     halves = '0;
     foreach (u_model.stores[i])
-    if (!u_model.stores[i].acked) halves[(u_model.stores[i].ring_pos % RDD_VSB_ENTRIES) / RDD_VSB_HALF] = 1;
+    if (!u_model.stores[i].acked)
+      halves[(u_model.stores[i].ring_pos%RDD_VSB_ENTRIES)/RDD_VSB_HALF] = 1;
     return halves;
   endfunction
 
@@ -6752,7 +6971,7 @@ module tb_top;
     int loop_end;
     logic [63:0] mark_value;
     longint unsigned started;
-    loop_end = -1;
+    loop_end   = -1;
     mark_value = '0;
     foreach (g_core[CHK].u_core.split_trace[i]) begin
       if (g_core[CHK].u_core.split_trace[i].acc_addr[RDD_PADDR_W-1:RDD_LINE_LSB] ==
@@ -6771,10 +6990,13 @@ module tb_top;
     switch_to(1, ok);
     if (!ok) return;
     started = cycle;
-    while (u_fabric.read_dword(SPLIT_MARK) !== mark_value && cycle - started < 100000)
+    while (u_fabric.read_dword(
+        SPLIT_MARK
+    ) !== mark_value && cycle - started < 100000)
       @(negedge clk);
-    $display("%s: the store before the load loop reached the fabric with the checker at record %0d, the loop ends at %0d",
-             test_name, g_core[CHK].u_core.position, loop_end);
+    $display(
+        "%s: the store before the load loop reached the fabric with the checker at record %0d, the loop ends at %0d",
+        test_name, g_core[CHK].u_core.position, loop_end);
     if (u_fabric.read_dword(SPLIT_MARK) !== mark_value)
       fail("the checker's store before its load loop never reached the fabric");
     else if (!g_core[CHK].u_core.in_split || g_core[CHK].u_core.position >= loop_end)
@@ -6815,7 +7037,8 @@ module tb_top;
     end else begin
       $display("MEASURE split_stall_percent %0.2f", percent);
       if (percent >= 3.0)
-        fail($sformatf("main core's retirement stalled on %0.2f%% of cycles in split mode", percent));
+        fail($sformatf("main core's retirement stalled on %0.2f%% of cycles in split mode", percent
+             ));
     end
     if (g_core[MAIN].u_core.busy_cycles - busy0 < 10000)
       missed("the main core ran under 10,000 cycles in split mode");
@@ -6923,14 +7146,27 @@ module tb_top;
       $display("%s: core %0d halt at its port in %0d, halt_ack from %0d", test_name, c,
                deadline_halt[c], deadline_ack[c]);
       if (deadline_halt[c] != start_cycle + 1 + core_lag(c))
-        fail($sformatf("core %0d saw halt in %0d, S+%0d is %0d", c, deadline_halt[c],
-                       1 + core_lag(c), start_cycle + 1 + core_lag(c)));
+        fail($sformatf(
+             "core %0d saw halt in %0d, S+%0d is %0d",
+             c,
+             deadline_halt[c],
+             1 + core_lag(
+                 c
+             ),
+             start_cycle + 1 + core_lag(
+                 c
+             )
+             ));
       if (deadline_ack[c] != deadline_halt[c] + RDD_HALT_ACK_MAX)
         missed($sformatf("core %0d acknowledged in %0d, not at its deadline", c, deadline_ack[c]));
     end
     if (wait_end != start_cycle + RDD_HALT_ACK_MAX + 5)
-      fail($sformatf("the halt wait ended in %0d, S+%0d is %0d", wait_end,
-                     RDD_HALT_ACK_MAX + 5, start_cycle + RDD_HALT_ACK_MAX + 5));
+      fail($sformatf(
+           "the halt wait ended in %0d, S+%0d is %0d",
+           wait_end,
+           RDD_HALT_ACK_MAX + 5,
+           start_cycle + RDD_HALT_ACK_MAX + 5
+           ));
     check_restore_against_log();
     if (core != MAIN && u_model.last_reexecuted != 0)
       fail($sformatf("the majority re-executes %0d instructions", u_model.last_reexecuted));
@@ -6971,19 +7207,26 @@ module tb_top;
     accepted = 0;
     while (accepted == 0 && cycle - started < 100000) begin
       @(negedge clk);
-      if (atomic && fab_awvalid && fab_awready && !fab_store_id(fab_awid) &&
-          fab_core(fab_awid) == MAIN && fab_awuser != RDD_AMO_NONE) begin
+      if (atomic && fab_awvalid && fab_awready && !fab_store_id(
+              fab_awid
+          ) && fab_core(
+              fab_awid
+          ) == MAIN && fab_awuser != RDD_AMO_NONE) begin
         accepted = cycle;
         id = fab_awid;
       end
-      if (!atomic && fab_arvalid && fab_arready && !fab_store_id(fab_arid) &&
-          fab_core(fab_arid) == CHK && !fab_arcache[1]) begin
+      if (!atomic && fab_arvalid && fab_arready && !fab_store_id(
+              fab_arid
+          ) && fab_core(
+              fab_arid
+          ) == CHK && !fab_arcache[1]) begin
         accepted = cycle;
         id = fab_arid;
       end
     end
     if (accepted == 0) begin
-      missed($sformatf("no %s reached the fabric in split mode", atomic ? "atomic" : "device read"));
+      missed($sformatf("no %s reached the fabric in split mode", atomic ? "atomic" : "device read"
+             ));
       return;
     end
 
@@ -7007,12 +7250,15 @@ module tb_top;
     if (answered == 0 || answered < u_model.last_switch_start)
       missed("the request was answered before the switch started");
     else if (u_model.last_switch_a <= answered)
-      fail($sformatf("the switch's halt waits ended in %0d, the response came in %0d",
-                     u_model.last_switch_a, answered));
+      fail($sformatf(
+           "the switch's halt waits ended in %0d, the response came in %0d",
+           u_model.last_switch_a,
+           answered
+           ));
     if (atomic) begin
       started = cycle;
       while (u_model.replay_answers == 0 && !u_model.uncorr_state && cycle - started < 40000)
-        @(negedge clk);
+      @(negedge clk);
       if (u_model.replay_answers == 0)
         fail("the atomic abandoned at the switch's halt was not answered from the log");
     end else begin
@@ -7062,9 +7308,8 @@ module tb_top;
           end
         end
       join
-      $display("%s: try %0d, S %0d, A %0d, D %0d, %s", test_name, tries, u_model.sw_s,
-               u_model.sw_a, u_model.sw_d, hit ? $sformatf("difference in %0d", flipped) :
-               "D came too soon");
+      $display("%s: try %0d, S %0d, A %0d, D %0d, %s", test_name, tries, u_model.sw_s, u_model.sw_a,
+               u_model.sw_d, hit ? $sformatf("difference in %0d", flipped) : "D came too soon");
       if (hit) break;
       while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
       wait_parked();
@@ -7081,8 +7326,11 @@ module tb_top;
     rise = u_fcu.last_rise(1);
     if (u_fcu.rise_count(1) != 1) fail("uncorrectable fault output not asserted exactly once");
     else if (rise != longint'(flipped) + 3)
-      fail($sformatf("uncorrectable fault output in %0d, 3 cycles after the difference is %0d",
-                     rise, flipped + 3));
+      fail($sformatf(
+           "uncorrectable fault output in %0d, 3 cycles after the difference is %0d",
+           rise,
+           flipped + 3
+           ));
     if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
     apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_GRP_INV), 4'd0, RDD_CLS_UNCORR},
@@ -7092,19 +7340,25 @@ module tb_top;
   endtask
 `endif
 
+  // Test dispatch state
+  localparam int DISPATCH_GROUPS = 6;
+  string test_kind;
+  bit dispatch_start = 0;
+  int dispatch_done = 0;
+  int dispatch_missed = 0;
+
   initial begin
     string trace;
     string split_trace;
-    string kind;
     int unsigned value;
     flip[MAIN] = '0;
     flip[CHK]  = '0;
 `ifdef RDD_TRIPLE
     flip[THIRD] = '0;
 `endif
-    irq_lines  = '0;
+    irq_lines = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "program";
-    if (!$value$plusargs("kind=%s", kind)) kind = test_name;
+    if (!$value$plusargs("kind=%s", test_kind)) test_kind = test_name;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     if ($value$plusargs("timeout=%d", value)) timeout_cycles = value;
@@ -7128,105 +7382,178 @@ module tb_top;
       split_prog = split_trace.substr(slash + 1, split_trace.len() - 7);
     end
 
-    case (kind)
-      "program": test_program();
-      "compare_group": test_compare_group();
-      "signature": test_signature();
-      "no_target": test_uncorrectable("early");
-      "repeat_target": test_uncorrectable("repeat");
-      "fault_in_rollback": test_fault_during_rollback();
-      "after_effect": test_after_effect();
-      "merged": test_merged();
-      "merge_burst": test_merge_burst();
-      "device_replay": test_device_replay(0);
-      "device_replay_repeat": test_device_replay(1);
-      "excl_replay": test_excl_replay();
-      "trap_replay": test_trap_replay();
-      "close_at_mismatch": test_close_at_mismatch();
-      "write_error": test_write_error();
-      "secded_single": test_secded(1);
-      "secded_double": test_secded(2);
-      "registers": test_registers();
-      "selftest": test_selftest(0);
-      "selftest_device": test_selftest(1);
-      "selftest_after_boot": test_selftest_after_boot();
-      "halt_accept": test_halt_accept();
-      "request_hold": test_request_hold();
-      "reset": test_reset();
-      "traffic": test_traffic();
-      "stall": test_stall();
-      "split_close": test_split_close();
-      "held_merged": test_held_merged();
-      "held_dropped": test_held_dropped();
-      "doorbell_dropped": test_doorbell_dropped();
-      "open_case": test_open_case();
-      "watermark_at_mismatch": test_watermark_at_mismatch();
-      "hidden_state": test_hidden_state(0);
-      "hidden_state_broken": test_hidden_state(1);
-      "selftest_start": test_selftest_start();
-      "selftest_start_sig": test_selftest_start_sig();
-      "selftest_inside": test_selftest_inside();
-      "selftest_after_rollback": test_selftest_after_rollback();
-`ifndef RDD_TRIPLE
-      "split_program": test_split_program();
-      "split_pending": test_split_pending();
-      "split_mismatch": test_split_mismatch();
-      "split_chk_device": test_split_chk_device();
-      "split_lines": test_split_lines();
-      "split_inv": test_split_inv();
-      "split_write_error": test_split_write_error();
-      "split_wait": test_split_wait();
-      "split_selftest": test_split_selftest();
-      "split_registers": test_split_registers();
-      "split_reset": test_split_reset();
-      "split_wrap": test_split_wrap();
-      "split_tail": test_split_tail();
-      "split_stall": test_split_stall();
-      "split_inv_hold": test_split_inv_hold();
-      "split_back_wait": test_split_back_wait();
-      "split_late_diff": test_split_late_diff();
-      "split_halt_waiting": test_split_halt_waiting();
-`endif
-`ifdef RDD_TRIPLE
-      "outvote": test_outvote();
-      "two_cores": test_two_cores();
-      "resync_second": test_resync_second();
-      "outvote_no_target": test_outvote_uncorrectable("early");
-      "outvote_escalate": test_outvote_uncorrectable("escalate");
-      "resync_split": test_resync_split();
-      "resync_device": test_resync_device();
-      "resync_special": test_resync_special();
-      "resync_device_free": test_resync_device_free();
-      "resync_selftest": test_resync_selftest();
-      "resync_after_selftest": test_resync_after_selftest();
-      "outvote_after_device": test_outvote_after_device();
-      "outvote_at_close": test_outvote_at_close();
-      "outvote_write_error": test_outvote_write_error();
-      "outvote_at_head": test_outvote_at_head();
-      "outvote_sweep": test_outvote_sweep();
-      "reduced_program": test_reduced_program();
-      "reset_traffic": test_reset_traffic();
-      "outvote_at_watermark": test_outvote_at_watermark();
-      "dropped_resync": test_dropped_resync();
-      "resync_pair_sig": test_resync_pair_sig();
-      "resync_pair_rule": test_resync_pair_rule();
-      "resync_st_request": test_resync_st_request();
-      "resync_write_error": test_resync_write_error();
-      "resync_ack_timeout": test_resync_ack_timeout();
-      "resync_restore_timeout": test_resync_restore_timeout();
-      "outvote_wrerr_cycle": test_outvote_wrerr_cycle();
-      "resync_split_repeat": test_resync_split_repeat();
-      "resync_mask_edge": test_resync_mask_edge();
-      "resync_masked_sig": test_resync_masked_sig();
-      "resync_again": test_resync_again();
-      "resync_masked_request": test_resync_masked_request();
-      "resync_pair_selftest": test_resync_pair_selftest();
-      "ack_deadline": test_ack_deadline();
-`endif
-      default: fail($sformatf("unknown test kind %s", kind));
-    endcase
+    dispatch_start = 1;
+    wait (dispatch_done == DISPATCH_GROUPS);
+    if (dispatch_missed == DISPATCH_GROUPS) fail($sformatf("unknown test kind %s", test_kind));
     finish_test();
   end
+
+  // Test dispatch
+  // The tests are split over several processes, because Verilator inlines every task a
+  // process calls into one function, and one function of all tests took the C++ compiler
+  // most of a build.
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "halt_accept": test_halt_accept();
+      "held_dropped": test_held_dropped();
+      "device_replay": test_device_replay(0);
+      "secded_double": test_secded(2);
+      "write_error": test_write_error();
+      "repeat_target": test_uncorrectable("repeat");
+`ifndef RDD_TRIPLE
+"split_mismatch": test_split_mismatch();
+      "split_selftest": test_split_selftest();
+`endif
+`ifdef RDD_TRIPLE
+"outvote_sweep": test_outvote_sweep();
+      "resync_split": test_resync_split();
+      "resync_ack_timeout": test_resync_ack_timeout();
+      "resync_after_selftest": test_resync_after_selftest();
+      "outvote_at_watermark": test_outvote_at_watermark();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "hidden_state": test_hidden_state(0);
+      "selftest_inside": test_selftest_inside();
+      "selftest_start_sig": test_selftest_start_sig();
+      "secded_single": test_secded(1);
+      "open_case": test_open_case();
+      "fault_in_rollback": test_fault_during_rollback();
+      "stall": test_stall();
+`ifndef RDD_TRIPLE
+"split_halt_waiting": test_split_halt_waiting();
+      "split_write_error": test_split_write_error();
+      "split_inv": test_split_inv();
+`endif
+`ifdef RDD_TRIPLE
+"outvote_wrerr_cycle": test_outvote_wrerr_cycle();
+      "two_cores": test_two_cores();
+      "outvote_escalate": test_outvote_uncorrectable("escalate");
+      "resync_masked_sig": test_resync_masked_sig();
+      "outvote_after_device": test_outvote_after_device();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "hidden_state_broken": test_hidden_state(1);
+      "merge_burst": test_merge_burst();
+      "doorbell_dropped": test_doorbell_dropped();
+      "reset": test_reset();
+      "split_close": test_split_close();
+      "signature": test_signature();
+`ifndef RDD_TRIPLE
+"split_back_wait": test_split_back_wait();
+      "split_stall": test_split_stall();
+      "split_chk_device": test_split_chk_device();
+`endif
+`ifdef RDD_TRIPLE
+"resync_pair_selftest": test_resync_pair_selftest();
+      "resync_st_request": test_resync_st_request();
+      "outvote_no_target": test_outvote_uncorrectable("early");
+      "resync_second": test_resync_second();
+      "outvote_at_close": test_outvote_at_close();
+      "reset_traffic": test_reset_traffic();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "request_hold": test_request_hold();
+      "selftest_after_boot": test_selftest_after_boot();
+      "device_replay_repeat": test_device_replay(1);
+      "selftest": test_selftest(0);
+      "after_effect": test_after_effect();
+      "traffic": test_traffic();
+`ifndef RDD_TRIPLE
+"split_late_diff": test_split_late_diff();
+      "split_tail": test_split_tail();
+      "split_program": test_split_program();
+`endif
+`ifdef RDD_TRIPLE
+"resync_pair_sig": test_resync_pair_sig();
+      "resync_pair_rule": test_resync_pair_rule();
+      "resync_write_error": test_resync_write_error();
+      "outvote_at_head": test_outvote_at_head();
+      "resync_masked_request": test_resync_masked_request();
+      "dropped_resync": test_dropped_resync();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "watermark_at_mismatch": test_watermark_at_mismatch();
+      "held_merged": test_held_merged();
+      "trap_replay": test_trap_replay();
+      "compare_group": test_compare_group();
+      "selftest_after_rollback": test_selftest_after_rollback();
+      "close_at_mismatch": test_close_at_mismatch();
+`ifndef RDD_TRIPLE
+"split_reset": test_split_reset();
+      "split_wrap": test_split_wrap();
+      "split_pending": test_split_pending();
+`endif
+`ifdef RDD_TRIPLE
+"resync_selftest": test_resync_selftest();
+      "resync_restore_timeout": test_resync_restore_timeout();
+      "resync_split_repeat": test_resync_split_repeat();
+      "resync_device_free": test_resync_device_free();
+      "resync_device": test_resync_device();
+      "outvote_write_error": test_outvote_write_error();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
+  initial begin
+    wait (dispatch_start);
+    case (test_kind)
+      "selftest_start": test_selftest_start();
+      "registers": test_registers();
+      "merged": test_merged();
+      "selftest_device": test_selftest(1);
+      "no_target": test_uncorrectable("early");
+      "excl_replay": test_excl_replay();
+      "program": test_program();
+`ifndef RDD_TRIPLE
+"split_registers": test_split_registers();
+      "split_wait": test_split_wait();
+      "split_inv_hold": test_split_inv_hold();
+      "split_lines": test_split_lines();
+`endif
+`ifdef RDD_TRIPLE
+"outvote": test_outvote();
+      "resync_mask_edge": test_resync_mask_edge();
+      "resync_special": test_resync_special();
+      "ack_deadline": test_ack_deadline();
+      "resync_again": test_resync_again();
+      "reduced_program": test_reduced_program();
+`endif
+      default: dispatch_missed++;
+    endcase
+    dispatch_done++;
+  end
+
 
   // Watchdog
   initial begin
