@@ -470,16 +470,12 @@ module rdd_tb_refmodel
   // R-1 after a resume it waited for. The halt is due three cycles after the first held cycle
   // whose newest main record ends its instruction.
   bit st_hold_armed;
+  bit st_hold_waited;
   longint unsigned st_hold_w;
   longint unsigned st_halt_due;
-  bit main_newest_continued;
-  // Halt of a requested self-test at the main port: R+4 of a rollback or switch that it waited
-  // for. The halt may come later only while an instruction's records are still retiring, and
-  // never between them.
-  bit st_due_known;
-  bit st_due_skip;
-  longint unsigned st_due;
   longint unsigned st_request_cycle;
+
+  // Newest record retired at the main port
   bit port_continued;
   logic [RDD_XLEN-1:0] port_continued_pc;
   longint unsigned port_cont_cycle;
@@ -781,11 +777,8 @@ module rdd_tb_refmodel
     st_halted = 0;
     st_start = NEVER;
     st_hold_armed = 0;
+    st_hold_waited = 0;
     st_halt_due = NEVER;
-    main_newest_continued = 0;
-    st_due_known = 0;
-    st_due_skip = 0;
-    st_due = NEVER;
     st_request_cycle = NEVER;
     port_continued = 0;
     port_continued_pc = '0;
@@ -1270,38 +1263,22 @@ module rdd_tb_refmodel
     return position;
   endfunction
 
-  // The interface gives the halt cycle only for a request that waits for a rollback or a
-  // switch, so only those are timed. A request at boot or behind a waiting switch is not.
-  function automatic void selftest_due_at_request();
-    st_request_cycle = cycle;
-    st_due_known = 0;
-    st_due_skip = !boot_done || uncorr_state || sw_phase == SW_WAIT;
-  endfunction
-
-  // A request waiting at a rollback's or switch's resume R raises its halt in R+2, which the
-  // main port shows in R+4, as for a request whose access phase is R-1
-  function automatic void selftest_due_at_resume();
-    port_continued = 0;
-    if (!selftest_requested || st_due_skip || uncorr_state) return;
-    st_due = cycle + 4;
-    st_due_known = 1;
-    st_waited_halts++;
-  endfunction
-
-  // The self-test's halt against its cycle, and never between the records of an instruction
+  // The self-test's halt at the main port in the cycle its ready hold gives, and never between
+  // the records of an instruction
   function automatic void selftest_halt_check();
+    if (!st_hold_armed)
+      fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
+    else if (cycle != st_halt_due)
+      fail($sformatf("self-test halt in %0d, the ready hold from %0d gives %0d%s", cycle,
+                     st_hold_w + 2, st_halt_due,
+                     st_hold_waited ? " (R+4 of the rollback or switch it waited for)" : ""));
     if (port_continued) begin
       st_inside_cases++;
       fail($sformatf(
            "self-test halt in cycle %0d between the records of the instruction at 0x%0h: its continued record retired in %0d and its last one has not",
            cycle, port_continued_pc, port_cont_cycle));
     end
-    if (!st_due_known) return;
-    if (cycle == st_due) return;
-    // A halt deferred to the end of an instruction that was retiring around its cycle
-    if (cycle > st_due && port_cont_cycle + 6 >= st_due && cycle <= port_cont_cycle + 16) return;
-    fail($sformatf("self-test halt at the main port in cycle %0d, expected %0d (%s)", cycle,
-                   st_due, "R+4 of the rollback or switch it waited for"));
+    st_hold_armed = 0;
   endfunction
 
   // A requested self-test starts in L, the later of A+3 and C+2. A is the cycle in which the
@@ -1323,10 +1300,12 @@ module rdd_tb_refmodel
     if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
   endfunction
 
-  function automatic void arm_selftest_hold(longint unsigned access);
+  function automatic void arm_selftest_hold(longint unsigned access, bit waited);
     st_hold_armed = 1;
+    st_hold_waited = waited;
     st_hold_w = access;
     st_halt_due = NEVER;
+    if (waited) st_waited_halts++;
     if (verbose)
       $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);
   endfunction
@@ -1337,10 +1316,10 @@ module rdd_tb_refmodel
     if (!st_hold_armed || cycle < st_hold_w + 2) return;
     offset = cycle - st_hold_w - 2;
     if (st_halt_due == NEVER) begin
-      if (ready && (offset % 3 != 2 || !main_newest_continued))
+      if (ready && (offset % 3 != 2 || !port_continued))
         fail($sformatf("retirement ready high in cycle %0d, %0d cycles into the self-test's hold",
                        cycle, offset));
-      if (!ready && !main_newest_continued) begin
+      if (!ready && !port_continued) begin
         st_halt_due = cycle + 3;
         if (verbose)
           $display("model, cycle %0d: self-test halt due at the main port in %0d", cycle,
@@ -3486,8 +3465,8 @@ module rdd_tb_refmodel
           // One waiting for a rollback, resynchronization or switch holds from that resume on
           if (!selftest_requested && !uncorr_state && roll_phase != ROLL_AFTER &&
               roll_phase != ROLL_RESTORE && sw_phase < SW_HALT)
-            arm_selftest_hold(cycle);
-          if (!selftest_requested) selftest_due_at_request();
+            arm_selftest_hold(cycle, 0);
+          if (!selftest_requested) st_request_cycle = cycle;
           selftest_requested = 1;
         end
         case (paddr)
@@ -3543,8 +3522,6 @@ module rdd_tb_refmodel
       hist_halt[slot] = core_in[MAIN].halt;
       hist_ready[slot] = core_in[MAIN].ret_ready;
       selftest_hold_step(core_in[MAIN].ret_ready);
-      for (int lane = 0; lane < 2; lane++)
-      if (main_valid[lane]) main_newest_continued = main_rec[lane].flags[RDD_FLAG_CONT];
 
       // Events counting in cycle c-1, in order: compares, a close from the main records of
       // c-2 or an unmarked close of main cycle c-2, then a short-pool drop. The design's close
@@ -3780,10 +3757,7 @@ module rdd_tb_refmodel
             if (!core_in[CHK].halt) fail("checker halt not raised with the main core's at S+1");
             chk_inv_queue.delete();
           end
-          if (selftest_requested) begin
-            st_halted = 0;
-            st_due_known = 0;
-          end
+          if (selftest_requested) st_halted = 0;
         end else if (sw_phase >= SW_HALT) begin
           fail($sformatf("main halt rose in cycle %0d, the switch started in %0d", cycle, sw_s));
         end else if (expect_halt) begin
@@ -3791,17 +3765,9 @@ module rdd_tb_refmodel
             fail($sformatf("main halt rose in cycle %0d, expected %0d", cycle, expect_halt_cycle));
           last_retire_to_halt = longint'(cycle) - longint'(expect_halt_cycle) + 4;
           expect_halt = 0;
-          st_due_known = 0;
           if (core_in[MAIN].ret_ready) fail("retirement ready high with halt");
         end else if (selftest_requested) begin
-          if (!st_hold_armed)
-            fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
-          else if (cycle != st_halt_due)
-            fail($sformatf("self-test halt in %0d, the ready hold from %0d gives %0d", cycle,
-                           st_hold_w + 2, st_halt_due));
-          st_hold_armed = 0;
           selftest_halt_check();
-          st_due_known = 0;
           st_after_switch = 0;
           selftests++;
           st_halted = 1;
@@ -3890,13 +3856,11 @@ module rdd_tb_refmodel
         if (core_in[MAIN].halt) fail("resume while halt is still high");
         if (sw_phase == SW_RESTORE) begin
           finish_switch();
-          selftest_due_at_resume();
         end else if (sw_phase != SW_NONE && sw_phase != SW_WAIT) begin
           fail("resume pulse before the drain of a switch ended");
         end else if (roll_phase == ROLL_RESTORE) begin
           finish_rollback();
           last_resume_cycle = cycle;
-          selftest_due_at_resume();
         end else if (selftest_requested) begin
           // The test runs from L+1, after every fresh halt acknowledge
           if (st_start == NEVER || cycle <= st_start + 1)
@@ -3921,11 +3885,10 @@ module rdd_tb_refmodel
           fail("resume pulse with no rollback or self-test");
         end
 
-        // A request that waited for this resume holds as one whose access phase is R-1
-        if (selftest_requested && !uncorr_state && !split_mode) begin
-          main_newest_continued = 0;
-          arm_selftest_hold(cycle - 1);
-        end
+        // The core restarts at a whole instruction. A request that waited for this resume holds
+        // as one whose access phase is R-1.
+        port_continued = 0;
+        if (selftest_requested && !uncorr_state && !split_mode) arm_selftest_hold(cycle - 1, 1);
       end
       if (!core_in[MAIN].halt && main_halt_q && !core_in[MAIN].resume) begin
         if (boot_done) fail("halt fell without a resume pulse after boot");
