@@ -4018,22 +4018,18 @@ module tb_top;
     expect_releases();
   endtask
 
-  // Checker outvoted while the main core pauses after the first record of a CSR instruction.
-  // With +pair the third core's acknowledge is also flipped in S, so the voting pair differs in
-  // a sequence that the continued flag has already made a rollback, which then counts twice.
-  task automatic test_resync_split();
-    int pauses;
-    bit placed;
-    bit pair;
-    longint unsigned chk_flip;
-    pair = $test$plusargs("pair");
+  // Start a doorbell stream that pauses inside CSR instructions and, once the pair is
+  // recoverable, flip the checker's acknowledge for one cycle right after the main core retires
+  // a continued record. If that never happens, placed stays low and the test has failed.
+  task automatic outvote_inside_instruction(output bit placed, output longint unsigned chk_flip);
+    placed   = 0;
+    chk_flip = 0;
     if (g_core[MAIN].u_core.case_stream != "doorbell" || !g_core[MAIN].u_core.case_split) begin
       fail("give +case_stream=doorbell +case_split=1");
       return;
     end
     start();
     wait_until_recoverable();
-    placed = 0;
     while (!placed && !(&core_done)) begin
       int newest;
       @(negedge clk);
@@ -4048,10 +4044,19 @@ module tb_top;
         placed = 1;
       end
     end
-    if (!placed) begin
-      fail("the main core never paused inside an instruction");
-      return;
-    end
+    if (!placed) fail("the main core never paused inside an instruction");
+  endtask
+
+  // Checker outvoted while the main core pauses after the first record of a CSR instruction.
+  // With +pair the third core's acknowledge is also flipped in S, so the voting pair differs in
+  // a sequence that the continued flag has already made a rollback, which then counts twice.
+  task automatic test_resync_split();
+    bit placed;
+    bit pair;
+    longint unsigned chk_flip;
+    pair = $test$plusargs("pair");
+    outvote_inside_instruction(placed, chk_flip);
+    if (!placed) return;
     if (pair) begin
       bit done;
       flip_at(THIRD, RDD_GRP_ACK, chk_flip + LAG - core_lag(CHK) + 3, done);
@@ -5629,30 +5634,9 @@ module tb_top;
     logic [31:0] rollbacks;
     bit placed;
     bit done;
-    if (g_core[MAIN].u_core.case_stream != "doorbell" || !g_core[MAIN].u_core.case_split) begin
-      fail("give +case_stream=doorbell +case_split=1");
-      return;
-    end
-    start();
-    wait_until_recoverable();
-    placed = 0;
-    while (!placed && !(&core_done)) begin
-      int newest;
-      @(negedge clk);
-      newest = model_out[MAIN].ret_valid[1] ? 1 : 0;
-      if (core_in[MAIN].ret_ready && model_out[MAIN].ret_valid[0] &&
-          model_out[MAIN].ret_flags[newest*RDD_FLAGS_W+RDD_FLAG_CONT]) begin
-        @(negedge clk);
-        flip_group(CHK, RDD_GRP_ACK, 1);
-        @(negedge clk);
-        clear_flips(CHK);
-        placed = 1;
-      end
-    end
-    if (!placed) begin
-      fail("the main core never paused inside an instruction");
-      return;
-    end
+    longint unsigned chk_flip;
+    outvote_inside_instruction(placed, chk_flip);
+    if (!placed) return;
     wait_recovered(1);
     if (u_model.uncorr_state) begin
       fail("the outvote was declared uncorrectable");
