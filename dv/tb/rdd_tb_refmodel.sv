@@ -1266,12 +1266,14 @@ module rdd_tb_refmodel
   // The self-test's halt at the main port in the cycle its ready hold gives, and never between
   // the records of an instruction
   function automatic void selftest_halt_check();
+    string waited;
+    waited = "";
+    if (st_hold_waited) waited = " (R+4 of the rollback or switch it waited for)";
     if (!st_hold_armed)
       fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
     else if (cycle != st_halt_due)
       fail($sformatf("self-test halt in %0d, the ready hold from %0d gives %0d%s", cycle,
-                     st_hold_w + 2, st_halt_due,
-                     st_hold_waited ? " (R+4 of the rollback or switch it waited for)" : ""));
+                     st_hold_w + 2, st_halt_due, waited));
     if (port_continued) begin
       st_inside_cases++;
       fail($sformatf(
