@@ -6115,6 +6115,7 @@ module tb_top;
   // Switches in both directions under traffic with the checker running its own program
   task automatic test_split_program();
     int unsigned rounds;
+    int chk_resumes;
     bit ok;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
     split_traffic();
@@ -6129,9 +6130,17 @@ module tb_top;
       apb_expect(RDD_REG_FAULT, 32'h10, 32'h10, "switch done");
       apb_write(RDD_REG_FAULT, 32'h10);
       wait_parked();
+      chk_resumes = g_core[CHK].u_core.rollbacks;
       switch_to(0, ok);
       if (!ok) return;
       check_split_final();
+
+      // The checker's resume of a switch back comes two cycles after the main core's
+      wait_cycles(2);
+      if (g_core[CHK].u_core.rollbacks == chk_resumes) begin
+        fail("the checker had not resumed two cycles after the main core's resume of a switch back");
+        return;
+      end
       if (!g_core[MAIN].u_core.synthetic &&
           g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
         fail($sformatf("the checker restarted at instruction %0d, the main core at %0d",
