@@ -585,6 +585,7 @@ module rdd_tb_refmodel
   bit fault_switch;
   longint unsigned fault_switch_from;
   int unsigned switches = 0;
+  int unsigned switches_at_reset = 0;
   int unsigned switches_to_split = 0;
   int unsigned switches_to_lockstep = 0;
   int switch_length = -1;
@@ -900,6 +901,7 @@ module rdd_tb_refmodel
     last_store_b = 0;
     fault_switch_from = NEVER;
     last_switch_resume = 0;
+    switches_at_reset = switches;
     chk_release_aw.delete();
     foreach (status_hist[i]) status_hist[i] = '0;
     foreach (fault_switch_hist[i]) fault_switch_hist[i] = 0;
@@ -2709,6 +2711,11 @@ module rdd_tb_refmodel
     return lock_from == 0 || t >= lock_from + 1;
   endfunction
 
+  // CNT_SWITCH counts from its reset value of 0, and the totals above run over the whole test
+  function automatic int unsigned switches_since_reset();
+    return switches - switches_at_reset;
+  endfunction
+
   // Mode the pair is in or switching to
   function automatic bit heading_mode();
     return (sw_phase >= SW_HALT) ? sw_to_split : split_mode;
@@ -4231,8 +4238,8 @@ module rdd_tb_refmodel
       else if (recoverable_since == NEVER) recoverable_since = cycle;
       status_hist[slot] = status_split_bits();
       fault_switch_hist[slot] = fault_switch;
-      switch_count_hist[slot] = (cycle > last_switch_resume) ? switches :
-          (switches > 0 ? switches - 1 : 0);
+      switch_count_hist[slot] = (cycle > last_switch_resume) ? switches_since_reset() :
+          (switches_since_reset() > 0 ? switches_since_reset() - 1 : 0);
       if (psel && penable && pready && !pwrite && !pslverr) apb_split_read(paddr, prdata);
 
       // Drained status may lag, but never claims drained with an old store buffered

@@ -6103,8 +6103,8 @@ module tb_top;
     wait_cycles(100);
     check_final();
     check_split_final();
-    if (u_model.switches != switches)
-      fail($sformatf("%0d switches, expected %0d", u_model.switches, switches));
+    if (u_model.switches_since_reset() != switches)
+      fail($sformatf("%0d switches, expected %0d", u_model.switches_since_reset(), switches));
     apb_expect(RDD_REG_CNT_SWITCH, 32'hFFFF_FFFF, switches, "switch count");
     apb_expect(RDD_REG_STATUS, 32'h3000, 32'h0, "STATUS split bits in lockstep");
     apb_expect(RDD_REG_MODE, 32'h1, 32'h0, "MODE in lockstep");
