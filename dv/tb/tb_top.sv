@@ -2069,6 +2069,10 @@ module tb_top;
       end
       if ((device || atomic) && u_model.replay_answers == 0)
         fail("the request abandoned at the switch's halt was not answered from the log");
+
+      // The switch back abandons the checker's split program wherever it stands, so its final
+      // memory and registers are never reached
+      if (halt_kind == "switch_back") split_prog = "";
       split_end(2);
       return;
     end
