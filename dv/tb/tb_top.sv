@@ -6204,14 +6204,33 @@ module tb_top;
     split_setup();
     hit = 0;
     for (tries = 0; tries < 12 && !hit && !u_model.uncorr_state; tries++) begin
+      bit flipped;
       int unsigned switches_before;
       int unsigned mismatches_before;
       longint unsigned s_cycle;
+      flipped = 0;
       wait_until_recoverable();
       wait_cycles(50 + $urandom_range(60, 0));
       switches_before = u_model.switches;
       mismatches_before = u_model.switch_mismatches;
       if (when == "after") u_fabric.latency_max = 120;
+
+      // Write MODE two cycles into a run of one close a cycle, so that the main core's record
+      // of S still closes an interval. The runs last 19 cycles in these streams.
+      if (when != "after") begin
+        int unsigned run;
+        int unsigned closes_seen;
+        longint unsigned waited;
+        run = 0;
+        closes_seen = u_model.closes;
+        waited = 0;
+        while (run < 2 && waited < 5000) begin
+          @(negedge clk);
+          waited++;
+          run = (u_model.closes != closes_seen) ? run + 1 : 0;
+          closes_seen = u_model.closes;
+        end
+      end
       fork
         apb_write(RDD_REG_MODE, 32'h1);
         begin
@@ -6227,8 +6246,11 @@ module tb_top;
             #0.1;
             lane0_flip[CHK] = 0;
           end else begin
+            // Only a drain that still waits for write responses keeps the mode lockstep past
+            // the dropped acknowledge. Stores that the discard of A+1 removes do not hold D.
             while (!u_model.sw_a_known && !u_model.uncorr_state) @(negedge clk);
-            if (u_model.unacked_stores() > 0 && u_model.sw_phase == u_model.SW_DRAIN) begin
+            if (u_model.sw_phase == u_model.SW_DRAIN && !u_model.sw_d_known) begin
+              flipped = 1;
               flip[CHK].halt_ack = 1;
               @(negedge clk);
               flip[CHK].halt_ack = 0;
@@ -6238,7 +6260,7 @@ module tb_top;
       join
       while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
       u_fabric.latency_max = 12;
-      if (when == "after") begin
+      if (when == "after" && flipped) begin
         hit = u_model.switch_uncorr > 0;
         break;
       end
