@@ -3416,14 +3416,19 @@ module rdd_tb_refmodel
     if (resp != 2'b00) release_errors++;
   endfunction
 
-  // Invalidations from the fabric: both cores in lockstep whatever the mask, the named cores
-  // in split mode, and none from S+1 to R of a switch
   function automatic bit switch_window(longint unsigned when);
     return sw_phase >= SW_HALT && when >= sw_s + 1;
   endfunction
 
+  // Invalidations from the fabric: both cores in lockstep whatever the mask, the named cores
+  // in split mode, and none from S+1 to R of a switch. The resume step of R runs before the
+  // invalidations of that cycle, so R itself is taken from the last resume.
+  function automatic bit inv_window(longint unsigned when);
+    return switch_window(when) || (last_switch_resume != 0 && when == last_switch_resume);
+  endfunction
+
   function automatic void inv_accept();
-    if (switch_window(cycle)) begin
+    if (inv_window(cycle)) begin
       inv_dropped_switch++;
       return;
     end
@@ -4193,7 +4198,7 @@ module rdd_tb_refmodel
         if (core_in[CHK].rvalid && core_out[CHK].rready) chk_core_r(int'(core_in[CHK].rid));
         if (core_in[CHK].bvalid && core_out[CHK].bready) chk_core_b(int'(core_in[CHK].bid));
         if (core_in[CHK].inv_valid && core_out[CHK].inv_ready) begin
-          if (switch_window(cycle) && cycle >= chk_halt_rise && core_in[CHK].halt)
+          if (inv_window(cycle) && cycle >= chk_halt_rise && core_in[CHK].halt)
             fail("invalidation reached the halted checker in a switch");
           else if (chk_inv_queue.size() == 0)
             fail("invalidation to the checker that the fabric never sent to it");
@@ -4211,7 +4216,7 @@ module rdd_tb_refmodel
         while (chk_stores.size() > 0 && chk_stores[0].acked && chk_stores[0].ack_cycle + 16 < cycle)
         void'(chk_stores.pop_front());
       end
-      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready && switch_window(cycle))
+      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready && inv_window(cycle))
         fail("invalidation reached the main core from S+1 to R of a switch");
       if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready) begin
         if (inv_queue.size() == 0) fail("invalidation to the main core that the fabric never sent");
