@@ -1160,13 +1160,13 @@ module rdd_tb_core #(
     int key = probe_slot(synthetic_done);
     logic [63:0] raw = 64'(rdata);
     if (rid != ID_FILL) wrong_response($sformatf("probe fill answered with ID %0d", rid));
-    if (probe_beat == int'(probe_line[5:4]) && (!probe_data.exists(key) || raw !== probe_data[key]))
-      wrong_response($sformatf(
-           "probe load %0d read %h, its store wrote %h",
-           key,
-           raw,
-           probe_data.exists(key) ? probe_data[key] : 64'hx
-           ));
+    // The simulator turns an X constant into a random value, so name a missing store as such
+    if (probe_beat == int'(probe_line[5:4]) && !probe_data.exists(key))
+      wrong_response($sformatf("probe load %0d read %h, and this core retired no store of it",
+                               key, raw));
+    else if (probe_beat == int'(probe_line[5:4]) && raw !== probe_data[key])
+      wrong_response($sformatf("probe load %0d read %h, its store wrote %h", key, raw,
+                               probe_data[key]));
     probe_beat++;
     if (rlast != (probe_beat == 4)) wrong_response("probe fill RLAST out of place");
     if (rlast) probe_state = PROBE_DONE;

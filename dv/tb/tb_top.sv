@@ -6060,10 +6060,21 @@ module tb_top;
     if (u_model.uncorr_state) return;
     ok = 1;
     if (split) split_entered = cycle;
-    else split_left = cycle;
+    else begin
+      split_left = cycle;
+      adopt_main_probes();
+    end
     u_fabric.split_now = split;
     check_restore_against_log();
   endtask
+
+  // The checker comes back to the main stream at the main core's restored count, past records
+  // that only the main core retired in split mode, so the probe stores it expects there are the
+  // main core's. Its own split-mode probes keep their separate keys.
+  function automatic void adopt_main_probes();
+    foreach (g_core[MAIN].u_core.probe_data[key])
+    if (key < (1 << 24)) g_core[CHK].u_core.probe_data[key] = g_core[MAIN].u_core.probe_data[key];
+  endfunction
 
   // The checker parks at the end of its split program, after storing its flag
   task automatic wait_parked(longint unsigned limit = 200000);
