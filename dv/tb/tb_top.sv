@@ -6224,7 +6224,10 @@ module tb_top;
       wait_cycles(50 + $urandom_range(60, 0));
       switches_before = u_model.switches;
       mismatches_before = u_model.switch_mismatches;
-      if (when == "after") u_fabric.latency_max = 120;
+      if (when == "after") begin
+        u_fabric.latency_min = 100;
+        u_fabric.latency_max = 120;
+      end
 
       // Write MODE two cycles into a run of one close a cycle, so that the main core's record
       // of S still closes an interval. The runs last 19 cycles in these streams.
@@ -6270,6 +6273,7 @@ module tb_top;
         end
       join
       while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
+      u_fabric.latency_min = 0;
       u_fabric.latency_max = 12;
       if (when == "after" && flipped) begin
         hit = u_model.switch_uncorr > 0;
