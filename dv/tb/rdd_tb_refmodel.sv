@@ -2585,6 +2585,12 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
+  function automatic int released_unacked();
+    int count = 0;
+    foreach (stores[i]) if (stores[i].released && !stores[i].acked) count++;
+    return count;
+  endfunction
+
   function automatic int chk_unacked_stores();
     int count = 0;
     foreach (chk_stores[i]) if (!chk_stores[i].acked) count++;

@@ -6225,8 +6225,16 @@ module tb_top;
       switches_before = u_model.switches;
       mismatches_before = u_model.switch_mismatches;
       if (when == "after") begin
+        longint unsigned waited;
         u_fabric.latency_min = 100;
         u_fabric.latency_max = 120;
+
+        // A released store still out at S is still out at A, so the drain holds D back
+        waited = 0;
+        while (u_model.released_unacked() == 0 && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
       end
 
       // Write MODE two cycles into a run of one close a cycle, so that the main core's record
