@@ -581,6 +581,7 @@ module rdd_tb_refmodel
   bit fault_switch;
   longint unsigned fault_switch_from;
   int unsigned switches = 0;
+  int unsigned switches_at_reset = 0;
   int unsigned switches_to_split = 0;
   int unsigned switches_to_lockstep = 0;
   int switch_length = -1;
@@ -893,6 +894,7 @@ module rdd_tb_refmodel
     last_store_b = 0;
     fault_switch_from = NEVER;
     last_switch_resume = 0;
+    switches_at_reset = switches;
     chk_release_aw.delete();
     foreach (status_hist[i]) status_hist[i] = '0;
     foreach (fault_switch_hist[i]) fault_switch_hist[i] = 0;
@@ -2564,6 +2566,12 @@ module rdd_tb_refmodel
     return count;
   endfunction
 
+  function automatic int released_unacked();
+    int count = 0;
+    foreach (stores[i]) if (stores[i].released && !stores[i].acked) count++;
+    return count;
+  endfunction
+
   function automatic int chk_unacked_stores();
     int count = 0;
     foreach (chk_stores[i]) if (!chk_stores[i].acked) count++;
@@ -2688,6 +2696,11 @@ module rdd_tb_refmodel
     if (i > 0 && !mode_history[i].split && mode_history[i].from <= t + 2)
       lock_from = mode_history[i].from;
     return lock_from == 0 || t >= lock_from + 1;
+  endfunction
+
+  // CNT_SWITCH counts from its reset value of 0, and the totals above run over the whole test
+  function automatic int unsigned switches_since_reset();
+    return switches - switches_at_reset;
   endfunction
 
   // Mode the pair is in or switching to
@@ -3390,14 +3403,19 @@ module rdd_tb_refmodel
     if (resp != 2'b00) release_errors++;
   endfunction
 
-  // Invalidations from the fabric: both cores in lockstep whatever the mask, the named cores
-  // in split mode, and none from S+1 to R of a switch
   function automatic bit switch_window(longint unsigned when);
     return sw_phase >= SW_HALT && when >= sw_s + 1;
   endfunction
 
+  // Invalidations from the fabric: both cores in lockstep whatever the mask, the named cores
+  // in split mode, and none from S+1 to R of a switch. The resume step of R runs before the
+  // invalidations of that cycle, so R itself is taken from the last resume.
+  function automatic bit inv_window(longint unsigned when);
+    return switch_window(when) || (last_switch_resume != 0 && when == last_switch_resume);
+  endfunction
+
   function automatic void inv_accept();
-    if (switch_window(cycle)) begin
+    if (inv_window(cycle)) begin
       inv_dropped_switch++;
       return;
     end
@@ -4151,7 +4169,7 @@ module rdd_tb_refmodel
         if (core_in[CHK].rvalid && core_out[CHK].rready) chk_core_r(int'(core_in[CHK].rid));
         if (core_in[CHK].bvalid && core_out[CHK].bready) chk_core_b(int'(core_in[CHK].bid));
         if (core_in[CHK].inv_valid && core_out[CHK].inv_ready) begin
-          if (switch_window(cycle) && cycle >= chk_halt_rise && core_in[CHK].halt)
+          if (inv_window(cycle) && cycle >= chk_halt_rise && core_in[CHK].halt)
             fail("invalidation reached the halted checker in a switch");
           else if (chk_inv_queue.size() == 0)
             fail("invalidation to the checker that the fabric never sent to it");
@@ -4169,7 +4187,7 @@ module rdd_tb_refmodel
         while (chk_stores.size() > 0 && chk_stores[0].acked && chk_stores[0].ack_cycle + 16 < cycle)
         void'(chk_stores.pop_front());
       end
-      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready && switch_window(cycle))
+      if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready && inv_window(cycle))
         fail("invalidation reached the main core from S+1 to R of a switch");
       if (core_in[MAIN].inv_valid && core_out[MAIN].inv_ready) begin
         if (inv_queue.size() == 0) fail("invalidation to the main core that the fabric never sent");
@@ -4196,8 +4214,8 @@ module rdd_tb_refmodel
       else if (recoverable_since == NEVER) recoverable_since = cycle;
       status_hist[slot] = status_split_bits();
       fault_switch_hist[slot] = fault_switch;
-      switch_count_hist[slot] = (cycle > last_switch_resume) ? switches :
-          (switches > 0 ? switches - 1 : 0);
+      switch_count_hist[slot] = (cycle > last_switch_resume) ? switches_since_reset() :
+          (switches_since_reset() > 0 ? switches_since_reset() - 1 : 0);
       if (psel && penable && pready && !pwrite && !pslverr) apb_split_read(paddr, prdata);
 
       // Drained status may lag, but never claims drained with an old store buffered

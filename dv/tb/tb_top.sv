@@ -2088,6 +2088,10 @@ module tb_top;
       end
       if ((device || atomic) && u_model.replay_answers == 0)
         fail("the request abandoned at the switch's halt was not answered from the log");
+
+      // The switch back abandons the checker's split program wherever it stands, so its final
+      // memory and registers are never reached
+      if (halt_kind == "switch_back") split_prog = "";
       split_end(2);
       return;
     end
@@ -6226,10 +6230,21 @@ module tb_top;
     if (u_model.uncorr_state) return;
     ok = 1;
     if (split) split_entered = cycle;
-    else split_left = cycle;
+    else begin
+      split_left = cycle;
+      adopt_main_probes();
+    end
     u_fabric.split_now = split;
     check_restore_against_log();
   endtask
+
+  // The checker comes back to the main stream at the main core's restored count, past records
+  // that only the main core retired in split mode, so the probe stores it expects there are the
+  // main core's. Its own split-mode probes keep their separate keys.
+  function automatic void adopt_main_probes();
+    foreach (g_core[MAIN].u_core.probe_data[key])
+    if (key < (1 << 24)) g_core[CHK].u_core.probe_data[key] = g_core[MAIN].u_core.probe_data[key];
+  endfunction
 
   // The checker parks at the end of its split program, after storing its flag
   task automatic wait_parked(longint unsigned limit = 200000);
@@ -6279,8 +6294,8 @@ module tb_top;
     wait_cycles(100);
     check_final();
     check_split_final();
-    if (u_model.switches != switches)
-      fail($sformatf("%0d switches, expected %0d", u_model.switches, switches));
+    if (u_model.switches_since_reset() != switches)
+      fail($sformatf("%0d switches, expected %0d", u_model.switches_since_reset(), switches));
     apb_expect(RDD_REG_CNT_SWITCH, 32'hFFFF_FFFF, switches, "switch count");
     apb_expect(RDD_REG_STATUS, 32'h3000, 32'h0, "STATUS split bits in lockstep");
     apb_expect(RDD_REG_MODE, 32'h1, 32'h0, "MODE in lockstep");
@@ -6291,6 +6306,7 @@ module tb_top;
   // Switches in both directions under traffic with the checker running its own program
   task automatic test_split_program();
     int unsigned rounds;
+    int chk_resumes;
     bit ok;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
     split_traffic();
@@ -6305,9 +6321,17 @@ module tb_top;
       apb_expect(RDD_REG_FAULT, 32'h10, 32'h10, "switch done");
       apb_write(RDD_REG_FAULT, 32'h10);
       wait_parked();
+      chk_resumes = g_core[CHK].u_core.rollbacks;
       switch_to(0, ok);
       if (!ok) return;
       check_split_final();
+
+      // The checker's resume of a switch back comes two cycles after the main core's
+      wait_cycles(2);
+      if (g_core[CHK].u_core.rollbacks == chk_resumes) begin
+        fail("the checker had not resumed two cycles after the main core's resume of a switch back");
+        return;
+      end
       if (!g_core[MAIN].u_core.synthetic &&
           g_core[CHK].u_core.instret != g_core[MAIN].u_core.instret)
         fail($sformatf(
@@ -6371,14 +6395,44 @@ module tb_top;
     split_setup();
     hit = 0;
     for (tries = 0; tries < 12 && !hit && !u_model.uncorr_state; tries++) begin
+      bit flipped;
       int unsigned switches_before;
       int unsigned mismatches_before;
       longint unsigned s_cycle;
+      flipped = 0;
       wait_until_recoverable();
       wait_cycles(50 + $urandom_range(60, 0));
       switches_before   = u_model.switches;
       mismatches_before = u_model.switch_mismatches;
-      if (when == "after") u_fabric.latency_max = 120;
+      if (when == "after") begin
+        longint unsigned waited;
+        u_fabric.latency_min = 100;
+        u_fabric.latency_max = 120;
+
+        // A released store still out at S is still out at A, so the drain holds D back
+        waited = 0;
+        while (u_model.released_unacked() == 0 && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+        end
+      end
+
+      // Write MODE two cycles into a run of one close a cycle, so that the main core's record
+      // of S still closes an interval. The runs last 19 cycles in these streams.
+      if (when != "after") begin
+        int unsigned run;
+        int unsigned closes_seen;
+        longint unsigned waited;
+        run = 0;
+        closes_seen = u_model.closes;
+        waited = 0;
+        while (run < 2 && waited < 5000) begin
+          @(negedge clk);
+          waited++;
+          run = (u_model.closes != closes_seen) ? run + 1 : 0;
+          closes_seen = u_model.closes;
+        end
+      end
       fork
         apb_write(RDD_REG_MODE, 32'h1);
         begin
@@ -6394,8 +6448,11 @@ module tb_top;
             #0.1;
             lane0_flip[CHK] = 0;
           end else begin
+            // Only a drain that still waits for write responses keeps the mode lockstep past
+            // the dropped acknowledge. Stores that the discard of A+1 removes do not hold D.
             while (!u_model.sw_a_known && !u_model.uncorr_state) @(negedge clk);
-            if (u_model.unacked_stores() > 0 && u_model.sw_phase == u_model.SW_DRAIN) begin
+            if (u_model.sw_phase == u_model.SW_DRAIN && !u_model.sw_d_known) begin
+              flipped = 1;
               flip[CHK].halt_ack = 1;
               @(negedge clk);
               flip[CHK].halt_ack = 0;
@@ -6404,8 +6461,9 @@ module tb_top;
         end
       join
       while (u_model.switches == switches_before && !u_model.uncorr_state) @(negedge clk);
+      u_fabric.latency_min = 0;
       u_fabric.latency_max = 12;
-      if (when == "after") begin
+      if (when == "after" && flipped) begin
         hit = u_model.switch_uncorr > 0;
         break;
       end
