@@ -1875,7 +1875,8 @@ Tests
        cycle of the second acknowledge); or the checker's ``halt_ack``
        dropped for a cycle after A while slow responses hold D back
      - recovered and counted however the acknowledges fall, the switch goes
-       on from the target, or uncorrectable after A
+       on from the target, or uncorrectable after A with the mode still
+       lockstep
    * - ``split_dev_wait``, ``split_dev_accept``, ``split_dev_accept_back``
      - a main-core device read held on the port and accepted 10 cycles after
        the switch's halt or in its cycle, in each direction
@@ -1895,6 +1896,11 @@ Tests
        split, with stores in flight so that the drain sets D
      - uncorrectable three cycles after the difference (class 2, source 6),
        counted in ``CNT_MISMATCH`` while the mode is already split
+   * - ``split_ack_before_d``
+     - the checker's ``halt_ack`` dropped in D-1 of a switch to split, so
+       that the acknowledge is low when the mode changes at the end of D
+     - the mode still changes at the end of D, and the drop is uncorrectable
+       three cycles later (class 2, source 5)
    * - ``split_lines``
      - synthetic probe streams on both cores into the same four lines
        (other granules), probe loads of each core's own stores

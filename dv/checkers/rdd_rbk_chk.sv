@@ -68,6 +68,7 @@ module rdd_rbk_chk (
   logic sw_q;
   logic sw_split_q;
   logic sw_drain_q;
+  logic sw_acked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,6 +406,7 @@ module rdd_rbk_chk (
       sw_q <= 1'b0;
       sw_split_q <= 1'b0;
       sw_drain_q <= 1'b0;
+      sw_acked_q <= 1'b0;
       sw_busy_q <= 1'b0;
       sw_resumed_q <= 1'b0;
       mode_q <= 1'b0;
@@ -426,6 +428,8 @@ module rdd_rbk_chk (
         sw_q <= 1'b0;
       end
       sw_drain_q <= sw_draining && !drain_end && !sw_abort;
+      if (err_switch_start) sw_acked_q <= 1'b0;
+      else if (sw_q && rbk_window && sw_acks) sw_acked_q <= 1'b1;
       sw_resumed_q <= rbk_resume;
       sw_busy_q <= err_switch_start || (sw_busy_q && !sw_resumed_q);
       if (err_switch_start && err_switch_split) mode_q <= 1'b1;
@@ -460,7 +464,9 @@ module rdd_rbk_chk (
   else $error("rdd_rbk: switch discarded before its waits ended");
 
   // The drain wait ends in the first cycle from the discard on with the buffer drained, and
-  // the mode changes at its end, with both cores halted
+  // the mode changes at its end, with both cores halted. Halted means halt held with both
+  // acknowledges counted in the halt wait. An acknowledge that drops after A is an output
+  // difference for the compare to report, and D does not wait for it.
   ast_switch_drain_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       sw_draining && vsb_all_drained && !sw_abort |-> drain_end);
@@ -473,7 +479,7 @@ module rdd_rbk_chk (
   ) && rbk_split_q != $past(
       rbk_split_q
   ) |-> $past(
-      drain_end && vsb_all_drained && rbk_halted && rbk_halt_req && sw_main_fresh && sw_chk_fresh
+      drain_end && sw_draining && sw_acked_q && vsb_all_drained && rbk_halted && rbk_halt_req
   ))
   else $error("rdd_rbk: mode changed outside the drain end of a switch with both cores halted");
   ast_mode_after_drain :

@@ -6492,6 +6492,8 @@ module tb_top;
       if (!u_model.uncorr_state || u_fcu.rise_count(1) != 1)
         fail("a difference after A of a switch was not uncorrectable");
       if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
+      apb_expect(RDD_REG_STATUS, 32'h3000, {18'd0, 1'b0, u_model.split_mode, 12'd0},
+                 "STATUS split bits after uncorrectable");
       return;
     end
     if (!hit) begin
@@ -7311,18 +7313,21 @@ module tb_top;
     split_end(2);
   endtask
 
-  // A difference of the checker's inv_ready in D+offset of a switch to split (+offset=-1 or 0).
-  // It comes after A while the mode is still lockstep, so it is uncorrectable, and it is counted
-  // two cycles after its report in D+offset+2. Stores in flight at the switch make the drain
-  // decide D, which is then known before D-1. A switch whose D came too soon is made again.
+  // A difference of the checker's inv_ready (or with +group=ack its halt_ack) in D+offset of a
+  // switch to split (+offset=-1 or 0). It comes after A while the mode is still lockstep, so it
+  // is uncorrectable, and it is counted two cycles after its report in D+offset+2. Stores in
+  // flight at the switch make the drain decide D, which is then known before D-1. A switch whose
+  // D came too soon is made again.
   task automatic test_split_late_diff();
     int offset;
+    string group;
     bit ok;
     bit hit;
     longint unsigned flipped;
     longint rise;
     longint when;
     if (!$value$plusargs("offset=%d", offset)) offset = -1;
+    if (!$value$plusargs("group=%s", group)) group = "inv";
     u_fabric.latency_max = 60;
     start();
     split_setup();
@@ -7342,10 +7347,12 @@ module tb_top;
           when = longint'(u_model.sw_d) + offset;
           while (u_model.sw_d_known && longint'(cycle) < when) @(negedge clk);
           if (u_model.sw_d_known && longint'(cycle) == when) begin
-            flip[CHK].inv_ready = 1;
+            if (group == "ack") flip[CHK].halt_ack = 1;
+            else flip[CHK].inv_ready = 1;
             flipped = cycle;
             hit = 1;
             @(negedge clk);
+            flip[CHK].halt_ack  = 0;
             flip[CHK].inv_ready = 0;
           end
         end
@@ -7375,7 +7382,8 @@ module tb_top;
            ));
     if (!core_in[MAIN].halt || !core_in[CHK].halt) fail("cores not halted after uncorrectable");
     if (!fabric_idle || !u_fabric.idle()) fail("fabric port not idle after an uncorrectable fault");
-    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {19'd0, 5'(RDD_GRP_INV), 4'd0, RDD_CLS_UNCORR},
+    apb_expect(RDD_REG_LAST_INFO, 32'h0300_1F0F, {
+               19'd0, 5'(group == "ack" ? RDD_GRP_ACK : RDD_GRP_INV), 4'd0, RDD_CLS_UNCORR},
                "latest error record");
     apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, u_model.mismatches, "mismatch count");
     apb_expect(RDD_REG_STATUS, 32'h1000, {19'd0, u_model.split_mode, 12'd0}, "STATUS mode bit");
