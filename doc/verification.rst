@@ -1816,13 +1816,15 @@ cycles before), or the cycle in which both acknowledges are seen going back;
 the first cycle with no interval pending, counting the intervals that close
 in S and S+1 and ending after the first classified difference; and, going
 back to lockstep, the cycle after the last one with a core request out or
-waiting on the port. D is the later of A+1 and the second cycle after the
-last released store's write response, and the model changes its mode at the
-end of D. At the resume it checks the restore against the target, the
-checker's restore port against the main core's (to split), the checker's
-resume at ``SPLIT_PC``, and the length (R-S)-(A-S)-(D-A-1), which must be the
-rollback's 56 cycles (12 in the reduced build). ``mode_split`` is checked in
-every cycle, 10 from S+1 of a switch to split until R of the switch back.
+waiting on the port. D is the later of A+1 (A+2 when the discard of A+1
+empties the buffer) and the second cycle after the last released store's
+write response handshake, also when that handshake falls in A itself. The
+model changes its mode at the end of D. At the resume it checks the restore
+against the target, the checker's restore port against the main core's (to
+split), the checker's resume at ``SPLIT_PC``, and the length
+(R-S)-(A-S)-(D-A-1), which must be the rollback's 56 cycles (12 in the
+reduced build). ``mode_split`` is checked in every cycle, 10 from S+1 of a
+switch to split until R of the switch back.
 
 A difference classified from S to A of a switch to split is recovered (record
 class 1, ``FAULT`` bit 0, counted as a mismatch and a rollback) the first

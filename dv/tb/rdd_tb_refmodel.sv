@@ -2939,7 +2939,8 @@ module rdd_tb_refmodel
         if (verbose) $display("model, cycle %0d: switch halt waits end in A = %0d", cycle, a);
 
         // D is A+1 when the buffer is empty at the end of A, and A+2 when the discard of A+1
-        // empties it
+        // empties it. A write response counts from the second cycle after its handshake, as
+        // in the drain rule below, so a last handshake in A itself makes D A+2.
         left = chk_unacked_stores() != 0;
         kept = left;
         foreach (stores[i])
@@ -2949,6 +2950,7 @@ module rdd_tb_refmodel
         end
         if (!left || !kept) begin
           sw_d = left ? sw_a + 2 : sw_a + 1;
+          if (last_store_b + 2 > sw_d) sw_d = last_store_b + 2;
           sw_d_known = 1;
         end
       end
