@@ -667,7 +667,7 @@ bound checkers and the protocol model only.
        with entries live in both halves, bases checked after each change),
        the mode-change assertions of ``rdd_vsb_chk`` and ``rdd_rbk_chk``,
        ``ivl_split`` (fails without the drain wait and without the base
-       reset), ``top/split_wrap`` (listed)
+       reset), ``top/split_wrap`` (passes)
    * - S2
      - The checker stores to normal memory, then fences and loads, spins on
        another line, or parks in WFI after writing its parked flag. Its tail
@@ -704,8 +704,7 @@ bound checkers and the protocol model only.
        acknowledge and the last pending result.
      - ``unit/rbk_split`` (a pending mismatch from three cycles before to
        seven after the second halt acknowledge, with ``ESC_COUNT`` 1),
-       ``top/split_mismatch_before`` (passes), ``_at`` (listed, misses its
-       case) and ``_after`` (listed)
+       ``top/split_mismatch_before``, ``_at`` and ``_after`` (all pass)
    * - S5
      - Split to lockstep: the main core is halted holding line L, the
        checker's store to L is released, the fabric holds its write response

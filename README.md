@@ -605,16 +605,12 @@ nor the simulator.
   placement.
 - Split mode is not finished. Its specification, the RTL of every unit it
   touches, the unit tests and the rumur model are in, and with split mode
-  disabled (its reset state) every earlier test passes. Of the 33 split-mode
-  top-level lines (`top/split_*`, `reduced/split_*`), 10 fail and are listed
-  in `dv/known_failures.txt`, each with the failure it showed. Among them is
-  `top/split_stall`, which misses the split-mode stall target: with the
-  checker core parked the main core's retirement stalled on 14.29% of
-  cycles, against under 3%. The others are faults not yet analysed (restart
-  counts after a switch back, an invalidation lost or out of order, the
-  checker program's final memory, `ast_mode_change` of `rdd_rbk_chk`, a
-  reset in split mode) and one case that its line does not reach. Review
-  cases S1 and S3 are therefore shown only by unit tests and the model
+  disabled (its reset state) every earlier test passes. Of the 34 split-mode
+  top-level lines (`top/split_*`, `reduced/split_*`), only `top/split_stall`
+  fails, and it is listed in `dv/known_failures.txt`. It misses the
+  split-mode stall target, because with the checker core parked the main
+  core's retirement stalled on 14.29% of cycles, against under 3%. Review
+  case S3 is therefore shown only by unit tests and the model
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
   tied to lockstep) and no mutant row over its lines. Of the units it
