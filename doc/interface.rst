@@ -1190,10 +1190,10 @@ uncorrectable.
    * - A+1
      - everything after the target is discarded, as in rollback step 2
    * - D
-     - the store buffer is empty and every write response is in. D is A+1
-       when that already holds at the end of A, A+2 when the discard of A+1
-       empties the buffer, and otherwise the second cycle after the last
-       write response handshake of a released store. The mode changes to
+     - the store buffer is empty and every write response is in. D is the
+       later of the second cycle after the last write response handshake of
+       a released store and A+1, or of A+2 when the discard of A+1 empties
+       the buffer. A handshake in A itself therefore gives A+2. The mode changes to
        split at the end of D, and both halves of the buffer start from their
        bases
    * - D+1 on
