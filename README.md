@@ -321,8 +321,10 @@ RTL faults that stood in its way, then to the triple-core build.
   `unit/stc_apb`, `unit/stc`, `unit/sig` and `unit/ivl`, check the units
   against models written from the interface, and the bound checkers carry
   the split-mode invariants. The split-mode top-level suite (`top/split_*`,
-  `reduced/split_*`) and the reference model's split mode are in, and 10 of
-  its 33 lines still fail (Known issues). Where the suite passes, every
+  `reduced/split_*`) and the reference model's split mode are in, and one
+  of its 34 lines, `top/split_stall`, still fails (Known issues). The
+  interface now says that a write response taken in A of a switch makes D
+  A+2, as the block did. Where the suite passes, every
   switch took 56 cycles (42 switches to split and 40 back in one `make
   test`), and with both cores running the stall workload in split mode the
   main core's retirement stalled on 45.24% of cycles and the checker's on
@@ -345,6 +347,11 @@ RTL faults that stood in its way, then to the triple-core build.
   that nothing is first presented on the fabric port during a halt.
 - The SDC gives inputs a minimum delay of 30 ps and outputs -30 ps, so a unit
   laid out alone holds its outputs as long as its neighbours assume (below).
+- `rdd_stg` chooses between the two cores' AR registers from registers only,
+  and the mismatch flags gate only the valid, so in split mode a main-core
+  read hidden by the vote hold leaves the port empty for that cycle. The
+  path from the flags to `fab_ar*` missed setup in the unit's layout, which
+  now meets timing (layout table).
 - Two bound-checker assertions stopped legal runs: `ast_window_bound` with
   the third core's halt acknowledges at the deadline and while a switch back
   waits for outstanding responses, and `ast_split_no_mismatch` after a
@@ -413,33 +420,30 @@ Sweep results).
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
 does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit 28fae54, whose RTL is that of this tree. The triple build ran
+build ran on commit a957d29, whose RTL is that of this tree. The triple build ran
 on commit 960bbde, before split mode and the mask change of the outvoted
 core, and with the SDC's earlier minimum port delays (111 ps on inputs,
 -22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (28fae54) | triple build (960bbde) |
+| figure, measured by `make synth` | dual build (a957d29) | triple build (960bbde) |
 |---|---|---|
-| cells | 242,895 | 240,185 |
+| cells | 243,320 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 35,912.9 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +152.8 ps (`psel` to `prdata`, input to output), +797.8 ps register to register, no failing endpoint of 43,305 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
-| hold at the fast corner, worst slack | +18.6 ps (`stc_switch_irq` to `fault_irq`), no failing endpoint | +20.2 ps, no failing endpoint |
+| area | 35,954.3 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +128.8 ps (`psel` to `prdata`, input to output), +812.5 ps register to register, +632.5 ps input to register, +869.4 ps register to output, no failing endpoint of 43,305 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| hold at the fast corner, worst slack | +18.6 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
-In the dual build the worst register-to-register path runs 26 cells deep
-from the interval controller's commit tag to the store buffer's fence hold
-(+797.8 ps), and the signature accumulators follow at +819.1 ps. In the
-triple build the worst end in `rdd_sig`'s accumulators and registered
-differences (+846.1 ps). The APB read path from `psel` to `prdata` is
-combinational by the protocol and is timed with the 40% budgets at both
-ends.
+In the triple build the worst register-to-register paths end in `rdd_sig`'s
+accumulators and registered differences (+846.1 ps); the start and end of
+the dual build's worst register-to-register path were not kept from the
+a957d29 run. The APB read path from `psel` to `prdata` is combinational by
+the protocol and is timed with the 40% budgets at both ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit 28fae54,
-which passes (10,511 cycles, 7,268 instructions on each core, 282 releases),
-and checks in Icarus that the netlist, started from X, leaves reset with all
-40 control outputs known for 500 cycles (both rails of `mode_split` among
-them) and 40 payload fields known while valid, which holds. The triple
-netlist has no gate-level run.
+`make gls` runs `program_copysum` on the dual netlist of commit a957d29,
+which passes, and checks in Icarus that the netlist, started from X, leaves
+reset with all 40 control outputs known for 500 cycles (both rails of
+`mode_split` among them) and 40 payload fields known while valid, which
+holds. The triple netlist has no gate-level run.
 
 The block is far past 40,000 cells (the reduced build is 97,549), so
 `make pnr` lays it out unit by unit from the one config (`syn/config.mk`) and
@@ -482,13 +486,13 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | stc | 2d56b84 | routed | +126.6 / +301.8 | +11.0 / +17.9 |
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
-| rcm | 5c825c1 | routed | +95.2 / +286.8 | +84.1 / +35.4 |
+| rcm | 5c825c1 | routed (two runs with the 30 ps minimum delays, on 4646787 and 03beacd, were killed for memory in detailed routing beside the stg layout, the later one in its third pass after 8,689 and 1,286 violations) | +95.2 / +286.8 | +84.1 / +35.4 |
 | rpl | 5c825c1 | routed (a run with the 30 ps minimum delays on d437698 was stopped in the second detailed-routing pass, 6,850 violations after the first, to free memory for stg) | +157.1 / +803.5 | +84.3 / +34.7 |
 | cps_pool (4 macros) | 5a20435 | routed (0 violations after five detailed-routing passes) | +196.4 / +777.7 | +65.6 / +11.0 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
 | cps (reduced) | 15bc36e | routed on its second attempt (0 violations after four detailed-routing passes, 44,465 instances) | +551.2 / +967.6 | +65.2 / +28.4 |
-| stg | 2d56b84 | routed with the 30 ps minimum delays (114,096 instances, 0 violations after the fifth detailed-routing pass), setup not met | -52.8 / +199.6, 64 failing endpoints at the slow corner (below) | +0.1 / +4.7 |
+| stg | a957d29 | routed (113,860 instances, 0 violations after the fourth detailed-routing pass) | +18.7 / +196.0 | +13.4 / +11.1 |
 | cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
 | stc (triple) | 960bbde | routed | +116.5 / +297.2 | +79.1 / +35.0 |
 | err (triple) | 2203be1 | routed | +340.6 / +885.6 | +68.2 / +30.1 |
@@ -497,25 +501,23 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
 The dual rows of ivl, err, stc, cmp, rbk and stg are of the RTL of this
-tree (commits d437698, 2d56b84 and 28fae54 differ from it nowhere in those
-units). stg misses setup at the slow corner on its first layout of this
-RTL: every one of its 64 failing endpoints is an input-to-output path from
-the mismatch flags (`cmp_mismatch_q`, `sig_cmp_mismatch`) through the vote
-hold and the choice between the two cores' AR registers to `fab_ar*`, which
-the SDC's budgets leave 20% of the period (worst `cmp_mismatch_q[1]` to
-`fab_arvalid`, -52.8 ps). In the whole block these start at `rdd_cmp`'s and
-`rdd_sig`'s registers, and `make synth` gives register to output +728.8 ps
-before placement. The fix is left for the RTL: the AR choice would come from
-registers only, with the flags gating the valid alone. Every other row is of the RTL before split mode (commit 15bc36e or
-earlier, as the table gives). Split mode changes the RTL of stg, sig and vsb
-as well, and none of them has been laid out since (Known issues).
+tree (commits d437698, 2d56b84, 28fae54 and a957d29 differ from it nowhere
+in those units). stg missed setup at the slow corner on its layout of
+2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
+through the vote hold and the choice between the two cores' AR registers to
+`fab_ar*`. Since a957d29 that choice comes from registers only and the flags
+gate the valid alone, and the unit meets setup and hold at both corners, its
+worst slow-corner setup path now running from `rbk_split_q` to
+`chk_rdata[33]`. Every other row is of the RTL before split mode (commit 15bc36e or
+earlier, as the table gives). Split mode changes the RTL of sig and vsb
+as well, and neither has been laid out since (Known issues).
 Before split mode the RTL of err, cmp and rbk had
 changed since 960bbde only where the layout of the dual build cannot see it
 (the triple build's mask, a renamed port, named constants), and
 `syn/rtl_equiv.sh 960bbde full err err_vote_mask_valid=`, `... full cmp
 err_mask_valid=err_vote_mask_valid`, `... full rbk` and `... triple rbk`
 prove each unit equivalent to that commit with Yosys, so their dual rows and
-the triple rbk row stand. The rows of stg, cps_pool, ivl (triple) and rbk
+the triple rbk row stand. The rows of cps_pool, ivl (triple) and rbk
 (triple) are laid out on 5a20435 and those of err and cmp (triple) on
 2203be1, with the same unit RTL as 15bc36e. The triple rows come from
 `rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
@@ -584,15 +586,15 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp and rbk are routed clean on the RTL of this tree
-  with the SDC's 30 ps minimum port delays. rcm, rpl and cps_pool are routed
-  clean on older RTL of the same units, but with the earlier minimum delays,
-  so their hold repair assumed inputs that hold for 111 ps (a run of rpl
-  with the new delays was stopped in detailed routing to free memory). stg
-  routes clean on the RTL of this tree but misses setup at the slow corner
-  by 52.8 ps on 64 input-to-output paths from the mismatch flags to
-  `fab_ar*` (layout table), on its first attempt. cps at reduced size was
-  routed on RTL before split mode. sig has had two attempts that did not converge in detailed routing
+  runs, ivl, err, stc, cmp, rbk and stg are routed clean on the RTL of this
+  tree with the SDC's 30 ps minimum port delays. rcm, rpl and cps_pool are
+  routed clean on the RTL of the same units, but with the earlier minimum
+  delays, so their hold repair assumed inputs that hold for 111 ps. Runs
+  with the new delays did not finish: rpl's was stopped in detailed routing
+  to free memory, and rcm's two were killed for memory in detailed routing
+  beside the stg layout, which needs 14 GB of the machine's 23 GB. cps_pool
+  and cps at reduced size have not been run with the new delays, and cps
+  at reduced size was routed on RTL before split mode. sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in the release attempt, 3,378
   after the first pass of the second) and has not been laid out since its
   CRC restructure and registered compare. vsb at reduced size has had two
