@@ -324,9 +324,9 @@ RTL faults that stood in its way, then to the triple-core build.
   `reduced/split_*`) and the reference model's split mode are in, and one
   of its 34 lines, `top/split_stall`, still fails (Known issues). The
   interface now says that a write response taken in A of a switch makes D
-  A+2, as the block did. Where the suite passes, every
-  switch took 56 cycles (42 switches to split and 40 back in one `make
-  test`), and with both cores running the stall workload in split mode the
+  A+2, as the block did. In one `make test` every switch
+  of the full build took 56 cycles (33 to split and 32 back) and every one
+  of the reduced build 12 (14 each way), and with both cores running the stall workload in split mode the
   main core's retirement stalled on 45.24% of cycles and the checker's on
   45.65% (`top/split_stall_both`), which the fabric's single write channel
   bounds.
@@ -390,23 +390,22 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit af7bfec, whose
+On the current tree `.ci/run` ran on a clean clone of commit 84ec99c, whose
 `rtl/` and `dv/` are those of this tree, with an empty HOME on eight cores,
-and passed in 30 minutes 40 s (formal 11 min 52 s beside test 19 min 55 s,
-then mutants 9 min 42 s), over the 25-minute aim. `make test` ran every unit
-test and the full, reduced, triple and reduced-triple top-level lines: 281
-passed, none failed, and 11 are listed known failures (`top/merged` and ten
-split-mode lines, below). `make formal` ran 21 tasks, every one passed
+and passed in 26 minutes 3 s (formal 16 min 25 s beside test 15 min 8 s,
+then mutants 9 min 19 s), over the 25-minute aim. `make test` ran every unit
+test and the full, reduced, triple and reduced-triple top-level lines: 291
+passed, none failed, and 2 are listed known failures (`top/merged` and
+`top/split_stall`, below). `make formal` ran 21 tasks, every one passed
 (`doc/formal.rst`). `make mutants` ran all 53 rows of
 `dv/mutants/mutants.tsv`: 47 killed, 6 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measured
 99.8% of the RTL's lines (2,650 of 2,654), 99.6% of its branches (1,108 of
-1,112) and 94.7% of its expression terms (4,089 of 4,319) after the
+1,112) and 94.8% of its expression terms (4,099 of 4,325) after the
 exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
-for lines and branches (98.5%, 98.1% and 91.7% for the whole RTL before the
-exclusions), and every cover point but the one waived is hit. The split-mode
-lines that fail write no coverage data, so the split logic is covered by
-the unit tests and the passing lines only. `make model`
+for lines and branches (98.5%, 98.1% and 91.8% for the whole RTL before the
+exclusions), and every cover point but the one waived is hit. `top/split_stall`
+fails and writes no coverage data. `make model`
 (outside CI) checked the models of this tree, `ivl_msg` (12,362,344 states
 in 145 s), `ivl_triple` (3,044,325 states in 47 s), `ivl_split` (3,389,301
 states in 49 s) and `ivl_cycle` (577,703 states in 115 s), with no error and
@@ -549,6 +548,10 @@ nor the simulator.
 
 ## Known issues
 
+- `.ci/run` takes 26 minutes on eight cores, over the 25-minute aim. Its
+  longest step is the proof `rdd_vsb_merge_data` (985 s beside the tests),
+  which `make formal` starts first and which sets the end of the formal
+  step, followed by `make mutants` (9 min 19 s).
 - The triple build has no release number. A release also passes `make pnr`,
   and of the units that differ in the triple build `rdd_cmp`, `rdd_stc`,
   `rdd_err`, `rdd_ivl` and `rdd_rbk` are routed (layout table). `rdd_sig`,
