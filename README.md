@@ -549,9 +549,8 @@ nor the simulator.
 ## Known issues
 
 - `.ci/run` takes 26 minutes on eight cores, over the 25-minute aim. Its
-  longest step is the proof `rdd_vsb_merge_data` (985 s beside the tests),
-  which `make formal` starts first and which sets the end of the formal
-  step, followed by `make mutants` (9 min 19 s).
+  formal step ends with the proof `rdd_vsb_merge_data` (985 s beside the
+  tests), and `make mutants` (9 min 19 s) follows it.
 - The triple build has no release number. A release also passes `make pnr`,
   and of the units that differ in the triple build `rdd_cmp`, `rdd_stc`,
   `rdd_err`, `rdd_ivl` and `rdd_rbk` are routed (layout table). `rdd_sig`,
