@@ -7435,6 +7435,8 @@ module tb_top;
     dispatch_start = 1;
     wait (dispatch_done == DISPATCH_GROUPS);
     if (dispatch_missed == DISPATCH_GROUPS) fail($sformatf("unknown test kind %s", test_kind));
+    else if (dispatch_missed < DISPATCH_GROUPS - 1)
+      fail($sformatf("test kind %s is dispatched by more than one process", test_kind));
     finish_test();
   end
 
