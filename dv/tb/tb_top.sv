@@ -6329,7 +6329,8 @@ module tb_top;
       // The checker's resume of a switch back comes two cycles after the main core's
       wait_cycles(2);
       if (g_core[CHK].u_core.rollbacks == chk_resumes) begin
-        fail("the checker had not resumed two cycles after the main core's resume of a switch back");
+        fail(
+            "the checker had not resumed two cycles after the main core's resume of a switch back");
         return;
       end
       if (!g_core[MAIN].u_core.synthetic &&
