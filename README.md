@@ -391,7 +391,8 @@ from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
 On the current tree `.ci/run` ran on a clean clone of commit 84ec99c, whose
-`rtl/` and `dv/` are those of this tree, with an empty HOME on eight cores,
+`rtl/` and `dv/` are those of this tree apart from a later check in
+`dv/tb/tb_top.sv` that no test kind is dispatched twice, with an empty HOME on eight cores,
 and passed in 26 minutes 3 s (formal 16 min 25 s beside test 15 min 8 s,
 then mutants 9 min 19 s), over the 25-minute aim. `make test` ran every unit
 test and the full, reduced, triple and reduced-triple top-level lines: 291
