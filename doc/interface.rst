@@ -623,9 +623,10 @@ device stores, and their write responses return in order. These rules hold:
   fence has its write response.
 - A device read, atomic or exclusive store waits until the target is the
   boundary just before it (no pending interval and nothing retired on the main
-  port since that boundary up to three cycles before the request is first
-  valid on the port), every store before it has its write response, and no
-  other core request is outstanding. It then goes out alone, and nothing else
+  port since that boundary), every store before it has its write response,
+  and no other core request is outstanding. A record retired there breaks
+  Core contract rule 4. The compare classifies it, and whether it still holds
+  back a request that is already on its way is free. It then goes out alone, and nothing else
   from the cores goes out until its response has returned.
 - From T+2 of every difference that is classified (every output or
   signature mismatch outside self-test, whether it is recovered, an

@@ -619,8 +619,8 @@ nor the simulator.
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
   tied to lockstep) and no mutant row over its lines. Of the units it
-  changed, cmp, err, stc, rbk and ivl are laid out (layout table), and the
-  paths of stg, sig and vsb are timed only by `make synth` before placement,
+  changed, cmp, err, stc, rbk, ivl and stg are laid out (layout table), and
+  the paths of sig and vsb are timed only by `make synth` before placement,
   where none fails (Measured results). The split rumur model (`ivl_split`) leaves out a buffer of more
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
