@@ -802,6 +802,8 @@ Errors and fault outputs
      - uncorrectable
    * - self-test miss
      - latent
+   * - requested self-test halted inside an instruction (Self-test)
+     - no event: rollback starts, counted in ``CNT_ROLLBACK`` only
    * - replayed request differing from its log entry
      - uncorrectable
    * - write error on a released store
@@ -874,9 +876,25 @@ checker's two cycles later), and halt reaches the main core's port three
 cycles after the first cycle with ready low there in which the newest main
 record retired before it ends its instruction. Without a part-retired
 instruction that is W+5. Otherwise ready is raised again for one cycle in
-every three until the rest of the instruction has retired. For example, if a
-CSR instruction's first record retires in W+1 and its second in W+4, ready is
-high in W+4 only and halt reaches the main core's port in W+8.
+every three, at most four times (in W+4, W+7, W+10 and W+13). For example,
+if a CSR instruction's first record retires in W+1 and its second in W+4,
+ready is high in W+4 only and halt reaches the main core's port in W+8.
+
+A core may retire the last record of one instruction and the first, continued
+record of the next in one cycle, so the newest record can still be continued
+after the fourth raise. With a recovery target (``STATUS`` bit 4), halt then
+reaches the main core's port in W+17 all the same, between the records of an
+instruction, and the request becomes a rollback first. In its start cycle L
+(below) no test starts. A rollback to the target starts in L+1 instead, as
+for a recoverable mismatch classified in L, and discards the part-retired
+instruction with everything else after the target. That rollback writes no
+record, sets no ``FAULT`` bit, counts in ``CNT_ROLLBACK`` in L+2, does not
+count towards escalation and is not a previous rollback for the
+repeated-target rule. The test then starts after its resume, as after any
+rollback that runs while the self-test waits (below). A rollback that a
+difference starts while the request waits takes its place. Without a
+recovery target there is nothing to roll back to, so ready is raised one
+cycle in three until the newest record ends its instruction, with no bound.
 
 A self-test requested at boot can halt the pair again a few cycles after the
 boot halt ends, while a core still shows the boot halt's acknowledge. That
@@ -1434,9 +1452,11 @@ released stores use ID 32 instead of 16. ``fab_inv_core`` and
 behaves as in release 1.0 apart from these IDs and the three halt rules
 below, in both builds.
 
-A requested self-test now halts the pair only between whole instructions,
-with a hold of retirement ready before its halt (Self-test), where release
-1.0 could halt the main core between the records of one instruction. A
+A requested self-test now halts the pair between whole instructions, with
+a hold of retirement ready before its halt, or after four raises of ready
+halts inside an instruction and rolls back first (Self-test), where release
+1.0 could halt the main core between the records of one instruction and
+resume it there. A
 self-test that waits for a rollback, or is requested before a sequence's
 restore acknowledges are in, raises its halt in R+2 of that resume, where
 release 1.0 waited for the restore acknowledges. A core read that waits in
