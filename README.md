@@ -468,9 +468,9 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-The rows of ivl, err, stc, cmp, rbk and stg of the dual build were laid out
-and signed off with these delays, on RTL that is that of this tree. Every other
-row was signed off with the earlier minimum delays (111 ps on inputs,
+The rows of ivl, err, stc, cmp, rbk, stg, rcm and cps_pool of the dual build
+were laid out and signed off with these delays, on RTL that is that of this
+tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
 -22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
 Layout figures from `make pnr`, run one unit at a time (`RDD_UNITS`).
@@ -486,9 +486,9 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | stc | 2d56b84 | routed | +126.6 / +301.8 | +11.0 / +17.9 |
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
-| rcm | 5c825c1 | routed (two runs with the 30 ps minimum delays, on 4646787 and 03beacd, were killed for memory in detailed routing beside the stg layout, the later one in its third pass after 8,689 and 1,286 violations) | +95.2 / +286.8 | +84.1 / +35.4 |
+| rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
 | rpl | 5c825c1 | routed (a run with the 30 ps minimum delays on d437698 was stopped in the second detailed-routing pass, 6,850 violations after the first, to free memory for stg) | +157.1 / +803.5 | +84.3 / +34.7 |
-| cps_pool (4 macros) | 5a20435 | routed (0 violations after five detailed-routing passes) | +196.4 / +777.7 | +65.6 / +11.0 |
+| cps_pool (4 macros) | 323872c | routed (67,551 instances, 0 violations after the fourth detailed-routing pass and its repair) | +202.5 / +784.8 | +15.7 / +10.8 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
 | cps (reduced) | 15bc36e | routed on its second attempt (0 violations after four detailed-routing passes, 44,465 instances) | +551.2 / +967.6 | +65.2 / +28.4 |
@@ -500,9 +500,9 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-The dual rows of ivl, err, stc, cmp, rbk and stg are of the RTL of this
-tree (commits d437698, 2d56b84, 28fae54 and a957d29 differ from it nowhere
-in those units). stg missed setup at the slow corner on its layout of
+The dual rows of ivl, err, stc, cmp, rbk, stg, rcm and cps_pool are of the
+RTL of this tree (commits d437698, 2d56b84, 28fae54, a957d29 and 323872c
+differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
 through the vote hold and the choice between the two cores' AR registers to
 `fab_ar*`. Since a957d29 that choice comes from registers only and the flags
@@ -517,7 +517,7 @@ changed since 960bbde only where the layout of the dual build cannot see it
 `syn/rtl_equiv.sh 960bbde full err err_vote_mask_valid=`, `... full cmp
 err_mask_valid=err_vote_mask_valid`, `... full rbk` and `... triple rbk`
 prove each unit equivalent to that commit with Yosys, so their dual rows and
-the triple rbk row stand. The rows of cps_pool, ivl (triple) and rbk
+the triple rbk row stand. The rows of ivl (triple) and rbk
 (triple) are laid out on 5a20435 and those of err and cmp (triple) on
 2203be1, with the same unit RTL as 15bc36e. The triple rows come from
 `rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
@@ -589,15 +589,13 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp, rbk and stg are routed clean on the RTL of this
-  tree with the SDC's 30 ps minimum port delays. rcm, rpl and cps_pool are
-  routed clean on the RTL of the same units, but with the earlier minimum
-  delays, so their hold repair assumed inputs that hold for 111 ps. Runs
-  with the new delays did not finish: rpl's was stopped in detailed routing
-  to free memory, and rcm's two were killed for memory in detailed routing
-  beside the stg layout, which needs 14 GB of the machine's 23 GB. cps_pool
-  and cps at reduced size have not been run with the new delays, and cps
-  at reduced size was routed on RTL before split mode. sig has had two attempts that did not converge in detailed routing
+  runs, ivl, err, stc, cmp, rbk, stg, rcm and cps_pool are routed clean on
+  the RTL of this tree with the SDC's 30 ps minimum port delays. rpl is
+  routed clean on the RTL of this tree, but with the earlier minimum delays,
+  so its hold repair assumed inputs that hold for 111 ps (a run with the new
+  delays was stopped in detailed routing to free memory). cps at reduced
+  size has not been run with the new delays, and was routed on RTL before
+  split mode. sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in the release attempt, 3,378
   after the first pass of the second) and has not been laid out since its
   CRC restructure and registered compare. vsb at reduced size has had two
