@@ -895,6 +895,9 @@ rollback that runs while the self-test waits (below). A rollback that a
 difference starts while the request waits takes its place. Without a
 recovery target there is nothing to roll back to, so ready is raised one
 cycle in three until the newest record ends its instruction, with no bound.
+The target is taken in each held cycle after the fourth raise (in W+14 first),
+so one that appears while the raises go on ends them in the next held cycle,
+with the halt inside the instruction three cycles later and the rollback.
 
 A self-test requested at boot can halt the pair again a few cycles after the
 boot halt ends, while a core still shows the boot halt's acknowledge. That
