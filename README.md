@@ -468,8 +468,8 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-The rows of ivl, err, stc, cmp, rbk, stg, rcm and cps_pool of the dual build
-were laid out and signed off with these delays, on RTL that is that of this
+The rows of ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps (reduced) of
+the dual build were laid out and signed off with these delays, on RTL that is that of this
 tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
 -22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
@@ -491,7 +491,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | cps_pool (4 macros) | 323872c | routed (67,551 instances, 0 violations after the fourth detailed-routing pass and its repair) | +202.5 / +784.8 | +15.7 / +10.8 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
-| cps (reduced) | 15bc36e | routed on its second attempt (0 violations after four detailed-routing passes, 44,465 instances) | +551.2 / +967.6 | +65.2 / +28.4 |
+| cps (reduced) | da25c98 | routed (44,465 instances, 0 violations after the fourth detailed-routing pass) | +551.2 / +967.6 | +3.9 / +12.0 |
 | stg | a957d29 | routed (113,860 instances, 0 violations after the fourth detailed-routing pass) | +18.7 / +196.0 | +13.4 / +11.1 |
 | cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
 | stc (triple) | 960bbde | routed | +116.5 / +297.2 | +79.1 / +35.0 |
@@ -500,9 +500,9 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-The dual rows of ivl, err, stc, cmp, rbk, stg, rcm and cps_pool are of the
-RTL of this tree (commits d437698, 2d56b84, 28fae54, a957d29 and 323872c
-differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
+The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps
+(reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
+a957d29, 323872c and da25c98 differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
 through the vote hold and the choice between the two cores' AR registers to
 `fab_ar*`. Since a957d29 that choice comes from registers only and the flags
@@ -522,7 +522,7 @@ the triple rbk row stand. The rows of ivl (triple) and rbk
 2203be1, with the same unit RTL as 15bc36e. The triple rows come from
 `rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
 The rows of sig and vsb give the best stage of earlier attempts, on older
-RTL. cps (reduced) routed on 15bc36e, whose `rdd_cps` is that of this tree.
+RTL.
 The triple sig row's second attempt ran on 15bc36e beside the first layout
 and the split-mode builds, and the router was killed when the machine ran
 out of memory. sig's second attempt ran at 28% utilization and 0.45 placement
@@ -589,13 +589,11 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp, rbk, stg, rcm and cps_pool are routed clean on
-  the RTL of this tree with the SDC's 30 ps minimum port delays. rpl is
+  runs, ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps (reduced) are
+  routed clean on the RTL of this tree with the SDC's 30 ps minimum port delays. rpl is
   routed clean on the RTL of this tree, but with the earlier minimum delays,
   so its hold repair assumed inputs that hold for 111 ps (a run with the new
-  delays was stopped in detailed routing to free memory). cps at reduced
-  size has not been run with the new delays, and was routed on RTL before
-  split mode. sig has had two attempts that did not converge in detailed routing
+  delays was stopped in detailed routing to free memory). sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in the release attempt, 3,378
   after the first pass of the second) and has not been laid out since its
   CRC restructure and registered compare. vsb at reduced size has had two
