@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Applies each enabled mutant to a copy of the tree and runs its test there.
 # usage: dv/mutants/run.sh [ID...], from anywhere. RDD_JOBS caps the builds and runs at once, and
-# RDD_JOBSERVER shares them with other scripts (dv/run_tests.sh).
+# RDD_JOBSERVER shares them with other scripts (dv/run_tests.sh). MUTANT_AFTER names a file whose
+# appearance the simulations wait for, while the equivalence proofs start at once.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -16,16 +17,29 @@ if [ -z "${RDD_JOBSERVER:-}" ]; then
   mkfifo "$RDD_JOBSERVER"
   exec 9<>"$RDD_JOBSERVER"
   for ((k = 0; k < ${RDD_JOBS:-$(nproc)}; k++)); do echo >&9; done
+else
+  exec 9<>"$RDD_JOBSERVER"
 fi
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
+take() {
+  local lockfd
+  exec {lockfd}>>"$RDD_JOBSERVER.lock"
+  flock "$lockfd"
+  read -r -u 9
+  exec {lockfd}>&-
+}
+give() { echo >&9; }
+
 enabled() { grep -qxF "$1" "${MUTANT_UNITS:-dv/mutants/enabled_units.txt}" 2>/dev/null; }
 
+# The proofs write their mutated sources into dv/mutants/equiv while the copies are made
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude=./dv/mutants/equiv -cf - . |
+    tar -C "$1" -xf -
 }
 
 # Log and build folder of a test in a copy
@@ -82,6 +96,29 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
+# The text after ID on its line of a waiver or proof list
+note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/dev/null; }
+
+# Equivalence proofs
+# Every listed proof starts now with one token, because the longest runs for minutes and
+# nothing waits for it before the report. Its verdict counts only for a mutant that survives.
+proofs=$out/proofs
+rm -rf "$proofs"
+mkdir -p "$proofs"
+while IFS=$'\t' read -r id _; do
+  [ -n "$(note_for dv/mutants/equivalent.txt "$id")" ] || continue
+  {
+    take
+    dv/mutants/equiv/run.sh "$id" </dev/null >"$proofs/$id.log" 2>&1
+    echo $? >"$proofs/$id.status"
+    give
+  } &
+done <<<"$rows"
+
+if [ -n "${MUTANT_AFTER:-}" ]; then
+  while [ ! -e "$MUTANT_AFTER" ]; do sleep 2; done
+fi
+
 # Every test must pass on the unmutated tree first. Its builds also fill the compiler cache
 # that the mutants then hit for every module but their own.
 base=$out/base
@@ -91,6 +128,7 @@ tests=$(cut -f6 <<<"$rows" | sort -u)
 for test in $tests; do
   if ! grep -qxF "PASS  $test" "$base/test.log"; then
     echo "test $test fails on the unmutated tree, see $base/test.log"
+    wait
     exit 1
   fi
 done
@@ -99,10 +137,8 @@ done
 printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -d '\n' -P "$(wc -l <<<"$rows")" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
 
-# Report
-# The text after ID on its line of a waiver or proof list
-note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/dev/null; }
-
+# Report, once the proofs are done
+wait
 killed=0
 open=0
 equivalent=0
@@ -116,11 +152,11 @@ while IFS=$'\t' read -r id file line old new test; do
     survived)
       # A listed proof counts only when its run passes now, and a failed one leaves the row open
       if [ -n "$proved" ]; then
-        if dv/mutants/equiv/run.sh "$id" >"$out/$id/equiv.log" 2>&1; then
+        if [ "$(cat "$proofs/$id.status" 2>/dev/null)" = 0 ]; then
           result="survived, $proved"
           equivalent=$((equivalent + 1))
         else
-          result="survived, equivalence proof failed ($out/$id/equiv.log)"
+          result="survived, equivalence proof failed ($proofs/$id.log)"
           open=$((open + 1))
         fi
       elif [ -n "$reason" ]; then
