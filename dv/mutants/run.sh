@@ -58,8 +58,13 @@ build_dir() {
 
 # A copy runs one test; the verdict goes into its result file
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 log
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 log verdict=$base/${6//\//_}.verdict
+  while [ ! -e "$verdict" ]; do sleep 1; done
   copy_tree "$dir"
+  if [ "$(cat "$verdict")" != pass ]; then
+    echo "not run, its test fails on the unmutated tree" >"$dir/result"
+    return
+  fi
   if ! python3 dv/mutants/operators.py apply "$dir/$file" "$line" "$old" "$new"; then
     echo gone >"$dir/result"
     return
@@ -83,7 +88,7 @@ run_one() {
   [ "$(cat "$dir/result")" != killed ] || rm -rf "$dir"/build/sim/*/obj "$dir"/build/sim/unit/*/obj
 }
 export -f run_one copy_tree run_log build_dir
-export root out
+export root out base=$out/base
 
 # Rows to run
 rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7' "$table" | while IFS=$'\t' read -r id file line old new unit test; do
@@ -119,23 +124,35 @@ if [ -n "${MUTANT_AFTER:-}" ]; then
   while [ ! -e "$MUTANT_AFTER" ]; do sleep 2; done
 fi
 
-# Every test must pass on the unmutated tree first. Its builds also fill the compiler cache
-# that the mutants then hit for every module but their own.
-base=$out/base
+# Every test must pass on the unmutated tree before a mutant runs it. The base run of a test
+# also fills the compiler cache that its mutants then hit for every module but their own, and
+# they start as soon as it has passed.
 copy_tree "$base"
 tests=$(cut -f6 <<<"$rows" | sort -u)
-(cd "$base" && make test BUILD_DIR=build NAME="$(paste -sd '|' <<<"$tests")") >"$base/test.log" 2>&1
 for test in $tests; do
-  if ! grep -qxF "PASS  $test" "$base/test.log"; then
-    echo "test $test fails on the unmutated tree, see $base/test.log"
-    wait
-    exit 1
-  fi
+  key=$base/${test//\//_}
+  {
+    (cd "$base" && make test BUILD_DIR=build NAME="$test") >"$key.log" 2>&1
+    if grep -qxF "PASS  $test" "$key.log"; then echo pass; else echo fail; fi >"$key.tmp"
+    mv "$key.tmp" "$key.verdict"
+  } &
 done
 
 # Tokens bound the real work, so every mutant can wait for them at once
 printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -d '\n' -P "$(wc -l <<<"$rows")" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
+
+base_failed=0
+for test in $tests; do
+  if [ "$(cat "$base/${test//\//_}.verdict")" != pass ]; then
+    echo "test $test fails on the unmutated tree, see $base/${test//\//_}.log"
+    base_failed=1
+  fi
+done
+if [ "$base_failed" = 1 ]; then
+  wait
+  exit 1
+fi
 
 # Report, once the proofs are done
 wait
