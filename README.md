@@ -90,11 +90,11 @@ with the rtl-flow machine image.
 | `make pnr` | the stock ORFS flow unit by unit, then the gate-level checks of `make gls` (outside CI) |
 | `make gls` | one top-level test on the synthesized netlist and the start-from-X reset check in Icarus (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint` and `make elab`, then `make formal`
-beside `make test` and `make mutants`, and last `make coverage`. The mutants
-start after `make test` and draw from the same pool of `nproc` job tokens and
-the same ccache (installed from Debian), so every simulation runs once and a
-mutant recompiles only its own module.
+CI runs `.ci/run`, which runs `make lint`, `make elab`, `make formal`,
+`make test` and `make mutants` side by side, and last `make coverage`. The
+mutants' equivalence proofs start at once, but their simulations wait for
+`make test` and draw from the same pool of `nproc` job tokens and the same
+ccache (installed from Debian), so a mutant recompiles only its own module.
 
 ## Release 1.0
 
