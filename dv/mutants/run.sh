@@ -107,6 +107,9 @@ note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/
 # Equivalence proofs
 # Every listed proof starts now with one token, because the longest runs for minutes and
 # nothing waits for it before the report. Its verdict counts only for a mutant that survives.
+# They run beside the simulations. The first task of m56 took 434 s on a loaded machine and 176 s
+# on an idle one, so each task gets 900 s rather than the 600 s that equiv/run.sh allows alone.
+export EQUIV_TIMEOUT=${EQUIV_TIMEOUT:-900}
 proofs=$out/proofs
 rm -rf "$proofs"
 mkdir -p "$proofs"
