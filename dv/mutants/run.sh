@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Applies each enabled mutant to a copy of the tree and runs its test there.
 # usage: dv/mutants/run.sh [ID...], from anywhere. RDD_JOBS caps the builds and runs at once, and
-# RDD_JOBSERVER shares them with other scripts (dv/run_tests.sh).
+# RDD_JOBSERVER shares them with other scripts (dv/run_tests.sh). MUTANT_AFTER names a file whose
+# appearance the simulations wait for, while the equivalence proofs start at once.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -16,16 +17,29 @@ if [ -z "${RDD_JOBSERVER:-}" ]; then
   mkfifo "$RDD_JOBSERVER"
   exec 9<>"$RDD_JOBSERVER"
   for ((k = 0; k < ${RDD_JOBS:-$(nproc)}; k++)); do echo >&9; done
+else
+  exec 9<>"$RDD_JOBSERVER"
 fi
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
+take() {
+  local lockfd
+  exec {lockfd}>>"$RDD_JOBSERVER.lock"
+  flock "$lockfd"
+  read -r -u 9
+  exec {lockfd}>&-
+}
+give() { echo >&9; }
+
 enabled() { grep -qxF "$1" "${MUTANT_UNITS:-dv/mutants/enabled_units.txt}" 2>/dev/null; }
 
+# The proofs write their mutated sources into dv/mutants/equiv while the copies are made
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude=./dv/mutants/equiv -cf - . |
+    tar -C "$1" -xf -
 }
 
 # Log and build folder of a test in a copy
@@ -44,8 +58,13 @@ build_dir() {
 
 # A copy runs one test; the verdict goes into its result file
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 log
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 log verdict=$base/${6//\//_}.verdict
+  while [ ! -e "$verdict" ]; do sleep 1; done
   copy_tree "$dir"
+  if [ "$(cat "$verdict")" != pass ]; then
+    echo "not run, its test fails on the unmutated tree" >"$dir/result"
+    return
+  fi
   if ! python3 dv/mutants/operators.py apply "$dir/$file" "$line" "$old" "$new"; then
     echo gone >"$dir/result"
     return
@@ -69,7 +88,7 @@ run_one() {
   [ "$(cat "$dir/result")" != killed ] || rm -rf "$dir"/build/sim/*/obj "$dir"/build/sim/unit/*/obj
 }
 export -f run_one copy_tree run_log build_dir
-export root out
+export root out base=$out/base
 
 # Rows to run
 rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 7' "$table" | while IFS=$'\t' read -r id file line old new unit test; do
@@ -82,27 +101,64 @@ if [ -z "$rows" ]; then
   exit 1
 fi
 
-# Every test must pass on the unmutated tree first. Its builds also fill the compiler cache
-# that the mutants then hit for every module but their own.
-base=$out/base
+# The text after ID on its line of a waiver or proof list
+note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/dev/null; }
+
+# Equivalence proofs
+# Every listed proof starts now with one token, because the longest runs for minutes and
+# nothing waits for it before the report. Its verdict counts only for a mutant that survives.
+# They run beside the simulations. The first task of m56 took 434 s on a loaded machine and 176 s
+# on an idle one, so each task gets 900 s rather than the 600 s that equiv/run.sh allows alone.
+export EQUIV_TIMEOUT=${EQUIV_TIMEOUT:-900}
+proofs=$out/proofs
+rm -rf "$proofs"
+mkdir -p "$proofs"
+while IFS=$'\t' read -r id _; do
+  [ -n "$(note_for dv/mutants/equivalent.txt "$id")" ] || continue
+  {
+    take
+    dv/mutants/equiv/run.sh "$id" </dev/null >"$proofs/$id.log" 2>&1
+    echo $? >"$proofs/$id.status"
+    give
+  } &
+done <<<"$rows"
+
+if [ -n "${MUTANT_AFTER:-}" ]; then
+  while [ ! -e "$MUTANT_AFTER" ]; do sleep 2; done
+fi
+
+# Every test must pass on the unmutated tree before a mutant runs it. The base run of a test
+# also fills the compiler cache that its mutants then hit for every module but their own, and
+# they start as soon as it has passed.
 copy_tree "$base"
 tests=$(cut -f6 <<<"$rows" | sort -u)
-(cd "$base" && make test BUILD_DIR=build NAME="$(paste -sd '|' <<<"$tests")") >"$base/test.log" 2>&1
 for test in $tests; do
-  if ! grep -qxF "PASS  $test" "$base/test.log"; then
-    echo "test $test fails on the unmutated tree, see $base/test.log"
-    exit 1
-  fi
+  key=$base/${test//\//_}
+  {
+    (cd "$base" && make test BUILD_DIR=build NAME="$test") >"$key.log" 2>&1
+    if grep -qxF "PASS  $test" "$key.log"; then echo pass; else echo fail; fi >"$key.tmp"
+    mv "$key.tmp" "$key.verdict"
+  } &
 done
 
 # Tokens bound the real work, so every mutant can wait for them at once
 printf '%s\n' "$rows" | tr '\t' '\037' |
   xargs -d '\n' -P "$(wc -l <<<"$rows")" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r a b c d e f <<<"$1"; run_one "$a" "$b" "$c" "$d" "$e" "$f"' _ {}
 
-# Report
-# The text after ID on its line of a waiver or proof list
-note_for() { awk -v id="$2" '$1 == id { $1 = ""; print substr($0, 2) }' "$1" 2>/dev/null; }
+base_failed=0
+for test in $tests; do
+  if [ "$(cat "$base/${test//\//_}.verdict")" != pass ]; then
+    echo "test $test fails on the unmutated tree, see $base/${test//\//_}.log"
+    base_failed=1
+  fi
+done
+if [ "$base_failed" = 1 ]; then
+  wait
+  exit 1
+fi
 
+# Report, once the proofs are done
+wait
 killed=0
 open=0
 equivalent=0
@@ -116,11 +172,11 @@ while IFS=$'\t' read -r id file line old new test; do
     survived)
       # A listed proof counts only when its run passes now, and a failed one leaves the row open
       if [ -n "$proved" ]; then
-        if dv/mutants/equiv/run.sh "$id" >"$out/$id/equiv.log" 2>&1; then
+        if [ "$(cat "$proofs/$id.status" 2>/dev/null)" = 0 ]; then
           result="survived, $proved"
           equivalent=$((equivalent + 1))
         else
-          result="survived, equivalence proof failed ($out/$id/equiv.log)"
+          result="survived, equivalence proof failed ($proofs/$id.log)"
           open=$((open + 1))
         fi
       elif [ -n "$reason" ]; then
