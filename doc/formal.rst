@@ -9,7 +9,7 @@ harness ``formal/rdd_<unit>_formal.sv`` (the store merging proof has its own,
 inputs from free values under the rules of its neighbours, keeps shadow state
 and checks the property with immediate assertions over that registered
 history. ``make formal`` runs ``formal/run.sh``, which runs every task
-three at a time (``FORMAL_JOBS`` sets the number) under
+three at a time (``FORMAL_JOBS`` sets the number, and ``.ci/run`` sets two) under
 ``$(BUILD_DIR)/formal`` and prints each task's result, mode, depth and run
 time. It exits non-zero unless every task reports PASS. A failed proof, an
 undecided induction, a cover that is not reached, a missing log or status

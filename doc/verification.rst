@@ -1227,8 +1227,9 @@ Mutants
 The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults, each with
 its old text, new text and the test that should catch it. ``make mutants``
 (``dv/mutants/run.sh``, which also takes row IDs) first runs every named test
-on an unmutated copy of the tree and stops if one fails. It then applies each
-row to its own copy under ``build/mutants/ID`` and runs the test there. A row
+on an unmutated copy of the tree, and the run fails without applying the rows
+of a test that fails there. It applies each other row to its own copy under
+``build/mutants/ID`` and runs the test there. A row
 is killed when the test fails a check or its cycle watchdog fires. A build
 error, a wall-clock time-out or a run without a verdict leaves the row open.
 
