@@ -34,7 +34,9 @@ module rdd_err_chk (
     input wire rbk_split_q,
     input wire rbk_switch_busy,
     input wire stc_st_halt,
-    input wire stc_st_active
+    input wire stc_st_active,
+    input wire stc_st_rollback,
+    input wire ivl_target_recoverable
 );
 
   `include "rdd_defs.vh"
@@ -68,9 +70,25 @@ module rdd_err_chk (
       err_rollback_start |-> !rbk_busy && !err_uncorr);
   ast_start_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) err_rollback_start |=> !err_rollback_start);
+  // A rollback that a requested self-test asks for sets no status bit
   ast_start_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      err_rollback_start |-> err_fault_status[RDD_FAULT_RECOVERED] && err_freeze);
+  assert property (@(posedge clk) disable iff (!rst_n) err_rollback_start |-> err_freeze && (
+      err_fault_status[RDD_FAULT_RECOVERED] || $past(
+      stc_st_rollback
+  )));
+  ast_start_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) err_rollback_start |=> (err_cnt_rollback > $past(
+      err_cnt_rollback
+  ) || $past(
+      err_cnt_rollback
+  ) == 32'hFFFF_FFFF));
+
+  // The self-test's rollback starts unless the pair is uncorrectable or a recovery runs or
+  // starts in the same cycle
+  ast_st_rollback_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (stc_st_rollback && ivl_target_recoverable &&
+      !err_uncorr && !rbk_busy && !err_rollback_start && !err_resync_start && !err_switch_start) |=>
+      (err_rollback_start || err_resync_start || err_uncorr));
   // Resynchronization start and mask (triple build, always low in the dual build)
   ast_resync_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) err_resync_start |=> !err_resync_start);
@@ -240,5 +258,7 @@ bind rdd_err rdd_err_chk u_err_chk (
     .rbk_split_q(rbk_split_q),
     .rbk_switch_busy(rbk_switch_busy),
     .stc_st_halt(stc_st_halt),
-    .stc_st_active(stc_st_active)
+    .stc_st_active(stc_st_active),
+    .stc_st_rollback(stc_st_rollback),
+    .ivl_target_recoverable(ivl_target_recoverable)
 );

@@ -52,6 +52,8 @@ module rdd_stc_chk (
     stc_mode_req,
     stc_st_busy,
     stc_ret_hold,
+    stc_st_rollback,
+    rbk_busy,
     stg_main_valid_r1,
     stg_main_cont_r1,
     ivl_mid_instr,
@@ -123,6 +125,8 @@ module rdd_stc_chk (
   input wire stc_mode_req;
   input wire stc_st_busy;
   input wire stc_ret_hold;
+  input wire stc_st_rollback;
+  input wire rbk_busy;
   input wire [1:0] stg_main_valid_r1;
   input wire [1:0] stg_main_cont_r1;
   input wire ivl_mid_instr;
@@ -293,18 +297,110 @@ module rdd_stc_chk (
   // Whole instructions at a requested test's halt
   // The r1 records of cycle c are those retired at the main port in c-1, and ivl_mid_instr holds
   // the continued flag of the newest one before them. No record retires from the cycle the halt
-  // is raised until the test resumes, and the newest one retired before it is never continued.
+  // is raised until the test resumes, and the newest one retired before it is not continued,
+  // unless the hold has used up its releases with a recovery target.
   wire newest_continued = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
       stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
 
   a_test_halt_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |=> (stg_main_valid_r1 == 2'b00));
 
-  a_test_halt_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(stc_st_halt) |=> !newest_continued);
-
   a_hold_covers_halt :
   assert property (@(posedge clk) disable iff (!rst_n) stc_st_halt |-> stc_ret_hold);
+
+  // Releases of a request's hold
+  // A hold opens when stc_ret_hold rises without the halt, in W+1 of the request, and lasts until
+  // the halt or until stc_ret_hold has been low for two cycles in a row. A single cycle low in
+  // between is a release, which raises ready at the main port one cycle later. A rollback holds
+  // ready itself, and a request still waiting after it counts its releases afresh.
+  localparam int BOUND_CYCLES = 3 * RDD_ST_RELEASES + 2;
+  logic hold_q;
+  logic ret_hold_q;
+  logic halt_q;
+  int unsigned releases_q;
+  int unsigned hold_age_q;
+  logic hold_target_q;
+  logic hold_clean_q;
+
+  wire release_now = hold_q && !stc_ret_hold && ret_hold_q && !stc_st_halt;
+  wire hold_now = (stc_ret_hold && !stc_st_halt) || release_now;
+  wire hold_start = hold_now && !hold_q;
+  wire [31:0] hold_age = hold_start ? 32'd0 : hold_age_q;
+  wire hold_target = ivl_target_recoverable && (hold_start || hold_target_q);
+  wire hold_clean = !rbk_busy && !err_rollback_start && !err_mask_valid && !err_uncorr &&
+      (hold_start || hold_clean_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      ret_hold_q <= 1'b0;
+      halt_q <= 1'b0;
+      releases_q <= 0;
+      hold_age_q <= 0;
+      hold_target_q <= 1'b0;
+      hold_clean_q <= 1'b0;
+    end else begin
+      hold_q <= hold_now;
+      ret_hold_q <= stc_ret_hold;
+      halt_q <= stc_st_halt;
+      hold_age_q <= hold_age + 1;
+      hold_target_q <= hold_target;
+      hold_clean_q <= hold_clean;
+      if (hold_start || rbk_busy) releases_q <= 0;
+      else if (release_now) releases_q <= releases_q + 1;
+    end
+  end
+
+  // With a recovery target in the cycle before, a release beyond the count is an error
+  a_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_now && !rbk_busy &&
+      releases_q >= RDD_ST_RELEASES) |-> !$past(
+      ivl_target_recoverable
+  ));
+
+  // With a target throughout and no recovery beside it, the halt rises by the bound's cycle
+  a_halt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_now && hold_target && hold_clean) |->
+      (hold_age < BOUND_CYCLES));
+
+  a_test_halt_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      stc_st_halt
+  ) && !(releases_q >= RDD_ST_RELEASES && $past(
+      ivl_target_recoverable
+  ))) |=> !newest_continued);
+
+  // Halt inside an instruction
+  // No test starts while the main core stands inside an instruction. The start cycle asks for
+  // the rollback instead, once, unless a rollback or recovery has started by then.
+  logic inside_q;
+  logic halt_rose_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= 1'b0;
+      halt_rose_q <= 1'b0;
+    end else begin
+      halt_rose_q <= stc_st_halt && !halt_q;
+      if (!stc_st_halt || err_rollback_start || err_mask_valid) inside_q <= 1'b0;
+      else if (halt_rose_q && newest_continued) inside_q <= 1'b1;
+    end
+  end
+
+  a_no_test_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) (stc_boot_done && $rose(
+      stc_st_active
+  )) |-> !inside_q);
+
+  a_rollback_request :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_rollback |-> (inside_q &&
+      stc_st_halt && !stc_st_active && !err_rollback_start && !err_mask_valid));
+
+  a_rollback_request_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_rollback |=> !stc_st_rollback);
+
+  a_rollback_request_after_boot :
+  assert property (@(posedge clk) disable iff (!rst_n) stc_st_rollback |-> stc_boot_done);
 
   // Self-test outputs
   a_inject_active :
@@ -691,6 +787,8 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .stc_mode_req(stc_mode_req),
     .stc_st_busy(stc_st_busy),
     .stc_ret_hold(stc_ret_hold),
+    .stc_st_rollback(stc_st_rollback),
+    .rbk_busy(rbk_busy),
     .stg_main_valid_r1(stg_main_valid_r1),
     .stg_main_cont_r1(stg_main_cont_r1),
     .ivl_mid_instr(ivl_mid_instr),

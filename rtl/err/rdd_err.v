@@ -44,6 +44,7 @@ module rdd_err (
     stc_st_busy,
     stc_switch_irq,
     stc_st_miss,
+    stc_st_rollback,
     stc_fault_clear,
     stc_mode_req,
     cfg_split_en,
@@ -132,6 +133,7 @@ module rdd_err (
   input wire stc_st_busy;
   input wire stc_switch_irq;
   input wire stc_st_miss;
+  input wire stc_st_rollback;
   input wire [3:0] stc_fault_clear;
   input wire stc_mode_req;
   input wire cfg_split_en;
@@ -230,6 +232,7 @@ module rdd_err (
       .stc_st_halt(stc_st_halt),
       .stc_st_busy(stc_st_busy),
       .stc_st_miss(stc_st_miss),
+      .stc_st_rollback(stc_st_rollback),
       .stc_mode_req(stc_mode_req),
       .cfg_split_en(cfg_split_en),
       .cfg_esc_count(cfg_esc_count),

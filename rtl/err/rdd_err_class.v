@@ -15,6 +15,9 @@
 // A switch keeps its pending intervals, so the first difference classified in
 // its halt wait is recovered without a rollback start, and the rollback's
 // window, escalation and repeat rules leave it alone.
+// A requested self-test that had to halt the main core inside an instruction asks
+// for a rollback to the target in its start cycle. That rollback starts like a
+// recovered one but is counted only, like a resynchronization that becomes one.
 module rdd_err_class (
     clk,
     rst_n,
@@ -56,6 +59,7 @@ module rdd_err_class (
     stc_st_halt,
     stc_st_busy,
     stc_st_miss,
+    stc_st_rollback,
     stc_mode_req,
     cfg_split_en,
     cfg_esc_count,
@@ -134,6 +138,7 @@ module rdd_err_class (
   input wire stc_st_halt;
   input wire stc_st_busy;
   input wire stc_st_miss;
+  input wire stc_st_rollback;
   input wire stc_mode_req;
   input wire cfg_split_en;
   input wire [7:0] cfg_esc_count;
@@ -288,6 +293,10 @@ module rdd_err_class (
   wire rdd_err_recovered = rdd_err_rec_evt | rdd_err_resync_evt | rdd_err_conv_evt;
   wire rdd_err_rollback_evt = rdd_err_rec_evt | rdd_err_conv_evt;
   wire rdd_err_sw_rec_evt = rdd_err_sw_rec & ~rdd_err_other_unc;
+
+  // Self-test rollback, yielding to every other event of the cycle
+  wire rdd_err_st_rollback = stc_st_rollback & ~rdd_err_uncorr_q & ~rdd_err_unc_evt &
+      ~rdd_err_recovered & ~rdd_err_in_rollback & rdd_err_target_recoverable;
 
   assign rdd_err_set[RDD_FAULT_RECOVERED] = rdd_err_recovered | rdd_err_sw_rec_evt;
   assign rdd_err_set[RDD_FAULT_UNCORR] = rdd_err_unc_evt;
@@ -537,12 +546,12 @@ module rdd_err_class (
       rdd_err_st_prev_q <= 1'b0;
     end else begin
       rdd_err_st_prev_q <= stc_st_active;
-      rdd_err_start_q <= rdd_err_rec_evt;
+      rdd_err_start_q <= rdd_err_rec_evt | rdd_err_st_rollback;
       rdd_err_uncorr_q <= rdd_err_uncorr_q | rdd_err_unc_evt;
       // A switch can start while the rollback before it still waits for its
       // restore acknowledges, and its pending results must count again
-      rdd_err_freeze_q <= rdd_err_rollback_evt | rdd_err_unc_evt | rdd_err_uncorr_q |
-          rdd_err_sw_first | (rdd_err_freeze_q & ~rbk_done & ~rdd_err_sw_begin);
+      rdd_err_freeze_q <= rdd_err_rollback_evt | rdd_err_st_rollback | rdd_err_unc_evt |
+          rdd_err_uncorr_q | rdd_err_sw_first | (rdd_err_freeze_q & ~rbk_done & ~rdd_err_sw_begin);
       // The target id wraps, so we forget the last target as soon as it
       // advances. A later wrap back to the same id is then a new target.
       if (rdd_err_rollback_evt) begin

@@ -181,6 +181,9 @@ localparam [1:0] RDD_RAIL_OFF = 2'b01;
 localparam RDD_CHK_STAGGER = 2;
 localparam RDD_THIRD_STAGGER = 3;
 localparam RDD_HALT_ACK_MAX = 64;
+// Raises of retirement ready that a requested self-test grants a part-retired instruction
+// before it halts inside it and rolls back first, given a recovery target
+localparam RDD_ST_RELEASES = 4;
 localparam RDD_RESTORE_ACK_MAX = 64;
 localparam RDD_RCM_SETTLE = 4;
 localparam RDD_CPS_RD_LAT = 3;

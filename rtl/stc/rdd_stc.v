@@ -70,6 +70,7 @@ module rdd_stc (
     stc_st_end,
     stc_st_busy,
     stc_ret_hold,
+    stc_st_rollback,
     stc_fault_clear,
     stc_switch_irq
 );
@@ -154,6 +155,7 @@ module rdd_stc (
   output wire stc_st_end;
   output wire stc_st_busy;
   output wire stc_ret_hold;
+  output wire stc_st_rollback;
   output wire [3:0] stc_fault_clear;
   output wire stc_switch_irq;
 
@@ -290,6 +292,7 @@ module rdd_stc (
       .stg_main_valid_r1(stg_main_valid_r1),
       .stg_main_cont_r1(stg_main_cont_r1),
       .ivl_mid_instr(ivl_mid_instr),
+      .ivl_target_recoverable(ivl_target_recoverable),
       .stc_cmp_inject(stc_cmp_inject),
       .stc_cmp_inject_core(stc_cmp_inject_core),
       .stc_sig_test(stc_sig_test),
@@ -301,6 +304,7 @@ module rdd_stc (
       .stc_st_end(stc_st_end),
       .stc_st_busy(stc_st_busy),
       .stc_ret_hold(stc_ret_hold),
+      .stc_st_rollback(stc_st_rollback),
       .st_busy(rdd_stc_st_busy),
       .st_done(rdd_stc_st_done),
       .st_pass(rdd_stc_st_pass),

@@ -34,6 +34,7 @@ module rdd_stc_test (
     stg_main_valid_r1,
     stg_main_cont_r1,
     ivl_mid_instr,
+    ivl_target_recoverable,
     stc_cmp_inject,
     stc_cmp_inject_core,
     stc_sig_test,
@@ -45,6 +46,7 @@ module rdd_stc_test (
     stc_st_end,
     stc_st_busy,
     stc_ret_hold,
+    stc_st_rollback,
     st_busy,
     st_done,
     st_pass,
@@ -85,6 +87,7 @@ module rdd_stc_test (
   input wire [1:0] stg_main_valid_r1;
   input wire [1:0] stg_main_cont_r1;
   input wire ivl_mid_instr;
+  input wire ivl_target_recoverable;
   output reg [RDD_CMP_GROUPS-1:0] stc_cmp_inject;
   output wire [RDD_CORE_W-1:0] stc_cmp_inject_core;
   output reg stc_sig_test;
@@ -96,6 +99,7 @@ module rdd_stc_test (
   output reg stc_st_end;
   output wire stc_st_busy;
   output wire stc_ret_hold;
+  output wire stc_st_rollback;
   output wire st_busy;
   output reg st_done;
   output reg st_pass;
@@ -126,6 +130,9 @@ module rdd_stc_test (
   localparam [SIG_CNT_W-1:0] SIG_FLAG = RDD_SIG_TEST_LAT;
   localparam [SIG_CNT_W-1:0] SIG_LAST = RDD_SIG_TEST_LAT + 1;
 
+  localparam RELEASE_W = $clog2(RDD_ST_RELEASES + 1);
+  localparam [RELEASE_W-1:0] RELEASE_LAST = RDD_ST_RELEASES;
+
   reg [2:0] rdd_stc_state_q;
   reg rdd_stc_boot_q;
   reg rdd_stc_request_q;
@@ -138,6 +145,8 @@ module rdd_stc_test (
   reg rdd_stc_active_q;
   reg rdd_stc_quiet_q;
   reg rdd_stc_release_q;
+  reg [RELEASE_W-1:0] rdd_stc_releases_q;
+  reg rdd_stc_fallback_q;
 
   // Pass control, constant in the dual build
   wire rdd_stc_core_chk;
@@ -163,7 +172,7 @@ module rdd_stc_test (
   wire rdd_stc_give_back = err_rollback_start | rdd_stc_masked;
   wire rdd_stc_requested_lead = (rdd_stc_state_q == ST_LEAD) & ~rdd_stc_boot_q;
   wire rdd_stc_enter_lead = ((rdd_stc_state_q == ST_IDLE) & rdd_stc_boot_q & rdd_stc_cmp_primed) |
-      ((rdd_stc_state_q == ST_START) & ~rdd_stc_give_back & ~err_uncorr);
+      ((rdd_stc_state_q == ST_START) & ~rdd_stc_give_back & ~rdd_stc_fallback_q & ~err_uncorr);
   assign stc_st_active = rdd_stc_active_q;
 
   // Cycle checks
@@ -192,14 +201,20 @@ module rdd_stc_test (
   // retired meanwhile. So a request first holds retirement ready low, and we raise the halt only
   // in a cycle whose port ready was low and whose newest main record ends its instruction. The
   // hold stays up until rdd_rbk takes the halt. While the newest record is continued we drop the
-  // hold for one cycle in three, so that the rest of the instruction retires and we see it.
+  // hold for one cycle in three, at most RDD_ST_RELEASES times while a recovery target exists.
+  // A core can keep one record out of step in every open cycle, so after the last release we
+  // halt inside the instruction all the same and in the start cycle ask rdd_err for a rollback
+  // to the target instead of testing. A rollback that starts before then takes its place.
   wire rdd_stc_newest_cont = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
       stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
   wire rdd_stc_idle_free = (rdd_stc_state_q == ST_IDLE) & ~rdd_stc_boot_q & ~rdd_stc_switch_hold &
       ~err_uncorr;
-  assign stc_ret_hold = ((st_request | rdd_stc_request_q) & rdd_stc_idle_free & ~rdd_stc_release_q) |
-      stc_st_halt;
-  wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_release_q & ~rdd_stc_newest_cont;
+  wire rdd_stc_holding = (st_request | rdd_stc_request_q) & rdd_stc_idle_free;
+  assign stc_ret_hold = (rdd_stc_holding & ~rdd_stc_release_q) | stc_st_halt;
+  wire rdd_stc_bound = (rdd_stc_releases_q == RELEASE_LAST) & ivl_target_recoverable;
+  wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_release_q &
+      (~rdd_stc_newest_cont | rdd_stc_bound);
+  assign stc_st_rollback = (rdd_stc_state_q == ST_START) & rdd_stc_fallback_q & ~rdd_stc_give_back;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +232,8 @@ module rdd_stc_test (
       rdd_stc_active_q <= 1'b0;
       rdd_stc_quiet_q <= 1'b0;
       rdd_stc_release_q <= 1'b0;
+      rdd_stc_releases_q <= {RELEASE_W{1'b0}};
+      rdd_stc_fallback_q <= 1'b0;
       stc_st_halt <= 1'b0;
       stc_boot_done <= 1'b0;
       stc_st_miss <= 1'b0;
@@ -233,7 +250,18 @@ module rdd_stc_test (
 
       // Port ready low in the next cycle: our hold, a sequence of rdd_rbk or its halt
       rdd_stc_quiet_q <= stc_ret_hold | rbk_busy | rdd_stc_boot_q | (rdd_stc_state_q != ST_IDLE);
-      rdd_stc_release_q <= rdd_stc_newest_cont & rdd_stc_quiet_q & ~rdd_stc_release_q;
+      rdd_stc_release_q <= rdd_stc_newest_cont & rdd_stc_quiet_q & ~rdd_stc_release_q &
+          ~rdd_stc_bound;
+
+      // Releases of the hold, counted again after a rollback
+      if (~rdd_stc_holding | rbk_busy) begin
+        rdd_stc_releases_q <= {RELEASE_W{1'b0}};
+      end else if (rdd_stc_release_q & (rdd_stc_releases_q != RELEASE_LAST)) begin
+        rdd_stc_releases_q <= rdd_stc_releases_q + 1'b1;
+      end
+      if (rdd_stc_give_back | (rdd_stc_state_q != ST_WAIT)) begin
+        rdd_stc_fallback_q <= 1'b0;
+      end
 
       if (st_request) begin
         rdd_stc_request_q <= 1'b1;
@@ -256,6 +284,7 @@ module rdd_stc_test (
             if (!err_uncorr) begin
               rdd_stc_state_q <= ST_WAIT;
               stc_st_halt <= 1'b1;
+              rdd_stc_fallback_q <= rdd_stc_newest_cont;
             end
           end
         end
@@ -269,12 +298,12 @@ module rdd_stc_test (
           end
         end
 
-        // Start cycle, still unmasked
+        // Start cycle, still unmasked. After a halt inside an instruction we wait for its rollback.
         ST_START: begin
           if (err_uncorr) begin
             rdd_stc_state_q <= ST_IDLE;
             stc_st_halt <= 1'b0;
-          end else if (rdd_stc_give_back) begin
+          end else if (rdd_stc_give_back | rdd_stc_fallback_q) begin
             rdd_stc_state_q <= ST_WAIT;
           end
         end

@@ -709,8 +709,10 @@ module rdd_top (
   wire stc_st_busy;
   wire stc_switch_irq;
 
-  // Retirement hold before a requested self-test's halt, and the newest main record it watches
+  // Retirement hold before a requested self-test's halt, the newest main record it watches, and
+  // its rollback request after a halt inside an instruction
   wire stc_ret_hold;
+  wire stc_st_rollback;
   wire ivl_mid_instr;
   wire [1:0] stg_main_valid_r1 = {
     stg_main_rec_r1[RDD_REC_W+RDD_REC_VALID_BIT], stg_main_rec_r1[RDD_REC_VALID_BIT]
@@ -1369,6 +1371,7 @@ module rdd_top (
       .stc_st_busy(stc_st_busy),
       .stc_switch_irq(stc_switch_irq),
       .stc_st_miss(stc_st_miss),
+      .stc_st_rollback(stc_st_rollback),
       .stc_fault_clear(stc_fault_clear),
       .stc_mode_req(stc_mode_req),
       .cfg_split_en(cfg_split_en),
@@ -1477,6 +1480,7 @@ module rdd_top (
       .stc_st_end(stc_st_end),
       .stc_st_busy(stc_st_busy),
       .stc_ret_hold(stc_ret_hold),
+      .stc_st_rollback(stc_st_rollback),
       .stc_fault_clear(stc_fault_clear),
       .stc_switch_irq(stc_switch_irq)
   );

@@ -43,6 +43,7 @@ module tb_err;
   logic [RDD_PADDR_W-1:0] vsb_wr_err_addr;
   logic stc_st_active;
   logic stc_st_miss;
+  logic stc_st_rollback;
   logic [3:0] stc_fault_clear;
   logic [7:0] cfg_esc_count;
   logic [31:0] cfg_esc_window;
@@ -107,6 +108,7 @@ module tb_err;
       .vsb_wr_err_core(1'b0),
       .stc_st_active(stc_st_active),
       .stc_st_miss(stc_st_miss),
+      .stc_st_rollback(stc_st_rollback),
       .stc_st_halt(1'b0),
       .stc_st_busy(1'b0),
       .stc_switch_irq(1'b0),
@@ -247,7 +249,7 @@ module tb_err;
 
   task automatic model_step();
     bit mm, st_masked, in_window, in_rollback, repeat_hit, esc_open, escalate;
-    bit other_unc, rec, unc, after, dbe, sbe, latent;
+    bit other_unc, rec, unc, after, dbe, sbe, latent, st_rollback;
     bit match, moved, target_recoverable;
     int new_count, det_src, det_tag, lane, target_tag;
     bit [RDD_TARGET_ID_W-1:0] target_id;
@@ -330,6 +332,12 @@ module tb_err;
     latent = sbe || stc_st_miss;
     lane = dbe ? (cps_rd_dbe[0] ? 0 : 1) : (cps_rd_sbe[0] ? 0 : 1);
 
+    // A requested self-test halted inside an instruction asks for a rollback to the target in
+    // its start cycle. Every other event of the cycle wins. The rollback is only counted: no
+    // record, no status bit, no escalation step and no repeat memory.
+    st_rollback = stc_st_rollback && !m_uncorr && !unc && !rec && !in_rollback &&
+        target_recoverable;
+
     ev = '0;
     ev.valid = 1;
     ev.first = 1;
@@ -354,7 +362,7 @@ module tb_err;
     end else ev = '0;
     m_pending = ev;
 
-    m_inc_pending[C_ROLLBACK] = rec;
+    m_inc_pending[C_ROLLBACK] = rec || st_rollback;
     m_inc_pending[C_MISMATCH] = mm;
     m_inc_pending[C_AFTER] = after;
     m_inc_pending[C_LATENT] = 32'(sbe) + 32'(stc_st_miss);
@@ -374,9 +382,9 @@ module tb_err;
     end
 
     status_next = (m_status & ~stc_fault_clear) | {vsb_wr_err_valid, latent, unc, rec};
-    m_freeze = rec || unc || m_uncorr || (m_freeze && !rbk_done);
+    m_freeze = rec || st_rollback || unc || m_uncorr || (m_freeze && !rbk_done);
     m_uncorr = m_uncorr || unc;
-    m_start = rec;
+    m_start = rec || st_rollback;
     m_st_prev = stc_st_active;
     m_status = status_next;
     m_irq = |(status_next & cfg_irq_en);
@@ -440,6 +448,7 @@ module tb_err;
     rpl_mismatch = 0;
     vsb_wr_err_valid = 0;
     stc_st_miss = 0;
+    stc_st_rollback = 0;
     stc_fault_clear = 0;
   endtask
 
@@ -1037,6 +1046,108 @@ module tb_err;
     ivl_head_valid = 0;
   endtask
 
+  // Rollback asked for by a requested self-test halted inside an instruction, in its start cycle
+  // L: the start in L+1 as for a recovered mismatch classified in L, counted in CNT_ROLLBACK in
+  // L+2, and nothing else
+  task automatic st_rollback_pulse();
+    stc_st_rollback = 1;
+    tick(1);
+    stc_st_rollback = 0;
+  endtask
+
+  task automatic test_self_test_rollback();
+    // Start, freeze and count only
+    ivl_target_recoverable = 1;
+    ivl_target_id = 8'h81;
+    cfg_esc_count = 2;
+    cfg_esc_window = 100000;
+    tick(2);
+    st_rollback_pulse();
+    expect_eq("self-test rollback start in L+1", err_rollback_start, 1);
+    expect_eq("self-test rollback freeze", err_freeze, 1);
+    expect_eq("self-test rollback status", err_fault_status, 0);
+    expect_eq("self-test rollback rail", fault_recovered, RDD_RAIL_OFF);
+    expect_eq("self-test rollback irq", fault_irq, 0);
+    expect_eq("self-test rollback not counted in L+1", err_cnt[C_ROLLBACK], 0);
+    tick(1);
+    expect_eq("self-test rollback counted in L+2", err_cnt[C_ROLLBACK], 1);
+    expect_eq("self-test rollback record", err_last_info, 0);
+    expect_eq("self-test rollback first record", err_first_info, 0);
+    expect_eq("self-test rollback mismatches", err_cnt[C_MISMATCH], 0);
+    wait_rollback_end();
+
+    // No repeat memory: a mismatch with the same target recovers, and that rollback is the
+    // previous one for the next
+    cmp_pulse(RDD_GRP_AR);
+    expect_eq("same target after a self-test rollback recovers", err_rollback_start, 1);
+    wait_rollback_end();
+
+    // No escalation step: with ESC_COUNT 2 the second counted rollback is the one just before,
+    // so one more in the window escalates
+    ivl_target_id = 8'h82;
+    cmp_pulse(RDD_GRP_W);
+    expect_eq("escalation counts the recovered rollbacks only", err_rollback_start, 0);
+    expect_eq("escalation after two recovered rollbacks", err_uncorr, 1);
+    tick(1);
+    expect_eq("escalation record", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_ESCALATE, 5));
+    expect_eq("rollbacks counted", err_cnt[C_ROLLBACK], 2);
+
+    // A repeat after a self-test rollback only: the earlier recovered rollback stays the previous
+    do_reset();
+    ivl_target_id = 8'h83;
+    cfg_esc_count = 0;
+    tick(2);
+    cmp_pulse(RDD_GRP_AR);
+    wait_rollback_end();
+    st_rollback_pulse();
+    expect_eq("self-test rollback to the same target starts", err_rollback_start, 1);
+    wait_rollback_end();
+    cmp_pulse(RDD_GRP_INV);
+    expect_eq("repeat across a self-test rollback", err_uncorr, 1);
+    tick(1);
+    expect_eq("repeat record", err_last_info, info(RDD_CLS_UNCORR, RDD_SRC_REPEAT, 5));
+    expect_eq("rollbacks counted with the self-test one", err_cnt[C_ROLLBACK], 2);
+
+    // A recovered mismatch classified in L is the one rollback
+    do_reset();
+    ivl_target_id   = 8'h84;
+    stc_st_rollback = 1;
+    cmp_pulse(RDD_GRP_ACK);
+    stc_st_rollback = 0;
+    expect_eq("recovered mismatch in L starts", err_rollback_start, 1);
+    expect_eq("recovered mismatch in L status", err_fault_status, 4'b0001);
+    tick(2);
+    expect_eq("one rollback for a mismatch in L", err_cnt[C_ROLLBACK], 1);
+    expect_eq("recovered record in L", err_last_info, info(RDD_CLS_RECOVERED, RDD_SRC_CMP_ACK, 5));
+    wait_rollback_end();
+
+    // An uncorrectable event in L wins
+    do_reset();
+    ivl_target_id = 8'h85;
+    stc_st_rollback = 1;
+    rpl_mismatch = 1;
+    tick(1);
+    quiet();
+    expect_eq("uncorrectable in L, no start", err_rollback_start, 0);
+    expect_eq("uncorrectable in L", err_uncorr, 1);
+    tick(2);
+    expect_eq("no rollback counted beside an uncorrectable event", err_cnt[C_ROLLBACK], 0);
+
+    // No start while uncorrectable, while a rollback runs or in its start cycle
+    st_rollback_pulse();
+    expect_eq("no self-test rollback while uncorrectable", err_rollback_start, 0);
+    do_reset();
+    ivl_target_id = 8'h86;
+    cmp_pulse(RDD_GRP_AR);
+    st_rollback_pulse();
+    expect_eq("no self-test rollback in a rollback's start cycle", err_rollback_start, 0);
+    tick(5);
+    st_rollback_pulse();
+    expect_eq("no self-test rollback while one runs", err_rollback_start, 0);
+    wait_rollback_end();
+    expect_eq("rollbacks counted while one ran", err_cnt[C_ROLLBACK], 1);
+  endtask
+
   // Random traffic against the model, with an occasional reset
   int seen_starts;
   int seen_uncorr;
@@ -1091,6 +1202,9 @@ module tb_err;
       stc_st_miss = $urandom_range(99) == 0;
       stc_fault_clear = $urandom_range(9) == 0 ? 4'($urandom()) : 4'b0000;
       if ($urandom_range(49) == 0) stc_st_active = !stc_st_active;
+      // The self-test asks for its rollback only with no interval pending, so never beside a
+      // compare
+      stc_st_rollback = !sig_cmp_valid && $urandom_range(99) == 0;
       if ($urandom_range(29) == 0) ivl_target_recoverable = $urandom_range(19) != 0;
       if ($urandom_range(19) == 0) ivl_target_id = $urandom_range(3);
       if ($urandom_range(49) == 0) ivl_target_tag = $urandom();
@@ -1163,6 +1277,8 @@ module tb_err;
     do_reset();
     test_self_test_masking();
     test_lead_hand_back();
+    do_reset();
+    test_self_test_rollback();
     do_reset();
     test_reset_mid_rollback();
     do_reset();

@@ -83,6 +83,7 @@ module tb_stc;
   wire stc_mode_req;
   wire stc_st_busy;
   wire stc_ret_hold;
+  wire stc_st_rollback;
 
   // Main core retirement, as rdd_stg and rdd_ivl show it
   logic [1:0] main_valid_r1;
@@ -124,6 +125,7 @@ module tb_stc;
       .stc_mode_req(stc_mode_req),
       .stc_st_busy(stc_st_busy),
       .stc_ret_hold(stc_ret_hold),
+      .stc_st_rollback(stc_st_rollback),
       .stg_main_valid_r1(main_valid_r1),
       .stg_main_cont_r1(main_cont_r1),
       .ivl_mid_instr(main_mid_q),
@@ -231,11 +233,15 @@ module tb_stc;
   // Instructions of one to core_multi records, all but the last continued, retire up to two
   // records a cycle while ready is high and halt is low at the main port. The port's ready
   // follows stc_ret_hold one cycle later and its halt follows stc_st_halt two cycles later, as
-  // through rdd_rbk and the port bundle. The r1 records of a cycle are those retired at the port
-  // in the cycle before, and the continued flag of the newest one before them is kept as
-  // rdd_ivl keeps it.
+  // through rdd_rbk and the port bundle, and a rollback holds ready low while rdd_rbk is busy.
+  // The r1 records of a cycle are those retired at the port in the cycle before, and the
+  // continued flag of the newest one before them is kept as rdd_ivl keeps it. core_fixed makes
+  // every instruction core_multi records long, and core_count sets the records of every open
+  // cycle (random from 0 to 2 when negative).
   bit core_run = 0;
   int core_multi = 1;
+  bit core_fixed = 0;
+  int core_count = -1;
   int core_left = 0;
   logic port_ready;
   logic port_halt;
@@ -263,17 +269,17 @@ module tb_stc;
       main_mid_q <= 1'b0;
       core_left = 0;
     end else begin
-      ready_next = !stc_ret_hold;
-      halt_next = halt_d1;
+      ready_next = !stc_ret_hold && !rbk_busy;
+      halt_next  = halt_d1;
       valid_next = 2'b00;
-      cont_next = 2'b00;
+      cont_next  = 2'b00;
       if (core_run && ready_next && !halt_next) begin
-        count = $urandom_range(0, 2);
+        count = (core_count < 0) ? $urandom_range(0, 2) : core_count;
         for (int lane = 0; lane < count; lane++) begin
-          if (core_left == 0) core_left = $urandom_range(1, core_multi);
+          if (core_left == 0) core_left = core_fixed ? core_multi : $urandom_range(1, core_multi);
           core_left--;
           valid_next[lane] = 1'b1;
-          cont_next[lane] = (core_left != 0);
+          cont_next[lane]  = (core_left != 0);
         end
       end
       port_ready <= ready_next;
@@ -284,22 +290,35 @@ module tb_stc;
       if (port_valid[1]) newest_port <= port_cont[1];
       else if (port_valid[0]) newest_port <= port_cont[0];
       main_valid_r1 <= port_valid;
-      main_cont_r1 <= port_cont;
+      main_cont_r1  <= port_cont;
       if (main_valid_r1[1]) main_mid_q <= main_cont_r1[1];
       else if (main_valid_r1[0]) main_mid_q <= main_cont_r1[0];
     end
   end
 
-  // The halt of a requested test reaches the main port after the last record of an instruction
+  // The halt of a requested test reaches the main port after the last record of an instruction,
+  // except where a test allows a halt inside one. Cycles with ready high at the main port and
+  // rollback requests are logged for the tests of the bounded hold.
   logic port_halt_prev = 1'b1;
+  bit inside_allowed = 0;
+  bit port_halt_inside;
+  int port_ready_cycles[$];
+  int rollback_requests[$];
+  int halted_rise = -1;
+  logic halted_prev = 1'b0;
   always @(posedge clk) begin
     if (unit_rst_n && stc_boot_done && core_run && port_halt && !port_halt_prev) begin
       // cyc is one short of the cycle ending at this edge
-      port_halt_rise = cyc + 1;
-      if (newest_port)
+      port_halt_rise   = cyc + 1;
+      port_halt_inside = newest_port;
+      if (newest_port && !inside_allowed)
         fail($sformatf("halt at the main port in cycle %0d inside an instruction", cyc + 1));
     end
     port_halt_prev = !unit_rst_n || port_halt;
+    if (unit_rst_n && core_run && port_ready) port_ready_cycles.push_back(cyc + 1);
+    if (unit_rst_n && stc_st_rollback) rollback_requests.push_back(cyc + 1);
+    if (unit_rst_n && rbk_halted && !halted_prev) halted_rise = cyc + 1;
+    halted_prev = unit_rst_n && rbk_halted;
   end
 
   // Self-test monitor
@@ -568,6 +587,52 @@ module tb_stc;
     if (stc_st_halt) fail("halt still high after the requested self-test");
     cmp_mode = CMP_GOOD;
     sig_mode = SIG_GOOD;
+  endtask
+
+  // Main core retiring two records in every open cycle, from instructions of two records each
+  // and one record out of step, so the newest record at the end of every cycle is continued
+  task automatic out_of_step();
+    core_run   = 1;
+    core_multi = 2;
+    core_fixed = 1;
+    core_count = 1;
+    repeat (2) @(negedge clk);
+    while (core_left == 0) @(negedge clk);
+    core_count = 2;
+    repeat (3) @(negedge clk);
+    if (!newest_port) fail("main core model not out of step");
+  endtask
+
+  // Cycles from first on with ready high at the main port, before the halt there when one came
+  function automatic string ready_text(input int first, input int base);
+    string text = "";
+    foreach (port_ready_cycles[k])
+    if (port_ready_cycles[k] >= first && (port_halt_rise < 0 || port_ready_cycles[k] < port_halt_rise))
+      text = {text, $sformatf(" W+%0d", port_ready_cycles[k] - base)};
+    return text;
+  endfunction
+
+  // rdd_err's answer to a rollback request in L and the rollback that follows, as rdd_rbk runs
+  // it: the start pulse in L+1 and busy from L+2 for busy_cycles cycles
+  task automatic answer_rollback(input int start_cycle, input int busy_cycles);
+    while (cyc + 1 < start_cycle + 1) @(negedge clk);
+    if (stc_st_active) fail("self-test started beside its rollback request");
+    err_rollback_start = 1;
+    @(negedge clk);
+    err_rollback_start = 0;
+    rbk_busy = 1;
+    repeat (busy_cycles) begin
+      if (stc_st_active || stc_cmp_inject != 0) fail("self-test ran during its rollback");
+      @(negedge clk);
+    end
+    rbk_busy = 0;
+  endtask
+
+  task automatic clear_logs();
+    port_ready_cycles.delete();
+    rollback_requests.delete();
+    port_halt_rise = -1;
+    halted_rise = -1;
   endtask
 
   logic [11:0] read_only[16] = '{
@@ -1006,7 +1071,7 @@ module tb_stc;
         fail("stc_st_busy low two cycles after the access");
       @(negedge clk);
       err_switch_start = 1'b0;
-      rbk_switch_busy  = 1'b1;
+      rbk_switch_busy = 1'b1;
       rbk_busy = 1'b1;
       repeat (8) begin
         @(negedge clk);
@@ -1066,7 +1131,7 @@ module tb_stc;
       int late;
       int longest;
       int runs_before;
-      core_run = 1;
+      core_run   = 1;
       core_multi = 1;
       for (int k = 0; k < 8; k++) begin
         runs_before = runs;
@@ -1076,8 +1141,10 @@ module tb_stc;
         access = cyc;
         wait_runs(runs_before + 1, 200);
         if (port_halt_rise != access + 5)
-          fail($sformatf("halt at the main port in W+%0d with single-record instructions",
-                         port_halt_rise - access));
+          fail($sformatf(
+               "halt at the main port in W+%0d with single-record instructions",
+               port_halt_rise - access
+               ));
       end
       core_multi = 3;
       late = 0;
@@ -1095,10 +1162,165 @@ module tb_stc;
         if (port_halt_rise - access > longest) longest = port_halt_rise - access;
       end
       if (late == 0) fail("no request met an instruction in retirement");
-      $display("  %0d of 60 halts waited for the last record of an instruction, the latest in W+%0d",
-               late, longest);
-      core_run = 0;
+      $display(
+          "  %0d of 60 halts waited for the last record of an instruction, the latest in W+%0d",
+          late, longest);
+      core_run   = 0;
       core_multi = 1;
+    end
+
+    // Bounded hold before the halt
+    // A main core that retires the last record of one instruction and the first of the next in
+    // every open cycle keeps its newest record continued. Ready is then raised at the main port
+    // in W+4, W+7, W+10 and W+13 only, and with a recovery target the halt reaches the port in
+    // W+17 inside the instruction. The start cycle L, the cycle after rbk_halted rises, asks
+    // rdd_err for a rollback instead of starting the test, which runs after that rollback.
+    // Without a target ready goes on being raised one cycle in three until the instruction ends.
+    $display("bounded hold before the halt of a requested self-test");
+    begin
+      int access;
+      int runs_before;
+      int start_cycle;
+      int saved_delay;
+      string seen;
+      string expected;
+      logic [31:0] status;
+      saved_delay = halt_delay;
+      halt_delay = 5;
+      ivl_target_recoverable = 1;
+      inside_allowed = 1;
+
+      // With a target
+      out_of_step();
+      runs_before = runs;
+      clear_logs();
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
+      seen = ready_text(access + 2, access);
+      if (seen != " W+4 W+7 W+10 W+13")
+        fail($sformatf("ready high at the main port in%s, expected W+4 W+7 W+10 W+13", seen));
+      if (port_halt_rise != access + 17)
+        fail(
+            $sformatf(
+            "halt at the main port in W+%0d after the bound, expected W+17", port_halt_rise - access
+            ));
+      if (!port_halt_inside) fail("halt after the bound not inside an instruction");
+      if (rollback_requests.size() == 0) fail("no rollback request after the bound");
+      start_cycle = halted_rise + 1;
+      if (rollback_requests[0] != start_cycle)
+        fail($sformatf(
+             "rollback requested in cycle %0d, the start cycle is %0d",
+             rollback_requests[0],
+             start_cycle
+             ));
+      answer_rollback(start_cycle, 20);
+      wait_runs(runs_before + 1, 200);
+      expect_result(RESULT_ALL, 0);
+      if (rollback_requests.size() != 1)
+        fail($sformatf("%0d rollback requests for one self-test", rollback_requests.size()));
+
+      // A rollback that starts while the request waits takes the place of the requested one
+      halt_delay = 12;
+      out_of_step();
+      runs_before = runs;
+      clear_logs();
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      while (port_halt_rise < 0 && cyc < access + 100) @(negedge clk);
+      if (port_halt_rise != access + 17 || !port_halt_inside)
+        fail($sformatf(
+             "halt at the main port in W+%0d, inside %0b, expected W+17 inside",
+             port_halt_rise - access,
+             port_halt_inside
+             ));
+      @(negedge clk);
+      if (rbk_halted) fail("pair halted before the rollback of this case");
+      err_rollback_start = 1;
+      @(negedge clk);
+      err_rollback_start = 0;
+      rbk_busy = 1;
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_active) fail("self-test ran during the rollback");
+      end
+      rbk_busy = 0;
+      wait_runs(runs_before + 1, 200);
+      expect_result(RESULT_ALL, 0);
+      if (rollback_requests.size() != 0) fail("rollback requested beside the rollback that ran");
+
+      // A rollback start in L itself, from a difference classified in L-1, does the same
+      halt_delay = 5;
+      out_of_step();
+      runs_before = runs;
+      clear_logs();
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      while (halted_rise < 0 && cyc < access + 100) @(negedge clk);
+      start_cycle = halted_rise + 1;
+      while (cyc + 1 < start_cycle) @(negedge clk);
+      err_rollback_start = 1;
+      @(negedge clk);
+      err_rollback_start = 0;
+      rbk_busy = 1;
+      repeat (20) begin
+        if (stc_st_active) fail("self-test ran beside a rollback started in its start cycle");
+        @(negedge clk);
+      end
+      rbk_busy = 0;
+      wait_runs(runs_before + 1, 200);
+      expect_result(RESULT_ALL, 0);
+      if (rollback_requests.size() != 0)
+        fail("rollback requested beside a rollback started in the start cycle");
+
+      // An uncorrectable pair drops the request
+      out_of_step();
+      runs_before = runs;
+      clear_logs();
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      while (port_halt_rise < 0 && cyc < access + 100) @(negedge clk);
+      err_uncorr = 1;
+      repeat (20) begin
+        @(negedge clk);
+        if (stc_st_active) fail("self-test ran after the pair turned uncorrectable");
+      end
+      if (stc_st_halt || rollback_requests.size() != 0 || runs != runs_before)
+        fail("request kept after the pair turned uncorrectable");
+      read_value(RDD_REG_STATUS, status);
+      if (status[2]) fail("dropped request still shown in STATUS");
+      err_uncorr = 0;
+
+      // Without a target the releases go on, and the halt comes once the instruction ends
+      ivl_target_recoverable = 0;
+      inside_allowed = 0;
+      out_of_step();
+      runs_before = runs;
+      clear_logs();
+      write_expect(RDD_REG_CTRL, 32'h1, 0);
+      access = cyc;
+      repeat (40) @(negedge clk);
+      if (port_halt_rise >= 0) fail("halt inside an instruction without a recovery target");
+      expected = "";
+      for (int c = access + 4; c <= cyc; c += 3)
+      expected = {expected, $sformatf(" W+%0d", c - access)};
+      seen = ready_text(access + 2, access);
+      if (seen != expected)
+        fail($sformatf("ready high at the main port in%s, expected%s", seen, expected));
+      core_count = 1;
+      wait_runs(runs_before + 1, 300);
+      expect_result(RESULT_ALL, 0);
+      if (port_halt_rise <= access + 40) fail("halt before the instruction ended");
+      if (rollback_requests.size() != 0) fail("rollback requested without a recovery target");
+
+      // Stop the core between two instructions
+      while (core_left != 0) @(negedge clk);
+      core_run   = 0;
+      core_multi = 1;
+      core_fixed = 0;
+      core_count = -1;
+      halt_delay = saved_delay;
+      repeat (4) @(negedge clk);
     end
 
     // Lock

@@ -71,6 +71,7 @@ module tb_stc_apb;
   wire stc_st_miss;
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
+  wire stc_st_rollback;
 
   rdd_stc u_dut (
       .clk(clk),
@@ -144,7 +145,8 @@ module tb_stc_apb;
       .stg_main_valid_r1(2'b00),
       .stg_main_cont_r1(2'b00),
       .ivl_mid_instr(1'b0),
-      .stc_ret_hold()
+      .stc_ret_hold(),
+      .stc_st_rollback(stc_st_rollback)
   );
 
   // The error unit holds FAULT, whose clear comes from rdd_stc
@@ -184,6 +186,7 @@ module tb_stc_apb;
       .vsb_wr_err_core(1'b0),
       .stc_st_active(stc_st_active),
       .stc_st_miss(stc_st_miss),
+      .stc_st_rollback(stc_st_rollback),
       .stc_st_halt(stc_st_halt),
       .stc_st_busy(stc_st_busy),
       .stc_switch_irq(stc_switch_irq),

@@ -97,6 +97,11 @@ module tb_stc_triple;
   wire stc_st_miss;
   wire stc_st_end;
   wire [3:0] stc_fault_clear;
+  wire stc_ret_hold;
+  wire stc_st_rollback;
+
+  // Continued flag of the newest main record, with no record at the port
+  logic mid_instr = 1'b0;
 
   rdd_stc u_dut (
       .clk(clk),
@@ -169,8 +174,9 @@ module tb_stc_triple;
       .stc_fault_clear(stc_fault_clear),
       .stg_main_valid_r1(2'b00),
       .stg_main_cont_r1(2'b00),
-      .ivl_mid_instr(1'b0),
-      .stc_ret_hold()
+      .ivl_mid_instr(mid_instr),
+      .stc_ret_hold(stc_ret_hold),
+      .stc_st_rollback(stc_st_rollback)
   );
 
   task automatic fail(input string reason);
@@ -354,6 +360,25 @@ module tb_stc_triple;
       sig_cmp_vote = RDD_VOTE_MAIN;
       sig_cmp_vote_core = RDD_CORE_MAIN;
     end
+  end
+
+  // Cycle count and the logs of the bounded hold. At a falling edge, cyc + 1 is the cycle whose
+  // inputs are being driven, and at a rising edge the cycle ending there.
+  int cyc = 0;
+  int hold_low[$];
+  int rollback_requests[$];
+  int halt_rise = -1;
+  int halted_rise = -1;
+  logic halt_prev = 1'b0;
+  logic halted_prev = 1'b0;
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (unit_rst_n && !stc_ret_hold) hold_low.push_back(cyc + 1);
+    if (unit_rst_n && stc_st_rollback) rollback_requests.push_back(cyc + 1);
+    if (unit_rst_n && stc_st_halt && !halt_prev) halt_rise = cyc + 1;
+    if (unit_rst_n && rbk_halted && !halted_prev) halted_rise = cyc + 1;
+    halt_prev   = unit_rst_n && stc_st_halt;
+    halted_prev = unit_rst_n && rbk_halted;
   end
 
   // Halt acknowledged a few cycles after the request
@@ -887,6 +912,70 @@ module tb_stc_triple;
       read_expect(RDD_REG_ST_RESULT, (which == 0) ? (RESULT_ALL & ~32'h100) : RESULT_ALL);
       read_expect(RDD_REG_ST_VOTE, (which == 0) ? VOTE_ALL : (VOTE_ALL & ~32'h100));
       planted++;
+    end
+
+    // Halt inside an instruction
+    // The newest main record stays continued through the hold, so the hold drops in W+3, W+6,
+    // W+9 and W+12 only (ready at the main port a cycle later) and the halt is raised in W+15
+    // with the target there. The start cycle then asks for a rollback (outcome 0, answered in
+    // L+1). A resynchronization (1) or a rollback (2) that starts while the request waits takes
+    // its place. The rollback or the resynchronization that becomes one discards the part-retired
+    // instruction, and the test runs after it.
+    for (int outcome = 0; outcome < 3; outcome++) begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      int runs_before;
+      int access;
+      int start_cycle;
+      string seen;
+      $display("a halt inside an instruction, outcome %0d", outcome);
+      runs_before = runs;
+      mid_instr   = 1;
+      hold_low.delete();
+      rollback_requests.delete();
+      halt_rise   = -1;
+      halted_rise = -1;
+      apb(1, RDD_REG_CTRL, 32'h1, rdata, err, waits);
+      access = cyc;
+      while (halt_rise < 0 && cyc < access + 100) @(negedge clk);
+      if (halt_rise < 0) fail("no halt within 100 cycles of the request");
+      seen = "";
+      foreach (hold_low[k])
+      if (hold_low[k] > access && hold_low[k] < halt_rise)
+        seen = {seen, $sformatf(" W+%0d", hold_low[k] - access)};
+      if (seen != " W+3 W+6 W+9 W+12")
+        fail($sformatf("hold dropped in%s, expected W+3 W+6 W+9 W+12", seen));
+      if (halt_rise != access + 15)
+        fail($sformatf("halt raised in W+%0d, expected W+15", halt_rise - access));
+      if (outcome == 0) begin
+        while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
+        start_cycle = halted_rise + 1;
+        if (rollback_requests.size() != 1 || rollback_requests[0] != start_cycle)
+          fail("rollback not requested in the start cycle");
+        if (stc_st_active) fail("self-test started beside its rollback request");
+        err_rollback_start = 1;
+      end else if (outcome == 1) begin
+        err_mask_valid = 1;
+        err_mask_core  = RDD_CORE_CHK;
+      end else begin
+        err_rollback_start = 1;
+      end
+      mid_instr = 0;
+      @(negedge clk);
+      rbk_busy = err_rollback_start;
+      err_rollback_start = 0;
+      repeat (20) begin
+        if (stc_st_active) fail("self-test ran beside the recovery");
+        @(negedge clk);
+      end
+      rbk_busy = 0;
+      err_mask_valid = 0;
+      wait_runs(runs_before + 1, RUN_CYCLES + 40);
+      expect_results();
+      if (rollback_requests.size() != (outcome == 0))
+        fail($sformatf("%0d rollback requests with outcome %0d", rollback_requests.size(), outcome
+             ));
     end
 
     // Boot self-test with a fault, then reset in the middle of a run
