@@ -164,6 +164,7 @@ module tb_ivl_err;
       .vsb_wr_err_core(1'b0),
       .stc_st_active(1'b0),
       .stc_st_miss(1'b0),
+      .stc_st_rollback(1'b0),
       .stc_st_halt(1'b0),
       .stc_st_busy(1'b0),
       .stc_switch_irq(1'b0),

@@ -448,6 +448,7 @@ module tb_rbk_split;
       .stc_st_busy(1'b0),
       .stc_switch_irq(1'b0),
       .stc_st_miss(1'b0),
+      .stc_st_rollback(1'b0),
       .stc_fault_clear(4'd0),
       .stc_mode_req(stc_mode_req),
       .cfg_split_en(1'b1),

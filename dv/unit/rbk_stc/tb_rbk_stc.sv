@@ -89,6 +89,7 @@ module tb_rbk_stc;
   wire stc_st_halt;
   wire stc_boot_done;
   wire stc_st_miss;
+  wire stc_st_rollback;
   wire stc_st_end;
   wire st_busy;
   wire st_done;
@@ -271,6 +272,7 @@ module tb_rbk_stc;
       .vsb_wr_err_core(1'b0),
       .stc_st_active(stc_st_active),
       .stc_st_miss(stc_st_miss),
+      .stc_st_rollback(stc_st_rollback),
       .stc_st_halt(stc_st_halt),
       .stc_st_busy(1'b0),
       .stc_switch_irq(1'b0),
@@ -354,7 +356,9 @@ module tb_rbk_stc;
       .stg_main_valid_r1(2'b00),
       .stg_main_cont_r1(2'b00),
       .ivl_mid_instr(1'b0),
-      .stc_ret_hold()
+      .ivl_target_recoverable(target_ok),
+      .stc_ret_hold(),
+      .stc_st_rollback(stc_st_rollback)
   );
 
   // Target map reads come back RDD_CPS_RD_LAT cycles later
