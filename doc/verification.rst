@@ -18,7 +18,10 @@ one shared seed, so the checker reproduces the main core two cycles later. The
 testbench sits between the cores and the block and can flip any core output
 for one cycle. A retired value is flipped by architectural instruction number,
 which rewinds at every resume, so the same instruction can be corrupted again
-after a rollback.
+after a rollback. The directed synthetic streams (``+case_stream``) retire two
+records in every cycle with ready high instead, and ``+skew=1`` makes their
+first retirement cycle take one record, so the pairs run one record out of
+step.
 
 .. list-table::
    :header-rows: 1
@@ -97,8 +100,18 @@ record does not carry that flag gives the halt three cycles later, and
 ``main_halt`` must rise at the port in exactly that cycle and nowhere else. A
 request that waits for a rollback, resynchronization or switch back holds as
 one whose access phase is R-1 of that resume. A self-test halt that no hold
-predicted fails the run, so every test that requests a self-test checks its
-halt cycle.
+predicted fails the run, and so does a predicted halt that does not come, so
+every test that requests a self-test checks its halt cycle.
+
+The raises are bounded by the recovery target. The model decides in W+14: if
+the newest record is still continued after the raises of W+4 to W+13 and the
+target is recoverable, the halt is due in W+17 and the request falls back to
+a rollback, and without a target the raises go on with no bound. The model
+keeps the cycle of every raise for the tests. The interface does not say in
+which cycle ``STATUS`` bit 4 is taken, so when the target turns recoverable
+within three cycles of W+14 the model accepts either outcome and counts a
+loose decision, which the tests that aim at the bound report as a missed
+case.
 
 For the free count the model numbers every write (a record whose destination
 is not none or x0) and keeps, for the live map and every checkpoint, the write
@@ -188,7 +201,13 @@ difference reported up to and including L, and drops those reported from L+1
 until the test's resume without counting them. A recovery classified while
 the cores are already halted for the test raises no new halt edge, keeps the
 acknowledges already seen, and moves L to the test's next halt after the
-resume. An uncorrectable classification drops the request.
+resume. An uncorrectable classification drops the request. A fallback starts
+its rollback in L+1 unless a difference classified up to L started one first.
+That rollback runs like a recovered one with the acknowledges already in, so
+E is L+2, but it expects no fault output edge and no record, takes no step of
+the escalation window and leaves the target of the previous rollback as it
+was. It counts in the model's rollbacks, which the tests compare with
+``CNT_ROLLBACK``.
 
 The model only checks that ``st_drained`` never claims an old store has
 drained. Its exact latency (three cycles at the main port, five at the
@@ -365,12 +384,45 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
    * - ``selftest_inside_csr``
      - up to 40 self-test requests at stepped leads before the two-record FP
        instructions of ``copysum`` (the triple build has the same line)
-     - no halt between the records of one instruction, Spike's final state
+     - no halt between the records of one instruction unless the model
+       predicts a fallback, Spike's final state
    * - ``selftest_inside_pause``
-     - a synthetic stream that pauses between the two records of a CSR
-       instruction while a self-test is requested
-     - ready raised again until the instruction is whole, halt three cycles
-       after the next held cycle, Spike's final state
+     - a synthetic stream that pauses for 40 cycles between the two records
+       of a CSR instruction while a self-test is requested
+     - ready raised four times, then the halt in W+17 inside the instruction
+       and a rollback first where a recovery target exists, ready raised
+       until the instruction is whole where none does. ``CNT_ROLLBACK``
+       counts the fallbacks, no fault output, the stream's final state
+   * - ``selftest_csr_run``, ``selftest_csr_run_count``
+     - ``csr_run`` stream: 95 records that write every entry, then 400 CSR
+       instructions of two records, retired two a cycle and one record out of
+       step, so every open cycle holds the last record of one instruction and
+       the continued first record of the next. ``IVL_LEN`` 32,
+       ``ESC_COUNT`` 2, ``CTRL`` written with its access phase in cycle 139.
+       Both lines are in ``top``. The first is in ``top3`` too, where the
+       request follows the same 178 retired records (cycle 211), because the
+       triple build's boot self-test ends later
+     - raises in W+4, W+7, W+10 and W+13 only, ``main_halt`` in W+17, no test
+       in L and a rollback from L+1 that resumes in E+56 with E = L+2,
+       ``CNT_ROLLBACK`` still 0 in a read whose setup phase is in L+1 and 1
+       in one whose setup phase is in L+2 (below),
+       ``STATUS`` bits 1 and 2 during it, no record, no ``FAULT`` bit and no
+       fault output edge. The self-test halts again in R+4 and passes. A
+       value flipped in the first main instruction after it rolls back to
+       the same target and is recovered, so the fallback counted neither for
+       escalation nor as the previous rollback. Every entry of every core
+       equals the model's live state at the end
+   * - ``selftest_csr_run_third``
+     - the same stream with 60 CSR instructions, the request placed so that
+       the last one ends at the third raise (``top`` and ``top3``)
+     - raises in W+4, W+7 and W+10, ``main_halt`` in W+14, no rollback
+   * - ``selftest_csr_run_no_target``
+     - 40 entry records, one record of skew (``+skew=1``) and 60 CSR
+       instructions before the other entries are written, so no checkpoint
+       holds every entry, the run ending at the twelfth raise (``top`` and
+       ``top3``)
+     - twelve raises one cycle in three, ``main_halt`` four cycles after the
+       last, ``STATUS`` bit 4 low, no rollback
    * - ``selftest_after_rollback``
      - a self-test requested during a rollback, every ``restore_ack`` at
        least 12 cycles after the resume
@@ -412,6 +464,12 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        fill of the last store's line in the first pause, ``IDLE_CLOSE`` 8
      - no unmarked close between the records of one instruction, the held
        close in the pause after it, fill data equal to the store
+
+The interface gives the cycle from which a register holds a new value, and
+for writes it says which reads see them. We take the value of a register in
+cycle c to be what a read whose setup phase is in c returns, so a counter
+that counts in L+2 shows in a read set up in L+2 and not in one set up in
+L+1. ``selftest_csr_run`` and ``selftest_csr_run_count`` check both sides.
 
 Self-test right after boot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

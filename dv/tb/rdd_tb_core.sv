@@ -39,12 +39,14 @@
 // +probe_period=P makes every P-th synthetic record from +probe_base a store to a line of its
 // own, followed by +probe_quiet records without a store and then a load of that line (a fill),
 // whose data must be the stored value. With +probe_nowrite those records write no register.
-// +case_stream=held|doorbell|watermark|fence replaces the synthetic stream by a directed one
-// (see case_period), shaped by +case_sweep, +case_fill, +case_stores, +case_quiet, +case_tail,
-// +case_pause, +case_len and +case_pairs. With +case_split=1 the doorbell record before each
-// pause is the first record of a two-record CSR instruction, whose second record is followed by
-// a pause of the same length. With +split_fill=1 the core reads the line of its last store at
-// the start of a pause without waiting for the data.
+// +case_stream=held|doorbell|watermark|fence|csr_run replaces the synthetic stream by a directed
+// one (see case_period and run_record), shaped by +case_sweep, +case_fill, +case_stores,
+// +case_quiet, +case_tail, +case_pause, +case_len and +case_pairs. With +case_split=1 the
+// doorbell record before each pause is the first record of a two-record CSR instruction, whose
+// second record is followed by a pause of the same length. With +split_fill=1 the core reads the
+// line of its last store at the start of a pause without waiting for the data. A case stream
+// retires two records in every cycle with ready high, and +skew=1 makes its first retirement
+// cycle after reset take one record, which puts the pairs one record out of step.
 //
 // Split mode: the checker model (NAME chk) with +split_trace=FILE plays that commit log from its
 // first record when a resume with restore writes carries its start PC, and goes back to the
@@ -420,6 +422,8 @@ module rdd_tb_core #(
   int case_pairs;
   int case_wait;
   int case_pauses;
+  int skew;
+  int skew_left;
   logic [RDD_PADDR_W-1:0] last_store;
   logic [63:0] last_store_data;
   logic [RDD_PADDR_W-1:0] probe_line;
@@ -687,9 +691,10 @@ module rdd_tb_core #(
     if ((case_split || split_fill) && case_stream != "doorbell")
       $fatal(1, "rdd_tb_core(%s): +case_split and +split_fill need +case_stream=doorbell", NAME);
     if (case_stream != "" && case_stream != "held" && case_stream != "doorbell" &&
-        case_stream != "watermark" && case_stream != "fence")
+        case_stream != "watermark" && case_stream != "fence" && case_stream != "csr_run")
       $fatal(1, "rdd_tb_core(%s): unknown +case_stream=%s", NAME, case_stream);
-    if (case_stream != "" &&
+    if (!$value$plusargs("skew=%d", skew) || skew < 0) skew = 0;
+    if (case_stream != "" && case_stream != "csr_run" &&
         ((case_stream == "watermark" || case_stream == "fence") ? case_len : case_fill) <
         RDD_PC_ENTRY)
       $fatal(1, "rdd_tb_core(%s): the first segment must hold the entry sweep", NAME);
@@ -1068,10 +1073,38 @@ module rdd_tb_core #(
     return offset[0] ? RDD_FLAG_FENCE : RDD_FLAG_BOUNDARY;
   endfunction
 
+  // The CSR run: +case_fill records that write entry k in record k, +case_len instructions of
+  // two records each (a CSR write with the continued flag, then an integer destination, as
+  // csrrw with a destination retires), then the entries the fill left out and records that
+  // write the entries in turn. Both records of an instruction carry its PC.
+  function automatic trace_rec_t run_record(int number);
+    trace_rec_t rec = empty_record();
+    int offset = number - case_fill;
+    int entry;
+    rec.pc = rdd_tb_pkg::stream_pc(number + 1);
+    rec.value = rdd_tb_pkg::stream_hash(stream_seed, number, 1);
+    if (offset >= 0 && offset < 2 * case_len) begin
+      if (offset % 2 == 0) begin
+        rec.cls = RDD_DST_CSR;
+        rec.index = 5'((offset / 2) % (RDD_PC_ENTRY - RDD_CSR_BASE - 1));
+        rec.flags[RDD_FLAG_CONT] = 1'b1;
+        rec.pc = rdd_tb_pkg::stream_pc(number + 2);
+      end else begin
+        rec.cls   = RDD_DST_INT;
+        rec.index = 5'(1 + (offset / 2) % RDD_FP_BASE);
+      end
+      return rec;
+    end
+    entry = (offset < 0) ? number : (number - 2 * case_len) % RDD_PC_ENTRY;
+    {rec.cls, rec.index} = rdd_tb_pkg::entry_target(entry);
+    return rec;
+  endfunction
+
   function automatic trace_rec_t case_record(int number);
     trace_rec_t rec = empty_record();
     int flag = case_fence_flag(number);
     bit split_head = case_split && case_offset(number) == case_period() - 1;
+    if (case_stream == "csr_run") return run_record(number);
     rec.pc = rdd_tb_pkg::stream_pc(number + 1);
     if (flag >= 0) begin
       rec.flags[flag] = 1'b1;
@@ -1204,6 +1237,7 @@ module rdd_tb_core #(
     probe_handshakes = 0;
     case_wait = 0;
     case_pauses = 0;
+    skew_left = skew;
     fill_state = ACC_IDLE;
     fill_beat = 0;
     split_fills = 0;
@@ -1499,6 +1533,7 @@ module rdd_tb_core #(
     bit fence;
     int k = position;
     int armed;
+    int lanes_open = (skew_left > 0) ? 1 : 2;
     trace_rec_t rec;
     logic [1:0] valid = '0;
     trace_rec_t lanes[2];
@@ -1524,7 +1559,9 @@ module rdd_tb_core #(
         if (split_fill && case_wait == case_pause && fill_state == ACC_IDLE) fill_launch();
         case_wait--;
       end else
-        for (int lane = 0; lane < 2 && synthetic_done + lane < synthetic_count; lane++) begin
+        for (
+            int lane = 0; lane < lanes_open && synthetic_done + lane < synthetic_count; lane++
+        ) begin
           if (case_role(synthetic_done + lane) == 3) begin
             if (lane != 0 || probe_state == PROBE_REQ || probe_state == PROBE_WAIT) break;
             if (probe_state == PROBE_IDLE) begin
@@ -1712,6 +1749,7 @@ module rdd_tb_core #(
 
       // Retirement of the cycle that ends now
       for (int lane = 0; lane < 2; lane++) if (ret_valid[lane]) retire_lane(lane);
+      if (ret_valid != 0 && skew_left > 0) skew_left--;
       if (ret_valid != 0) busy_cycles++;
       else if (offer_valid[0] && state == RUN && !halt) begin
         busy_cycles++;

@@ -475,6 +475,25 @@ module rdd_tb_refmodel
   longint unsigned st_halt_due;
   longint unsigned st_request_cycle;
 
+  // Raises of ready in the hold, in W+4 and every third cycle after. With a recovery target
+  // there are at most ST_RAISES, and a record still continued after the last one halts the pair
+  // inside the instruction in W+17, where the request becomes a rollback first (the fallback).
+  // Without a target the raises have no bound. STATUS bit 4 is read in a cycle that the
+  // interface leaves open, so a target that turns recoverable within three cycles of the
+  // decision in W+14 allows either outcome (a loose decision). The fallbacks that holds predict
+  // and those that start are counted apart, because a rollback classified first replaces one.
+  localparam int ST_RAISES = 4;
+  int unsigned st_raises;
+  longint unsigned st_raise_cycles[$];
+  bit st_unbounded;
+  bit st_fallback;
+  bit st_decision_loose;
+  longint unsigned st_decision_cycle;
+  int unsigned st_fallbacks = 0;
+  int unsigned st_fallbacks_due = 0;
+  int unsigned st_loose_decisions = 0;
+  longint unsigned st_fallback_start = 0;
+
   // Newest record retired at the main port
   bit port_continued;
   logic [RDD_XLEN-1:0] port_continued_pc;
@@ -781,6 +800,11 @@ module rdd_tb_refmodel
     st_hold_waited = 0;
     st_halt_due = NEVER;
     st_request_cycle = NEVER;
+    st_raises = 0;
+    st_raise_cycles.delete();
+    st_unbounded = 0;
+    st_fallback = 0;
+    st_decision_loose = 0;
     port_continued = 0;
     port_continued_pc = '0;
     port_cont_cycle = 0;
@@ -1271,12 +1295,19 @@ module rdd_tb_refmodel
     string waited;
     waited = "";
     if (st_hold_waited) waited = " (R+4 of the rollback or switch it waited for)";
+    if (st_hold_armed && st_unbounded && st_decision_loose && port_continued &&
+        cycle == st_decision_cycle + 3) begin
+      st_unbounded = 0;
+      st_fallback  = 1;
+      st_fallbacks_due++;
+      st_halt_due = cycle;
+    end
     if (!st_hold_armed)
       fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
     else if (cycle != st_halt_due)
       fail($sformatf("self-test halt in %0d, the ready hold from %0d gives %0d%s", cycle,
                      st_hold_w + 2, st_halt_due, waited));
-    if (port_continued) begin
+    if (port_continued && !st_fallback) begin
       st_inside_cases++;
       fail($sformatf(
            "self-test halt in cycle %0d between the records of the instruction at 0x%0h: its continued record retired in %0d and its last one has not",
@@ -1309,6 +1340,11 @@ module rdd_tb_refmodel
     st_hold_waited = waited;
     st_hold_w = access;
     st_halt_due = NEVER;
+    st_raises = 0;
+    st_raise_cycles.delete();
+    st_unbounded = 0;
+    st_fallback = 0;
+    st_decision_loose = 0;
     if (waited) st_waited_halts++;
     if (verbose)
       $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);
@@ -1317,12 +1353,54 @@ module rdd_tb_refmodel
   // Main port in this cycle, before its records count as retired
   function automatic void selftest_hold_step(logic ready);
     longint unsigned offset;
+    bit raise;
+    bit loose;
     if (!st_hold_armed || cycle < st_hold_w + 2) return;
     offset = cycle - st_hold_w - 2;
+    loose  = st_decision_loose;
+
+    // Decision in W+14, after the last bounded raise
+    if (offset == 3 * ST_RAISES && st_halt_due == NEVER && port_continued) begin
+      st_decision_cycle = cycle;
+      st_decision_loose = recoverable_edge();
+      if (target_recoverable()) begin
+        st_fallback = 1;
+        st_fallbacks_due++;
+        st_halt_due = cycle + 3;
+      end else begin
+        st_unbounded = 1;
+      end
+      if (verbose)
+        $display(
+            "model, cycle %0d: newest record still continued after %0d raises, %s",
+            cycle,
+            ST_RAISES,
+            st_fallback ? "halt and roll back first" : "no recovery target"
+        );
+    end
+    if (st_unbounded && !st_decision_loose && cycle <= st_decision_cycle + 3 &&
+        target_recoverable())
+      st_decision_loose = 1;
+    if (st_decision_loose && !loose) st_loose_decisions++;
+
+    // A loose decision taken by the design the other way: the fifth raise
+    if (ready && st_fallback && st_decision_loose && offset == 3 * ST_RAISES + 2 && port_continued)
+    begin
+      st_fallback = 0;
+      st_fallbacks_due--;
+      st_unbounded = 1;
+      st_halt_due  = NEVER;
+    end
+
+    raise = offset % 3 == 2 && port_continued && (offset < 3 * ST_RAISES || st_unbounded);
     if (st_halt_due == NEVER) begin
-      if (ready && (offset % 3 != 2 || !port_continued))
+      if (ready && !raise)
         fail($sformatf("retirement ready high in cycle %0d, %0d cycles into the self-test's hold",
                        cycle, offset));
+      if (ready) begin
+        st_raises++;
+        st_raise_cycles.push_back(cycle);
+      end
       if (!ready && !port_continued) begin
         st_halt_due = cycle + 3;
         if (verbose)
@@ -1332,7 +1410,41 @@ module rdd_tb_refmodel
     end else if (ready) begin
       fail($sformatf("retirement ready high in cycle %0d, before the self-test's halt in %0d",
                      cycle, st_halt_due));
+    end else if (cycle > st_halt_due) begin
+      fail($sformatf(
+           "no self-test halt at the main port in %0d, the ready hold from %0d gives it",
+           st_halt_due,
+           st_hold_w + 2
+           ));
+      st_hold_armed = 0;
+      st_fallback   = 0;
     end
+  endfunction
+
+  // A request halted inside an instruction rolls back to the target first, as for a recovered
+  // mismatch classified in L, with no record, fault bit, escalation step or repeat memory
+  function automatic void selftest_fallback(longint unsigned when);
+    st_fallback = 0;
+    st_fallbacks++;
+    st_fallback_start = when;
+    rollbacks++;
+    compares_stopped = 1;
+    roll_phase = ROLL_AFTER;
+    last_rollback_start = when + 1;
+    expect_halt = 0;
+    stop_cycle = when + 1;
+    st_halted = 0;
+    st_start = NEVER;
+    st_hold_armed = 0;
+    restore_count = 0;
+    restored_mask = '0;
+    dc_inv_count = 0;
+    if (verbose)
+      $display(
+          "model, cycle %0d: self-test halted inside an instruction, rollback from %0d",
+          cycle,
+          when + 1
+      );
   endfunction
 
   // From L+1 until the test ends no difference is classified, recorded or counted
@@ -1440,6 +1552,7 @@ module rdd_tb_refmodel
     st_halted = 0;
     st_start = NEVER;
     st_hold_armed = 0;
+    st_fallback = 0;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1533,6 +1646,7 @@ module rdd_tb_refmodel
     st_halted = 0;
     st_start = NEVER;
     st_hold_armed = 0;
+    st_fallback = 0;
     if (previous_recovered !== RDD_RAIL_ON) begin
       expect_rise[0] = 1;
       expect_rise_loose[0] = 0;
@@ -1697,6 +1811,7 @@ module rdd_tb_refmodel
     st_halted = 0;
     st_start = NEVER;
     st_hold_armed = 0;
+    st_fallback = 0;
     uncorr_cycle = when + 1;
     uncorr_events++;
     discarding = 1;
@@ -3640,6 +3755,11 @@ module rdd_tb_refmodel
                  ));
         end
       end
+
+      // A fallback starts its rollback in L+1 unless a difference classified up to L started
+      // one or made the pair uncorrectable
+      if (st_fallback && st_halted && st_start != NEVER && cycle == st_start + 1 && !uncorr_state)
+        selftest_fallback(st_start);
 
       // Coverage of a close that counts in the cycle a signature mismatch is classified
       if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)

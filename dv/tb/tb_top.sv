@@ -1806,8 +1806,10 @@ module tb_top;
   // self-test. A synthetic stream has no log to look ahead in, so there each try requests as
   // soon as a continued record retires at the main port. A try reaches its case when the main
   // core's newest record is a continued one at the end of a cycle from W+1 (W the request's
-  // access phase) up to the halt, so the instruction is part-retired while the halt is due. Up to
-  // +tries self-tests, then the program runs to its end on the commit log's state.
+  // access phase) up to the halt, so the instruction is part-retired while the halt is due. A try
+  // whose instruction is still part-retired after the fourth raise of ready halts inside it and
+  // rolls back to the target before its self-test, which the model predicts. Up to +tries
+  // self-tests, then the program runs to its end on the commit log's state.
   function automatic int next_continued(int from);
     for (int i = from; i < log_flags.size(); i++) if (log_flags[i][RDD_FLAG_CONT]) return i;
     return -1;
@@ -1890,10 +1892,23 @@ module tb_top;
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
     wait_program_end();
     check_final();
-    if (u_model.selftests != done_tests)
+
+    // A request that halted inside an instruction rolled back first and halted again after
+    $display("%s: %0d self-tests rolled back first", test_name, u_model.st_fallbacks);
+    if (u_model.selftests != done_tests + u_model.st_fallbacks)
       fail($sformatf(
-           "the model saw %0d self-test halts for %0d requests", u_model.selftests, done_tests));
-    if (u_model.rollbacks != 0) fail("a rollback ran in a run with self-tests only");
+           "the model saw %0d self-test halts for %0d requests and %0d fallbacks",
+           u_model.selftests,
+           done_tests,
+           u_model.st_fallbacks
+           ));
+    if (u_model.rollbacks != u_model.st_fallbacks)
+      fail($sformatf(
+           "%0d rollbacks in a run with self-tests only, %0d of them fallbacks",
+           u_model.rollbacks,
+           u_model.st_fallbacks
+           ));
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, u_model.st_fallbacks, "rollback count");
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
       fail("a self-test reached the fault outputs");
     if (reached == 0)
@@ -1933,6 +1948,297 @@ module tb_top;
     check_final();
     if (u_model.rollbacks != 1) fail($sformatf("%0d rollbacks, expected 1", u_model.rollbacks));
     if (g_core[MAIN].u_core.selftests != 1) fail("the core saw no self-test resume");
+  endtask
+
+  // Requested self-tests inside a run of two-record CSR instructions (+case_stream=csr_run) that
+  // the cores retire two records a cycle, one record out of step, so every open cycle ends one
+  // instruction and starts the next. +request_at=W puts the access phase of the CTRL write in
+  // cycle W, +request_record=N makes it once the main core has retired N records, and
+  // +end_at_raise=K places it so that the run's last instruction ends at the K-th raise of ready. +expect names the case the stream is tuned for: fallback (halt inside the
+  // instruction in W+17 and a rollback first), bounded (halt after the K-th raise) or unbounded
+  // (no recovery target, raises past the fourth). A fallback run reads CNT_ROLLBACK with its
+  // setup phase in L+count_at, and after the self-test flips the main core's first
+  // instruction. That rollback returns to the fallback's target and must be recovered, with
+  // +esc_count=2, because the fallback counts neither for escalation nor as a previous
+  // rollback.
+  localparam longint unsigned RUN_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  function automatic int run_state_differences(string name, logic [63:0] arch[RDD_ENTRIES],
+                                               logic [63:0] last_pc, bit final_ok);
+    int differences = 0;
+    for (int e = 0; e < RDD_ENTRIES; e++) begin
+      logic [63:0] have;
+      have = (e == RDD_PC_ENTRY) ? last_pc : arch[e];
+      if (e != RDD_PC_ENTRY && !u_model.written[e]) continue;
+      if (have !== u_model.live_value(e)) begin
+        if (differences < 8)
+          $display(
+              "%s core entry %0d is %h, the model has %h", name, e, have, u_model.live_value(e)
+          );
+        differences++;
+      end
+    end
+    if (!final_ok) fail($sformatf("the %s core model's final state differs from its stream", name));
+    return differences;
+  endfunction
+
+  task automatic test_selftest_run();
+    string expect_case;
+    longint unsigned request_at;
+    int unsigned request_record;
+    int unsigned end_at_raise;
+    int unsigned count_at;
+    int last_dest;
+    int retired_goal;
+    int raises;
+    int differences;
+    longint unsigned request;
+    longint unsigned started;
+    longint unsigned halt_at;
+    longint unsigned start_l;
+    longint unsigned resume_r;
+    longint unsigned fallback_insns;
+    longint unsigned raise_cycles[$];
+    logic [31:0] data;
+    if (!$value$plusargs("expect=%s", expect_case)) expect_case = "fallback";
+    if (!$value$plusargs("request_at=%d", request_at)) request_at = 0;
+    if (!$value$plusargs("request_record=%d", request_record)) request_record = 0;
+    if (!$value$plusargs("end_at_raise=%d", end_at_raise)) end_at_raise = 0;
+    if (!$value$plusargs("count_at=%d", count_at) || count_at < 1) count_at = 1;
+    if (expect_case != "fallback" && expect_case != "bounded" && expect_case != "unbounded") begin
+      fail($sformatf("unknown +expect=%s", expect_case));
+      return;
+    end
+    if (g_core[MAIN].u_core.case_stream != "csr_run") begin
+      fail("this test needs +case_stream=csr_run");
+      return;
+    end
+    last_dest = g_core[MAIN].u_core.case_fill + 2 * g_core[MAIN].u_core.case_len - 1;
+    start();
+
+    // The request. Raise K retires records from last_dest - 2(K-1) on, and the four open
+    // cycles from W-2 to W+1 retire the eight records before them.
+    if (end_at_raise > 0) begin
+      retired_goal = last_dest - 2 * (int'(end_at_raise) - 1) - 8;
+      while (g_core[MAIN].u_core.synthetic_done < retired_goal && !core_done[MAIN]) @(negedge clk);
+      if (g_core[MAIN].u_core.synthetic_done != retired_goal) begin
+        missed($sformatf(
+               "the main core passed record %0d at %0d",
+               retired_goal,
+               g_core[MAIN].u_core.synthetic_done
+               ));
+        wait_program_end();
+        return;
+      end
+    end else if (request_record > 0) begin
+      while (g_core[MAIN].u_core.synthetic_done < request_record && !core_done[MAIN])
+      @(negedge clk);
+    end else begin
+      if (cycle + 2 > request_at) begin
+        fail($sformatf("cycle %0d for the request has passed", request_at));
+        return;
+      end
+      while (cycle + 2 < request_at) @(negedge clk);
+    end
+    request = cycle + 2;
+    $display("%s: request with its access phase in %0d, %0d records retired when the write starts",
+             test_name, request, g_core[MAIN].u_core.synthetic_done);
+    apb_write(RDD_REG_CTRL, 32'h1);
+    @(negedge clk);
+    if (u_model.st_request_cycle != request)
+      fail($sformatf(
+           "the model took the request in %0d, written in %0d", u_model.st_request_cycle, request));
+
+    // The halt and the raises before it
+    started = cycle;
+    while (!core_in[MAIN].halt && cycle - started < 5000 && !u_model.uncorr_state) @(negedge clk);
+    if (!core_in[MAIN].halt) begin
+      fail($sformatf(
+           "no self-test halt within %0d cycles of the request in %0d", cycle - started, request));
+      return;
+    end
+    @(negedge clk);
+    halt_at = halt_rose[MAIN];
+    raise_cycles = u_model.st_raise_cycles;
+    raises = raise_cycles.size();
+    $display("%s: request in %0d, %0d raises of ready (%0d to %0d), halt at the main port in %0d",
+             test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
+             raises > 0 ? raise_cycles[$] : 0, halt_at);
+    foreach (raise_cycles[i])
+      if (raise_cycles[i] != request + 4 + 3 * i)
+        fail($sformatf(
+             "raise %0d of ready in %0d, expected in %0d",
+             i + 1,
+             raise_cycles[i],
+             request + 4 + 3 * i
+             ));
+    if (u_model.st_loose_decisions != 0)
+      missed("the recovery target became recoverable within three cycles of W+14");
+
+    case (expect_case)
+      "fallback": begin
+        if (u_model.st_fallbacks_due == 0) begin
+          missed("the newest record was not continued after the fourth raise with a target");
+          wait_program_end();
+          return;
+        end
+        if (raises != 4)
+          fail($sformatf("%0d raises of ready before the fallback, expected 4", raises));
+        if (halt_at != request + 17)
+          fail($sformatf("halt at the main port in %0d, expected W+17 = %0d", halt_at, request + 17
+               ));
+
+        // CNT_ROLLBACK holds the fallback from L+2, so a read with its setup phase there sees it
+        started = cycle;
+        while (u_model.st_start == RUN_NEVER && !u_model.uncorr_state && cycle - started < 2000)
+        @(negedge clk);
+        start_l = u_model.st_start;
+        if (start_l == RUN_NEVER || cycle + 1 > start_l + count_at) begin
+          fail("the model found no start cycle L in time for the counter read");
+          return;
+        end
+        while (cycle + 1 < start_l + count_at) @(negedge clk);
+        apb_read(RDD_REG_CNT_ROLLBACK, data);
+        if (data != (count_at >= 2 ? 1 : 0))
+          fail($sformatf(
+               "CNT_ROLLBACK reads %0d with its setup phase in L+%0d (L = %0d), expected %0d",
+               data,
+               count_at,
+               start_l,
+               count_at >= 2 ? 1 : 0
+               ));
+        apb_expect(RDD_REG_STATUS, 32'h7, 32'h6, "STATUS in the fallback's rollback");
+        if (u_model.st_fallbacks != 1 || u_model.st_fallback_start != start_l)
+          fail($sformatf(
+               "the model started %0d fallbacks, the last in %0d, for L = %0d",
+               u_model.st_fallbacks,
+               u_model.st_fallback_start,
+               start_l
+               ));
+
+        // The rollback resumes E+56 after E = L+2, and the self-test halts again in R+4
+        started = cycle;
+        while (u_model.roll_phase != 0 && !u_model.uncorr_state && cycle - started < 2000)
+        @(negedge clk);
+        resume_r = u_model.last_resume_cycle;
+        fallback_insns = u_model.last_restore_insns;
+        if (resume_r != start_l + 2 + RDD_PAIRS + RDD_CPS_RD_LAT + 5)
+          fail($sformatf(
+               "the fallback's rollback resumed in %0d, expected %0d",
+               resume_r,
+               start_l + 2 + RDD_PAIRS + RDD_CPS_RD_LAT + 5
+               ));
+        while (!(core_in[MAIN].halt && cycle > resume_r) && cycle - started < 4000) @(negedge clk);
+        @(negedge clk);
+        if (halt_rose[MAIN] != resume_r + 4)
+          fail(
+              $sformatf(
+              "the self-test halted again in %0d, expected R+4 = %0d", halt_rose[MAIN], resume_r + 4
+              ));
+        $display("%s: L %0d, rollback resumed in %0d at instruction %0d, halt again in %0d",
+                 test_name, start_l, resume_r, fallback_insns, halt_rose[MAIN]);
+      end
+      "bounded": begin
+        if (raises != int'(end_at_raise) || halt_at != request + 3 * end_at_raise + 5)
+          fail($sformatf(
+               "%0d raises and the halt in %0d, expected %0d and W+%0d = %0d",
+               raises,
+               halt_at,
+               end_at_raise,
+               3 * end_at_raise + 5,
+               request + 3 * end_at_raise + 5
+               ));
+      end
+      default: begin
+        if (!u_model.st_unbounded) begin
+          missed("a recovery target existed, or the run ended, by W+14");
+          wait_program_end();
+          return;
+        end
+        if (raises <= 4 || (end_at_raise > 0 && raises != int'(end_at_raise)))
+          fail($sformatf(
+               "%0d raises of ready with no recovery target, the run ends at raise %0d",
+               raises,
+               end_at_raise
+               ));
+        else if (halt_at != raise_cycles[$] + 4)
+          fail($sformatf(
+               "halt at the main port in %0d, expected 4 cycles after the last raise in %0d",
+               halt_at,
+               raise_cycles[$]
+               ));
+        apb_expect(RDD_REG_STATUS, 32'h10, {27'd0, u_model.target_recoverable(), 4'd0},
+                   "STATUS bit 4 with the self-test halted");
+      end
+    endcase
+
+    // The self-test runs and passes
+    started = cycle;
+    while (u_model.selftest_requested && !u_model.uncorr_state && cycle - started < 20000)
+      @(negedge clk);
+    if (u_model.selftest_requested) begin
+      fail("the requested self-test never resumed the pair");
+      return;
+    end
+
+    // The cores retire nothing before their restore_ack, so the flip is armed in time
+    if (expect_case == "fallback") corrupt_at[MAIN].push_back(u_model.total_insns + 1);
+    apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the self-test");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result");
+`ifdef RDD_TRIPLE
+    apb_expect(REG_ST_VOTE, 32'hFFFF, 32'hFFFF, "self-test vote result");
+    apb_expect(RDD_REG_CNT_RESYNC, 32'hFFFF_FFFF, 32'h0, "resynchronization count");
+`endif
+    apb_expect(RDD_REG_FAULT, 32'hF, 32'h0, "fault status after the self-test");
+    apb_expect(RDD_REG_FIRST_INFO, 32'hFFFF_FFFF, 32'h0, "first record");
+    apb_expect(RDD_REG_LAST_INFO, 32'hFFFF_FFFF, 32'h0, "latest record");
+    apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, 32'h0, "mismatch count");
+    apb_expect(RDD_REG_CNT_AFTER, 32'hFFFF_FFFF, 32'h0, "after-effect count");
+    apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, u_model.st_fallbacks, "rollback count");
+    if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
+      fail("a fault output rose for the self-test");
+
+    // A mismatch that rolls back to the fallback's target is recovered
+    if (expect_case == "fallback") begin
+      wait_rollback_done(2);
+      if (u_model.rollbacks != 2 || u_model.uncorr_state)
+        fail($sformatf(
+             "%0d rollbacks%s after a flipped record behind the fallback, expected 2",
+             u_model.rollbacks,
+             u_model.uncorr_state ? " and uncorrectable" : ""
+             ));
+      else if (u_model.last_restore_insns != fallback_insns)
+        missed($sformatf(
+               "the rollback went to instruction %0d, the fallback to %0d",
+               u_model.last_restore_insns,
+               fallback_insns
+               ));
+      apb_expect(RDD_REG_FAULT, 32'h3, 32'h1, "fault status after the flipped record");
+      apb_expect(RDD_REG_FIRST_INFO, 32'h1F0F, {19'd0, 5'(RDD_SRC_SIG), 4'd0, 4'(RDD_CLS_RECOVERED)
+                 }, "first record");
+      apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, 32'd2, "rollback count");
+      apb_expect(RDD_REG_CNT_MISMATCH, 32'hFFFF_FFFF, 32'd1, "mismatch count");
+    end else if (u_model.rollbacks != 0) begin
+      fail($sformatf("%0d rollbacks with no fallback", u_model.rollbacks));
+    end
+
+    // Both cores end with the program's state, which the model holds too
+    wait_program_end();
+    differences = run_state_differences("main", g_core[MAIN].u_core.arch,
+                                        g_core[MAIN].u_core.last_pc, g_core[MAIN].u_core.final_ok);
+    differences += run_state_differences(
+        "checker", g_core[CHK].u_core.arch, g_core[CHK].u_core.last_pc, g_core[CHK].u_core.final_ok
+    );
+`ifdef RDD_TRIPLE
+    differences += run_state_differences(
+        "third",
+        g_core[THIRD].u_core.arch,
+        g_core[THIRD].u_core.last_pc,
+        g_core[THIRD].u_core.final_ok
+    );
+`endif
+    if (differences != 0)
+      fail($sformatf("%0d final entries of the cores differ from the model", differences));
   endtask
 
   // A core request held at the fabric port until the cycle in which halt rises at the main port,
@@ -7501,6 +7807,7 @@ module tb_top;
     wait (dispatch_start);
     case (test_kind)
       "hidden_state_broken": test_hidden_state(1);
+      "selftest_run": test_selftest_run();
       "merge_burst": test_merge_burst();
       "doorbell_dropped": test_doorbell_dropped();
       "reset": test_reset();
