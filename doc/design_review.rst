@@ -775,3 +775,20 @@ Each fix comes with a test that fails on the RTL before it.
        ``top/split_halt_waiting_chk`` (fail on the RTL before the fix),
        ``a_halt_no_new_ar`` and ``a_halt_no_new_aw`` of ``rdd_stg_chk`` and
        the reference model's check in every top-level test
+   * - H4
+     - A run of 400 CSR instructions with a destination, retired two records
+       a cycle one record out of step, so every open cycle ends with the
+       first (continued) record of the next instruction. A self-test
+       requested in W = 139 raised ready 355 times and reached the main
+       port with its halt only in W+1073.
+     - medium
+     - With a recovery target ready is raised at most four times
+       (``RDD_ST_RELEASES``). A record still continued after that halts the
+       pair inside the instruction in W+17, and ``rdd_stc`` asks ``rdd_err``
+       in L for a rollback to the target, which starts in L+1 and is counted
+       only. The test runs after its resume.
+     - ``unit/stc``, ``unit/stc_triple``, ``unit/err`` and
+       ``top/selftest_csr_run``, ``_count``, ``top3/selftest_csr_run`` (fail
+       on the RTL before the fix), ``top/selftest_csr_run_third``,
+       ``_no_target``, ``a_halt_bound`` of ``rdd_stc_chk``, the start and
+       count checks of ``rdd_err_chk``

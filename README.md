@@ -345,6 +345,14 @@ RTL faults that stood in its way, then to the triple-core build.
   `top/selftest_after_rollback`, `top/split_halt_waiting_main` and
   `_chk`), and the reference model checks every self-test halt's cycle and
   that nothing is first presented on the fabric port during a halt.
+- A requested self-test raises ready at most four times for a part-retired
+  instruction when there is a recovery target, then halts inside it (in
+  W+17) and rolls back to the target before the test, with no record, no
+  `FAULT` bit and a count in `CNT_ROLLBACK` (interface, Self-test). Before,
+  a core that retired the last record of one instruction and the first of
+  the next in every open cycle kept the halt away for as long as it did so
+  (review row H4, `top/selftest_csr_run`, `_count`, `_third`,
+  `top3/selftest_csr_run`).
 - The SDC gives inputs a minimum delay of 30 ps and outputs -30 ps, so a unit
   laid out alone holds its outputs as long as its neighbours assume (below).
 - `rdd_stg` chooses between the two cores' AR registers from registers only,
@@ -482,8 +490,8 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | unit | RTL laid out | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|---|
 | ivl | 2d56b84 | routed | +192.9 / +810.0 | +11.3 / +17.7 |
-| err | d437698 | routed | +346.1 / +398.3 | +5.0 / +15.2 |
-| stc | 2d56b84 | routed | +126.6 / +301.8 | +11.0 / +17.9 |
+| err | 457a16e | routed (8,599 instances, 0 violations after the third detailed-routing pass) | +346.7 / +398.5 | +18.1 / +20.5 |
+| stc | 457a16e | routed (6,644 instances, 0 violations after the third detailed-routing pass) | +145.6 / +307.7 | +9.7 / +17.7 |
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
 | rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
@@ -502,7 +510,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps
 (reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
-a957d29, 323872c and da25c98 differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
+a957d29, 323872c, da25c98 and 457a16e differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
 through the vote hold and the choice between the two cores' AR registers to
 `fab_ar*`. Since a957d29 that choice comes from registers only and the flags
@@ -630,18 +638,18 @@ nor the simulator.
   taken yet (protocol models, Decisions of the split variant), among them
   that after uncorrectable the block accepts and drops the invalidations of
   both halted cores, and its counterexamples are not yet top-level tests.
-- A requested self-test waits for a held cycle in which no instruction is
-  part-retired, and until then raises retirement ready for one cycle in
-  three (interface, Self-test). The core contract lets a core retire the
-  last record of one instruction and the first, continued record of the
-  next in one cycle, so a core that does so in every open cycle (for
-  example a loop of two-record CSR instructions retired two records a cycle
-  out of step) would keep the self-test from halting, and software waiting
-  for `STATUS` bit 9 would wait for good. No test program retires such a
-  stream, and no test covers it. The halt of such a self-test also comes
-  later than W+5, so the lines that need a record retired right before the
-  halt now reach their case through the stall close made in the hold
-  (`doc/verification.rst`).
+- A requested self-test raises retirement ready for one cycle in three
+  while the newest main record is continued, at most four times with a
+  recovery target, and then halts inside the instruction and rolls back
+  first (interface, Self-test). Without a recovery target (`STATUS` bit 4
+  low, before a checkpoint holds every entry) there is nothing to roll back
+  to, so the raises have no bound, and a core that retires the last record
+  of one instruction and the first of the next in every open cycle keeps
+  such a self-test from halting (`top/selftest_csr_run_no_target` runs 12
+  raises). The halt of a self-test that meets a part-retired instruction
+  comes later than W+5, so the lines that need a record retired right
+  before the halt reach their case through the stall close made in the
+  hold (`doc/verification.rst`).
 - The interface gives a write error's `FAULT` bit 3 cycle (the third cycle
   after its response's handshake) but not the cycle in which it is detected,
   which the rule "records and counters change two cycles after the
