@@ -476,8 +476,8 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-The rows of ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps (reduced) of
-the dual build were laid out and signed off with these delays, on RTL that is that of this
+The rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
+(reduced) of the dual build were laid out and signed off with these delays, on RTL that is that of this
 tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
 -22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
@@ -495,7 +495,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
 | rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
-| rpl | 5c825c1 | routed (a run with the 30 ps minimum delays on d437698 was stopped in the second detailed-routing pass, 6,850 violations after the first, to free memory for stg) | +157.1 / +803.5 | +84.3 / +34.7 |
+| rpl | da25c98 | routed (78,937 instances, 0 violations after the fourth detailed-routing pass) | +153.3 / +803.0 | +4.2 / +16.8 |
 | cps_pool (4 macros) | 323872c | routed (67,551 instances, 0 violations after the fourth detailed-routing pass and its repair) | +202.5 / +784.8 | +15.7 / +10.8 |
 | sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
 | vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
@@ -508,7 +508,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps
+The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
 (reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
 a957d29, 323872c, da25c98 and 457a16e differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
@@ -597,11 +597,8 @@ nor the simulator.
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
 - `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, ivl, err, stc, cmp, rbk, stg, rcm, cps_pool and cps (reduced) are
-  routed clean on the RTL of this tree with the SDC's 30 ps minimum port delays. rpl is
-  routed clean on the RTL of this tree, but with the earlier minimum delays,
-  so its hold repair assumed inputs that hold for 111 ps (a run with the new
-  delays was stopped in detailed routing to free memory). sig has had two attempts that did not converge in detailed routing
+  runs, all but sig and vsb are routed clean on the RTL of this tree with
+  the SDC's 30 ps minimum port delays. sig has had two attempts that did not converge in detailed routing
   (best 686 violations after three passes in the release attempt, 3,378
   after the first pass of the second) and has not been laid out since its
   CRC restructure and registered compare. vsb at reduced size has had two
