@@ -210,10 +210,12 @@ module rdd_stc_test (
   wire rdd_stc_idle_free = (rdd_stc_state_q == ST_IDLE) & ~rdd_stc_boot_q & ~rdd_stc_switch_hold &
       ~err_uncorr;
   wire rdd_stc_holding = (st_request | rdd_stc_request_q) & rdd_stc_idle_free;
-  assign stc_ret_hold = (rdd_stc_holding & ~rdd_stc_release_q) | stc_st_halt;
+  // A target that appears after the last release cancels a release already planned, so the
+  // halt comes in the first held cycle that sees it.
   wire rdd_stc_bound = (rdd_stc_releases_q == RELEASE_LAST) & ivl_target_recoverable;
-  wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_release_q &
-      (~rdd_stc_newest_cont | rdd_stc_bound);
+  wire rdd_stc_open = rdd_stc_release_q & ~rdd_stc_bound;
+  assign stc_ret_hold = (rdd_stc_holding & ~rdd_stc_open) | stc_st_halt;
+  wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_open & (~rdd_stc_newest_cont | rdd_stc_bound);
   assign stc_st_rollback = (rdd_stc_state_q == ST_START) & rdd_stc_fallback_q & ~rdd_stc_give_back;
 
   always @(posedge clk or negedge rst_n) begin
@@ -284,7 +286,8 @@ module rdd_stc_test (
             if (!err_uncorr) begin
               rdd_stc_state_q <= ST_WAIT;
               stc_st_halt <= 1'b1;
-              rdd_stc_fallback_q <= rdd_stc_newest_cont;
+              // A rollback that starts now or has just started restores a whole instruction
+              rdd_stc_fallback_q <= rdd_stc_newest_cont & ~err_rollback_start & ~rbk_busy;
             end
           end
         end
