@@ -491,7 +491,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 |---|---|---|---|---|
 | ivl | 2d56b84 | routed | +192.9 / +810.0 | +11.3 / +17.7 |
 | err | 457a16e | routed (8,599 instances, 0 violations after the third detailed-routing pass) | +346.7 / +398.5 | +18.1 / +20.5 |
-| stc | 457a16e | routed (6,644 instances, 0 violations after the third detailed-routing pass) | +145.6 / +307.7 | +9.7 / +17.7 |
+| stc | ac234a1 | routed (6,695 instances, 0 violations after the third detailed-routing pass) | +98.9 / +279.0 | +9.1 / +16.9 |
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
 | rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
@@ -510,7 +510,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
 (reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
-a957d29, 323872c, da25c98 and 457a16e differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
+a957d29, 323872c, da25c98, 457a16e and ac234a1 differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
 through the vote hold and the choice between the two cores' AR registers to
 `fab_ar*`. Since a957d29 that choice comes from registers only and the flags
