@@ -103,15 +103,23 @@ one whose access phase is R-1 of that resume. A self-test halt that no hold
 predicted fails the run, and so does a predicted halt that does not come, so
 every test that requests a self-test checks its halt cycle.
 
-The raises are bounded by the recovery target. The model decides in W+14: if
-the newest record is still continued after the raises of W+4 to W+13 and the
-target is recoverable, the halt is due in W+17 and the request falls back to
-a rollback, and without a target the raises go on with no bound. The model
-keeps the cycle of every raise for the tests. The interface does not say in
-which cycle ``STATUS`` bit 4 is taken, so when the target turns recoverable
-within three cycles of W+14 the model accepts either outcome and counts a
-loose decision, which the tests that aim at the bound report as a missed
-case.
+The raises are bounded by the recovery target. From W+14 on, every cycle of
+the hold with ready low takes the target: if the newest record is still
+continued there and the target is recoverable, the halt is due three cycles
+later and the request falls back to a rollback. Without a target the raises
+go on one cycle in three, and a target that turns recoverable while they go
+on ends them in the same way. The model keeps the cycle of every raise for
+the tests. From the fifth raise on, a raise that does not come fails the run
+unless the target's match has counted by the cycle before it.
+
+The model takes a target in the first held cycle at least two cycles after
+the cycle m in which its match counts (T+2 of the interval), as in W+14. The
+interface gives m but not the cycle from which ``STATUS`` bit 4, and with it
+the hold, shows the new target. So the model also accepts a halt three cycles
+after a held cycle m or m+1 that had no raise after it, which keeps the
+looseness within one raise period. Every target that turns recoverable next
+to a held cycle from W+14 counts as a loose decision, and the tests that aim
+at W+14 report one as a missed case.
 
 For the free count the model numbers every write (a record whose destination
 is not none or x0) and keeps, for the live map and every checkpoint, the write
@@ -423,6 +431,19 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        ``top3``)
      - twelve raises one cycle in three, ``main_halt`` four cycles after the
        last, ``STATUS`` bit 4 low, no rollback
+   * - ``selftest_csr_run_late_target``
+     - the stream of ``selftest_csr_run`` with ``IVL_LEN`` 64, so the first
+       checkpoint that holds every entry closes after record 160. The
+       request follows 142 retired records, so that close falls in the sixth
+       raise and its match counts after the seventh (W+23 in ``top``, W+24
+       in ``top3``). ``ESC_COUNT`` 2 and ``CNT_ROLLBACK`` read in L+2
+     - ``STATUS`` bit 4 low in a read set up in W+14, raises one cycle in
+       three until the target is taken, ``main_halt`` three cycles after a
+       held cycle from m to the first held cycle from m+2, then the fallback
+       and the checks of ``selftest_csr_run``, with ``STATUS`` bit 4 high in
+       its rollback. A run whose match counts before W+16 is a missed case.
+       Both builds take the target in W+26, the first held cycle from m+2,
+       after eight raises
    * - ``selftest_after_rollback``
      - a self-test requested during a rollback, every ``restore_ack`` at
        least 12 cycles after the resume

@@ -475,20 +475,23 @@ module rdd_tb_refmodel
   longint unsigned st_halt_due;
   longint unsigned st_request_cycle;
 
-  // Raises of ready in the hold, in W+4 and every third cycle after. With a recovery target
-  // there are at most ST_RAISES, and a record still continued after the last one halts the pair
-  // inside the instruction in W+17, where the request becomes a rollback first (the fallback).
-  // Without a target the raises have no bound. STATUS bit 4 is read in a cycle that the
-  // interface leaves open, so a target that turns recoverable within three cycles of the
-  // decision in W+14 allows either outcome (a loose decision). The fallbacks that holds predict
-  // and those that start are counted apart, because a rollback classified first replaces one.
+  // Raises of ready in the hold, in W+4 and every third cycle after. From W+14 every held cycle
+  // takes a recoverable target, so a record still continued there halts the pair inside the
+  // instruction three cycles later, where the request becomes a rollback first (the fallback).
+  // Without a target the raises go on. A held cycle takes the target once the hold step sees
+  // it, two cycles after the cycle in which its match counts. The interface does not say from
+  // which cycle STATUS bit 4 shows a new target, so a halt three cycles after the held cycle of
+  // the match or the one after, with no raise since, is accepted too (a loose decision). The
+  // fallbacks that holds predict and those that start are counted apart, because a rollback
+  // classified first replaces one.
   localparam int ST_RAISES = 4;
   int unsigned st_raises;
   longint unsigned st_raise_cycles[$];
   bit st_unbounded;
   bit st_fallback;
-  bit st_decision_loose;
-  longint unsigned st_decision_cycle;
+  longint unsigned st_target_match;
+  longint unsigned st_loose_halts[$];
+  longint unsigned st_raise_missed;
   int unsigned st_fallbacks = 0;
   int unsigned st_fallbacks_due = 0;
   int unsigned st_loose_decisions = 0;
@@ -804,7 +807,9 @@ module rdd_tb_refmodel
     st_raise_cycles.delete();
     st_unbounded = 0;
     st_fallback = 0;
-    st_decision_loose = 0;
+    st_target_match = NEVER;
+    st_loose_halts.delete();
+    st_raise_missed = NEVER;
     port_continued = 0;
     port_continued_pc = '0;
     port_cont_cycle = 0;
@@ -1295,12 +1300,13 @@ module rdd_tb_refmodel
     string waited;
     waited = "";
     if (st_hold_waited) waited = " (R+4 of the rollback or switch it waited for)";
-    if (st_hold_armed && st_unbounded && st_decision_loose && port_continued &&
-        cycle == st_decision_cycle + 3) begin
-      st_unbounded = 0;
-      st_fallback  = 1;
-      st_fallbacks_due++;
+    if (st_hold_armed && port_continued && cycle != st_halt_due && loose_halt()) begin
+      if (!st_fallback) st_fallbacks_due++;
+      st_fallback = 1;
       st_halt_due = cycle;
+      if (verbose)
+        $display("model, cycle %0d: self-test halt taken the target in the loose cycle %0d",
+                 cycle, cycle - 3);
     end
     if (!st_hold_armed)
       fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
@@ -1344,55 +1350,48 @@ module rdd_tb_refmodel
     st_raise_cycles.delete();
     st_unbounded = 0;
     st_fallback = 0;
-    st_decision_loose = 0;
+    st_target_match = NEVER;
+    st_loose_halts.delete();
+    st_raise_missed = NEVER;
     if (waited) st_waited_halts++;
     if (verbose)
       $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);
+  endfunction
+
+  // A halt in this cycle for a target taken three cycles before, in a loose held cycle with no
+  // raise after it
+  function automatic bit loose_halt();
+    if (st_raise_cycles.size() > 0 && st_raise_cycles[$] >= cycle - 3) return 0;
+    foreach (st_loose_halts[i]) if (st_loose_halts[i] == cycle) return 1;
+    return 0;
   endfunction
 
   // Main port in this cycle, before its records count as retired
   function automatic void selftest_hold_step(logic ready);
     longint unsigned offset;
     bit raise;
-    bit loose;
     if (!st_hold_armed || cycle < st_hold_w + 2) return;
     offset = cycle - st_hold_w - 2;
-    loose  = st_decision_loose;
 
-    // Decision in W+14, after the last bounded raise
-    if (offset == 3 * ST_RAISES && st_halt_due == NEVER && port_continued) begin
-      st_decision_cycle = cycle;
-      st_decision_loose = recoverable_edge();
+    // Target taken in each held cycle from W+14
+    if (offset >= 3 * ST_RAISES && !ready && st_halt_due == NEVER && port_continued) begin
       if (target_recoverable()) begin
         st_fallback = 1;
         st_fallbacks_due++;
         st_halt_due = cycle + 3;
-      end else begin
+      end else if (offset == 3 * ST_RAISES) begin
         st_unbounded = 1;
       end
-      if (verbose)
+      if (verbose && (st_fallback || offset == 3 * ST_RAISES))
         $display(
             "model, cycle %0d: newest record still continued after %0d raises, %s",
             cycle,
-            ST_RAISES,
+            st_raises,
             st_fallback ? "halt and roll back first" : "no recovery target"
         );
     end
-    if (st_unbounded && !st_decision_loose && cycle <= st_decision_cycle + 3 &&
-        target_recoverable())
-      st_decision_loose = 1;
-    if (st_decision_loose && !loose) st_loose_decisions++;
 
-    // A loose decision taken by the design the other way: the fifth raise
-    if (ready && st_fallback && st_decision_loose && offset == 3 * ST_RAISES + 2 && port_continued)
-    begin
-      st_fallback = 0;
-      st_fallbacks_due--;
-      st_unbounded = 1;
-      st_halt_due  = NEVER;
-    end
-
-    raise = offset % 3 == 2 && port_continued && (offset < 3 * ST_RAISES || st_unbounded);
+    raise = offset % 3 == 2 && port_continued;
     if (st_halt_due == NEVER) begin
       if (ready && !raise)
         fail($sformatf("retirement ready high in cycle %0d, %0d cycles into the self-test's hold",
@@ -1401,6 +1400,7 @@ module rdd_tb_refmodel
         st_raises++;
         st_raise_cycles.push_back(cycle);
       end
+      if (!ready && raise && offset > 3 * ST_RAISES) st_raise_missed = cycle;
       if (!ready && !port_continued) begin
         st_halt_due = cycle + 3;
         if (verbose)
@@ -1419,6 +1419,30 @@ module rdd_tb_refmodel
       st_hold_armed = 0;
       st_fallback   = 0;
     end
+  endfunction
+
+  // The hold after the compares that count in the cycle before. A target whose match counted
+  // there may already be taken in that held cycle or in this one, a cycle or two before the
+  // hold step sees it. A raise after the fourth that did not come needs a target by then.
+  function automatic void selftest_hold_target();
+    if (!st_hold_armed || st_halt_due != NEVER || cycle < st_hold_w + 2) return;
+    if (target_recoverable() && recoverable_since == NEVER && st_target_match == NEVER) begin
+      st_target_match = cycle - 1;
+      for (longint unsigned held = cycle - 1; held <= cycle; held++)
+      if (held >= st_hold_w + 2 + 3 * ST_RAISES && (held - st_hold_w - 2) % 3 != 2 &&
+          port_continued && !hist_ready[int'(held % HISTORY)])
+        st_loose_halts.push_back(held + 3);
+      if (st_loose_halts.size() > 0) st_loose_decisions++;
+      if (verbose)
+        $display("model, cycle %0d: recovery target from the match of %0d, %0d loose held cycles",
+                 cycle, cycle - 1, st_loose_halts.size());
+    end
+    if (st_raise_missed == cycle && !target_recoverable())
+      fail($sformatf(
+           "retirement ready low in cycle %0d, raise %0d of the self-test's hold, with no recovery target",
+           cycle,
+           st_raises + 1
+           ));
   endfunction
 
   // A request halted inside an instruction rolls back to the target first, as for a recovered
@@ -3760,6 +3784,7 @@ module rdd_tb_refmodel
       // one or made the pair uncorrectable
       if (st_fallback && st_halted && st_start != NEVER && cycle == st_start + 1 && !uncorr_state)
         selftest_fallback(st_start);
+      selftest_hold_target();
 
       // Coverage of a close that counts in the cycle a signature mismatch is classified
       if (mismatch_effective != 0 && cycle == mismatch_effective + 1 && position != RDD_CLOSE_NONE)

@@ -1950,17 +1950,19 @@ module tb_top;
     if (g_core[MAIN].u_core.selftests != 1) fail("the core saw no self-test resume");
   endtask
 
-  // Requested self-tests inside a run of two-record CSR instructions (+case_stream=csr_run) that
-  // the cores retire two records a cycle, one record out of step, so every open cycle ends one
-  // instruction and starts the next. +request_at=W puts the access phase of the CTRL write in
-  // cycle W, +request_record=N makes it once the main core has retired N records, and
-  // +end_at_raise=K places it so that the run's last instruction ends at the K-th raise of ready. +expect names the case the stream is tuned for: fallback (halt inside the
-  // instruction in W+17 and a rollback first), bounded (halt after the K-th raise) or unbounded
-  // (no recovery target, raises past the fourth). A fallback run reads CNT_ROLLBACK with its
-  // setup phase in L+count_at, and after the self-test flips the main core's first
-  // instruction. That rollback returns to the fallback's target and must be recovered, with
-  // +esc_count=2, because the fallback counts neither for escalation nor as a previous
-  // rollback.
+  // Requested self-tests inside a run of two-record CSR instructions (+case_stream=csr_run) that the
+  // cores retire two records a cycle, one record out of step, so every open cycle ends one
+  // instruction and starts the next. +request_at=W puts the access phase of the CTRL write in cycle
+  // W, +request_record=N makes it once the main core has retired N records, and +end_at_raise=K
+  // places it so that the run's last instruction ends at the K-th raise of ready. +expect names the
+  // case the stream is tuned for: fallback (halt inside the instruction in W+17 and a rollback
+  // first), bounded (halt after the K-th raise), unbounded (no recovery target, raises past the
+  // fourth) or late_target (no target in W+14, one that turns recoverable after the fifth raise,
+  // then the halt inside the instruction and the fallback). For late_target +request_record=N must
+  // be met exactly. A fallback run reads CNT_ROLLBACK with its setup phase in L+count_at, and after
+  // the self-test flips the main core's first instruction. That rollback returns to the fallback's
+  // target and must be recovered, with +esc_count=2, because the fallback counts neither for
+  // escalation nor as a previous rollback.
   localparam longint unsigned RUN_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   function automatic int run_state_differences(string name, logic [63:0] arch[RDD_ENTRIES],
@@ -1999,13 +2001,20 @@ module tb_top;
     longint unsigned resume_r;
     longint unsigned fallback_insns;
     longint unsigned raise_cycles[$];
+    longint unsigned match_m;
+    longint unsigned take_first;
+    longint unsigned take_last;
     logic [31:0] data;
+    logic [31:0] status_w14;
+    bit late_target;
     if (!$value$plusargs("expect=%s", expect_case)) expect_case = "fallback";
     if (!$value$plusargs("request_at=%d", request_at)) request_at = 0;
     if (!$value$plusargs("request_record=%d", request_record)) request_record = 0;
     if (!$value$plusargs("end_at_raise=%d", end_at_raise)) end_at_raise = 0;
     if (!$value$plusargs("count_at=%d", count_at) || count_at < 1) count_at = 1;
-    if (expect_case != "fallback" && expect_case != "bounded" && expect_case != "unbounded") begin
+    late_target = expect_case == "late_target";
+    if (expect_case != "fallback" && expect_case != "bounded" && expect_case != "unbounded" &&
+        !late_target) begin
       fail($sformatf("unknown +expect=%s", expect_case));
       return;
     end
@@ -2033,6 +2042,15 @@ module tb_top;
     end else if (request_record > 0) begin
       while (g_core[MAIN].u_core.synthetic_done < request_record && !core_done[MAIN])
       @(negedge clk);
+      if (late_target && g_core[MAIN].u_core.synthetic_done != request_record) begin
+        missed($sformatf(
+               "the main core passed record %0d at %0d",
+               request_record,
+               g_core[MAIN].u_core.synthetic_done
+               ));
+        wait_program_end();
+        return;
+      end
     end else begin
       if (cycle + 2 > request_at) begin
         fail($sformatf("cycle %0d for the request has passed", request_at));
@@ -2043,11 +2061,24 @@ module tb_top;
     request = cycle + 2;
     $display("%s: request with its access phase in %0d, %0d records retired when the write starts",
              test_name, request, g_core[MAIN].u_core.synthetic_done);
+    if (late_target && (!(&u_model.written) || u_model.target_recoverable())) begin
+      missed(!(&u_model.written) ? "the fill had not written every entry at the request" :
+                                   "a recovery target existed at the request");
+      wait_program_end();
+      return;
+    end
     apb_write(RDD_REG_CTRL, 32'h1);
     @(negedge clk);
     if (u_model.st_request_cycle != request)
       fail($sformatf(
            "the model took the request in %0d, written in %0d", u_model.st_request_cycle, request));
+
+    // STATUS with its setup phase in W+14, checked once the match is known
+    status_w14 = '1;
+    if (late_target) begin
+      while (cycle + 1 < request + 14) @(negedge clk);
+      apb_read(RDD_REG_STATUS, status_w14);
+    end
 
     // The halt and the raises before it
     started = cycle;
@@ -2072,19 +2103,63 @@ module tb_top;
              raise_cycles[i],
              request + 4 + 3 * i
              ));
-    if (u_model.st_loose_decisions != 0)
-      missed("the recovery target became recoverable within three cycles of W+14");
+    if (u_model.st_loose_decisions != 0 && !late_target)
+      missed("the recovery target turned recoverable next to a held cycle from W+14");
+
+    // A target whose match counts in m is taken in the first held cycle from m+2, or in a held
+    // cycle from m on (the loose cycles), and the raises go on up to that cycle
+    if (late_target) begin
+      match_m = u_model.st_target_match;
+      if (!u_model.st_unbounded || match_m == RUN_NEVER || match_m < request + 16 ||
+          u_model.st_fallbacks_due == 0) begin
+        missed($sformatf(
+               "no recovery target turned recoverable after the fifth raise (W %0d, match %0d)",
+               request,
+               match_m == RUN_NEVER ? 0 : match_m
+               ));
+        wait_program_end();
+        return;
+      end
+      take_first = match_m;
+      while ((take_first - request - 2) % 3 == 2) take_first++;
+      take_last = match_m + 2;
+      while ((take_last - request - 2) % 3 == 2) take_last++;
+      $display("%s: match in %0d, the target taken in %0d to %0d, %0d loose decisions",
+               test_name, match_m, take_first, take_last, u_model.st_loose_decisions);
+      if (halt_at < take_first + 3 || halt_at > take_last + 3 ||
+          (halt_at - 3 - request - 2) % 3 == 2)
+        fail($sformatf(
+             "halt at the main port in %0d, expected three cycles after a held cycle from %0d to %0d",
+             halt_at,
+             take_first,
+             take_last
+             ));
+      else if (raises < 5 || halt_at - 3 - raise_cycles[$] > 2)
+        fail($sformatf(
+             "%0d raises of ready up to %0d with the target taken in %0d",
+             raises,
+             raises > 0 ? raise_cycles[$] : 0,
+             halt_at - 3
+             ));
+      if (status_w14[4] !== 1'b0)
+        fail($sformatf(
+             "STATUS reads %h with its setup phase in W+14 = %0d, before the match in %0d",
+             status_w14,
+             request + 14,
+             match_m
+             ));
+    end
 
     case (expect_case)
-      "fallback": begin
+      "fallback", "late_target": begin
         if (u_model.st_fallbacks_due == 0) begin
           missed("the newest record was not continued after the fourth raise with a target");
           wait_program_end();
           return;
         end
-        if (raises != 4)
+        if (!late_target && raises != 4)
           fail($sformatf("%0d raises of ready before the fallback, expected 4", raises));
-        if (halt_at != request + 17)
+        if (!late_target && halt_at != request + 17)
           fail($sformatf("halt at the main port in %0d, expected W+17 = %0d", halt_at, request + 17
                ));
 
@@ -2107,7 +2182,8 @@ module tb_top;
                start_l,
                count_at >= 2 ? 1 : 0
                ));
-        apb_expect(RDD_REG_STATUS, 32'h7, 32'h6, "STATUS in the fallback's rollback");
+        apb_expect(RDD_REG_STATUS, late_target ? 32'h17 : 32'h7, 32'h16,
+                   "STATUS in the fallback's rollback");
         if (u_model.st_fallbacks != 1 || u_model.st_fallback_start != start_l)
           fail($sformatf(
                "the model started %0d fallbacks, the last in %0d, for L = %0d",
@@ -2182,7 +2258,8 @@ module tb_top;
     end
 
     // The cores retire nothing before their restore_ack, so the flip is armed in time
-    if (expect_case == "fallback") corrupt_at[MAIN].push_back(u_model.total_insns + 1);
+    if (expect_case == "fallback" || late_target)
+      corrupt_at[MAIN].push_back(u_model.total_insns + 1);
     apb_expect(RDD_REG_STATUS, 32'h60E, 32'h600, "STATUS after the self-test");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "self-test result");
 `ifdef RDD_TRIPLE
@@ -2199,7 +2276,7 @@ module tb_top;
       fail("a fault output rose for the self-test");
 
     // A mismatch that rolls back to the fallback's target is recovered
-    if (expect_case == "fallback") begin
+    if (expect_case == "fallback" || late_target) begin
       wait_rollback_done(2);
       if (u_model.rollbacks != 2 || u_model.uncorr_state)
         fail($sformatf(
