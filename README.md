@@ -428,26 +428,26 @@ Sweep results).
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
 does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit a957d29, whose RTL is that of this tree. The triple build ran
+build ran on commit ac234a1, whose RTL is that of this tree. The triple build ran
 on commit 960bbde, before split mode and the mask change of the outvoted
 core, and with the SDC's earlier minimum port delays (111 ps on inputs,
 -22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (a957d29) | triple build (960bbde) |
+| figure, measured by `make synth` | dual build (ac234a1) | triple build (960bbde) |
 |---|---|---|
-| cells | 243,320 | 240,185 |
+| cells | 242,924 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 35,954.3 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +128.8 ps (`psel` to `prdata`, input to output), +812.5 ps register to register, +632.5 ps input to register, +869.4 ps register to output, no failing endpoint of 43,305 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| area | 35,934.9 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +148.3 ps (`psel` to `prdata`, input to output), +821.5 ps register to register, +652.4 ps input to register, +849.1 ps register to output, no failing endpoint of 43,309 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
 | hold at the fast corner, worst slack | +18.6 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
 In the triple build the worst register-to-register paths end in `rdd_sig`'s
-accumulators and registered differences (+846.1 ps); the start and end of
-the dual build's worst register-to-register path were not kept from the
-a957d29 run. The APB read path from `psel` to `prdata` is combinational by
+accumulators and registered differences (+846.1 ps), and in the dual
+build the worst runs from `rdd_ivl`'s target checkpoint to `rdd_rcm`'s live
+row (+821.5 ps). The APB read path from `psel` to `prdata` is combinational by
 the protocol and is timed with the 40% budgets at both ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit a957d29,
+`make gls` runs `program_copysum` on the dual netlist of commit ac234a1,
 which passes, and checks in Icarus that the netlist, started from X, leaves
 reset with all 40 control outputs known for 500 cycles (both rails of
 `mode_split` among them) and 40 payload fields known while valid, which
