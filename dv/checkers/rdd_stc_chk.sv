@@ -351,10 +351,11 @@ module rdd_stc_chk (
     end
   end
 
-  // With a recovery target in the cycle before, a release beyond the count is an error
+  // After the last release a target in a held cycle is taken there, so no release follows a
+  // target in its own cycle or the one before
   a_release_count :
   assert property (@(posedge clk) disable iff (!rst_n) (release_now && !rbk_busy &&
-      releases_q >= RDD_ST_RELEASES) |-> !$past(
+      releases_q >= RDD_ST_RELEASES) |-> !ivl_target_recoverable && !$past(
       ivl_target_recoverable
   ));
 
@@ -363,16 +364,27 @@ module rdd_stc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (hold_now && hold_target && hold_clean) |->
       (hold_age < BOUND_CYCLES));
 
+  // A cycle with port ready held low after the last release takes a target seen in it
+  a_bound_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_q && ret_hold_q && !stc_st_halt &&
+      releases_q >= RDD_ST_RELEASES && ivl_target_recoverable && hold_clean) |=> stc_st_halt);
+
+  // Inside an instruction the halt may rise only at the bound, or with a rollback already
+  // started, whose discard drops the part-retired instruction
   a_test_halt_whole :
   assert property (@(posedge clk) disable iff (!rst_n) ($rose(
       stc_st_halt
   ) && !(releases_q >= RDD_ST_RELEASES && $past(
       ivl_target_recoverable
-  ))) |=> !newest_continued);
+  )) && !$past(
+      err_rollback_start || rbk_busy
+  )) |=> !newest_continued);
 
   // Halt inside an instruction
   // No test starts while the main core stands inside an instruction. The start cycle asks for
-  // the rollback instead, once, unless a rollback or recovery has started by then.
+  // the rollback instead, once, unless a rollback or recovery has started by then. A halt that
+  // rises while a rollback runs needs no request, because that rollback's discard drops the
+  // part-retired instruction.
   logic inside_q;
   logic halt_rose_q;
 
@@ -383,7 +395,7 @@ module rdd_stc_chk (
     end else begin
       halt_rose_q <= stc_st_halt && !halt_q;
       if (!stc_st_halt || err_rollback_start || err_mask_valid) inside_q <= 1'b0;
-      else if (halt_rose_q && newest_continued) inside_q <= 1'b1;
+      else if (halt_rose_q && newest_continued && !rbk_busy) inside_q <= 1'b1;
     end
   end
 

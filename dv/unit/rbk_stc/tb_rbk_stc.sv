@@ -96,6 +96,18 @@ module tb_rbk_stc;
   wire st_pass;
   wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   wire st_sig_detect;
+  wire stc_ret_hold;
+
+  // Main core retirement
+  bit core_run = 1'b0;
+  bit core_skew = 1'b0;
+  logic port_ready;
+  logic [1:0] port_valid;
+  logic [1:0] port_cont;
+  logic [1:0] main_valid_r1;
+  logic [1:0] main_cont_r1;
+  logic main_mid_q;
+  logic out_of_step;
 
   // Compare flags and votes: the fault pulses and the injections, each two cycles late as
   // rdd_cmp gives them. One core's copy differs, so the vote names it, and the dual build
@@ -353,11 +365,11 @@ module tb_rbk_stc;
       .st_third_sig_detect(),
       .st_main_cmp_detect(),
       .st_main_sig_detect(),
-      .stg_main_valid_r1(2'b00),
-      .stg_main_cont_r1(2'b00),
-      .ivl_mid_instr(1'b0),
+      .stg_main_valid_r1(main_valid_r1),
+      .stg_main_cont_r1(main_cont_r1),
+      .ivl_mid_instr(main_mid_q),
       .ivl_target_recoverable(target_ok),
-      .stc_ret_hold(),
+      .stc_ret_hold(stc_ret_hold),
       .stc_st_rollback(stc_st_rollback)
   );
 
@@ -435,6 +447,38 @@ module tb_rbk_stc;
   always @(posedge clk) begin
     if (!rst_n || !rbk_halt_req) acks_cycle <= -1;
     else if (acks_in && acks_cycle < 0) acks_cycle <= cycle;
+  end
+
+  // Main core retirement, used only by the bounded-hold cases
+  // Two records in every open cycle, from instructions of two records each. Out of step, the
+  // newest record of every cycle is continued, until a discard puts the core back in step.
+  // Ready at the port follows stc_ret_hold one cycle later and is low through every sequence.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ready <= 1'b0;
+      port_valid <= 2'b00;
+      port_cont <= 2'b00;
+      main_valid_r1 <= 2'b00;
+      main_cont_r1 <= 2'b00;
+      main_mid_q <= 1'b0;
+      out_of_step <= 1'b0;
+    end else begin
+      port_ready <= !stc_ret_hold && !rbk_busy && !rbk_halt_req && !stc_st_active && !err_uncorr;
+      if (core_run && port_ready && !halt_line[0]) begin
+        port_valid <= 2'b11;
+        port_cont  <= out_of_step ? 2'b10 : 2'b01;
+      end else begin
+        port_valid <= 2'b00;
+        port_cont  <= 2'b00;
+      end
+      main_valid_r1 <= port_valid;
+      main_cont_r1  <= port_cont;
+      if (rbk_discard) main_mid_q <= 1'b0;
+      else if (main_valid_r1[1]) main_mid_q <= main_cont_r1[1];
+      else if (main_valid_r1[0]) main_mid_q <= main_cont_r1[0];
+      if (rbk_discard) out_of_step <= 1'b0;
+      else if (core_skew) out_of_step <= 1'b1;
+    end
   end
 
   // Helpers
@@ -732,6 +776,65 @@ module tb_rbk_stc;
              resync ? "resynchronization" : "rollback", first_lead, lead);
   endtask
 
+  // A requested self-test while the main core stays one record out of step, with a recovery
+  // target, and a difference in the main core's copy classified in W+classified (none when
+  // negative). The hold reaches its bound and halts inside the instruction. Exactly one rollback
+  // runs, the self-test's own or the one the difference starts, and the test passes after it.
+  task automatic run_bound(input int classified);
+    int w;
+    int starts[$];
+    int requests[$];
+    bit ended;
+    string name;
+
+    do_reset();
+    name = (classified < 0) ? "bound without a difference" :
+        $sformatf("bound with a difference classified in W+%0d", classified);
+    core_run = 1'b1;
+    core_skew = 1'b1;
+    wait_cycles(2);
+    core_skew = 1'b0;
+    wait_cycles(10);
+    if (!main_mid_q) fail({name, ": main core not out of step"});
+    w = cycle - 1;
+    st_request = 1'b1;
+    fault_core = RDD_CORE_MAIN;
+    @(negedge clk);
+    st_request = 1'b0;
+    ended = 0;
+    while (cycle < w + 400 && !ended) begin
+      if (err_rollback_start) starts.push_back(cycle - w);
+      if (stc_st_rollback) requests.push_back(cycle - w);
+      ended = stc_st_end;
+      fault_flags = (cycle == w + classified) ? 7'b000_0001 : '0;
+      @(negedge clk);
+    end
+    fault_flags = '0;
+    core_run = 1'b0;
+    wait_cycles(4);
+
+    if (starts.size() != 1)
+      fail($sformatf(
+           "%s: %0d rollback starts, the first in W+%0d",
+           name,
+           starts.size(),
+           (starts.size() != 0) ? starts[0] : -1
+           ));
+    if (classified < 0) begin
+      if (requests.size() != 1) fail($sformatf("%s: %0d rollback requests", name, requests.size()));
+    end else begin
+      if (starts.size() != 0 && starts[0] != classified + 1)
+        fail($sformatf("%s: rollback started in W+%0d", name, starts[0]));
+      if (requests.size() != 0)
+        fail($sformatf("%s: rollback requested in W+%0d", name, requests[0]));
+    end
+    expect_eq({name, ": rollbacks counted"}, err_cnt_rollback, 1);
+    expect_eq({name, ": mismatches counted"}, err_cnt_mismatch, 32'(classified >= 0));
+    if (!ended || !st_done || !st_pass) fail({name, ": self-test did not pass"});
+    $display("tb_rbk_stc: %s: rollback in W+%0d, %0d requested by the self-test", name,
+             (starts.size() != 0) ? starts[0] : -1, requests.size());
+  endtask
+
   initial begin
     bit raced;
     int races;
@@ -753,6 +856,12 @@ module tb_rbk_stc;
     run_lead(RDD_GRP_AR, RDD_CORE_MAIN, 1'b1);
     run_lead(RDD_SRC_SIG, RDD_CORE_MAIN, 1'b1);
     run_lead(RDD_GRP_W, RDD_CORE_CHK, 1'b1);
+
+
+    // bounded hold with a target: the self-test's own rollback alone, then a difference whose
+    // rollback starts in W+12 to W+15, around the bound's halt in W+14
+    run_bound(-1);
+    for (int at = 11; at <= 14; at++) run_bound(at);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

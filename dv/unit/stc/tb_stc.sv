@@ -239,6 +239,7 @@ module tb_stc;
   // every instruction core_multi records long, and core_count sets the records of every open
   // cycle (random from 0 to 2 when negative).
   bit core_run = 0;
+  bit core_discard = 0;
   int core_multi = 1;
   bit core_fixed = 0;
   int core_count = -1;
@@ -293,6 +294,13 @@ module tb_stc;
       main_cont_r1  <= port_cont;
       if (main_valid_r1[1]) main_mid_q <= main_cont_r1[1];
       else if (main_valid_r1[0]) main_mid_q <= main_cont_r1[0];
+
+      // Discard of a rollback: the part-retired instruction is dropped
+      if (core_discard) begin
+        newest_port <= 1'b0;
+        main_mid_q  <= 1'b0;
+        core_left = 0;
+      end
     end
   end
 
@@ -1185,6 +1193,8 @@ module tb_stc;
       string seen;
       string expected;
       logic [31:0] status;
+      int late_starts[2] = '{13, 14};
+      int target_from[3] = '{15, 16, 18};
       saved_delay = halt_delay;
       halt_delay = 5;
       ivl_target_recoverable = 1;
@@ -1313,7 +1323,97 @@ module tb_stc;
       if (port_halt_rise <= access + 40) fail("halt before the instruction ended");
       if (rollback_requests.size() != 0) fail("rollback requested without a recovery target");
 
-      // Stop the core between two instructions
+      // A rollback that starts in W+13 or W+14, from a difference classified in the cycle
+      // before, takes the place of the one after the bound. Nothing is asked of rdd_err, and the
+      // test runs once the rollback has ended.
+      ivl_target_recoverable = 1;
+      inside_allowed = 1;
+      foreach (late_starts[i]) begin
+        out_of_step();
+        runs_before = runs;
+        clear_logs();
+        write_expect(RDD_REG_CTRL, 32'h1, 0);
+        access = cyc;
+        while (cyc + 1 < access + late_starts[i]) @(negedge clk);
+        err_rollback_start = 1;
+        @(negedge clk);
+        err_rollback_start = 0;
+        rbk_busy = 1;
+        repeat (6) @(negedge clk);
+        core_discard = 1;
+        @(negedge clk);
+        core_discard = 0;
+        repeat (13) @(negedge clk);
+        rbk_busy = 0;
+        while (runs == runs_before && rollback_requests.size() == 0 && cyc < access + 300)
+        @(negedge clk);
+        if (port_halt_rise != access + 17)
+          fail($sformatf(
+               "rollback from W+%0d: halt at the main port in W+%0d, expected W+17",
+               late_starts[i],
+               port_halt_rise - access
+               ));
+        if (rollback_requests.size() != 0)
+          fail($sformatf(
+               "rollback requested in W+%0d after the rollback that started in W+%0d",
+               rollback_requests[0] - access,
+               late_starts[i]
+               ));
+        wait_runs(runs_before + 1, 200);
+        expect_result(RESULT_ALL, 0);
+      end
+
+      // A target that appears while the raises go on is taken in the first held cycle from then
+      // on, and the halt reaches the port three cycles later. Ready is raised at the port in a
+      // cycle only when the cycle before it had no target.
+      foreach (target_from[i]) begin
+        int held;
+        ivl_target_recoverable = 0;
+        out_of_step();
+        runs_before = runs;
+        clear_logs();
+        write_expect(RDD_REG_CTRL, 32'h1, 0);
+        access = cyc;
+        while (cyc + 1 < access + target_from[i]) @(negedge clk);
+        ivl_target_recoverable = 1;
+        while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
+
+        expected = " W+4 W+7 W+10 W+13";
+        held = -1;
+        for (int c = 14; held < 0; c++) begin
+          if (c % 3 == 1 && c <= target_from[i]) expected = {expected, $sformatf(" W+%0d", c)};
+          else if (c >= target_from[i]) held = c;
+        end
+        seen = ready_text(access + 2, access);
+        if (seen != expected)
+          fail($sformatf(
+               "target from W+%0d: ready high at the main port in%s, expected%s",
+               target_from[i],
+               seen,
+               expected
+               ));
+        if (port_halt_rise != access + held + 3 || !port_halt_inside)
+          fail($sformatf(
+               "target from W+%0d: halt at the main port in W+%0d, inside %0b, expected W+%0d inside",
+               target_from[i],
+               port_halt_rise - access,
+               port_halt_inside,
+               held + 3
+               ));
+        start_cycle = halted_rise + 1;
+        if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
+          fail($sformatf("target from W+%0d: no request in the start cycle", target_from[i]));
+        answer_rollback(start_cycle, 20);
+        wait_runs(runs_before + 1, 200);
+        expect_result(RESULT_ALL, 0);
+        if (rollback_requests.size() != 1)
+          fail($sformatf("%0d rollback requests for one self-test", rollback_requests.size()));
+      end
+      ivl_target_recoverable = 0;
+      inside_allowed = 0;
+
+      // Stop the core between two instructions, which one record a cycle reaches
+      core_count = 1;
       while (core_left != 0) @(negedge clk);
       core_run   = 0;
       core_multi = 1;
