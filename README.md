@@ -398,19 +398,18 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 84ec99c, whose
-`rtl/` and `dv/` are those of this tree apart from a later check in
-`dv/tb/tb_top.sv` that no test kind is dispatched twice, with an empty HOME on eight cores,
-and passed in 26 minutes 3 s (formal 16 min 25 s beside test 15 min 8 s,
-then mutants 9 min 19 s), over the 25-minute aim. `make test` ran every unit
-test and the full, reduced, triple and reduced-triple top-level lines: 291
-passed, none failed, and 2 are listed known failures (`top/merged` and
-`top/split_stall`, below). `make formal` ran 21 tasks, every one passed
-(`doc/formal.rst`). `make mutants` ran all 53 rows of
-`dv/mutants/mutants.tsv`: 47 killed, 6 proved equivalent by unbounded
+On the current tree `.ci/run` ran on a clean clone of commit b060734, whose
+`rtl/` and `dv/` are those of this tree, with an empty HOME on eight cores,
+and passed in 16 minutes 56 s (lint, elab, formal 13 min 40 s and test
+13 min 45 s side by side, and mutants 16 min 27 s from the start). `make
+test` ran every unit test and the full, reduced, triple and reduced-triple
+top-level lines: 300 passed, none failed, and 2 are listed known failures
+(`top/merged` and `top/split_stall`, below). `make formal` ran 21 tasks,
+every one passed (`doc/formal.rst`). `make mutants` ran all 55 rows of
+`dv/mutants/mutants.tsv`: 49 killed, 6 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measured
-99.8% of the RTL's lines (2,650 of 2,654), 99.6% of its branches (1,108 of
-1,112) and 94.8% of its expression terms (4,099 of 4,325) after the
+99.8% of the RTL's lines (2,660 of 2,664), 99.6% of its branches (1,113 of
+1,117) and 94.8% of its expression terms (4,142 of 4,369) after the
 exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
 for lines and branches (98.5%, 98.1% and 91.8% for the whole RTL before the
 exclusions), and every cover point but the one waived is hit. `top/split_stall`
@@ -557,9 +556,6 @@ nor the simulator.
 
 ## Known issues
 
-- `.ci/run` takes 26 minutes on eight cores, over the 25-minute aim. Its
-  formal step ends with the proof `rdd_vsb_merge_data` (985 s beside the
-  tests), and `make mutants` (9 min 19 s) follows it.
 - The triple build has no release number. A release also passes `make pnr`,
   and of the units that differ in the triple build `rdd_cmp`, `rdd_stc`,
   `rdd_err`, `rdd_ivl` and `rdd_rbk` are routed (layout table). `rdd_sig`,
