@@ -803,13 +803,7 @@ module rdd_tb_refmodel
     st_hold_waited = 0;
     st_halt_due = NEVER;
     st_request_cycle = NEVER;
-    st_raises = 0;
-    st_raise_cycles.delete();
-    st_unbounded = 0;
-    st_fallback = 0;
-    st_target_match = NEVER;
-    st_loose_halts.delete();
-    st_raise_missed = NEVER;
+    clear_raises();
     port_continued = 0;
     port_continued_pc = '0;
     port_cont_cycle = 0;
@@ -1341,11 +1335,8 @@ module rdd_tb_refmodel
     if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
   endfunction
 
-  function automatic void arm_selftest_hold(longint unsigned access, bit waited);
-    st_hold_armed = 1;
-    st_hold_waited = waited;
-    st_hold_w = access;
-    st_halt_due = NEVER;
+  // Raises and fallback of the self-test hold, cleared for a new hold
+  function automatic void clear_raises();
     st_raises = 0;
     st_raise_cycles.delete();
     st_unbounded = 0;
@@ -1353,6 +1344,14 @@ module rdd_tb_refmodel
     st_target_match = NEVER;
     st_loose_halts.delete();
     st_raise_missed = NEVER;
+  endfunction
+
+  function automatic void arm_selftest_hold(longint unsigned access, bit waited);
+    st_hold_armed = 1;
+    st_hold_waited = waited;
+    st_hold_w = access;
+    st_halt_due = NEVER;
+    clear_raises();
     if (waited) st_waited_halts++;
     if (verbose)
       $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);

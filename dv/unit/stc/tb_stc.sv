@@ -611,6 +611,15 @@ module tb_stc;
     if (!newest_port) fail("main core model not out of step");
   endtask
 
+  // A self-test request to the out-of-step core, with the access phase and the runs before it
+  task automatic request_out_of_step(output int access, output int runs_before);
+    out_of_step();
+    runs_before = runs;
+    clear_logs();
+    write_expect(RDD_REG_CTRL, 32'h1, 0);
+    access = cyc;
+  endtask
+
   // Cycles from first on with ready high at the main port, before the halt there when one came
   function automatic string ready_text(input int first, input int base);
     string text = "";
@@ -1201,11 +1210,7 @@ module tb_stc;
       inside_allowed = 1;
 
       // With a target
-      out_of_step();
-      runs_before = runs;
-      clear_logs();
-      write_expect(RDD_REG_CTRL, 32'h1, 0);
-      access = cyc;
+      request_out_of_step(access, runs_before);
       while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
       seen = ready_text(access + 2, access);
       if (seen != " W+4 W+7 W+10 W+13")
@@ -1232,11 +1237,7 @@ module tb_stc;
 
       // A rollback that starts while the request waits takes the place of the requested one
       halt_delay = 12;
-      out_of_step();
-      runs_before = runs;
-      clear_logs();
-      write_expect(RDD_REG_CTRL, 32'h1, 0);
-      access = cyc;
+      request_out_of_step(access, runs_before);
       while (port_halt_rise < 0 && cyc < access + 100) @(negedge clk);
       if (port_halt_rise != access + 17 || !port_halt_inside)
         fail($sformatf(
@@ -1261,11 +1262,7 @@ module tb_stc;
 
       // A rollback start in L itself, from a difference classified in L-1, does the same
       halt_delay = 5;
-      out_of_step();
-      runs_before = runs;
-      clear_logs();
-      write_expect(RDD_REG_CTRL, 32'h1, 0);
-      access = cyc;
+      request_out_of_step(access, runs_before);
       while (halted_rise < 0 && cyc < access + 100) @(negedge clk);
       start_cycle = halted_rise + 1;
       while (cyc + 1 < start_cycle) @(negedge clk);
@@ -1284,11 +1281,7 @@ module tb_stc;
         fail("rollback requested beside a rollback started in the start cycle");
 
       // An uncorrectable pair drops the request
-      out_of_step();
-      runs_before = runs;
-      clear_logs();
-      write_expect(RDD_REG_CTRL, 32'h1, 0);
-      access = cyc;
+      request_out_of_step(access, runs_before);
       while (port_halt_rise < 0 && cyc < access + 100) @(negedge clk);
       err_uncorr = 1;
       repeat (20) begin
@@ -1304,11 +1297,7 @@ module tb_stc;
       // Without a target the releases go on, and the halt comes once the instruction ends
       ivl_target_recoverable = 0;
       inside_allowed = 0;
-      out_of_step();
-      runs_before = runs;
-      clear_logs();
-      write_expect(RDD_REG_CTRL, 32'h1, 0);
-      access = cyc;
+      request_out_of_step(access, runs_before);
       repeat (40) @(negedge clk);
       if (port_halt_rise >= 0) fail("halt inside an instruction without a recovery target");
       expected = "";
@@ -1329,11 +1318,7 @@ module tb_stc;
       ivl_target_recoverable = 1;
       inside_allowed = 1;
       foreach (late_starts[i]) begin
-        out_of_step();
-        runs_before = runs;
-        clear_logs();
-        write_expect(RDD_REG_CTRL, 32'h1, 0);
-        access = cyc;
+        request_out_of_step(access, runs_before);
         while (cyc + 1 < access + late_starts[i]) @(negedge clk);
         err_rollback_start = 1;
         @(negedge clk);
@@ -1369,11 +1354,7 @@ module tb_stc;
       foreach (target_from[i]) begin
         int held;
         ivl_target_recoverable = 0;
-        out_of_step();
-        runs_before = runs;
-        clear_logs();
-        write_expect(RDD_REG_CTRL, 32'h1, 0);
-        access = cyc;
+        request_out_of_step(access, runs_before);
         while (cyc + 1 < access + target_from[i]) @(negedge clk);
         ivl_target_recoverable = 1;
         while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
