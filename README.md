@@ -399,7 +399,10 @@ from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
 On the current tree `.ci/run` ran on a clean clone of commit b060734, whose
-`rtl/` and `dv/` are those of this tree, with an empty HOME on eight cores,
+`rtl/` is that of this tree and whose `dv/` differs only in one task of
+`dv/unit/stc/tb_stc.sv` and one function of the reference model that
+replace repeated lines (after which `unit/stc` and 45 self-test, split
+self-test and reduced lines passed again), with an empty HOME on eight cores,
 and passed in 16 minutes 56 s (lint, elab, formal 13 min 40 s and test
 13 min 45 s side by side, and mutants 16 min 27 s from the start). `make
 test` ran every unit test and the full, reduced, triple and reduced-triple
