@@ -882,22 +882,23 @@ ready is high in W+4 only and halt reaches the main core's port in W+8.
 
 A core may retire the last record of one instruction and the first, continued
 record of the next in one cycle, so the newest record can still be continued
-after the fourth raise. With a recovery target (``STATUS`` bit 4), halt then
-reaches the main core's port in W+17 all the same, between the records of an
-instruction, and the request becomes a rollback first. In its start cycle L
-(below) no test starts. A rollback to the target starts in L+1 instead, as
-for a recoverable mismatch classified in L, and discards the part-retired
-instruction with everything else after the target. That rollback writes no
-record, sets no ``FAULT`` bit, counts in ``CNT_ROLLBACK`` in L+2, does not
-count towards escalation and is not a previous rollback for the
-repeated-target rule. The test then starts after its resume, as after any
-rollback that runs while the self-test waits (below). A rollback that a
-difference starts while the request waits takes its place. Without a
-recovery target there is nothing to roll back to, so ready is raised one
-cycle in three until the newest record ends its instruction, with no bound.
-The target is taken in each held cycle after the fourth raise (in W+14 first),
-so one that appears while the raises go on ends them in the next held cycle,
-with the halt inside the instruction three cycles later and the rollback.
+after the fourth raise. Ready is then not raised again in the hold, and ``STATUS`` bit 4,
+as a read whose setup phase is W+14 sees it, decides the outcome in W+14.
+With a recovery target, halt reaches the main core's port in W+17 all the
+same, between the records of an instruction, and the request becomes a
+rollback first. In its start cycle L (below) no test starts. A rollback to the
+target starts in L+1 instead, as for a recoverable mismatch classified in L,
+and discards the part-retired instruction with everything else after the
+target. That rollback writes no record, sets no ``FAULT`` bit, counts in
+``CNT_ROLLBACK`` in L+2, does not count towards escalation and is not a
+previous rollback for the repeated-target rule. The test then starts after its
+resume, as after any rollback that runs while the self-test waits (below).
+Without a recovery target the request is dropped in W+14: no halt follows,
+ready is no longer held from W+16 at the main core's port, and ``STATUS`` bits
+2 and 9 fall in W+15, so bit 9 tells software that the test did not run
+(``ST_RESULT`` and bit 10 keep the last test's results). A rollback whose
+start cycle is W+14 or earlier takes the place of either outcome, and the
+request then waits for its resume (below).
 
 A self-test requested at boot can halt the pair again a few cycles after the
 boot halt ends, while a core still shows the boot halt's acknowledge. That
@@ -1019,7 +1020,8 @@ would be set in the cycle after the clear's access phase is kept.
      - 0x100
      - [0] running, [1] rollback active, [2] self-test active, [3]
        uncorrectable, [4] recovery target present, [7:5] pending intervals,
-       [8] fabric idle, [9] self-test done, [10] last self-test passed, [11]
+       [8] fabric idle, [9] self-test done (falls when a request is dropped
+       without a recovery target, see Self-test), [10] last self-test passed, [11]
        lock, [12] split mode, [13] switch requested or running
    * - 0x024
      - FAULT
@@ -1457,7 +1459,8 @@ below, in both builds.
 
 A requested self-test now halts the pair between whole instructions, with
 a hold of retirement ready before its halt, or after four raises of ready
-halts inside an instruction and rolls back first (Self-test), where release
+halts inside an instruction and rolls back first, or is dropped without a
+recovery target, clearing ``STATUS`` bit 9 (Self-test), where release
 1.0 could halt the main core between the records of one instruction and
 resume it there. A
 self-test that waits for a rollback, or is requested before a sequence's

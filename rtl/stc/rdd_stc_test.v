@@ -201,10 +201,11 @@ module rdd_stc_test (
   // retired meanwhile. So a request first holds retirement ready low, and we raise the halt only
   // in a cycle whose port ready was low and whose newest main record ends its instruction. The
   // hold stays up until rdd_rbk takes the halt. While the newest record is continued we drop the
-  // hold for one cycle in three, at most RDD_ST_RELEASES times while a recovery target exists.
-  // A core can keep one record out of step in every open cycle, so after the last release we
-  // halt inside the instruction all the same and in the start cycle ask rdd_err for a rollback
-  // to the target instead of testing. A rollback that starts before then takes its place.
+  // hold for one cycle in three, at most RDD_ST_RELEASES times. A core can keep one record out
+  // of step in every open cycle, so after the last release we halt inside the instruction all the
+  // same when a recovery target exists, and in the start cycle ask rdd_err for a rollback to the
+  // target instead of testing. Without a target we drop the request there and clear st_done. A
+  // rollback that starts before then takes the place of either.
   wire rdd_stc_newest_cont = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
       stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
   wire rdd_stc_idle_free = (rdd_stc_state_q == ST_IDLE) & ~rdd_stc_boot_q & ~rdd_stc_switch_hold &
@@ -212,10 +213,14 @@ module rdd_stc_test (
   wire rdd_stc_holding = (st_request | rdd_stc_request_q) & rdd_stc_idle_free;
   // A target that appears after the last release cancels a release already planned, so the
   // halt comes in the first held cycle that sees it.
-  wire rdd_stc_bound = (rdd_stc_releases_q == RELEASE_LAST) & ivl_target_recoverable;
+  wire rdd_stc_spent = (rdd_stc_releases_q == RELEASE_LAST);
+  wire rdd_stc_bound = rdd_stc_spent & ivl_target_recoverable;
   wire rdd_stc_open = rdd_stc_release_q & ~rdd_stc_bound;
   assign stc_ret_hold = (rdd_stc_holding & ~rdd_stc_open) | stc_st_halt;
   wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_open & (~rdd_stc_newest_cont | rdd_stc_bound);
+  wire rdd_stc_drop = rdd_stc_idle_free & rdd_stc_request_q & rdd_stc_quiet_q & ~rdd_stc_open &
+      rdd_stc_newest_cont & rdd_stc_spent & ~ivl_target_recoverable & ~err_rollback_start &
+      ~rbk_busy;
   assign stc_st_rollback = (rdd_stc_state_q == ST_START) & rdd_stc_fallback_q & ~rdd_stc_give_back;
 
   always @(posedge clk or negedge rst_n) begin
@@ -256,7 +261,7 @@ module rdd_stc_test (
           ~rdd_stc_bound;
 
       // Releases of the hold, counted again after a rollback
-      if (~rdd_stc_holding | rbk_busy) begin
+      if (~rdd_stc_holding | rbk_busy | rdd_stc_drop) begin
         rdd_stc_releases_q <= {RELEASE_W{1'b0}};
       end else if (rdd_stc_release_q & (rdd_stc_releases_q != RELEASE_LAST)) begin
         rdd_stc_releases_q <= rdd_stc_releases_q + 1'b1;
@@ -280,10 +285,12 @@ module rdd_stc_test (
       case (rdd_stc_state_q)
         ST_IDLE: begin
           if (!rdd_stc_boot_q && rdd_stc_request_q &&
-              (err_uncorr || (!rdd_stc_switch_hold && rdd_stc_boundary))) begin
+              (err_uncorr || rdd_stc_drop || (!rdd_stc_switch_hold && rdd_stc_boundary))) begin
             // An uncorrectable pair stays halted until reset, so a request then is dropped
             rdd_stc_request_q <= st_request;
-            if (!err_uncorr) begin
+            if (rdd_stc_drop) begin
+              st_done <= 1'b0;
+            end else if (!err_uncorr) begin
               rdd_stc_state_q <= ST_WAIT;
               stc_st_halt <= 1'b1;
               // A rollback that starts now or has just started restores a whole instruction
