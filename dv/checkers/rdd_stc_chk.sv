@@ -61,6 +61,8 @@ module rdd_stc_chk (
     irq_en,
     switch_done_q,
     cnt_switch,
+    st_request,
+    st_busy,
     st_done,
     st_cmp_detect,
     st_sig_detect,
@@ -134,6 +136,8 @@ module rdd_stc_chk (
   input wire [RDD_FAULT_BITS-1:0] irq_en;
   input wire switch_done_q;
   input wire [31:0] cnt_switch;
+  input wire st_request;
+  input wire st_busy;
   input wire st_done;
   input wire [RDD_CMP_GROUPS-1:0] st_cmp_detect;
   input wire st_sig_detect;
@@ -312,7 +316,10 @@ module rdd_stc_chk (
   // A hold opens when stc_ret_hold rises without the halt, in W+1 of the request, and lasts until
   // the halt or until stc_ret_hold has been low for two cycles in a row. A single cycle low in
   // between is a release, which raises ready at the main port one cycle later. A rollback holds
-  // ready itself, and a request still waiting after it counts its releases afresh.
+  // ready itself, and a request still waiting after it counts its releases afresh. After the last
+  // release the first held cycle decides: with a target the halt follows, and without one the
+  // request is dropped. A request that arrives in the drop cycle or the one after it starts a
+  // hold of its own, which never releases before its own W+3.
   localparam int BOUND_CYCLES = 3 * RDD_ST_RELEASES + 2;
   logic hold_q;
   logic ret_hold_q;
@@ -321,14 +328,26 @@ module rdd_stc_chk (
   int unsigned hold_age_q;
   logic hold_target_q;
   logic hold_clean_q;
+  logic drop_q;
+  int unsigned request_age_q;
 
-  wire release_now = hold_q && !stc_ret_hold && ret_hold_q && !stc_st_halt;
+  wire recovery_now = rbk_busy || err_rollback_start || err_mask_valid || err_uncorr;
+  wire switch_now = rbk_split_q || rbk_switch_busy || err_switch_start;
+  // A hold also ends, with no release, at a drop, when the pair turns uncorrectable and when a
+  // switch starts
+  wire release_now = hold_q && !stc_ret_hold && ret_hold_q && !stc_st_halt && !drop_q &&
+      !err_uncorr && !switch_now;
   wire hold_now = (stc_ret_hold && !stc_st_halt) || release_now;
-  wire hold_start = hold_now && !hold_q;
+  wire hold_start = hold_now && (!hold_q || drop_q);
   wire [31:0] hold_age = hold_start ? 32'd0 : hold_age_q;
   wire hold_target = ivl_target_recoverable && (hold_start || hold_target_q);
-  wire hold_clean = !rbk_busy && !err_rollback_start && !err_mask_valid && !err_uncorr &&
-      (hold_start || hold_clean_q);
+  wire hold_clean = !recovery_now && (hold_start || hold_clean_q);
+  wire spent = hold_q && ret_hold_q && !stc_st_halt && releases_q >= RDD_ST_RELEASES;
+  wire drop_now = spent && newest_continued && !ivl_target_recoverable && !recovery_now;
+
+  // Cycles since the latest request that found no hold to join
+  wire request_fresh = st_request && (!hold_q || drop_q || drop_now);
+  wire [31:0] request_age = request_fresh ? 32'd0 : request_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +358,8 @@ module rdd_stc_chk (
       hold_age_q <= 0;
       hold_target_q <= 1'b0;
       hold_clean_q <= 1'b0;
+      drop_q <= 1'b0;
+      request_age_q <= 0;
     end else begin
       hold_q <= hold_now;
       ret_hold_q <= stc_ret_hold;
@@ -346,28 +367,51 @@ module rdd_stc_chk (
       hold_age_q <= hold_age + 1;
       hold_target_q <= hold_target;
       hold_clean_q <= hold_clean;
-      if (hold_start || rbk_busy) releases_q <= 0;
+      drop_q <= drop_now;
+      request_age_q <= (request_age < 3) ? request_age + 1 : 3;
+      if (hold_start || rbk_busy || drop_now) releases_q <= 0;
       else if (release_now) releases_q <= releases_q + 1;
     end
   end
 
-  // After the last release a target in a held cycle is taken there, so no release follows a
-  // target in its own cycle or the one before
+  // No release follows the last one while the hold lasts, outside a recovery
   a_release_count :
   assert property (@(posedge clk) disable iff (!rst_n) (release_now && !rbk_busy &&
-      releases_q >= RDD_ST_RELEASES) |-> !ivl_target_recoverable && !$past(
-      ivl_target_recoverable
-  ));
+      !err_mask_valid) |-> releases_q < RDD_ST_RELEASES);
+
+  // Ready falls in W+2 of a request at the main port and rises again in W+4 at the earliest
+  a_release_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_now && !rbk_busy) |->
+      request_age >= 2);
 
   // With a target throughout and no recovery beside it, the halt rises by the bound's cycle
   a_halt_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (hold_now && hold_target && hold_clean) |->
       (hold_age < BOUND_CYCLES));
 
-  // A cycle with port ready held low after the last release takes a target seen in it
+  // The deciding cycle takes a target seen in it, even beside a recovery that has just started
   a_bound_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold_q && ret_hold_q && !stc_st_halt &&
-      releases_q >= RDD_ST_RELEASES && ivl_target_recoverable && hold_clean) |=> stc_st_halt);
+  assert property (@(posedge clk) disable iff (!rst_n) (spent && ivl_target_recoverable &&
+      !err_uncorr) |=> stc_st_halt);
+
+  // Without a target, and with no recovery started by then, the request is dropped in the
+  // deciding cycle. The next cycle has no halt and st_done low, st_busy shows only a request
+  // that arrived in the drop cycle, and retirement stays held only for that one or for a request
+  // arriving in the next cycle itself.
+  a_drop_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> (!stc_st_halt && !st_done &&
+      st_busy == $past(
+      st_request
+  )));
+
+  a_drop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> (stc_ret_hold == (($past(
+      st_request
+  ) || st_request) && !err_uncorr && !switch_now)));
+
+  // st_done falls only at a drop
+  a_done_falls_at_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(st_done) |-> $past(drop_now));
 
   // Inside an instruction the halt may rise only at the bound, or with a rollback already
   // started, whose discard drops the part-retired instruction
@@ -808,6 +852,8 @@ bind rdd_stc rdd_stc_chk u_rdd_stc_chk (
     .irq_en(u_regs.rdd_stc_irq_en_q),
     .switch_done_q(u_regs.rdd_stc_switch_done_q),
     .cnt_switch(u_regs.rdd_stc_cnt_switch_q),
+    .st_request(rdd_stc_st_request),
+    .st_busy(rdd_stc_st_busy),
     .st_done(rdd_stc_st_done),
     .st_cmp_detect(rdd_stc_cmp_detect),
     .st_sig_detect(rdd_stc_sig_detect),

@@ -205,7 +205,7 @@ module rdd_stc_test (
   // of step in every open cycle, so after the last release we halt inside the instruction all the
   // same when a recovery target exists, and in the start cycle ask rdd_err for a rollback to the
   // target instead of testing. Without a target we drop the request there and clear st_done. A
-  // rollback that starts before then takes the place of either.
+  // rollback or resynchronization that starts by then takes the place of either.
   wire rdd_stc_newest_cont = stg_main_valid_r1[1] ? stg_main_cont_r1[1] :
       stg_main_valid_r1[0] ? stg_main_cont_r1[0] : ivl_mid_instr;
   wire rdd_stc_idle_free = (rdd_stc_state_q == ST_IDLE) & ~rdd_stc_boot_q & ~rdd_stc_switch_hold &
@@ -219,7 +219,7 @@ module rdd_stc_test (
   assign stc_ret_hold = (rdd_stc_holding & ~rdd_stc_open) | stc_st_halt;
   wire rdd_stc_boundary = rdd_stc_quiet_q & ~rdd_stc_open & (~rdd_stc_newest_cont | rdd_stc_bound);
   wire rdd_stc_drop = rdd_stc_idle_free & rdd_stc_request_q & rdd_stc_quiet_q & ~rdd_stc_open &
-      rdd_stc_newest_cont & rdd_stc_spent & ~ivl_target_recoverable & ~err_rollback_start &
+      rdd_stc_newest_cont & rdd_stc_spent & ~ivl_target_recoverable & ~rdd_stc_give_back &
       ~rbk_busy;
   assign stc_st_rollback = (rdd_stc_state_q == ST_START) & rdd_stc_fallback_q & ~rdd_stc_give_back;
 
@@ -257,8 +257,10 @@ module rdd_stc_test (
 
       // Port ready low in the next cycle: our hold, a sequence of rdd_rbk or its halt
       rdd_stc_quiet_q <= stc_ret_hold | rbk_busy | rdd_stc_boot_q | (rdd_stc_state_q != ST_IDLE);
+      // Port ready is still low in the drop cycle and the one after it. A release needs the
+      // registered request and never follows a drop, so a request arriving then gets a whole hold.
       rdd_stc_release_q <= rdd_stc_newest_cont & rdd_stc_quiet_q & ~rdd_stc_release_q &
-          ~rdd_stc_bound;
+          ~rdd_stc_bound & rdd_stc_request_q & ~rdd_stc_drop;
 
       // Releases of the hold, counted again after a rollback
       if (~rdd_stc_holding | rbk_busy | rdd_stc_drop) begin

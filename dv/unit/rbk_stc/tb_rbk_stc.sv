@@ -835,6 +835,59 @@ module tb_rbk_stc;
              (starts.size() != 0) ? starts[0] : -1, requests.size());
   endtask
 
+  // The same core with no recovery target. The hold ends after its last release, and the
+  // request is dropped in W+14: ready is high at the main port in W+4, W+7, W+10 and W+13 and
+  // from W+16 on, st_busy and st_done fall in W+15, and nothing halts or rolls back.
+  task automatic run_drop();
+    int w;
+    int busy_fall;
+    int done_fall;
+    bit started;
+    string ready;
+    string name;
+
+    do_reset();
+    target_ok = 1'b0;
+    name = "drop without a target";
+    core_run = 1'b1;
+    core_skew = 1'b1;
+    wait_cycles(2);
+    core_skew = 1'b0;
+    wait_cycles(10);
+    if (!main_mid_q) fail({name, ": main core not out of step"});
+    if (!st_done) fail({name, ": no self-test result before the request"});
+    w = cycle - 1;
+    st_request = 1'b1;
+    @(negedge clk);
+    st_request = 1'b0;
+    busy_fall = -1;
+    done_fall = -1;
+    started = 0;
+    ready = "";
+    while (cycle < w + 60) begin
+      if (!st_busy && busy_fall < 0) busy_fall = cycle - w;
+      if (!st_done && done_fall < 0) done_fall = cycle - w;
+      if (port_ready && cycle < w + 16) ready = {ready, $sformatf(" W+%0d", cycle - w)};
+      if (!port_ready && cycle >= w + 16) ready = {ready, $sformatf(" low in W+%0d", cycle - w)};
+      started |= stc_st_halt || rbk_halt_req || err_rollback_start || stc_st_rollback ||
+          stc_st_active;
+      @(negedge clk);
+    end
+    core_run = 1'b0;
+    wait_cycles(4);
+
+    if (ready != " W+4 W+7 W+10 W+13")
+      fail($sformatf("%s: ready at the main port high in%s", name, ready));
+    if (busy_fall != 15 || done_fall != 15)
+      fail($sformatf("%s: st_busy fell in W+%0d and st_done in W+%0d", name, busy_fall, done_fall));
+    if (started) fail({name, ": a halt, rollback or test followed the drop"});
+    expect_eq({name, ": rollbacks counted"}, err_cnt_rollback, 0);
+    expect_eq({name, ": mismatches counted"}, err_cnt_mismatch, 0);
+    if (err_uncorr || fault_recovered != RDD_RAIL_OFF || fault_uncorr != RDD_RAIL_OFF)
+      fail({name, ": fault outputs changed"});
+    $display("tb_rbk_stc: %s: st_done fell in W+%0d", name, done_fall);
+  endtask
+
   initial begin
     bit raced;
     int races;
@@ -862,6 +915,7 @@ module tb_rbk_stc;
     // rollback starts in W+12 to W+15, around the bound's halt in W+14
     run_bound(-1);
     for (int at = 11; at <= 14; at++) run_bound(at);
+    run_drop();
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -314,7 +314,15 @@ module tb_stc;
   int rollback_requests[$];
   int halted_rise = -1;
   logic halted_prev = 1'b0;
+  int halt_rises[$];
+  int busy_falls[$];
+  logic st_halt_prev = 1'b0;
+  logic st_busy_prev = 1'b0;
   always @(posedge clk) begin
+    if (unit_rst_n && stc_st_halt && !st_halt_prev) halt_rises.push_back(cyc + 1);
+    if (unit_rst_n && !stc_st_busy && st_busy_prev) busy_falls.push_back(cyc + 1);
+    st_halt_prev = unit_rst_n && stc_st_halt;
+    st_busy_prev = unit_rst_n && stc_st_busy;
     if (unit_rst_n && stc_boot_done && core_run && port_halt && !port_halt_prev) begin
       // cyc is one short of the cycle ending at this edge
       port_halt_rise   = cyc + 1;
@@ -648,8 +656,58 @@ module tb_stc;
   task automatic clear_logs();
     port_ready_cycles.delete();
     rollback_requests.delete();
+    halt_rises.delete();
+    busy_falls.delete();
     port_halt_rise = -1;
     halted_rise = -1;
+  endtask
+
+  // STATUS as a read whose setup phase is the given cycle sees it
+  task automatic status_at(input int setup, output logic [31:0] status);
+    if (cyc + 2 > setup)
+      fail($sformatf("STATUS read for cycle %0d started in %0d", setup, cyc + 2));
+    while (cyc + 2 < setup) @(negedge clk);
+    read_value(RDD_REG_STATUS, status);
+  endtask
+
+  // Cycles with ready high at the main port, as W+n of base: the four raises of each hold that
+  // ran to its last release (first, and second when not negative), then every cycle from open
+  // to last
+  function automatic string held_ready(input int base, input int first, input int second,
+                                       input int open, input int last);
+    string text = "";
+    for (int k = 4; k <= 13; k += 3) text = {text, $sformatf(" W+%0d", first + k - base)};
+    if (second >= 0)
+      for (int k = 4; k <= 13; k += 3) text = {text, $sformatf(" W+%0d", second + k - base)};
+    for (int c = open; c <= last; c++) text = {text, $sformatf(" W+%0d", c - base)};
+    return text;
+  endfunction
+
+  // A request dropped without a target: no halt, no rollback request and no test, and STATUS
+  // bits 2 and 9 low with ST_RESULT and bit 10 kept from the last test
+  task automatic expect_dropped(input string name, input int runs_before, input logic [31:0] result,
+                                input bit pass);
+    logic [31:0] status;
+    if (halt_rises.size() != 0 || port_halt_rise >= 0)
+      fail($sformatf("%s: halt raised after the drop", name));
+    if (rollback_requests.size() != 0)
+      fail($sformatf("%s: rollback requested after the drop", name));
+    if (runs != runs_before || run_open) fail($sformatf("%s: self-test ran after the drop", name));
+    read_expect(RDD_REG_ST_RESULT, result);
+    read_value(RDD_REG_STATUS, status);
+    if (status[2] || status[9] || status[10] != pass)
+      fail($sformatf("%s: status %08h after the drop", name, status));
+  endtask
+
+  // Stop the main core between two instructions, which one record a cycle reaches
+  task automatic stop_between();
+    core_count = 1;
+    while (core_left != 0) @(negedge clk);
+    core_run   = 0;
+    core_multi = 1;
+    core_fixed = 0;
+    core_count = -1;
+    repeat (4) @(negedge clk);
   endtask
 
   logic [11:0] read_only[16] = '{
@@ -1140,13 +1198,16 @@ module tb_stc;
 
     // Halt at an instruction boundary
     // With single-record instructions the halt of a request whose access phase is W reaches the
-    // main port in W+5. With instructions of up to three records it can come later, never
-    // inside an instruction and never before W+5.
+    // main port in W+5. With instructions of up to three records it comes three cycles after
+    // the first of W+2, W+5, W+8, W+11 and W+14 whose newest main record before it ends its
+    // instruction, never inside one. When there is none, the request is dropped in W+14,
+    // because no recovery target is present.
     $display("self-test halt at an instruction boundary");
     begin
       int access;
       int late;
       int longest;
+      int dropped;
       int runs_before;
       core_run   = 1;
       core_multi = 1;
@@ -1166,22 +1227,39 @@ module tb_stc;
       core_multi = 3;
       late = 0;
       longest = 0;
+      dropped = 0;
       for (int k = 0; k < 60; k++) begin
+        int predicted;
         runs_before = runs;
         repeat ($urandom_range(1, 9)) @(negedge clk);
-        port_halt_rise = -1;
+        clear_logs();
         write_expect(RDD_REG_CTRL, 32'h1, 0);
         access = cyc;
-        wait_runs(runs_before + 1, 300);
-        if (port_halt_rise < access + 5 || port_halt_rise > access + 100)
-          fail($sformatf("halt at the main port in W+%0d", port_halt_rise - access));
-        if (port_halt_rise > access + 5) late++;
-        if (port_halt_rise - access > longest) longest = port_halt_rise - access;
+        predicted = -1;
+        for (int x = 2; x <= 14 && predicted < 0; x += 3) begin
+          while (cyc + 1 < access + x) @(negedge clk);
+          if (!newest_port) predicted = access + x + 3;
+        end
+        if (predicted < 0) begin
+          repeat (20) @(negedge clk);
+          expect_dropped("request inside an instruction", runs_before, RESULT_ALL, 1);
+          dropped++;
+        end else begin
+          wait_runs(runs_before + 1, 300);
+          if (port_halt_rise != predicted)
+            fail($sformatf(
+                 "halt at the main port in W+%0d, expected W+%0d",
+                 port_halt_rise - access,
+                 predicted - access
+                 ));
+          if (port_halt_rise > access + 5) late++;
+          if (port_halt_rise - access > longest) longest = port_halt_rise - access;
+        end
       end
       if (late == 0) fail("no request met an instruction in retirement");
-      $display(
-          "  %0d of 60 halts waited for the last record of an instruction, the latest in W+%0d",
-          late, longest);
+      $display("  %0d of 60 requests waited for the end of an instruction, the latest to W+%0d,",
+               late, longest);
+      $display("  and %0d were dropped inside one", dropped);
       core_run   = 0;
       core_multi = 1;
     end
@@ -1189,10 +1267,10 @@ module tb_stc;
     // Bounded hold before the halt
     // A main core that retires the last record of one instruction and the first of the next in
     // every open cycle keeps its newest record continued. Ready is then raised at the main port
-    // in W+4, W+7, W+10 and W+13 only, and with a recovery target the halt reaches the port in
-    // W+17 inside the instruction. The start cycle L, the cycle after rbk_halted rises, asks
-    // rdd_err for a rollback instead of starting the test, which runs after that rollback.
-    // Without a target ready goes on being raised one cycle in three until the instruction ends.
+    // in W+4, W+7, W+10 and W+13 only, and STATUS bit 4 as seen in W+14 decides the rest. With a
+    // recovery target the halt reaches the port in W+17 inside the instruction, and the start
+    // cycle L, the cycle after rbk_halted rises, asks rdd_err for a rollback instead of starting
+    // the test, which runs after that rollback. Without a target the request is dropped in W+14.
     $display("bounded hold before the halt of a requested self-test");
     begin
       int access;
@@ -1203,7 +1281,9 @@ module tb_stc;
       string expected;
       logic [31:0] status;
       int late_starts[2] = '{13, 14};
-      int target_from[3] = '{15, 16, 18};
+      int drop_starts[3] = '{13, 14, 15};
+      int target_on[5] = '{0, 13, 14, 15, 16};
+      int target_off[5] = '{14, 100, 15, 100, 100};
       saved_delay = halt_delay;
       halt_delay = 5;
       ivl_target_recoverable = 1;
@@ -1294,27 +1374,181 @@ module tb_stc;
       if (status[2]) fail("dropped request still shown in STATUS");
       err_uncorr = 0;
 
-      // Without a target the releases go on, and the halt comes once the instruction ends
+      // Without a target the request is dropped in W+14. Ready is high at the main port from W+16
+      // on, stc_st_busy and STATUS bits 2 and 9 fall in W+15, and ST_RESULT and bit 10 keep the
+      // last test's results, first a miss and then a pass. The two runs read STATUS in W+14 and
+      // W+17, then in W+12 and W+15.
       ivl_target_recoverable = 0;
       inside_allowed = 0;
-      request_out_of_step(access, runs_before);
-      repeat (40) @(negedge clk);
-      if (port_halt_rise >= 0) fail("halt inside an instruction without a recovery target");
-      expected = "";
-      for (int c = access + 4; c <= cyc; c += 3)
-      expected = {expected, $sformatf(" W+%0d", c - access)};
-      seen = ready_text(access + 2, access);
-      if (seen != expected)
-        fail($sformatf("ready high at the main port in%s, expected%s", seen, expected));
-      core_count = 1;
-      wait_runs(runs_before + 1, 300);
-      expect_result(RESULT_ALL, 0);
-      if (port_halt_rise <= access + 40) fail("halt before the instruction ended");
-      if (rollback_requests.size() != 0) fail("rollback requested without a recovery target");
+      for (int k = 0; k < 2; k++) begin
+        logic [31:0] result;
+        logic [31:0] early;
+        logic [31:0] later;
+        stop_between();
+        result = (k == 0) ? (RESULT_ALL & ~32'h8) : RESULT_ALL;
+        requested_test((k == 0) ? CMP_DEAD : CMP_GOOD, 3, SIG_GOOD, result, k == 0);
+        request_out_of_step(access, runs_before);
+        status_at(access + 14 - 2 * k, early);
+        status_at(access + 17 - 2 * k, later);
+        if (!early[2] || !early[9] || early[4])
+          fail($sformatf("status %08h in W+%0d before the drop", early, 14 - 2 * k));
+        if (later[2] || later[9] || later[10] != (k != 0))
+          fail($sformatf("status %08h in W+%0d after the drop", later, 17 - 2 * k));
+        while (cyc < access + 40) @(negedge clk);
+        seen = ready_text(access + 2, access);
+        expected = held_ready(access, access, -1, access + 16, cyc);
+        if (seen != expected)
+          fail($sformatf("dropped: ready high at the main port in%s, expected%s", seen, expected));
+        if (busy_falls.size() != 1 || busy_falls[0] != access + 15)
+          fail($sformatf(
+               "dropped: stc_st_busy fell %0d times, first in W+%0d, expected once in W+15",
+               busy_falls.size(),
+               (busy_falls.size() != 0) ? busy_falls[0] - access : -1
+               ));
+        expect_dropped("no target", runs_before, result, k != 0);
+      end
 
-      // A rollback that starts in W+13 or W+14, from a difference classified in the cycle
-      // before, takes the place of the one after the bound. Nothing is asked of rdd_err, and the
-      // test runs once the rollback has ended.
+      // STATUS bit 4 as seen in W+14 decides. A target there halts the pair in W+17 inside the
+      // instruction. One that is gone by W+14 or comes only after it leaves the request dropped.
+      inside_allowed = 1;
+      foreach (target_on[i]) begin
+        bit halts;
+        string name;
+        name = $sformatf("target from W+%0d to W+%0d", target_on[i], target_off[i] - 1);
+        halts = (target_on[i] <= 14) && (target_off[i] > 14);
+        ivl_target_recoverable = (target_on[i] == 0);
+        request_out_of_step(access, runs_before);
+        while (cyc + 1 < access + 20) begin
+          ivl_target_recoverable = (cyc + 1 >= access + target_on[i]) &&
+              (cyc + 1 < access + target_off[i]);
+          @(negedge clk);
+        end
+        ivl_target_recoverable = (target_off[i] > 20);
+        if (halts) begin
+          while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
+          seen = ready_text(access + 2, access);
+          if (seen != " W+4 W+7 W+10 W+13")
+            fail($sformatf("%s: ready high at the main port in%s", name, seen));
+          if (port_halt_rise != access + 17 || !port_halt_inside)
+            fail($sformatf(
+                 "%s: halt at the main port in W+%0d, inside %0b, expected W+17 inside",
+                 name,
+                 port_halt_rise - access,
+                 port_halt_inside
+                 ));
+          start_cycle = halted_rise + 1;
+          if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
+            fail($sformatf("%s: no rollback request in the start cycle", name));
+          answer_rollback(start_cycle, 20);
+          wait_runs(runs_before + 1, 200);
+          expect_result(RESULT_ALL, 0);
+          if (rollback_requests.size() != 1)
+            fail($sformatf("%s: %0d rollback requests", name, rollback_requests.size()));
+        end else begin
+          while (cyc < access + 40) @(negedge clk);
+          seen = ready_text(access + 2, access);
+          expected = held_ready(access, access, -1, access + 16, cyc);
+          if (seen != expected)
+            fail($sformatf("%s: ready high at the main port in%s, expected%s", name, seen, expected
+                 ));
+          expect_dropped(name, runs_before, RESULT_ALL, 1);
+        end
+      end
+
+      // Without a target a rollback that starts in W+13 or W+14 takes the place of the drop, and
+      // the test runs after it, with STATUS bit 9 kept high from the test before. One that starts
+      // in W+15 finds the request dropped already, and no test follows it.
+      ivl_target_recoverable = 0;
+      inside_allowed = 0;
+      foreach (drop_starts[i]) begin
+        string name;
+        name = $sformatf("rollback from W+%0d without a target", drop_starts[i]);
+        stop_between();
+        requested_test(CMP_GOOD, 0, SIG_GOOD, RESULT_ALL, 0);
+        request_out_of_step(access, runs_before);
+        while (cyc + 1 < access + drop_starts[i]) @(negedge clk);
+        err_rollback_start = 1;
+        @(negedge clk);
+        err_rollback_start = 0;
+        rbk_busy = 1;
+        status_at(access + 17, status);
+        if (status[2] != (drop_starts[i] <= 14) || status[9] != (drop_starts[i] <= 14))
+          fail($sformatf("%s: status %08h in W+17", name, status));
+        while (cyc + 1 < access + drop_starts[i] + 7) @(negedge clk);
+        core_discard = 1;
+        @(negedge clk);
+        core_discard = 0;
+        while (cyc + 1 < access + drop_starts[i] + 21) @(negedge clk);
+        rbk_busy = 0;
+        if (drop_starts[i] <= 14) begin
+          wait_runs(runs_before + 1, 200);
+          expect_result(RESULT_ALL, 0);
+          if (rollback_requests.size() != 0)
+            fail($sformatf("%s: rollback requested by the self-test", name));
+        end else begin
+          repeat (60) @(negedge clk);
+          expect_dropped(name, runs_before, RESULT_ALL, 1);
+        end
+      end
+
+      // A request whose access phase is W+13 or W+14 meets the drop of the one before it and
+      // gets a hold of its own, with ready raised in its own W+4 first. Without a target it is
+      // dropped in turn, and a target that it sees in its own W+14 halts the pair in its W+17.
+      inside_allowed = 1;
+      for (int k = 0; k < 2; k++) begin
+        int second;
+        logic [31:0] early;
+        logic [31:0] later;
+        string name;
+        name = $sformatf("second request in W+%0d", 13 + k);
+        ivl_target_recoverable = 0;
+        request_out_of_step(access, runs_before);
+        while (cyc + 1 < access + 11 + k) @(negedge clk);
+        write_expect(RDD_REG_CTRL, 32'h1, 0);
+        second = cyc;
+        if (second != access + 13 + k) fail($sformatf("%s: access phase missed", name));
+        ivl_target_recoverable = (k == 1);
+        status_at(second + 2, early);
+        status_at(second + 5, later);
+        if (!early[2] || early[9] || !later[2] || later[9])
+          fail($sformatf("%s: status %08h, then %08h", name, early, later));
+        if (k == 0) begin
+          while (cyc < second + 40) @(negedge clk);
+          seen = ready_text(access + 2, access);
+          expected = held_ready(access, access, second, second + 16, cyc);
+          if (seen != expected)
+            fail($sformatf("%s: ready high at the main port in%s, expected%s", name, seen, expected
+                 ));
+          if (busy_falls.size() != 1 || busy_falls[0] != second + 15)
+            fail($sformatf("%s: stc_st_busy did not fall in the second W+15 alone", name));
+          expect_dropped(name, runs_before, RESULT_ALL, 1);
+        end else begin
+          while (rollback_requests.size() == 0 && cyc < second + 100) @(negedge clk);
+          seen = ready_text(access + 2, access);
+          expected = held_ready(access, access, second, 1, 0);
+          if (seen != expected)
+            fail($sformatf("%s: ready high at the main port in%s, expected%s", name, seen, expected
+                 ));
+          if (port_halt_rise != second + 17 || !port_halt_inside)
+            fail($sformatf(
+                 "%s: halt at the main port in W+%0d, inside %0b, expected W+%0d inside",
+                 name,
+                 port_halt_rise - access,
+                 port_halt_inside,
+                 second + 17 - access
+                 ));
+          start_cycle = halted_rise + 1;
+          if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
+            fail($sformatf("%s: no rollback request in the start cycle", name));
+          answer_rollback(start_cycle, 20);
+          wait_runs(runs_before + 1, 200);
+          expect_result(RESULT_ALL, 0);
+        end
+      end
+
+      // With a target, a rollback that starts in W+13 or W+14, from a difference classified in
+      // the cycle before, takes the place of the one after the bound. Nothing is asked of
+      // rdd_err, and the test runs once the rollback has ended.
       ivl_target_recoverable = 1;
       inside_allowed = 1;
       foreach (late_starts[i]) begin
@@ -1348,60 +1582,10 @@ module tb_stc;
         expect_result(RESULT_ALL, 0);
       end
 
-      // A target that appears while the raises go on is taken in the first held cycle from then
-      // on, and the halt reaches the port three cycles later. Ready is raised at the port in a
-      // cycle only when the cycle before it had no target.
-      foreach (target_from[i]) begin
-        int held;
-        ivl_target_recoverable = 0;
-        request_out_of_step(access, runs_before);
-        while (cyc + 1 < access + target_from[i]) @(negedge clk);
-        ivl_target_recoverable = 1;
-        while (rollback_requests.size() == 0 && cyc < access + 100) @(negedge clk);
-
-        expected = " W+4 W+7 W+10 W+13";
-        held = -1;
-        for (int c = 14; held < 0; c++) begin
-          if (c % 3 == 1 && c <= target_from[i]) expected = {expected, $sformatf(" W+%0d", c)};
-          else if (c >= target_from[i]) held = c;
-        end
-        seen = ready_text(access + 2, access);
-        if (seen != expected)
-          fail($sformatf(
-               "target from W+%0d: ready high at the main port in%s, expected%s",
-               target_from[i],
-               seen,
-               expected
-               ));
-        if (port_halt_rise != access + held + 3 || !port_halt_inside)
-          fail($sformatf(
-               "target from W+%0d: halt at the main port in W+%0d, inside %0b, expected W+%0d inside",
-               target_from[i],
-               port_halt_rise - access,
-               port_halt_inside,
-               held + 3
-               ));
-        start_cycle = halted_rise + 1;
-        if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
-          fail($sformatf("target from W+%0d: no request in the start cycle", target_from[i]));
-        answer_rollback(start_cycle, 20);
-        wait_runs(runs_before + 1, 200);
-        expect_result(RESULT_ALL, 0);
-        if (rollback_requests.size() != 1)
-          fail($sformatf("%0d rollback requests for one self-test", rollback_requests.size()));
-      end
       ivl_target_recoverable = 0;
       inside_allowed = 0;
-
-      // Stop the core between two instructions, which one record a cycle reaches
-      core_count = 1;
-      while (core_left != 0) @(negedge clk);
-      core_run   = 0;
-      core_multi = 1;
-      core_fixed = 0;
-      core_count = -1;
+      stop_between();
       halt_delay = saved_delay;
-      repeat (4) @(negedge clk);
     end
 
     // Lock

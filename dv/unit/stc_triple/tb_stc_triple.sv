@@ -100,8 +100,9 @@ module tb_stc_triple;
   wire stc_ret_hold;
   wire stc_st_rollback;
 
-  // Continued flag of the newest main record, with no record at the port
+  // Continued flag of the newest main record, with no record at the port, and the recovery target
   logic mid_instr = 1'b0;
+  logic target = 1'b1;
 
   rdd_stc u_dut (
       .clk(clk),
@@ -125,7 +126,7 @@ module tb_stc_triple;
       .sig_cmp_test(sig_cmp_test),
       .sig_cmp_vote(sig_cmp_vote),
       .sig_cmp_vote_core(sig_cmp_vote_core),
-      .ivl_target_recoverable(1'b1),
+      .ivl_target_recoverable(target),
       .ivl_pending_cnt({RDD_PEND_CNT_W{1'b0}}),
       .rbk_busy(rbk_busy),
       .rbk_halted(rbk_halted),
@@ -976,6 +977,69 @@ module tb_stc_triple;
       if (rollback_requests.size() != (outcome == 0))
         fail($sformatf("%0d rollback requests with outcome %0d", rollback_requests.size(), outcome
              ));
+    end
+
+    // Without a target
+    // The hold drops in W+3, W+6, W+9 and W+12, and the request is dropped in W+14 (outcome 0):
+    // the hold stays low from W+15 on, no halt follows, and STATUS bit 9 falls with bit 10 kept.
+    // A resynchronization that starts in W+14 (1) takes the place of the drop. It becomes a
+    // rollback, which discards the part-retired instruction, and the test runs after it.
+    for (int outcome = 0; outcome < 2; outcome++) begin
+      logic [31:0] earlier;
+      logic [31:0] later;
+      bit err;
+      int waits;
+      int runs_before;
+      int access;
+      string seen;
+      string expected;
+      $display("no recovery target, outcome %0d", outcome);
+      apb(0, RDD_REG_STATUS, 0, earlier, err, waits);
+      if (!earlier[9]) fail("no self-test result before the request");
+      runs_before = runs;
+      target = 0;
+      mid_instr = 1;
+      hold_low.delete();
+      rollback_requests.delete();
+      halt_rise = -1;
+      apb(1, RDD_REG_CTRL, 32'h1, later, err, waits);
+      access = cyc;
+      if (outcome == 0) begin
+        while (cyc < access + 40) @(negedge clk);
+        seen = "";
+        foreach (hold_low[k])
+        if (hold_low[k] > access) seen = {seen, $sformatf(" W+%0d", hold_low[k] - access)};
+        expected = " W+3 W+6 W+9 W+12";
+        for (int c = access + 15; c <= cyc; c++)
+        expected = {expected, $sformatf(" W+%0d", c - access)};
+        if (seen != expected) fail($sformatf("hold low in%s, expected%s", seen, expected));
+        if (halt_rise >= 0)
+          fail($sformatf("halt raised in W+%0d without a target", halt_rise - access));
+        apb(0, RDD_REG_STATUS, 0, later, err, waits);
+        if (later[2] || later[9] || later[10] != earlier[10])
+          fail($sformatf("status %08h after the drop, %08h before the request", later, earlier));
+        if (runs != runs_before || rollback_requests.size() != 0)
+          fail("dropped request ran or asked for a rollback");
+        mid_instr = 0;
+        target = 1;
+        requested_test(FAULT_NONE, RDD_CORE_CHK, 0);
+      end else begin
+        while (cyc + 1 < access + 14) @(negedge clk);
+        err_mask_valid = 1;
+        err_mask_core  = RDD_CORE_CHK;
+        @(negedge clk);
+        rbk_busy = 1;
+        repeat (6) @(negedge clk);
+        mid_instr = 0;
+        repeat (14) @(negedge clk);
+        if (stc_st_active) fail("self-test ran beside the resynchronization");
+        rbk_busy = 0;
+        err_mask_valid = 0;
+        target = 1;
+        wait_runs(runs_before + 1, RUN_CYCLES + 40);
+        expect_results();
+        if (rollback_requests.size() != 0) fail("rollback requested beside the resynchronization");
+      end
     end
 
     // Boot self-test with a fault, then reset in the middle of a run
