@@ -882,8 +882,9 @@ ready is high in W+4 only and halt reaches the main core's port in W+8.
 
 A core may retire the last record of one instruction and the first, continued
 record of the next in one cycle, so the newest record can still be continued
-after the fourth raise. Ready is then not raised again in the hold, and ``STATUS`` bit 4,
-as a read whose setup phase is W+14 sees it, decides the outcome in W+14.
+after the fourth raise. Ready is then not raised again in the hold, and
+``STATUS`` bit 4, as a read whose setup phase is W+14 sees it, decides the
+outcome in W+14.
 With a recovery target, halt reaches the main core's port in W+17 all the
 same, between the records of an instruction, and the request becomes a
 rollback first. In its start cycle L (below) no test starts. A rollback to the
@@ -896,9 +897,15 @@ resume, as after any rollback that runs while the self-test waits (below).
 Without a recovery target the request is dropped in W+14: no halt follows,
 ready is no longer held from W+16 at the main core's port, and ``STATUS`` bits
 2 and 9 fall in W+15, so bit 9 tells software that the test did not run
-(``ST_RESULT`` and bit 10 keep the last test's results). A rollback whose
-start cycle is W+14 or earlier takes the place of either outcome, and the
-request then waits for its resume (below).
+(``ST_RESULT`` and bit 10 keep the last test's results). A request whose
+access phase is W+12 or earlier joins the waiting one and is dropped with it,
+and one whose access phase is W+13 or later has a hold of its own. A pair that
+shows ``STATUS`` bit 3 in the read of W+14 drops the request as an
+uncorrectable pair does (below) and keeps bit 9. A rollback whose start cycle
+is W+14 or earlier takes the place of either outcome, and the request then
+waits for its resume (below). No switch ever waits for a dropped request,
+because a recovery target, once present, stays and a ``MODE`` write of 1
+needs one.
 
 A self-test requested at boot can halt the pair again a few cycles after the
 boot halt ends, while a core still shows the boot halt's acknowledge. That
@@ -1021,8 +1028,8 @@ would be set in the cycle after the clear's access phase is kept.
      - [0] running, [1] rollback active, [2] self-test active, [3]
        uncorrectable, [4] recovery target present, [7:5] pending intervals,
        [8] fabric idle, [9] self-test done (falls when a request is dropped
-       without a recovery target, see Self-test), [10] last self-test passed, [11]
-       lock, [12] split mode, [13] switch requested or running
+       without a recovery target, see Self-test), [10] last self-test
+       passed, [11] lock, [12] split mode, [13] switch requested or running
    * - 0x024
      - FAULT
      - W1C
