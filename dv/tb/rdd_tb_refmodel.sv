@@ -475,26 +475,36 @@ module rdd_tb_refmodel
   longint unsigned st_halt_due;
   longint unsigned st_request_cycle;
 
-  // Raises of ready in the hold, in W+4 and every third cycle after. From W+14 every held cycle
-  // takes a recoverable target, so a record still continued there halts the pair inside the
-  // instruction three cycles later, where the request becomes a rollback first (the fallback).
-  // Without a target the raises go on. A held cycle takes the target once the hold step sees
-  // it, two cycles after the cycle in which its match counts. The interface does not say from
-  // which cycle STATUS bit 4 shows a new target, so a halt three cycles after the held cycle of
-  // the match or the one after, with no raise since, is accepted too (a loose decision). The
-  // fallbacks that holds predict and those that start are counted apart, because a rollback
-  // classified first replaces one.
+  // Raises of ready in the hold, in W+4 and every third cycle after, at most ST_RAISES. A record
+  // still continued after the last one is decided in W+14 by the target: with one the pair halts
+  // inside the instruction in W+17, where the request becomes a rollback first (the fallback),
+  // and without one the request is dropped. The hold step sees a target two cycles after the
+  // cycle in which its match counts. The interface does not say from which cycle STATUS bit 4
+  // shows a new target, so a match that counts from W+11 to W+14 allows either outcome (a loose
+  // decision). The fallbacks that holds predict and those that start are counted apart, because
+  // a rollback classified first replaces one.
   localparam int ST_RAISES = 4;
+  localparam int ST_DECISION = 3 * ST_RAISES;
   int unsigned st_raises;
   longint unsigned st_raise_cycles[$];
-  bit st_unbounded;
   bit st_fallback;
+  bit st_drop_due;
+  bit st_loose;
   longint unsigned st_target_match;
-  longint unsigned st_loose_halts[$];
-  longint unsigned st_raise_missed;
   int unsigned st_fallbacks = 0;
   int unsigned st_fallbacks_due = 0;
   int unsigned st_loose_decisions = 0;
+  int unsigned st_drops = 0;
+  int unsigned st_drop_status_checks = 0;
+  int unsigned st_drop_ready_lows = 0;
+
+  // STATUS after a drop in D (W+14): bits 2 and 9 read 0 from a setup phase in D+1, bit 2 up to
+  // the access phase of the next request and bit 9 up to the start cycle L of the next test
+  localparam int STATUS_ST_ACTIVE = 2;
+  localparam int STATUS_ST_DONE = 9;
+  longint unsigned st_drop_cycle;
+  longint unsigned st_drop_next_request;
+  longint unsigned st_drop_end;
   longint unsigned st_fallback_start = 0;
 
   // Newest record retired at the main port
@@ -803,6 +813,9 @@ module rdd_tb_refmodel
     st_hold_waited = 0;
     st_halt_due = NEVER;
     st_request_cycle = NEVER;
+    st_drop_cycle = NEVER;
+    st_drop_next_request = NEVER;
+    st_drop_end = NEVER;
     clear_raises();
     port_continued = 0;
     port_continued_pc = '0;
@@ -1294,13 +1307,15 @@ module rdd_tb_refmodel
     string waited;
     waited = "";
     if (st_hold_waited) waited = " (R+4 of the rollback or switch it waited for)";
-    if (st_hold_armed && port_continued && cycle != st_halt_due && loose_halt()) begin
-      if (!st_fallback) st_fallbacks_due++;
+    if (st_hold_armed && st_drop_due && st_loose && port_continued &&
+        cycle == st_hold_w + 2 + ST_DECISION + 3) begin
+      st_drop_due = 0;
       st_fallback = 1;
+      st_fallbacks_due++;
       st_halt_due = cycle;
       if (verbose)
-        $display("model, cycle %0d: self-test halt taken the target in the loose cycle %0d",
-                 cycle, cycle - 3);
+        $display("model, cycle %0d: self-test halt for the target of the loose match in %0d",
+                 cycle, st_target_match);
     end
     if (!st_hold_armed)
       fail($sformatf("self-test halt in %0d with no ready hold before it", cycle));
@@ -1332,6 +1347,7 @@ module rdd_tb_refmodel
     if (ivl[id].count_cycle < st_halt_cycle && ivl[id].result_cycle >= st_halt_cycle &&
         ivl[id].result_cycle + 2 > st_start)
       st_start = ivl[id].result_cycle + 2;
+    if (st_drop_cycle != NEVER && st_drop_end == NEVER) st_drop_end = st_start;
     if (verbose) $display("model, cycle %0d: requested self-test starts in %0d", cycle, st_start);
   endfunction
 
@@ -1339,11 +1355,10 @@ module rdd_tb_refmodel
   function automatic void clear_raises();
     st_raises = 0;
     st_raise_cycles.delete();
-    st_unbounded = 0;
     st_fallback = 0;
+    st_drop_due = 0;
+    st_loose = 0;
     st_target_match = NEVER;
-    st_loose_halts.delete();
-    st_raise_missed = NEVER;
   endfunction
 
   function automatic void arm_selftest_hold(longint unsigned access, bit waited);
@@ -1357,14 +1372,6 @@ module rdd_tb_refmodel
       $display("model, cycle %0d: self-test ready hold from %0d", cycle, access + 2);
   endfunction
 
-  // A halt in this cycle for a target taken three cycles before, in a loose held cycle with no
-  // raise after it
-  function automatic bit loose_halt();
-    if (st_raise_cycles.size() > 0 && st_raise_cycles[$] >= cycle - 3) return 0;
-    foreach (st_loose_halts[i]) if (st_loose_halts[i] == cycle) return 1;
-    return 0;
-  endfunction
-
   // Main port in this cycle, before its records count as retired
   function automatic void selftest_hold_step(logic ready);
     longint unsigned offset;
@@ -1372,25 +1379,35 @@ module rdd_tb_refmodel
     if (!st_hold_armed || cycle < st_hold_w + 2) return;
     offset = cycle - st_hold_w - 2;
 
-    // Target taken in each held cycle from W+14
-    if (offset >= 3 * ST_RAISES && !ready && st_halt_due == NEVER && port_continued) begin
+    // A loose decision taken by the design the other way: ready high in W+16, or no halt in
+    // W+17, is the drop
+    if (st_loose && (st_drop_due || st_fallback) && offset >= ST_DECISION + 2 &&
+        (ready || offset > ST_DECISION + 3)) begin
+      if (st_fallback) st_fallbacks_due--;
+      st_fallback = 0;
+      st_halt_due = NEVER;
+      selftest_drop();
+      return;
+    end
+
+    // Decision in W+14 for a record still continued after the last raise
+    if (offset == ST_DECISION && !ready && st_halt_due == NEVER && port_continued) begin
+      st_loose = st_target_match != NEVER && st_target_match + 3 >= cycle;
+      if (st_loose) st_loose_decisions++;
       if (target_recoverable()) begin
         st_fallback = 1;
         st_fallbacks_due++;
         st_halt_due = cycle + 3;
-      end else if (offset == 3 * ST_RAISES) begin
-        st_unbounded = 1;
+      end else begin
+        st_drop_due = 1;
       end
-      if (verbose && (st_fallback || offset == 3 * ST_RAISES))
-        $display(
-            "model, cycle %0d: newest record still continued after %0d raises, %s",
-            cycle,
-            st_raises,
-            st_fallback ? "halt and roll back first" : "no recovery target"
-        );
+      if (verbose)
+        $display("model, cycle %0d: newest record still continued after %0d raises, %s%s", cycle,
+                 st_raises, st_fallback ? "halt and roll back first" : "no recovery target",
+                 st_loose ? " (loose)" : "");
     end
 
-    raise = offset % 3 == 2 && port_continued;
+    raise = offset % 3 == 2 && offset < ST_DECISION && port_continued;
     if (st_halt_due == NEVER) begin
       if (ready && !raise)
         fail($sformatf("retirement ready high in cycle %0d, %0d cycles into the self-test's hold",
@@ -1399,8 +1416,7 @@ module rdd_tb_refmodel
         st_raises++;
         st_raise_cycles.push_back(cycle);
       end
-      if (!ready && raise && offset > 3 * ST_RAISES) st_raise_missed = cycle;
-      if (!ready && !port_continued) begin
+      if (!ready && !port_continued && !st_drop_due) begin
         st_halt_due = cycle + 3;
         if (verbose)
           $display("model, cycle %0d: self-test halt due at the main port in %0d", cycle,
@@ -1420,28 +1436,90 @@ module rdd_tb_refmodel
     end
   endfunction
 
-  // The hold after the compares that count in the cycle before. A target whose match counted
-  // there may already be taken in that held cycle or in this one, a cycle or two before the
-  // hold step sees it. A raise after the fourth that did not come needs a target by then.
+  // The hold after the compares that count in the cycle before. A drop decided in W+14 stands
+  // from W+15 on, unless a rollback started in W+14 or a loose match leaves the outcome to the
+  // halt in W+17.
   function automatic void selftest_hold_target();
-    if (!st_hold_armed || st_halt_due != NEVER || cycle < st_hold_w + 2) return;
+    longint unsigned decision;
+    if ((!st_hold_armed && !st_drop_due) || cycle < st_hold_w + 2) return;
+    decision = st_hold_w + 2 + ST_DECISION;
     if (target_recoverable() && recoverable_since == NEVER && st_target_match == NEVER) begin
       st_target_match = cycle - 1;
-      for (longint unsigned held = cycle - 1; held <= cycle; held++)
-      if (held >= st_hold_w + 2 + 3 * ST_RAISES && (held - st_hold_w - 2) % 3 != 2 &&
-          port_continued && !hist_ready[int'(held % HISTORY)])
-        st_loose_halts.push_back(held + 3);
-      if (st_loose_halts.size() > 0) st_loose_decisions++;
       if (verbose)
-        $display("model, cycle %0d: recovery target from the match of %0d, %0d loose held cycles",
-                 cycle, cycle - 1, st_loose_halts.size());
+        $display("model, cycle %0d: recovery target from the match of %0d", cycle, cycle - 1);
     end
-    if (st_raise_missed == cycle && !target_recoverable())
+    if (!st_drop_due) return;
+    if (cycle == decision && !st_hold_armed) begin
+      st_drop_due = 0;
+      if (verbose)
+        $display("model, cycle %0d: a rollback from W+14 takes the place of the drop", cycle);
+      return;
+    end
+    if (!st_loose && st_target_match != NEVER && st_target_match + 3 >= decision) begin
+      st_loose = 1;
+      st_loose_decisions++;
+      if (verbose)
+        $display("model, cycle %0d: match of %0d next to the drop in %0d", cycle,
+                 st_target_match, decision);
+    end
+    if ((cycle == decision + 1 && !st_loose) || !st_hold_armed) selftest_drop();
+  endfunction
+
+  // A request still inside an instruction after the last raise, with no recovery target
+  function automatic void selftest_drop();
+    st_drop_due = 0;
+    st_loose = 0;
+    st_drops++;
+    st_drop_cycle = st_hold_w + 2 + ST_DECISION;
+    st_drop_next_request = NEVER;
+    st_drop_end = NEVER;
+    st_hold_armed = 0;
+    selftest_requested = 0;
+    if (verbose)
+      $display("model, cycle %0d: self-test request dropped in %0d with no recovery target", cycle,
+               st_drop_cycle);
+  endfunction
+
+  // Ready from W+16 after a drop, over one raise period. Only the self-test's hold is modelled
+  // here, so the cycles with ready low are counted for the tests to judge.
+  function automatic void selftest_drop_ready(logic ready, logic halt);
+    if (st_drop_cycle == NEVER || cycle < st_drop_cycle + 2 || cycle > st_drop_cycle + 4) return;
+    if (st_drop_next_request != NEVER && cycle >= st_drop_next_request + 2) return;
+    if (!ready && !halt && roll_phase == ROLL_NONE && !uncorr_state) begin
+      st_drop_ready_lows++;
+      if (verbose) $display("model, cycle %0d: retirement ready low after the drop", cycle);
+    end
+  endfunction
+
+  // STATUS read whose access phase is this cycle
+  function automatic void selftest_status_read(logic [RDD_APB_DATA_W-1:0] data);
+    longint unsigned setup;
+    setup = cycle - 1;
+    if (st_drop_cycle == NEVER || setup < st_drop_cycle) return;
+    st_drop_status_checks++;
+    if (setup == st_drop_cycle) begin
+      if (data[STATUS_ST_ACTIVE] !== 1'b1)
+        fail($sformatf("STATUS bit 2 reads 0 with its setup phase in %0d, the drop's W+14",
+                       setup));
+      return;
+    end
+    if (setup <= st_drop_end && data[STATUS_ST_DONE] !== 1'b0)
       fail($sformatf(
-           "retirement ready low in cycle %0d, raise %0d of the self-test's hold, with no recovery target",
-           cycle,
-           st_raises + 1
+           "STATUS bit 9 reads 1 with its setup phase in %0d, after the drop in %0d and before the next self-test",
+           setup,
+           st_drop_cycle
            ));
+    if (setup <= st_drop_next_request && data[STATUS_ST_ACTIVE] !== 1'b0)
+      fail($sformatf(
+           "STATUS bit 2 reads 1 with its setup phase in %0d, after the drop in %0d and before a new request",
+           setup,
+           st_drop_cycle
+           ));
+    else if (setup > st_drop_next_request && setup <= st_drop_end && selftest_requested &&
+             data[STATUS_ST_ACTIVE] !== 1'b1)
+      fail($sformatf(
+           "STATUS bit 2 reads 0 with its setup phase in %0d, after the request in %0d", setup,
+           st_drop_next_request));
   endfunction
 
   // A request halted inside an instruction rolls back to the target first, as for a recovered
@@ -3627,6 +3705,9 @@ module rdd_tb_refmodel
               roll_phase != ROLL_RESTORE && sw_phase < SW_HALT)
             arm_selftest_hold(cycle, 0);
           if (!selftest_requested) st_request_cycle = cycle;
+          if (!selftest_requested && !uncorr_state && st_drop_cycle != NEVER &&
+              st_drop_next_request == NEVER)
+            st_drop_next_request = cycle;
           selftest_requested = 1;
         end
         case (paddr)
@@ -3682,6 +3763,7 @@ module rdd_tb_refmodel
       hist_halt[slot] = core_in[MAIN].halt;
       hist_ready[slot] = core_in[MAIN].ret_ready;
       selftest_hold_step(core_in[MAIN].ret_ready);
+      selftest_drop_ready(core_in[MAIN].ret_ready, core_in[MAIN].halt);
 
       // Events counting in cycle c-1, in order: compares, a close from the main records of
       // c-2 or an unmarked close of main cycle c-2, then a short-pool drop. The design's close
@@ -4363,6 +4445,8 @@ module rdd_tb_refmodel
       switch_count_hist[slot] = (cycle > last_switch_resume) ? switches_since_reset() :
           (switches_since_reset() > 0 ? switches_since_reset() - 1 : 0);
       if (psel && penable && pready && !pwrite && !pslverr) apb_split_read(paddr, prdata);
+      if (psel && penable && pready && !pwrite && !pslverr && paddr == RDD_REG_STATUS)
+        selftest_status_read(prdata);
 
       // Drained status may lag, but never claims drained with an old store buffered
       if (core_in[MAIN].st_drained && boot_done) begin

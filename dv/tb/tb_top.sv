@@ -1808,8 +1808,9 @@ module tb_top;
   // core's newest record is a continued one at the end of a cycle from W+1 (W the request's
   // access phase) up to the halt, so the instruction is part-retired while the halt is due. A try
   // whose instruction is still part-retired after the fourth raise of ready halts inside it and
-  // rolls back to the target before its self-test, which the model predicts. Up to +tries
-  // self-tests, then the program runs to its end on the commit log's state.
+  // rolls back to the target before its self-test, or without a target is dropped, which the
+  // model predicts. Up to +tries requests, then the program runs to its end on the commit log's
+  // state.
   function automatic int next_continued(int from);
     for (int i = from; i < log_flags.size(); i++) if (log_flags[i][RDD_FLAG_CONT]) return i;
     return -1;
@@ -1821,6 +1822,7 @@ module tb_top;
     int unsigned lead;
     int unsigned reached;
     int unsigned done_tests;
+    int unsigned drops;
     int position;
     int target;
     longint unsigned request;
@@ -1831,6 +1833,7 @@ module tb_top;
     start();
     reached = 0;
     done_tests = 0;
+    drops = 0;
     for (int unsigned t = 0; t < tries; t++) begin
       lead   = first_lead + t % 8;
 
@@ -1855,6 +1858,7 @@ module tb_top;
         return;
       end
 
+      drops = u_model.st_drops;
       apb_write(RDD_REG_CTRL, 32'h1);
       @(negedge clk);
       request = u_model.st_request_cycle;
@@ -1874,21 +1878,25 @@ module tb_top;
                  test_name, request, u_model.port_continued_pc, u_model.port_cont_cycle, lead);
       end
 
-      // The self-test resumes the pair before the next try
+      // The self-test resumes the pair before the next try, or the request is dropped
       started = cycle;
-      while (g_core[MAIN].u_core.selftests == done_tests && cycle - started < 20000 &&
-             !u_model.uncorr_state)
+      while (g_core[MAIN].u_core.selftests == done_tests && u_model.st_drops == drops &&
+             cycle - started < 20000 && !u_model.uncorr_state)
       @(negedge clk);
+      if (u_model.st_drops != drops) continue;
       if (g_core[MAIN].u_core.selftests == done_tests) begin
         fail("the requested self-test never resumed the cores");
         return;
       end
       done_tests++;
     end
-    $display("%s: %0d self-tests, %0d with an instruction part-retired before the halt", test_name,
-             done_tests, reached);
+    $display(
+        "%s: %0d self-tests, %0d requests dropped, %0d with an instruction part-retired before the halt or drop",
+        test_name, done_tests, u_model.st_drops, reached);
 
-    apb_expect(RDD_REG_STATUS, 32'h600, 32'h600, "STATUS after the last self-test");
+    // A drop clears the done bit until the next self-test ends
+    apb_expect(RDD_REG_STATUS, 32'h600, u_model.st_drops != drops ? 32'h400 : 32'h600,
+               "STATUS after the last request");
     apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "requested self-test result");
     wait_program_end();
     check_final();
@@ -1911,6 +1919,11 @@ module tb_top;
     apb_expect(RDD_REG_CNT_ROLLBACK, 32'hFFFF_FFFF, u_model.st_fallbacks, "rollback count");
     if (u_fcu.rise_count(0) + u_fcu.rise_count(1) + u_fcu.rise_count(2) != 0)
       fail("a self-test reached the fault outputs");
+    if (u_model.st_drop_ready_lows != 0)
+      fail($sformatf(
+           "retirement ready low in %0d cycles from W+16 to W+18 of a dropped request",
+           u_model.st_drop_ready_lows
+           ));
     if (reached == 0)
       missed("no self-test found an instruction part-retired between its request and its halt");
   endtask
@@ -1956,13 +1969,15 @@ module tb_top;
   // W, +request_record=N makes it once the main core has retired N records, and +end_at_raise=K
   // places it so that the run's last instruction ends at the K-th raise of ready. +expect names the
   // case the stream is tuned for: fallback (halt inside the instruction in W+17 and a rollback
-  // first), bounded (halt after the K-th raise), unbounded (no recovery target, raises past the
-  // fourth) or late_target (no target in W+14, one that turns recoverable after the fifth raise,
-  // then the halt inside the instruction and the fallback). For late_target +request_record=N must
-  // be met exactly. A fallback run reads CNT_ROLLBACK with its setup phase in L+count_at, and after
-  // the self-test flips the main core's first instruction. That rollback returns to the fallback's
-  // target and must be recovered, with +esc_count=2, because the fallback counts neither for
-  // escalation nor as a previous rollback.
+  // first), bounded (halt after the K-th raise), dropped (no recovery target in W+14, so no halt,
+  // ready high from W+16 to the end of the run and a second self-test after it) or late_target (no
+  // target at the request, one whose match counts during the raises, then the fallback). For
+  // late_target +request_record=N must be met exactly. A dropped run reads STATUS with its setup
+  // phase in W+status_at (15 unless given), and +target_after=1 needs a target whose match counts
+  // after W+14 while the run still retires. A fallback run reads CNT_ROLLBACK with its setup phase
+  // in L+count_at, and after the self-test flips the main core's first instruction. That rollback
+  // returns to the fallback's target and must be recovered, with +esc_count=2, because the
+  // fallback counts neither for escalation nor as a previous rollback.
   localparam longint unsigned RUN_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   function automatic int run_state_differences(string name, logic [63:0] arch[RDD_ENTRIES],
@@ -1990,6 +2005,7 @@ module tb_top;
     int unsigned request_record;
     int unsigned end_at_raise;
     int unsigned count_at;
+    int unsigned status_at;
     int last_dest;
     int retired_goal;
     int raises;
@@ -2002,19 +2018,28 @@ module tb_top;
     longint unsigned fallback_insns;
     longint unsigned raise_cycles[$];
     longint unsigned match_m;
-    longint unsigned take_first;
-    longint unsigned take_last;
+    longint unsigned first_low;
+    longint unsigned run_end;
+    longint unsigned target_seen;
+    int unsigned ready_low;
     logic [31:0] data;
+    logic [31:0] status_early;
     logic [31:0] status_w14;
+    logic [31:0] status_drop;
     bit late_target;
+    bit dropped;
+    bit target_after;
+    bit target_at_read;
     if (!$value$plusargs("expect=%s", expect_case)) expect_case = "fallback";
     if (!$value$plusargs("request_at=%d", request_at)) request_at = 0;
     if (!$value$plusargs("request_record=%d", request_record)) request_record = 0;
     if (!$value$plusargs("end_at_raise=%d", end_at_raise)) end_at_raise = 0;
     if (!$value$plusargs("count_at=%d", count_at) || count_at < 1) count_at = 1;
+    if (!$value$plusargs("status_at=%d", status_at) || status_at < 14) status_at = 15;
+    target_after = $test$plusargs("target_after=1");
     late_target = expect_case == "late_target";
-    if (expect_case != "fallback" && expect_case != "bounded" && expect_case != "unbounded" &&
-        !late_target) begin
+    dropped = expect_case == "dropped";
+    if (expect_case != "fallback" && expect_case != "bounded" && !dropped && !late_target) begin
       fail($sformatf("unknown +expect=%s", expect_case));
       return;
     end
@@ -2062,7 +2087,8 @@ module tb_top;
     $display("%s: request with its access phase in %0d, %0d records retired when the write starts",
              test_name, request, g_core[MAIN].u_core.synthetic_done);
     if (late_target && (!(&u_model.written) || u_model.target_recoverable())) begin
-      missed(!(&u_model.written) ? "the fill had not written every entry at the request" :
+      missed(
+          !(&u_model.written) ? "the fill had not written every entry at the request" :
                                    "a recovery target existed at the request");
       wait_program_end();
       return;
@@ -2073,29 +2099,59 @@ module tb_top;
       fail($sformatf(
            "the model took the request in %0d, written in %0d", u_model.st_request_cycle, request));
 
-    // STATUS with its setup phase in W+14, checked once the match is known
-    status_w14 = '1;
+    // A late target: STATUS with its setup phase in W+2, before the match, and in W+14, after it
+    status_early = '0;
+    status_w14   = '1;
     if (late_target) begin
+      apb_read(RDD_REG_STATUS, status_early);
       while (cycle + 1 < request + 14) @(negedge clk);
       apb_read(RDD_REG_STATUS, status_w14);
     end
 
-    // The halt and the raises before it
-    started = cycle;
-    while (!core_in[MAIN].halt && cycle - started < 5000 && !u_model.uncorr_state) @(negedge clk);
-    if (!core_in[MAIN].halt) begin
-      fail($sformatf(
-           "no self-test halt within %0d cycles of the request in %0d", cycle - started, request));
-      return;
-    end
-    @(negedge clk);
-    halt_at = halt_rose[MAIN];
-    raise_cycles = u_model.st_raise_cycles;
-    raises = raise_cycles.size();
-    $display("%s: request in %0d, %0d raises of ready (%0d to %0d), halt at the main port in %0d",
-             test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
-             raises > 0 ? raise_cycles[$] : 0, halt_at);
-    foreach (raise_cycles[i])
+    // The drop: ready from W+16 through the rest of the run, beside the STATUS read
+    if (dropped) begin
+      ready_low = 0;
+      first_low = RUN_NEVER;
+      target_at_read = 0;
+      fork
+        begin
+          while (cycle < request + 16) @(negedge clk);
+          while (g_core[MAIN].u_core.synthetic_done <= last_dest && !core_done[MAIN] &&
+                 cycle < request + 4000) begin
+            if (!core_in[MAIN].ret_ready) begin
+              ready_low++;
+              if (first_low == RUN_NEVER) first_low = cycle;
+            end
+            if (cycle == request + status_at + 3) target_at_read = u_model.target_recoverable();
+            @(negedge clk);
+          end
+          run_end = cycle;
+        end
+        begin
+          while (cycle + 1 < request + status_at) @(negedge clk);
+          apb_read(RDD_REG_STATUS, status_drop);
+        end
+      join
+      raise_cycles = u_model.st_raise_cycles;
+      raises = raise_cycles.size();
+      target_seen = u_model.recoverable_since;
+      $display(
+          "%s: request in %0d, %0d raises of ready (%0d to %0d), %0d drops, STATUS %h in W+%0d, run retired by %0d",
+          test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
+          raises > 0 ? raise_cycles[$] : 0, u_model.st_drops, status_drop, status_at, run_end);
+      if (u_model.st_drops != 1 || u_model.st_fallbacks_due != 0 || u_model.st_loose_decisions != 0)
+      begin
+        missed($sformatf(
+               "the model made %0d drops and %0d fallbacks, %0d decisions loose",
+               u_model.st_drops,
+               u_model.st_fallbacks_due,
+               u_model.st_loose_decisions
+               ));
+        wait_program_end();
+        return;
+      end
+      if (raises != 4) fail($sformatf("%0d raises of ready before the drop, expected 4", raises));
+      foreach (raise_cycles[i])
       if (raise_cycles[i] != request + 4 + 3 * i)
         fail($sformatf(
              "raise %0d of ready in %0d, expected in %0d",
@@ -2103,47 +2159,126 @@ module tb_top;
              raise_cycles[i],
              request + 4 + 3 * i
              ));
-    if (u_model.st_loose_decisions != 0 && !late_target)
-      missed("the recovery target turned recoverable next to a held cycle from W+14");
+      if (halt_rose[MAIN] > request || core_in[MAIN].halt)
+        fail($sformatf("halt rose at the main port in %0d after the drop", halt_rose[MAIN]));
+      if (ready_low != 0)
+        fail($sformatf(
+             "retirement ready low in %0d cycles from W+16 = %0d to the end of the run in %0d, first in %0d",
+             ready_low,
+             request + 16,
+             run_end,
+             first_low
+             ));
+      if (g_core[MAIN].u_core.synthetic_done <= last_dest)
+        fail($sformatf(
+             "the run retired only %0d records of %0d by %0d",
+             g_core[MAIN].u_core.synthetic_done,
+             last_dest + 1,
+             run_end
+             ));
 
-    // A target whose match counts in m is taken in the first held cycle from m+2, or in a held
-    // cycle from m on (the loose cycles), and the raises go on up to that cycle
+      // Bits 2 and 9 fall in W+15, and bit 10 keeps the boot test's result
+      if (status_at == 14) begin
+        if (status_drop[10:9] !== 2'b11 || status_drop[2] !== 1'b1 || status_drop[4] !== 1'b0)
+          fail($sformatf(
+               "STATUS reads %h with its setup phase in W+14 = %0d, expected bits 10, 9 and 2 set and 4 clear",
+               status_drop,
+               request + 14
+               ));
+      end else if (status_drop[10:9] !== 2'b10 || status_drop[3:2] !== 2'b00 ||
+                   (status_drop[4] !== 1'b0 && !target_at_read)) begin
+        fail($sformatf(
+             "STATUS reads %h with its setup phase in W+%0d = %0d, expected bits 10 set and 9, 4, 3 and 2 clear",
+             status_drop,
+             status_at,
+             request + status_at
+             ));
+      end
+
+      // A target whose match counts after W+14 does not bring the request back
+      if (target_after && (target_seen == RUN_NEVER || target_seen <= request + 15 ||
+                           target_seen >= run_end)) begin
+        missed($sformatf(
+               "no recovery target turned recoverable between W+15 = %0d and the end of the run in %0d",
+               request + 15,
+               run_end
+               ));
+        wait_program_end();
+        return;
+      end
+      apb_expect(RDD_REG_STATUS, 32'h614, target_after ? 32'h410 : 32'h400,
+                 "STATUS after the dropped request");
+      apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result after the drop");
+      if (u_model.st_drop_status_checks < 2)
+        fail($sformatf(
+             "the model checked %0d STATUS reads after the drop", u_model.st_drop_status_checks));
+
+      // A second request finds no part-retired instruction and halts in W+5
+      apb_write(RDD_REG_CTRL, 32'h1);
+      @(negedge clk);
+      request = u_model.st_request_cycle;
+      started = cycle;
+      while (!core_in[MAIN].halt && cycle - started < 100) @(negedge clk);
+      @(negedge clk);
+      if (halt_rose[MAIN] != request + 5)
+        fail($sformatf(
+             "the request after the drop halted the main port in %0d, expected W+5 = %0d",
+             halt_rose[MAIN],
+             request + 5
+             ));
+    end else begin
+      // The halt and the raises before it
+      started = cycle;
+      while (!core_in[MAIN].halt && cycle - started < 5000 && !u_model.uncorr_state) @(negedge clk);
+      if (!core_in[MAIN].halt) begin
+        fail($sformatf(
+             "no self-test halt within %0d cycles of the request in %0d", cycle - started, request
+             ));
+        return;
+      end
+      @(negedge clk);
+      halt_at = halt_rose[MAIN];
+      raise_cycles = u_model.st_raise_cycles;
+      raises = raise_cycles.size();
+      $display("%s: request in %0d, %0d raises of ready (%0d to %0d), halt at the main port in %0d",
+               test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
+               raises > 0 ? raise_cycles[$] : 0, halt_at);
+      foreach (raise_cycles[i])
+      if (raise_cycles[i] != request + 4 + 3 * i)
+        fail($sformatf(
+             "raise %0d of ready in %0d, expected in %0d",
+             i + 1,
+             raise_cycles[i],
+             request + 4 + 3 * i
+             ));
+      if (u_model.st_loose_decisions != 0)
+        missed("the recovery target's match counted next to the decision in W+14");
+    end
+
+    // The match of a late target counts during the raises, clear of the loose cycles
     if (late_target) begin
       match_m = u_model.st_target_match;
-      if (!u_model.st_unbounded || match_m == RUN_NEVER || match_m < request + 16 ||
-          u_model.st_fallbacks_due == 0) begin
+      $display("%s: match in %0d, STATUS %h in W+2 and %h in W+14", test_name, match_m,
+               status_early, status_w14);
+      if (match_m == RUN_NEVER || match_m < request + 3 || match_m > request + 10) begin
         missed($sformatf(
-               "no recovery target turned recoverable after the fifth raise (W %0d, match %0d)",
+               "no recovery target's match counted from W+3 to W+10 (W %0d, match %0d)",
                request,
                match_m == RUN_NEVER ? 0 : match_m
                ));
         wait_program_end();
         return;
       end
-      take_first = match_m;
-      while ((take_first - request - 2) % 3 == 2) take_first++;
-      take_last = match_m + 2;
-      while ((take_last - request - 2) % 3 == 2) take_last++;
-      $display("%s: match in %0d, the target taken in %0d to %0d, %0d loose decisions",
-               test_name, match_m, take_first, take_last, u_model.st_loose_decisions);
-      if (halt_at < take_first + 3 || halt_at > take_last + 3 ||
-          (halt_at - 3 - request - 2) % 3 == 2)
+      if (status_early[4] !== 1'b0 || status_early[2] !== 1'b1)
         fail($sformatf(
-             "halt at the main port in %0d, expected three cycles after a held cycle from %0d to %0d",
-             halt_at,
-             take_first,
-             take_last
+             "STATUS reads %h with its setup phase in W+2 = %0d, before the match in %0d",
+             status_early,
+             request + 2,
+             match_m
              ));
-      else if (raises < 5 || halt_at - 3 - raise_cycles[$] > 2)
+      if (status_w14[4] !== 1'b1 || status_w14[2] !== 1'b1)
         fail($sformatf(
-             "%0d raises of ready up to %0d with the target taken in %0d",
-             raises,
-             raises > 0 ? raise_cycles[$] : 0,
-             halt_at - 3
-             ));
-      if (status_w14[4] !== 1'b0)
-        fail($sformatf(
-             "STATUS reads %h with its setup phase in W+14 = %0d, before the match in %0d",
+             "STATUS reads %h with its setup phase in W+14 = %0d, after the match in %0d",
              status_w14,
              request + 14,
              match_m
@@ -2157,9 +2292,9 @@ module tb_top;
           wait_program_end();
           return;
         end
-        if (!late_target && raises != 4)
+        if (raises != 4)
           fail($sformatf("%0d raises of ready before the fallback, expected 4", raises));
-        if (!late_target && halt_at != request + 17)
+        if (halt_at != request + 17)
           fail($sformatf("halt at the main port in %0d, expected W+17 = %0d", halt_at, request + 17
                ));
 
@@ -2225,27 +2360,7 @@ module tb_top;
                request + 3 * end_at_raise + 5
                ));
       end
-      default: begin
-        if (!u_model.st_unbounded) begin
-          missed("a recovery target existed, or the run ended, by W+14");
-          wait_program_end();
-          return;
-        end
-        if (raises <= 4 || (end_at_raise > 0 && raises != int'(end_at_raise)))
-          fail($sformatf(
-               "%0d raises of ready with no recovery target, the run ends at raise %0d",
-               raises,
-               end_at_raise
-               ));
-        else if (halt_at != raise_cycles[$] + 4)
-          fail($sformatf(
-               "halt at the main port in %0d, expected 4 cycles after the last raise in %0d",
-               halt_at,
-               raise_cycles[$]
-               ));
-        apb_expect(RDD_REG_STATUS, 32'h10, {27'd0, u_model.target_recoverable(), 4'd0},
-                   "STATUS bit 4 with the self-test halted");
-      end
+      default: ;
     endcase
 
     // The self-test runs and passes
