@@ -103,23 +103,33 @@ one whose access phase is R-1 of that resume. A self-test halt that no hold
 predicted fails the run, and so does a predicted halt that does not come, so
 every test that requests a self-test checks its halt cycle.
 
-The raises are bounded by the recovery target. From W+14 on, every cycle of
-the hold with ready low takes the target: if the newest record is still
-continued there and the target is recoverable, the halt is due three cycles
-later and the request falls back to a rollback. Without a target the raises
-go on one cycle in three, and a target that turns recoverable while they go
-on ends them in the same way. The model keeps the cycle of every raise for
-the tests. From the fifth raise on, a raise that does not come fails the run
-unless the target's match has counted by the cycle before it.
+Ready is raised at most four times, in W+4, W+7, W+10 and W+13, and the model
+keeps the cycle of every raise for the tests. If the newest main record is
+still continued in W+14, the recovery target decides the request there. With a
+recoverable target the halt is due in W+17 and the request falls back to a
+rollback. Without one the request is dropped, so any later halt fails the run.
+A rollback whose start cycle is W+14 or earlier takes the place of either
+outcome, and the request then waits for its resume as above.
 
-The model takes a target in the first held cycle at least two cycles after
-the cycle m in which its match counts (T+2 of the interval), as in W+14. The
-interface gives m but not the cycle from which ``STATUS`` bit 4, and with it
-the hold, shows the new target. So the model also accepts a halt three cycles
-after a held cycle m or m+1 that had no raise after it, which keeps the
-looseness within one raise period. Every target that turns recoverable next
-to a held cycle from W+14 counts as a loose decision, and the tests that aim
-at W+14 report one as a missed case.
+After a drop the model checks every ``STATUS`` read whose setup phase is W+14
+or later. Bit 2 must still be 1 in W+14. From W+15 bit 9 must be 0 up to the
+start cycle L of the next self-test, and bit 2 must be 0 up to the access
+phase of the next request and 1 after it. Ready at the main core's port is
+only counted, because ready can also fall for reasons that the model does not
+follow here. Every cycle from W+16 to W+18 with ready low, outside a halt, a
+rollback, the uncorrectable state and a new request's hold, counts in
+``st_drop_ready_lows``, and the tests judge the count. The model also counts
+the drops and the ``STATUS`` reads it checked after them.
+
+The hold step sees a target two cycles after the cycle m in which its match
+counts (T+2 of the interval), so in W+14 it sees a match that counted by W+12.
+The interface ties the outcome to ``STATUS`` bit 4 as a read whose setup phase
+is W+14 sees it, but it does not say from which cycle bit 4 shows a new match,
+so the model cannot tell the outcome exactly when m is close to W+14. For a
+match that counts from W+11 to W+14 it accepts either one: a halt in W+17 is
+the fallback, and ready high in W+16 or no halt in W+17 is the drop. Each such
+case counts as a loose decision, and the ``selftest_csr_run`` lines, which aim
+at one outcome, report one as a missed case.
 
 For the free count the model numbers every write (a record whose destination
 is not none or x0) and keeps, for the live map and every checkpoint, the write
@@ -396,11 +406,14 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        predicts a fallback, Spike's final state
    * - ``selftest_inside_pause``
      - a synthetic stream that pauses for 40 cycles between the two records
-       of a CSR instruction while a self-test is requested
+       of a CSR instruction while a self-test is requested, 12 requests
      - ready raised four times, then the halt in W+17 inside the instruction
-       and a rollback first where a recovery target exists, ready raised
-       until the instruction is whole where none does. ``CNT_ROLLBACK``
-       counts the fallbacks, no fault output, the stream's final state
+       and a rollback first where a recovery target exists, and the drop
+       where none does, with no halt and ``st_drop_ready_lows`` zero.
+       ``CNT_ROLLBACK`` counts the fallbacks, ``STATUS`` bit 9 is low after
+       the last request only when it was dropped, no fault output, the
+       stream's final state. The committed seed gives 9 fallbacks and 2
+       drops. Fails on the RTL of commit 48bf825
    * - ``selftest_csr_run``, ``selftest_csr_run_count``
      - ``csr_run`` stream: 95 records that write every entry, then 400 CSR
        instructions of two records, retired two a cycle and one record out of
@@ -427,23 +440,41 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
    * - ``selftest_csr_run_no_target``
      - 40 entry records, one record of skew (``+skew=1``) and 60 CSR
        instructions before the other entries are written, so no checkpoint
-       holds every entry, the run ending at the twelfth raise (``top`` and
-       ``top3``)
-     - twelve raises one cycle in three, ``main_halt`` four cycles after the
-       last, ``STATUS`` bit 4 low, no rollback
+       holds every entry. The request is placed so that the run's last
+       record retires in W+24 (``top`` and ``top3``)
+     - raises in W+4, W+7, W+10 and W+13 only, then the drop: no
+       ``main_halt``, ready high from W+16 to the end of the run, ``STATUS``
+       bits 2, 3, 4 and 9 low and bit 10 high in a read set up in W+15,
+       bits 2, 4 and 9 still low after the run, ``ST_RESULT`` still 0x17F.
+       A second request halts in W+5 and its self-test passes, no rollback,
+       and every entry of every core equals the model's live state at the
+       end. Fails on the RTL of commit 48bf825 in both builds
+   * - ``selftest_csr_run_no_target_w14``
+     - as ``selftest_csr_run_no_target``, with the first ``STATUS`` read set
+       up in W+14
+     - ``STATUS`` bits 2, 9 and 10 high and bit 4 low in that read, the rest
+       as in ``selftest_csr_run_no_target``. Fails on the RTL of commit
+       48bf825
    * - ``selftest_csr_run_late_target``
      - the stream of ``selftest_csr_run`` with ``IVL_LEN`` 64, so the first
        checkpoint that holds every entry closes after record 160. The
-       request follows 142 retired records, so that close falls in the sixth
-       raise and its match counts after the seventh (W+23 in ``top``, W+24
-       in ``top3``). ``ESC_COUNT`` 2 and ``CNT_ROLLBACK`` read in L+2
-     - ``STATUS`` bit 4 low in a read set up in W+14, raises one cycle in
-       three until the target is taken, ``main_halt`` three cycles after a
-       held cycle from m to the first held cycle from m+2, then the fallback
-       and the checks of ``selftest_csr_run``, with ``STATUS`` bit 4 high in
-       its rollback. A run whose match counts before W+16 is a missed case.
-       Both builds take the target in W+26, the first held cycle from m+2,
-       after eight raises
+       request follows 152 retired records, so the match counts during the
+       raises (W+8 in ``top``, W+9 in ``top3``), clear of the loose window.
+       ``ESC_COUNT`` 2 and ``CNT_ROLLBACK`` read in L+2 (``top`` and
+       ``top3``)
+     - ``STATUS`` bit 2 high and bit 4 low in a read set up in W+2, both
+       high in one set up in W+14, raises in W+4, W+7, W+10 and W+13 only,
+       ``main_halt`` in W+17, then the fallback and the checks of
+       ``selftest_csr_run``, with ``STATUS`` bit 4 high in its rollback. A
+       run whose match does not count from W+3 to W+10 is a missed case
+   * - ``selftest_csr_run_target_after``
+     - the stream of ``selftest_csr_run_late_target`` with the request
+       after 142 retired records, so the target's match counts after W+14
+       while the run still retires (``top`` and ``top3``)
+     - the drop and its checks as in ``selftest_csr_run_no_target``, except
+       that ``STATUS`` bit 4 is high after the run. The later target brings
+       neither a halt nor a fallback. A run without such a target is a
+       missed case. Fails on the RTL of commit 48bf825 in both builds
    * - ``selftest_after_rollback``
      - a self-test requested during a rollback, every ``restore_ack`` at
        least 12 cycles after the resume
