@@ -790,5 +790,23 @@ Each fix comes with a test that fails on the RTL before it.
      - ``unit/stc``, ``unit/stc_triple``, ``unit/err`` and
        ``top/selftest_csr_run``, ``_count``, ``top3/selftest_csr_run`` (fail
        on the RTL before the fix), ``top/selftest_csr_run_third``,
-       ``_no_target``, ``a_halt_bound`` of ``rdd_stc_chk``, the start and
+       ``a_halt_bound`` of ``rdd_stc_chk``, the start and
        count checks of ``rdd_err_chk``
+   * - H5
+     - The stream of H4 without a recovery target (every entry but one
+       written). A requested self-test raised ready one cycle in three
+       until the run of CSR instructions ended and halted only after it, so
+       such a stream kept the test away for as long as it lasted.
+     - medium
+     - Without a recovery target in W+14 ``rdd_stc`` drops the request
+       there: no halt, ready no longer held from W+16, ``STATUS`` bits 2 and
+       9 low from W+15. A request that arrives with the drop gets a hold of
+       its own, and a rollback or resynchronization starting by W+14 takes
+       the place of the drop.
+     - ``unit/stc``, ``unit/stc_triple``, ``unit/rbk_stc``,
+       ``unit/rbk_stc_triple``, ``top/selftest_csr_run_no_target``,
+       ``_no_target_w14``, ``_target_after``, ``top/selftest_inside_pause``
+       and the ``top3`` lines of ``_no_target`` and ``_target_after`` (fail
+       on the RTL before the fix), ``a_drop_outcome``, ``a_drop_hold``,
+       ``a_done_falls_at_drop`` and ``a_release_fresh`` of ``rdd_stc_chk``,
+       mutants m60 and m61

@@ -2462,9 +2462,11 @@ S+62. ``resync_restore`` passed with the model's rule for released stores
 already queued at an uncorrectable classification. The whole ``make test``
 was not run on the triple RTL.
 
-A requested self-test holds ``main_ret_ready`` low from W+2 and raises its
-halt only between whole instructions (interface specification, Self-test),
-so the last main record before the halt H retires in H-4 at the latest, and
+A requested self-test holds ``main_ret_ready`` low from W+2 and, in these
+lines, raises its halt between whole instructions (interface specification,
+Self-test, where a part-retired instruction after the fourth raise gives the
+halt in W+17 or the drop instead), so the last main record before the halt H
+retires in H-4 at the latest, and
 no marked close can fall in the last two main cycles before H any more. The
 last close before the halt is now the stall close that the ready hold makes
 in main cycle H-3, whose compare falls in H+1 (H+2 in the triple build),

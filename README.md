@@ -346,13 +346,15 @@ RTL faults that stood in its way, then to the triple-core build.
   `_chk`), and the reference model checks every self-test halt's cycle and
   that nothing is first presented on the fabric port during a halt.
 - A requested self-test raises ready at most four times for a part-retired
-  instruction when there is a recovery target, then halts inside it (in
-  W+17) and rolls back to the target before the test, with no record, no
-  `FAULT` bit and a count in `CNT_ROLLBACK` (interface, Self-test). Before,
-  a core that retired the last record of one instruction and the first of
-  the next in every open cycle kept the halt away for as long as it did so
-  (review row H4, `top/selftest_csr_run`, `_count`, `_third`,
-  `top3/selftest_csr_run`).
+  instruction. With a recovery target it then halts inside it (in W+17) and
+  rolls back to the target before the test, with no record, no `FAULT` bit
+  and a count in `CNT_ROLLBACK`. Without one the request is dropped in
+  W+14 and `STATUS` bit 9 falls (interface, Self-test). Before, a core that
+  retired the last record of one instruction and the first of the next in
+  every open cycle kept the halt away for as long as it did so (review rows
+  H4 and H5, `top/selftest_csr_run`, `_count`, `_third`, `_no_target`,
+  `_no_target_w14`, `_target_after`, `top/selftest_inside_pause` and their
+  `top3` lines).
 - The SDC gives inputs a minimum delay of 30 ps and outputs -30 ps, so a unit
   laid out alone holds its outputs as long as its neighbours assume (below).
 - `rdd_stg` chooses between the two cores' AR registers from registers only,
@@ -430,23 +432,23 @@ Sweep results).
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
 does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit ac234a1, whose RTL is that of this tree. The triple build ran
+build ran on commit ade4321, whose RTL is that of this tree. The triple build ran
 on commit 960bbde, before split mode and the mask change of the outvoted
 core, and with the SDC's earlier minimum port delays (111 ps on inputs,
 -22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (ac234a1) | triple build (960bbde) |
+| figure, measured by `make synth` | dual build (ade4321) | triple build (960bbde) |
 |---|---|---|
-| cells | 242,924 | 240,185 |
+| cells | 243,324 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 35,934.9 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +148.3 ps (`psel` to `prdata`, input to output), +821.5 ps register to register, +652.4 ps input to register, +849.1 ps register to output, no failing endpoint of 43,309 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| area | 35,942.2 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +148.5 ps (`psel` to `prdata`, input to output), +810.0 ps register to register, +574.5 ps input to register, +860.6 ps register to output, no failing endpoint of 43,309 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
 | hold at the fast corner, worst slack | +18.6 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
 In the triple build the worst register-to-register paths end in `rdd_sig`'s
 accumulators and registered differences (+846.1 ps), and in the dual
-build the worst runs from `rdd_ivl`'s target checkpoint to `rdd_rcm`'s live
-row (+821.5 ps). The APB read path from `psel` to `prdata` is combinational by
+build the worst runs from `rdd_stg`'s registered main retirement record to
+`rdd_ivl`'s head interval id (+810.0 ps). The APB read path from `psel` to `prdata` is combinational by
 the protocol and is timed with the 40% budgets at both ends.
 
 `make gls` runs `program_copysum` on the dual netlist of commit ac234a1,
@@ -479,8 +481,8 @@ taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
 The rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
-(reduced) of the dual build were laid out and signed off with these delays, on RTL that is that of this
-tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
+(reduced) of the dual build, and stc of the triple build, were laid out and
+signed off with these delays, on RTL that is that of this tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
 -22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
 
 Layout figures from `make pnr`, run one unit at a time (`RDD_UNITS`).
@@ -493,7 +495,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 |---|---|---|---|---|
 | ivl | 2d56b84 | routed | +192.9 / +810.0 | +11.3 / +17.7 |
 | err | 457a16e | routed (8,599 instances, 0 violations after the third detailed-routing pass) | +346.7 / +398.5 | +18.1 / +20.5 |
-| stc | ac234a1 | routed (6,695 instances, 0 violations after the third detailed-routing pass) | +98.9 / +279.0 | +9.1 / +16.9 |
+| stc | 227c1cf | routed (6,487 instances, 0 violations after the fourth detailed-routing pass) | +115.0 / +290.7 | +12.6 / +19.1 |
 | cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
 | rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
 | rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
@@ -504,7 +506,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | cps (reduced) | da25c98 | routed (44,465 instances, 0 violations after the fourth detailed-routing pass) | +551.2 / +967.6 | +3.9 / +12.0 |
 | stg | a957d29 | routed (113,860 instances, 0 violations after the fourth detailed-routing pass) | +18.7 / +196.0 | +13.4 / +11.1 |
 | cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
-| stc (triple) | 960bbde | routed | +116.5 / +297.2 | +79.1 / +35.0 |
+| stc (triple) | 227c1cf | routed (7,251 instances, 0 violations after the fourth detailed-routing pass) | +131.7 / +297.6 | +10.3 / +17.8 |
 | err (triple) | 2203be1 | routed | +340.6 / +885.6 | +68.2 / +30.1 |
 | ivl (triple) | 5a20435 | routed | +251.0 / +838.3 | +71.1 / +31.4 |
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
@@ -512,7 +514,7 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 
 The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
 (reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
-a957d29, 323872c, da25c98, 457a16e and ac234a1 differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
+a957d29, 323872c, da25c98, 457a16e and 227c1cf differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
 2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
 through the vote hold and the choice between the two cores' AR registers to
 `fab_ar*`. Since a957d29 that choice comes from registers only and the flags
@@ -634,15 +636,11 @@ nor the simulator.
   taken yet (protocol models, Decisions of the split variant), among them
   that after uncorrectable the block accepts and drops the invalidations of
   both halted cores, and its counterexamples are not yet top-level tests.
-- A requested self-test raises retirement ready for one cycle in three
-  while the newest main record is continued, at most four times with a
-  recovery target, and then halts inside the instruction and rolls back
-  first (interface, Self-test). Without a recovery target (`STATUS` bit 4
-  low, before a checkpoint holds every entry) there is nothing to roll back
-  to, so the raises have no bound, and a core that retires the last record
-  of one instruction and the first of the next in every open cycle keeps
-  such a self-test from halting (`top/selftest_csr_run_no_target` runs 12
-  raises). The halt of a self-test that meets a part-retired instruction
+- A requested self-test that still meets a part-retired instruction after
+  four raises of retirement ready is dropped when there is no recovery
+  target (`STATUS` bit 4 low, before a checkpoint holds every entry), so
+  software that requests one before that must check `STATUS` bit 9 after
+  bit 2 falls (interface, Self-test). The halt of a self-test that meets a part-retired instruction
   comes later than W+5, so the lines that need a record retired right
   before the halt reach their case through the stall close made in the
   hold (`doc/verification.rst`).
@@ -711,7 +709,7 @@ nor the simulator.
 - The core must not trust `st_drained` for 3 cycles after it retires a
   buffered store (core contract rule 7). The testbench cores wait 8, so the
   edge of that window is not exercised.
-- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 53
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 57
   deliberate one-line faults and no row is waived. Six survivors (m17, m20,
   m34, m50, m52, m56) are proved equivalent by SymbiYosys miters in mode prove,
   unbounded (verification plan, Mutants). Two of those proofs cover the
