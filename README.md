@@ -451,7 +451,7 @@ build the worst runs from `rdd_stg`'s registered main retirement record to
 `rdd_ivl`'s head interval id (+810.0 ps). The APB read path from `psel` to `prdata` is combinational by
 the protocol and is timed with the 40% budgets at both ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit ac234a1,
+`make gls` runs `program_copysum` on the dual netlist of commit ade4321,
 which passes, and checks in Icarus that the netlist, started from X, leaves
 reset with all 40 control outputs known for 500 cycles (both rails of
 `mode_split` among them) and 40 payload fields known while valid, which
