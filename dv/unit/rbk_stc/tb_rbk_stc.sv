@@ -780,6 +780,16 @@ module tb_rbk_stc;
   // target, and a difference in the main core's copy classified in W+classified (none when
   // negative). The hold reaches its bound and halts inside the instruction. Exactly one rollback
   // runs, the self-test's own or the one the difference starts, and the test passes after it.
+  // Main core one record out of step, so every open cycle ends on a continued record
+  task automatic run_out_of_step(input string name);
+    core_run  = 1'b1;
+    core_skew = 1'b1;
+    wait_cycles(2);
+    core_skew = 1'b0;
+    wait_cycles(10);
+    if (!main_mid_q) fail({name, ": main core not out of step"});
+  endtask
+
   task automatic run_bound(input int classified);
     int w;
     int starts[$];
@@ -790,12 +800,7 @@ module tb_rbk_stc;
     do_reset();
     name = (classified < 0) ? "bound without a difference" :
         $sformatf("bound with a difference classified in W+%0d", classified);
-    core_run = 1'b1;
-    core_skew = 1'b1;
-    wait_cycles(2);
-    core_skew = 1'b0;
-    wait_cycles(10);
-    if (!main_mid_q) fail({name, ": main core not out of step"});
+    run_out_of_step(name);
     w = cycle - 1;
     st_request = 1'b1;
     fault_core = RDD_CORE_MAIN;
@@ -849,12 +854,7 @@ module tb_rbk_stc;
     do_reset();
     target_ok = 1'b0;
     name = "drop without a target";
-    core_run = 1'b1;
-    core_skew = 1'b1;
-    wait_cycles(2);
-    core_skew = 1'b0;
-    wait_cycles(10);
-    if (!main_mid_q) fail({name, ": main core not out of step"});
+    run_out_of_step(name);
     if (!st_done) fail({name, ": no self-test result before the request"});
     w = cycle - 1;
     st_request = 1'b1;

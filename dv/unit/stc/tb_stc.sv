@@ -685,6 +685,17 @@ module tb_stc;
 
   // A request dropped without a target: no halt, no rollback request and no test, and STATUS
   // bits 2 and 9 low with ST_RESULT and bit 10 kept from the last test
+  // The bound's rollback asked for in the start cycle, then the test after its resume
+  task automatic expect_fallback(input string name, input int runs_before);
+    int start_cycle;
+    start_cycle = halted_rise + 1;
+    if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
+      fail($sformatf("%s: no rollback request in the start cycle %0d", name, start_cycle));
+    answer_rollback(start_cycle, 20);
+    wait_runs(runs_before + 1, 200);
+    expect_result(RESULT_ALL, 0);
+  endtask
+
   task automatic expect_dropped(input string name, input int runs_before, input logic [31:0] result,
                                 input bit pass);
     logic [31:0] status;
@@ -1301,17 +1312,7 @@ module tb_stc;
             "halt at the main port in W+%0d after the bound, expected W+17", port_halt_rise - access
             ));
       if (!port_halt_inside) fail("halt after the bound not inside an instruction");
-      if (rollback_requests.size() == 0) fail("no rollback request after the bound");
-      start_cycle = halted_rise + 1;
-      if (rollback_requests[0] != start_cycle)
-        fail($sformatf(
-             "rollback requested in cycle %0d, the start cycle is %0d",
-             rollback_requests[0],
-             start_cycle
-             ));
-      answer_rollback(start_cycle, 20);
-      wait_runs(runs_before + 1, 200);
-      expect_result(RESULT_ALL, 0);
+      expect_fallback("bound", runs_before);
       if (rollback_requests.size() != 1)
         fail($sformatf("%0d rollback requests for one self-test", rollback_requests.size()));
 
@@ -1436,12 +1437,7 @@ module tb_stc;
                  port_halt_rise - access,
                  port_halt_inside
                  ));
-          start_cycle = halted_rise + 1;
-          if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
-            fail($sformatf("%s: no rollback request in the start cycle", name));
-          answer_rollback(start_cycle, 20);
-          wait_runs(runs_before + 1, 200);
-          expect_result(RESULT_ALL, 0);
+          expect_fallback(name, runs_before);
           if (rollback_requests.size() != 1)
             fail($sformatf("%s: %0d rollback requests", name, rollback_requests.size()));
         end else begin
@@ -1537,12 +1533,7 @@ module tb_stc;
                  port_halt_inside,
                  second + 17 - access
                  ));
-          start_cycle = halted_rise + 1;
-          if (rollback_requests.size() == 0 || rollback_requests[0] != start_cycle)
-            fail($sformatf("%s: no rollback request in the start cycle", name));
-          answer_rollback(start_cycle, 20);
-          wait_runs(runs_before + 1, 200);
-          expect_result(RESULT_ALL, 0);
+          expect_fallback(name, runs_before);
         end
       end
 
