@@ -507,6 +507,21 @@ module rdd_tb_refmodel
   longint unsigned st_drop_end;
   longint unsigned st_fallback_start = 0;
 
+  // A second request while one holds. Up to W+12 it joins the waiting one and is dropped with
+  // it. From W+13 it waits for the decision, and once the waiting one is dropped it holds as a
+  // request of its own from its own access phase.
+  longint unsigned st_late_request;
+  int unsigned st_joined_requests = 0;
+  int unsigned st_own_holds = 0;
+
+  // A pair that shows STATUS bit 3 in the read of W+14 drops the request as an uncorrectable
+  // pair does and keeps bit 9. We take bit 3 as set from the cycle in which fault_uncorr rises,
+  // so a rise in W+15 shows only if the design reads STATUS in the access phase, and that read
+  // decides the outcome.
+  localparam int STATUS_UNCORR = 3;
+  int unsigned st_uncorr_drops = 0;
+  bit st_uncorr_loose;
+
   // Newest record retired at the main port
   bit port_continued;
   logic [RDD_XLEN-1:0] port_continued_pc;
@@ -816,6 +831,8 @@ module rdd_tb_refmodel
     st_drop_cycle = NEVER;
     st_drop_next_request = NEVER;
     st_drop_end = NEVER;
+    st_late_request = NEVER;
+    st_uncorr_loose = 0;
     clear_raises();
     port_continued = 0;
     port_continued_pc = '0;
@@ -1366,6 +1383,7 @@ module rdd_tb_refmodel
     st_hold_waited = waited;
     st_hold_w = access;
     st_halt_due = NEVER;
+    st_late_request = NEVER;
     clear_raises();
     if (waited) st_waited_halts++;
     if (verbose)
@@ -1387,7 +1405,8 @@ module rdd_tb_refmodel
       st_fallback = 0;
       st_halt_due = NEVER;
       selftest_drop();
-      return;
+      if (!st_hold_armed || cycle < st_hold_w + 2) return;
+      offset = cycle - st_hold_w - 2;
     end
 
     // Decision in W+14 for a record still continued after the last raise
@@ -1449,6 +1468,14 @@ module rdd_tb_refmodel
         $display("model, cycle %0d: recovery target from the match of %0d", cycle, cycle - 1);
     end
     if (!st_drop_due) return;
+    if (uncorr_state && uncorr_cycle <= decision) begin
+      st_drop_due = 0;
+      st_uncorr_drops++;
+      if (verbose)
+        $display("model, cycle %0d: uncorrectable from %0d, the request is dropped with bit 9 kept",
+                 cycle, uncorr_cycle);
+      return;
+    end
     if (cycle == decision && !st_hold_armed) begin
       st_drop_due = 0;
       if (verbose)
@@ -1467,17 +1494,43 @@ module rdd_tb_refmodel
 
   // A request still inside an instruction after the last raise, with no recovery target
   function automatic void selftest_drop();
+    longint unsigned own;
     st_drop_due = 0;
     st_loose = 0;
     st_drops++;
     st_drop_cycle = st_hold_w + 2 + ST_DECISION;
     st_drop_next_request = NEVER;
     st_drop_end = NEVER;
+    st_uncorr_loose = uncorr_state && uncorr_cycle == st_drop_cycle + 1;
     st_hold_armed = 0;
     selftest_requested = 0;
     if (verbose)
       $display("model, cycle %0d: self-test request dropped in %0d with no recovery target", cycle,
                st_drop_cycle);
+
+    // A request from W+13 on holds from its own W'+2
+    own = st_late_request;
+    if (own == NEVER || uncorr_state) return;
+    st_own_holds++;
+    st_drop_next_request = own;
+    st_request_cycle = own;
+    selftest_requested = 1;
+    arm_selftest_hold(own, 0);
+  endfunction
+
+  // A CTRL request while another is taken. A hold that ends in a halt keeps both as one.
+  function automatic void selftest_second_request();
+    if (!st_hold_armed && !st_drop_due) return;
+    if (st_hold_armed && cycle < st_hold_w + 1 + ST_DECISION) begin
+      st_joined_requests++;
+      if (verbose)
+        $display("model, cycle %0d: request joins the one of %0d", cycle, st_hold_w);
+    end else if (st_late_request == NEVER) begin
+      st_late_request = cycle;
+      if (verbose)
+        $display("model, cycle %0d: request waits for the decision of the one of %0d", cycle,
+                 st_hold_w);
+    end
   endfunction
 
   // Ready from W+16 after a drop, over one raise period. Only the self-test's hold is modelled
@@ -1498,11 +1551,26 @@ module rdd_tb_refmodel
     if (st_drop_cycle == NEVER || setup < st_drop_cycle) return;
     st_drop_status_checks++;
     if (setup == st_drop_cycle) begin
+      // The read of W+14 shows the pair uncorrectable, so no drop for want of a target
+      if (st_uncorr_loose && data[STATUS_UNCORR] === 1'b1) begin
+        st_uncorr_loose = 0;
+        st_drops--;
+        st_uncorr_drops++;
+        st_drop_cycle = NEVER;
+        if (verbose)
+          $display("model, cycle %0d: STATUS of %0d shows uncorrectable, bit 9 is kept", cycle,
+                   setup);
+        return;
+      end
+      st_uncorr_loose = 0;
       if (data[STATUS_ST_ACTIVE] !== 1'b1)
         fail($sformatf("STATUS bit 2 reads 0 with its setup phase in %0d, the drop's W+14",
                        setup));
       return;
     end
+
+    // Without the read of W+14 a rise of fault_uncorr in W+15 leaves bit 9 open
+    if (st_uncorr_loose) return;
     if (setup <= st_drop_end && data[STATUS_ST_DONE] !== 1'b0)
       fail($sformatf(
            "STATUS bit 9 reads 1 with its setup phase in %0d, after the drop in %0d and before the next self-test",
@@ -1906,9 +1974,11 @@ module rdd_tb_refmodel
 `endif
 
   function automatic void declare_uncorr(longint unsigned when);
+    if (selftest_requested && !st_halted && !st_drop_due) st_uncorr_drops++;
     uncorr_state = 1;
     sw_phase = SW_NONE;
     selftest_requested = 0;
+    st_late_request = NEVER;
     st_halted = 0;
     st_start = NEVER;
     st_hold_armed = 0;
@@ -3708,6 +3778,7 @@ module rdd_tb_refmodel
           if (!selftest_requested && !uncorr_state && st_drop_cycle != NEVER &&
               st_drop_next_request == NEVER)
             st_drop_next_request = cycle;
+          if (selftest_requested && !uncorr_state) selftest_second_request();
           selftest_requested = 1;
         end
         case (paddr)

@@ -1974,11 +1974,232 @@ module tb_top;
   // target at the request, one whose match counts during the raises, then the fallback). For
   // late_target +request_record=N must be met exactly. A dropped run reads STATUS with its setup
   // phase in W+status_at (15 unless given), and +target_after=1 needs a target whose match counts
-  // after W+14 while the run still retires. A fallback run reads CNT_ROLLBACK with its setup phase
-  // in L+count_at, and after the self-test flips the main core's first instruction. That rollback
-  // returns to the fallback's target and must be recovered, with +esc_count=2, because the
-  // fallback counts neither for escalation nor as a previous rollback.
+  // after W+14 while the run still retires. A dropped run with +second_at=D makes a second request
+  // with its access phase in W+D, and one with +uncorr_at=U makes the pair uncorrectable with its
+  // fault output rising in W+U (both below). A fallback run reads CNT_ROLLBACK with its setup
+  // phase in L+count_at, and after the self-test flips the main core's first instruction. That
+  // rollback returns to the fallback's target and must be recovered, with +esc_count=2, because
+  // the fallback counts neither for escalation nor as a previous rollback.
   localparam longint unsigned RUN_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // Retirement ready expected at the main port in cycle W+offset of a request dropped in W+14,
+  // with a second request in W' = W+second_at from W+13 on. The first hold raises ready in W+4,
+  // W+7, W+10 and W+13 and releases it from W+16, and the second holds from W'+2 with up to
+  // own_raises raises from W'+4.
+  function automatic bit own_hold_ready(int offset, int second_at, int own_raises);
+    int own;
+    if (offset < 16) return offset >= 4 && offset <= 13 && (offset - 4) % 3 == 0;
+    if (offset < second_at + 2) return 1;
+    own = offset - second_at;
+    return own >= 4 && (own - 4) % 3 == 0 && (own - 4) / 3 < own_raises;
+  endfunction
+
+  // The first request is dropped in W+14 and the second, from W+13 on, holds as a request of its
+  // own. The run ends at raise end_at_raise counted over both holds, and every cycle with ready
+  // high between them (W+16 to W'+1) retires one more instruction, so the second hold sees J
+  // raises of its own. With J up to four it halts in W'+3J+5 after the run's last instruction,
+  // and otherwise it is dropped in W'+14 in turn, which the caller checks as for the first.
+  task automatic selftest_own_hold(longint unsigned request, int second_at, int end_at_raise,
+                                   output bit halted);
+    longint unsigned own;
+    longint unsigned hold_end;
+    longint unsigned status_setup;
+    int own_raises;
+    int wrong;
+    bit ready_seen[$];
+    logic [31:0] status_mid;
+    own = request + longint'(second_at);
+    own_raises = end_at_raise - 4 - (second_at > 14 ? second_at - 14 : 0);
+    halted = own_raises <= 4;
+    if (own_raises < 1) begin
+      fail($sformatf(
+           "+end_at_raise=%0d ends the run before the hold of W+%0d", end_at_raise, second_at));
+      return;
+    end
+    hold_end = halted ? own + 3 * own_raises + 5 : own + 13;
+
+    // Ready from W+2, beside the second request and a STATUS read after the first drop
+    status_setup = 0;
+    fork
+      begin
+        while (cycle < request + 2) @(negedge clk);
+        while (cycle <= hold_end) begin
+          ready_seen.push_back(core_in[MAIN].ret_ready);
+          @(negedge clk);
+        end
+      end
+      begin
+        while (cycle + 2 < own) @(negedge clk);
+        apb_write(RDD_REG_CTRL, 32'h1);
+        @(negedge clk);
+        while (cycle + 1 < request + 15) @(negedge clk);
+        status_setup = cycle + 1;
+        apb_read(RDD_REG_STATUS, status_mid);
+      end
+    join
+    $display(
+        "%s: second request in W+%0d = %0d, %0d own raises due, STATUS %h with its setup phase in %0d, %0d drops",
+        test_name, second_at, own, own_raises, status_mid, status_setup, u_model.st_drops);
+    if (u_model.st_drops != 1 || u_model.st_own_holds != 1 || u_model.st_loose_decisions != 0) begin
+      missed($sformatf(
+             "the model made %0d drops and %0d holds of a later request, %0d decisions loose",
+             u_model.st_drops,
+             u_model.st_own_holds,
+             u_model.st_loose_decisions
+             ));
+      return;
+    end
+
+    wrong = 0;
+    foreach (ready_seen[i])
+      if (ready_seen[i] !== own_hold_ready(i + 2, second_at, halted ? own_raises : 4)) begin
+        if (wrong < 4)
+          fail($sformatf(
+               "retirement ready %b in W+%0d = %0d, the second request in W+%0d",
+               ready_seen[i],
+               i + 2,
+               request + 2 + i,
+               second_at
+               ));
+        wrong++;
+      end
+    if (wrong > 4) fail($sformatf("%0d cycles of the two holds with ready wrong", wrong));
+
+    // Bit 9 stays low after the first drop, and bit 2 shows the second request
+    if (status_mid[10:9] !== 2'b10 || status_mid[3:2] !== 2'b01)
+      fail($sformatf(
+           "STATUS reads %h with its setup phase in %0d, expected bits 10 and 2 set and 9 and 3 clear",
+           status_mid,
+           status_setup
+           ));
+    if (halted) begin
+      @(negedge clk);
+      $display("%s: the second request halted the main port in %0d", test_name, halt_rose[MAIN]);
+      if (halt_rose[MAIN] != own + 3 * own_raises + 5)
+        fail($sformatf(
+             "the second request halted the main port in %0d, expected W'+%0d = %0d",
+             halt_rose[MAIN],
+             3 * own_raises + 5,
+             own + 3 * own_raises + 5
+             ));
+    end else if (halt_rose[MAIN] > request || core_in[MAIN].halt) begin
+      fail($sformatf("halt rose at the main port in %0d before W'+14", halt_rose[MAIN]));
+    end
+  endtask
+
+  // A difference in the checker's acknowledge group with no recovery target makes the pair
+  // uncorrectable, with fault_uncorr rising in W+uncorr_at (three cycles after T, which the
+  // triple build takes in the third core's cycle, one after the checker's), while the newest
+  // record is still continued after the last raise. The read of STATUS with its setup phase in
+  // W+14 decides: bit 3 shown there drops the request as an uncorrectable pair does and keeps
+  // bit 9, and otherwise the request was dropped in W+14 for want of a target and bit 9 falls.
+  // We take bit 3 as set with fault_uncorr, so a rise up to W+14 must show, and one from W+16
+  // must not.
+  task automatic selftest_uncorr_hold(longint unsigned request, int uncorr_at);
+    longint unsigned flip_cycle;
+    longint unsigned rise;
+    logic [31:0] status_w14;
+    logic [31:0] status_after;
+    bit shown;
+    bit target;
+    check_final_state = 0;
+    flip_cycle = request + longint'(uncorr_at) - 3;
+`ifdef RDD_TRIPLE
+    flip_cycle -= longint'(core_lag(THIRD) - core_lag(CHK));
+`endif
+    target = 0;
+    fork
+      begin
+        while (cycle < flip_cycle) @(negedge clk);
+        target = u_model.target_recoverable();
+        flip[CHK].halt_ack = 1;
+        @(negedge clk);
+        flip[CHK].halt_ack = 0;
+      end
+      begin
+        while (cycle + 1 < request + 14) @(negedge clk);
+        apb_read(RDD_REG_STATUS, status_w14);
+      end
+    join
+    wait_cycles(40);
+    apb_read(RDD_REG_STATUS, status_after);
+    shown = status_w14[3];
+    rise  = u_fcu.last_rise(1);
+    $display(
+        "%s: difference in %0d, fault_uncorr from %0d, STATUS %h in W+14 and %h after, %0d drops, %0d dropped as uncorrectable",
+        test_name, flip_cycle, rise, status_w14, status_after, u_model.st_drops,
+        u_model.st_uncorr_drops);
+    if (target || u_model.st_raise_cycles.size() != 4 || u_model.st_loose_decisions != 0) begin
+      missed($sformatf(
+             "a recovery target at the difference (%0b), or %0d raises before it",
+             target,
+             u_model.st_raise_cycles.size()
+             ));
+      return;
+    end
+    if (!u_model.uncorr_state || u_model.uncorr_cycle != request + uncorr_at ||
+        rise != longint'(request + uncorr_at))
+      fail($sformatf(
+           "fault_uncorr rose in %0d and the model's uncorrectable state from %0d, expected W+%0d = %0d",
+           rise,
+           u_model.uncorr_cycle,
+           uncorr_at,
+           request + uncorr_at
+           ));
+    foreach (u_model.st_raise_cycles[i])
+      if (u_model.st_raise_cycles[i] != request + 4 + 3 * i)
+        fail($sformatf(
+             "raise %0d of ready in %0d, expected in %0d",
+             i + 1,
+             u_model.st_raise_cycles[i],
+             request + 4 + 3 * i
+             ));
+
+    if (uncorr_at <= 14 && !shown)
+      fail($sformatf(
+           "STATUS reads %h with its setup phase in W+14 = %0d, fault_uncorr high from %0d",
+           status_w14,
+           request + 14,
+           rise
+           ));
+    if (uncorr_at >= 16 && shown)
+      fail($sformatf(
+           "STATUS reads %h with its setup phase in W+14 = %0d, fault_uncorr only from %0d",
+           status_w14,
+           request + 14,
+           rise
+           ));
+    if (!shown && status_w14[2] !== 1'b1)
+      fail($sformatf(
+           "STATUS reads %h with its setup phase in W+14 = %0d, the request still waits there",
+           status_w14,
+           request + 14
+           ));
+
+    // Bit 9 is kept by the uncorrectable drop and falls with the drop for want of a target
+    if (status_after[3] !== 1'b1 || status_after[2] !== 1'b0 || status_after[10] !== 1'b1 ||
+        status_after[9] !== shown)
+      fail($sformatf(
+           "STATUS reads %h after the drop, expected bits 10 and 3 set, 2 clear and 9 %0b",
+           status_after,
+           shown
+           ));
+    if (shown ? (u_model.st_uncorr_drops != 1 || u_model.st_drops != 0) :
+                (u_model.st_uncorr_drops != 0 || u_model.st_drops != 1))
+      fail($sformatf(
+           "the model made %0d drops for want of a target and %0d as uncorrectable, the read of W+14 shows bit 3 %0b",
+           u_model.st_drops,
+           u_model.st_uncorr_drops,
+           shown
+           ));
+    if (g_core[MAIN].u_core.selftests != 0)
+      fail("a self-test ran after the pair turned uncorrectable");
+    apb_expect(RDD_REG_ST_RESULT, 32'h17F, 32'h17F, "boot self-test result");
+    apb_expect(RDD_REG_LAST_INFO, 32'h1F0F, {19'd0, RDD_SRC_NO_TARGET, 4'd0, RDD_CLS_UNCORR},
+               "last error record");
+    if (!core_in[MAIN].halt || !core_in[CHK].halt)
+      fail("cores not halted after an uncorrectable fault");
+  endtask
 
   function automatic int run_state_differences(string name, logic [63:0] arch[RDD_ENTRIES],
                                                logic [63:0] last_pc, bit final_ok);
@@ -2006,6 +2227,9 @@ module tb_top;
     int unsigned end_at_raise;
     int unsigned count_at;
     int unsigned status_at;
+    int second_at;
+    int uncorr_at;
+    int unsigned drops_expected;
     int last_dest;
     int retired_goal;
     int raises;
@@ -2030,12 +2254,15 @@ module tb_top;
     bit dropped;
     bit target_after;
     bit target_at_read;
+    bit own_halted;
     if (!$value$plusargs("expect=%s", expect_case)) expect_case = "fallback";
     if (!$value$plusargs("request_at=%d", request_at)) request_at = 0;
     if (!$value$plusargs("request_record=%d", request_record)) request_record = 0;
     if (!$value$plusargs("end_at_raise=%d", end_at_raise)) end_at_raise = 0;
     if (!$value$plusargs("count_at=%d", count_at) || count_at < 1) count_at = 1;
     if (!$value$plusargs("status_at=%d", status_at) || status_at < 14) status_at = 15;
+    if (!$value$plusargs("second_at=%d", second_at) || second_at < 3) second_at = 0;
+    if (!$value$plusargs("uncorr_at=%d", uncorr_at) || uncorr_at < 14) uncorr_at = 0;
     target_after = $test$plusargs("target_after=1");
     late_target = expect_case == "late_target";
     dropped = expect_case == "dropped";
@@ -2108,8 +2335,38 @@ module tb_top;
       apb_read(RDD_REG_STATUS, status_w14);
     end
 
+    // A second request up to W+12 joins the first, and one from W+13 on holds on its own
+    drops_expected = 1;
+    own_halted = 0;
+    if (dropped && uncorr_at > 0) begin
+      selftest_uncorr_hold(request, uncorr_at);
+      return;
+    end
+    if (dropped && second_at >= 13) begin
+      selftest_own_hold(request, second_at, int'(end_at_raise), own_halted);
+      if (misses != 0) begin
+        wait_program_end();
+        return;
+      end
+      request += longint'(second_at);
+      if (!own_halted) drops_expected = 2;
+    end else if (dropped && second_at > 0) begin
+      while (cycle + 2 < request + second_at) @(negedge clk);
+      apb_write(RDD_REG_CTRL, 32'h1);
+      @(negedge clk);
+      if (u_model.st_joined_requests != 1 || u_model.st_request_cycle != request)
+        fail($sformatf(
+             "the model joined %0d requests and holds for the one of %0d, the second in W+%0d",
+             u_model.st_joined_requests,
+             u_model.st_request_cycle,
+             second_at
+             ));
+    end
+
     // The drop: ready from W+16 through the rest of the run, beside the STATUS read
-    if (dropped) begin
+    if (dropped && own_halted) begin
+      // The second request's halt and test follow below
+    end else if (dropped) begin
       ready_low = 0;
       first_low = RUN_NEVER;
       target_at_read = 0;
@@ -2139,8 +2396,8 @@ module tb_top;
           "%s: request in %0d, %0d raises of ready (%0d to %0d), %0d drops, STATUS %h in W+%0d, run retired by %0d",
           test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
           raises > 0 ? raise_cycles[$] : 0, u_model.st_drops, status_drop, status_at, run_end);
-      if (u_model.st_drops != 1 || u_model.st_fallbacks_due != 0 || u_model.st_loose_decisions != 0)
-      begin
+      if (u_model.st_drops != drops_expected || u_model.st_fallbacks_due != 0 ||
+          u_model.st_loose_decisions != 0) begin
         missed($sformatf(
                "the model made %0d drops and %0d fallbacks, %0d decisions loose",
                u_model.st_drops,
