@@ -807,6 +807,10 @@ Each fix comes with a test that fails on the RTL before it.
        ``unit/rbk_stc_triple``, ``top/selftest_csr_run_no_target``,
        ``_no_target_w14``, ``_target_after``, ``top/selftest_inside_pause``
        and the ``top3`` lines of ``_no_target`` and ``_target_after`` (fail
-       on the RTL before the fix), ``a_drop_outcome``, ``a_drop_hold``,
+       on the RTL before the fix), ``_own_w13`` and ``_own_w14`` in both
+       builds (fail on the first version of the fix, which raised ready early
+       for a request arriving with the drop), ``_join_w12``, ``_own_w15``,
+       ``_uncorr_w14``, ``_uncorr_w15``, ``_uncorr_w16``,
+       ``a_drop_outcome``, ``a_drop_hold``,
        ``a_done_falls_at_drop`` and ``a_release_fresh`` of ``rdd_stc_chk``,
        mutants m60 and m61

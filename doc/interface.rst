@@ -1026,7 +1026,8 @@ would be set in the cycle after the clear's access phase is kept.
      - RO
      - 0x100
      - [0] running, [1] rollback active, [2] self-test active, [3]
-       uncorrectable, [4] recovery target present, [7:5] pending intervals,
+       uncorrectable (from the cycle in which ``fault_uncorr`` first rises),
+       [4] recovery target present, [7:5] pending intervals,
        [8] fabric idle, [9] self-test done (falls when a request is dropped
        without a recovery target, see Self-test), [10] last self-test
        passed, [11] lock, [12] split mode, [13] switch requested or running

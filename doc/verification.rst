@@ -121,6 +121,15 @@ rollback, the uncorrectable state and a new request's hold, counts in
 ``st_drop_ready_lows``, and the tests judge the count. The model also counts
 the drops and the ``STATUS`` reads it checked after them.
 
+A second request whose access phase is W+12 or earlier joins the waiting one
+and is dropped with it. One from W+13 on waits for the decision in W+14, and
+after a drop it has a hold of its own from its own access phase W', with bit 2
+kept high for it. The model takes ``STATUS`` bit 3 to rise with
+``fault_uncorr``. If it rises by W+14 the request is dropped as by an
+uncorrectable pair and bit 9 is kept. A rise in W+16 or later leaves the drop
+for want of a target, and for a rise in W+15 the test's ``STATUS`` read set up
+in W+14 tells which rule applies.
+
 The hold step sees a target two cycles after the cycle m in which its match
 counts (T+2 of the interval), so in W+14 it sees a match that counted by W+12.
 The interface ties the outcome to ``STATUS`` bit 4 as a read whose setup phase
@@ -475,6 +484,39 @@ fails on any error they report. Tests are lines of ``dv/top/tests.txt``.
        that ``STATUS`` bit 4 is high after the run. The later target brings
        neither a halt nor a fallback. A run without such a target is a
        missed case. Fails on the RTL of commit 48bf825 in both builds
+   * - ``selftest_csr_run_join_w12``
+     - the stream of ``selftest_csr_run_no_target`` with a second request in
+       W+12 (``top`` and ``top3``)
+     - one drop only: raises in W+4, W+7, W+10 and W+13, no halt, ready high
+       from W+16 to the end of the run, ``STATUS`` bits 2 and 9 low from a
+       read set up in W+15. A third request halts in W+5 and passes
+   * - ``selftest_csr_run_own_w13``
+     - the same with the second request in W' = W+13 (``top`` and ``top3``)
+     - ready every cycle from W+2 to W'+13, bits 2 and 10 set and 3 and 9
+       clear in a read set up in W+15, four raises from W'+4 and the drop in
+       W'+14 with its checks, then a third request that halts in W+5. Fails
+       on the RTL of commit d00663d in both builds (ready high in W'+3)
+   * - ``selftest_csr_run_own_w14``
+     - the same with the second request in W' = W+14 (``top`` and ``top3``)
+     - raises in W'+4 and W'+7, the halt in W'+11, the test passes with
+       bits 9 and 10 set again, no rollback, the model's live state at the
+       end. Fails on the RTL of commit d00663d in both builds (ready high in
+       W'+2, halt in W'+9)
+   * - ``selftest_csr_run_own_w15``
+     - the same with the second request in W' = W+15 (``top``)
+     - ready high in W+16 only between the holds, raises in W'+4 and W'+7,
+       the halt in W'+11
+   * - ``selftest_csr_run_uncorr_w14``
+     - the no-target stream with a one-cycle difference in the checker's
+       ``halt_ack``, so ``fault_uncorr`` rises in W+14 (``top`` and ``top3``,
+       where the difference comes a cycle earlier)
+     - four raises, bit 3 in the read set up in W+14, then bits 3, 9 and 10
+       set and bit 2 clear, no test, ``ST_RESULT`` still 0x17F, the last
+       record uncorrectable with source 18
+   * - ``selftest_csr_run_uncorr_w15``, ``selftest_csr_run_uncorr_w16``
+     - the same with ``fault_uncorr`` rising in W+15 (``top``) or W+16
+       (``top`` and ``top3``)
+     - the read set up in W+14 shows bit 2 and not bit 3, and bit 9 falls
    * - ``selftest_after_rollback``
      - a self-test requested during a rollback, every ``restore_ack`` at
        least 12 cycles after the resume
