@@ -644,6 +644,12 @@ nor the simulator.
   comes later than W+5, so the lines that need a record retired right
   before the halt reach their case through the stall close made in the
   hold (`doc/verification.rst`).
+- The reference model accepts either outcome of a requested self-test's
+  decision in W+14 when the recovery target's match counts from W+11 to
+  W+14, because the interface does not give the cycle in which `STATUS`
+  bit 4 shows a new match (`doc/verification.rst`). It also takes a
+  request made while a self-test runs as part of that test, where the
+  interface runs it afterwards, and no line requests a self-test during one.
 - The interface gives a write error's `FAULT` bit 3 cycle (the third cycle
   after its response's handshake) but not the cycle in which it is detected,
   which the rule "records and counters change two cycles after the
