@@ -649,7 +649,8 @@ nor the simulator.
   W+14, because the interface does not give the cycle in which `STATUS`
   bit 4 shows a new match (`doc/verification.rst`). It also takes a
   request made while a self-test runs as part of that test, where the
-  interface runs it afterwards, and no line requests a self-test during one.
+  interface runs it afterwards. No top-level line was found that requests
+  a self-test while one runs.
 - The interface gives a write error's `FAULT` bit 3 cycle (the third cycle
   after its response's handshake) but not the cycle in which it is detected,
   which the rule "records and counters change two cycles after the
