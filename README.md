@@ -400,23 +400,20 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit b060734, whose
-`rtl/` is that of this tree and whose `dv/` differs only in one task of
-`dv/unit/stc/tb_stc.sv` and one function of the reference model that
-replace repeated lines (after which `unit/stc` and 45 self-test, split
-self-test and reduced lines passed again), with an empty HOME on eight cores,
-and passed in 16 minutes 56 s (lint, elab, formal 13 min 40 s and test
-13 min 45 s side by side, and mutants 16 min 27 s from the start). `make
+On the current tree `.ci/run` ran on a clean clone of commit 364c51c, which
+differs from this tree only in this paragraph, with an empty HOME on eight
+cores, and passed in 10 minutes 8 s (lint, elab, formal 6 min 25 s and test
+7 min 56 s side by side, and mutants 9 min 51 s from the start). `make
 test` ran every unit test and the full, reduced, triple and reduced-triple
-top-level lines: 300 passed, none failed, and 2 are listed known failures
+top-level lines: 315 passed, none failed, and 2 are listed known failures
 (`top/merged` and `top/split_stall`, below). `make formal` ran 21 tasks,
-every one passed (`doc/formal.rst`). `make mutants` ran all 55 rows of
-`dv/mutants/mutants.tsv`: 49 killed, 6 proved equivalent by unbounded
+every one passed (`doc/formal.rst`). `make mutants` ran all 57 rows of
+`dv/mutants/mutants.tsv`: 51 killed, 6 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measured
-99.8% of the RTL's lines (2,660 of 2,664), 99.6% of its branches (1,113 of
-1,117) and 94.8% of its expression terms (4,142 of 4,369) after the
+99.8% of the RTL's lines (2,662 of 2,666), 99.6% of its branches (1,114 of
+1,118) and 94.8% of its expression terms (4,156 of 4,383) after the
 exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
-for lines and branches (98.5%, 98.1% and 91.8% for the whole RTL before the
+for lines and branches (98.5%, 98.2% and 91.9% for the whole RTL before the
 exclusions), and every cover point but the one waived is hit. `top/split_stall`
 fails and writes no coverage data. `make model`
 (outside CI) checked the models of this tree, `ivl_msg` (12,362,344 states
