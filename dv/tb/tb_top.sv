@@ -1999,6 +1999,14 @@ module tb_top;
   // high between them (W+16 to W'+1) retires one more instruction, so the second hold sees J
   // raises of its own. With J up to four it halts in W'+3J+5 after the run's last instruction,
   // and otherwise it is dropped in W'+14 in turn, which the caller checks as for the first.
+  // Raises of ready in a self-test's hold, in W+4 and every third cycle after
+  function automatic void check_raise_cycles(longint unsigned request, longint unsigned raises[$]);
+    foreach (raises[i])
+    if (raises[i] != request + 4 + 3 * i)
+      fail($sformatf(
+           "raise %0d of ready in %0d, expected in %0d", i + 1, raises[i], request + 4 + 3 * i));
+  endfunction
+
   task automatic selftest_own_hold(longint unsigned request, int second_at, int end_at_raise,
                                    output bit halted);
     longint unsigned own;
@@ -2146,14 +2154,7 @@ module tb_top;
            uncorr_at,
            request + uncorr_at
            ));
-    foreach (u_model.st_raise_cycles[i])
-      if (u_model.st_raise_cycles[i] != request + 4 + 3 * i)
-        fail($sformatf(
-             "raise %0d of ready in %0d, expected in %0d",
-             i + 1,
-             u_model.st_raise_cycles[i],
-             request + 4 + 3 * i
-             ));
+    check_raise_cycles(request, u_model.st_raise_cycles);
 
     if (uncorr_at <= 14 && !shown)
       fail($sformatf(
@@ -2408,14 +2409,7 @@ module tb_top;
         return;
       end
       if (raises != 4) fail($sformatf("%0d raises of ready before the drop, expected 4", raises));
-      foreach (raise_cycles[i])
-      if (raise_cycles[i] != request + 4 + 3 * i)
-        fail($sformatf(
-             "raise %0d of ready in %0d, expected in %0d",
-             i + 1,
-             raise_cycles[i],
-             request + 4 + 3 * i
-             ));
+      check_raise_cycles(request, raise_cycles);
       if (halt_rose[MAIN] > request || core_in[MAIN].halt)
         fail($sformatf("halt rose at the main port in %0d after the drop", halt_rose[MAIN]));
       if (ready_low != 0)
@@ -2500,14 +2494,7 @@ module tb_top;
       $display("%s: request in %0d, %0d raises of ready (%0d to %0d), halt at the main port in %0d",
                test_name, request, raises, raises > 0 ? raise_cycles[0] : 0,
                raises > 0 ? raise_cycles[$] : 0, halt_at);
-      foreach (raise_cycles[i])
-      if (raise_cycles[i] != request + 4 + 3 * i)
-        fail($sformatf(
-             "raise %0d of ready in %0d, expected in %0d",
-             i + 1,
-             raise_cycles[i],
-             request + 4 + 3 * i
-             ));
+      check_raise_cycles(request, raise_cycles);
       if (u_model.st_loose_decisions != 0)
         missed("the recovery target's match counted next to the decision in W+14");
     end
