@@ -401,7 +401,10 @@ from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
 On the current tree `.ci/run` ran on a clean clone of commit 364c51c, which
-differs from this tree only in this paragraph, with an empty HOME on eight
+differs from this tree only in this paragraph and in one function of
+`dv/tb/tb_top.sv` that replaces three copies of the raise-cycle check (after
+which `make lint` and the 24 `selftest_csr_run` lines of `top` and `top3`
+passed again), with an empty HOME on eight
 cores, and passed in 10 minutes 8 s (lint, elab, formal 6 min 25 s and test
 7 min 56 s side by side, and mutants 9 min 51 s from the start). `make
 test` ran every unit test and the full, reduced, triple and reduced-triple
