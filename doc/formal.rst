@@ -216,8 +216,9 @@ task. The ``rdd_stg_vote_dual`` row was added later and is from its own run
   step 12: both lanes store to one granule in one cycle, lane 1 merges into
   the entry that lane 0 opens and rewrites one of its bytes, the interval
   closes after lane 1, and the commit and release follow.
-- ``rdd_stg_clean`` holds a read because ``vsb_lookup_hit`` reports a
-  buffered store to its line (``stg_read_held``), and later sends that same
+- ``rdd_stg_clean`` holds a read because the line lookup
+  (``vsb_lookup_keep_hit``, ``vsb_lookup_next_hit``) reports a buffered
+  store to its line (``stg_read_held``), and later sends that same
   request word to the fabric.
 
 Properties

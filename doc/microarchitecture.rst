@@ -304,6 +304,22 @@ device read, atomic or exclusive store is handled by the special engine
 (idle, ask, answer, send, wait), which asks the replay log first and sends
 the request only when the log did not answer it.
 
+The lookup is answered from registers, so no path runs from ``rdd_stg``
+through the buffer's comparators and back within one cycle. In each cycle
+``rdd_stg`` sends the line the slot holds (``stg_lookup_line``) and the
+line of the queue's head (``stg_lookup_next_line``), which the slot loads
+when it takes the next read. ``rdd_vsb`` compares both with its entries and
+its second record stage as they will stand in the next cycle, and registers
+the two answers (``vsb_lookup_keep_hit``, ``vsb_lookup_next_hit``). In that
+next cycle ``rdd_stg_lookup`` picks the answer for the line the slot took,
+by a flop of the load, and adds the buffered stores of the record register,
+which the buffer only receives in that cycle. The hit is the one the
+comparators would give on the buffer's state of that cycle, so the head
+read is held in the same cycles as before, and the bound checker of
+``rdd_top`` compares the two in every top-level test (``a_lookup_now``).
+Every entry has two comparators, one for each line. The checker's slot in
+split mode works the same way (``stg_chk_lookup_*``, ``vsb_chk_lookup_*``).
+
 The engine asks the log whatever its fill, because a replayed request is
 answered from the entry it already has. ``rpl_full`` holds back only the
 send state, where a request that the log did not answer waits for a free
@@ -615,12 +631,15 @@ Inter-unit signals
      - the open tag led the target's by 10 or less in the previous cycle; a
        term of the retirement ready like ``rcm_slot_ok``, and inside ivl a
        third reason for the stall close
-   * - ``stg_lookup_line`` / ``vsb_lookup_hit``
+   * - ``stg_lookup_line``, ``stg_lookup_next_line`` /
+       ``vsb_lookup_keep_hit``, ``vsb_lookup_next_hit``
      - stg / vsb
      - vsb / stg
-     - reg / comb
-     - line lookup of the oldest waiting core read; the hit covers every
-       entry from the buffer's record pipeline to the write response
+     - reg, reg and a mux / reg
+     - line lookup of the oldest waiting core read: the slot's line and the
+       queue head's line, answered in the next cycle for each; with the
+       record register's stores in ``rdd_stg`` the hit covers every entry
+       from the buffer's record pipeline to the write response
    * - ``vsb_rel_*`` / ``stg_rel_ready``
      - vsb / stg
      - stg / vsb
@@ -1283,7 +1302,7 @@ own record pipeline, tail register, staging FIFO and pointers. Its layout
 follows ``rbk_split_q`` one cycle late. In D+1, while the two differ, every
 pointer goes back to its base and both staging FIFOs are emptied, because
 they can only hold stale copies then. The upper half's writers and its lookup line are
-switched by the layout, so every entry keeps one comparator and one write
+switched by the layout, so every entry keeps two comparators and one write
 port. The RAM write and the release read each go to one half a cycle in
 round-robin turns, skipping a half with nothing to do, and the two halves'
 releases share the two-entry output queue in the order they were read. The
@@ -1385,11 +1404,13 @@ Split mode signals
        High in c+1 when nothing is left after cycle c, so in the cycle after
        ``stg_rel_bvalid`` of the last store, and in the cycle after a discard
        that empties the buffer
-   * - ``stg_chk_lookup_line`` / ``vsb_chk_lookup_hit``
+   * - ``stg_chk_lookup_line``, ``stg_chk_lookup_next_line`` /
+       ``vsb_chk_lookup_keep_hit``, ``vsb_chk_lookup_next_hit``
      - stg / vsb
      - vsb / stg
-     - reg / comb
-     - line lookup of the checker's oldest waiting read in the checker half
+     - reg, reg and a mux / reg
+     - line lookup of the checker's oldest waiting read in the checker half,
+       answered like the main one
    * - ``vsb_rel_core``
      - vsb
      - stg

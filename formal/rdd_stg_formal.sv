@@ -144,7 +144,8 @@ module rdd_stg_formal (
     sig_cmp_valid,
     sig_cmp_mismatch,
     sig_cmp_test,
-    vsb_lookup_hit,
+    vsb_lookup_keep_hit,
+    vsb_lookup_next_hit,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
@@ -153,7 +154,8 @@ module rdd_stg_formal (
     vsb_fence_hold,
     vsb_drained,
     vsb_space_ok,
-    vsb_chk_lookup_hit,
+    vsb_chk_lookup_keep_hit,
+    vsb_chk_lookup_next_hit,
     vsb_chk_fence_hold,
     vsb_chk_drained,
     vsb_chk_space_ok,
@@ -467,9 +469,13 @@ module rdd_stg_formal (
   wire stg_fabric_idle;
   wire stg_core_idle;
   wire [RDD_LINE_W-1:0] stg_lookup_line;
-  input wire vsb_lookup_hit;
+  wire [RDD_LINE_W-1:0] stg_lookup_next_line;
+  input wire vsb_lookup_keep_hit;
+  input wire vsb_lookup_next_hit;
   wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
-  input wire vsb_chk_lookup_hit;
+  wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  input wire vsb_chk_lookup_keep_hit;
+  input wire vsb_chk_lookup_next_hit;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -781,9 +787,13 @@ module rdd_stg_formal (
       .stg_fabric_idle(stg_fabric_idle),
       .stg_core_idle(stg_core_idle),
       .stg_lookup_line(stg_lookup_line),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .vsb_lookup_keep_hit(vsb_lookup_keep_hit),
+      .vsb_lookup_next_hit(vsb_lookup_next_hit),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .vsb_chk_lookup_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_chk_lookup_next_hit(vsb_chk_lookup_next_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),

@@ -7,7 +7,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -I . -D RDD_FORMAL_STAGGER --top rdd_stg_formal rdd_rst_stage.v rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_issue.v rdd_stg_chk_issue.v rdd_stg_inv.v rdd_stg_count.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
+read_slang -I . -D RDD_FORMAL_STAGGER --top rdd_stg_formal rdd_rst_stage.v rdd_fifo.v rdd_stg_ret.v rdd_stg_bundle.v rdd_stg_hold.v rdd_stg_lookup.v rdd_stg_issue.v rdd_stg_chk_issue.v rdd_stg_inv.v rdd_stg_count.v rdd_stg_fabric.v rdd_stg.v rdd_stg_formal.sv
 prep -top rdd_stg_formal
 flatten
 memory_map
@@ -20,6 +20,7 @@ memory_map
 ../rtl/stg/rdd_stg_ret.v
 ../rtl/stg/rdd_stg_bundle.v
 ../rtl/stg/rdd_stg_hold.v
+../rtl/stg/rdd_stg_lookup.v
 ../rtl/stg/rdd_stg_issue.v
 ../rtl/stg/rdd_stg_chk_issue.v
 ../rtl/stg/rdd_stg_inv.v

@@ -46,7 +46,6 @@ module rdd_vsb_formal (
     reset_done <= port_reset_done;
   end
 
-  wire vsb_lookup_hit;
   wire vsb_rel_valid;
   wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -84,9 +83,13 @@ module rdd_vsb_formal (
       .rbk_discard(discard),
       .err_uncorr(1'b0),
       .stg_lookup_line(lookup_line_pick),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(lookup_line_pick),
+      .vsb_lookup_keep_hit(),
+      .vsb_lookup_next_hit(),
       .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
-      .vsb_chk_lookup_hit(),
+      .stg_chk_lookup_next_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_keep_hit(),
+      .vsb_chk_lookup_next_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
@@ -316,9 +319,9 @@ module rdd_vsb_formal (
       stall_q <= 4'd0;
     end else begin
       old_target_q <= target_tag;
-      r2_store_q <= valid_r1;
-      r2_seq_q[0] <= r1_seq_q[0+:SEQ_W];
-      r2_seq_q[1] <= r1_seq_q[SEQ_W+:SEQ_W];
+      r2_store_q   <= valid_r1;
+      r2_seq_q[0]  <= r1_seq_q[0+:SEQ_W];
+      r2_seq_q[1]  <= r1_seq_q[SEQ_W+:SEQ_W];
 
       for (seq = 0; seq < SEQS; seq = seq + 1) begin
         // Commit of (target, commit]
@@ -337,11 +340,11 @@ module rdd_vsb_formal (
       end
       if (r2_store_q[0]) begin
         seq_state_q[r2_seq_q[0]] <= SEQ_HELD;
-        seq_tag_q[r2_seq_q[0]] <= lane_tag_r2[0+:RDD_TAG_W];
+        seq_tag_q[r2_seq_q[0]]   <= lane_tag_r2[0+:RDD_TAG_W];
       end
       if (r2_store_q[1]) begin
         seq_state_q[r2_seq_q[1]] <= SEQ_HELD;
-        seq_tag_q[r2_seq_q[1]] <= lane_tag_r2[RDD_TAG_W+:RDD_TAG_W];
+        seq_tag_q[r2_seq_q[1]]   <= lane_tag_r2[RDD_TAG_W+:RDD_TAG_W];
       end
 
       if (rel_fire) begin

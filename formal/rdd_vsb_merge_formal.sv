@@ -70,7 +70,6 @@ module rdd_vsb_merge_formal (
 
   wire [6:0] watch_lsb = {watch_q, 3'b000};
 
-  wire vsb_lookup_hit;
   wire vsb_rel_valid;
   wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -108,9 +107,13 @@ module rdd_vsb_merge_formal (
       .rbk_discard(discard),
       .err_uncorr(1'b0),
       .stg_lookup_line(lookup_line_pick),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(lookup_line_pick),
+      .vsb_lookup_keep_hit(),
+      .vsb_lookup_next_hit(),
       .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
-      .vsb_chk_lookup_hit(),
+      .stg_chk_lookup_next_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_keep_hit(),
+      .vsb_chk_lookup_next_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),

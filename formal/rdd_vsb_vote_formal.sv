@@ -99,7 +99,6 @@ module rdd_vsb_vote_formal (
   wire ivl_resync_rollback;
   wire ivl_tag_room;
 
-  wire vsb_lookup_hit;
   wire vsb_rel_valid;
   wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -182,9 +181,13 @@ module rdd_vsb_vote_formal (
       .rbk_discard(rbk_discard),
       .err_uncorr(1'b0),
       .stg_lookup_line(lookup_line_pick),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(lookup_line_pick),
+      .vsb_lookup_keep_hit(),
+      .vsb_lookup_next_hit(),
       .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
-      .vsb_chk_lookup_hit(),
+      .stg_chk_lookup_next_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_keep_hit(),
+      .vsb_chk_lookup_next_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),

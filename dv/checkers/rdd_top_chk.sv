@@ -62,7 +62,22 @@ module rdd_top_chk (
     fab_awvalid,
     fab_awready,
     fab_awid,
-    unit_rst_n
+    unit_rst_n,
+    lookup_line,
+    lookup_hit,
+    chk_lookup_line,
+    chk_lookup_hit,
+    vsb_split,
+    vsb_valid,
+    vsb_gran,
+    vsb_store_r1,
+    vsb_addr_r1,
+    vsb_store_r2,
+    vsb_addr_r2,
+    vsb_chk_store_r1,
+    vsb_chk_addr_r1,
+    vsb_chk_store_r2,
+    vsb_chk_addr_r2
 );
 
   `include "rdd_defs.vh"
@@ -132,6 +147,21 @@ module rdd_top_chk (
   input wire fab_awready;
   input wire [RDD_FAB_ID_W-1:0] fab_awid;
   input wire [UNITS-1:0] unit_rst_n;
+  input wire [RDD_LINE_W-1:0] lookup_line;
+  input wire lookup_hit;
+  input wire [RDD_LINE_W-1:0] chk_lookup_line;
+  input wire chk_lookup_hit;
+  input wire vsb_split;
+  input wire [RDD_VSB_ENTRIES-1:0] vsb_valid;
+  input wire [RDD_GRAN_W-1:0] vsb_gran[RDD_VSB_ENTRIES];
+  input wire [1:0] vsb_store_r1;
+  input wire [2*RDD_PADDR_W-1:0] vsb_addr_r1;
+  input wire [1:0] vsb_store_r2;
+  input wire [2*RDD_PADDR_W-1:0] vsb_addr_r2;
+  input wire [1:0] vsb_chk_store_r1;
+  input wire [2*RDD_PADDR_W-1:0] vsb_chk_addr_r1;
+  input wire [1:0] vsb_chk_store_r2;
+  input wire [2*RDD_PADDR_W-1:0] vsb_chk_addr_r2;
 
   // Release on a majority vote. Every interval tag keeps the vote of its
   // signatures since it last became the open tag. A buffer entry may turn
@@ -353,6 +383,45 @@ module rdd_top_chk (
   assert property (@(posedge clk) disable iff (!rst_n) block_q |-> rbk_halt_req || rbk_busy)
   else $error("rdd_rbk: halt and busy both low inside a request block");
 
+  // Line lookups. The store buffer answers a head read's lookup from registers,
+  // for the line the slot holds and the line it loads next, and the staging
+  // unit picks one and adds the stores of its record register. The hit it acts
+  // on must be the line's hit against the buffer as it stands in this cycle:
+  // a valid entry of the core's part of the ring on that line, or a buffered
+  // store on it in either record stage.
+  function automatic logic stage_hit(logic [1:0] store, logic [2*RDD_PADDR_W-1:0] addr,
+                                     logic [RDD_LINE_W-1:0] line);
+    return (store[0] && addr[RDD_LINE_LSB+:RDD_LINE_W] == line) ||
+        (store[1] && addr[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W] == line);
+  endfunction
+
+  logic exp_lookup_hit;
+  logic exp_chk_lookup_hit;
+
+  always_comb begin
+    exp_lookup_hit = stage_hit(vsb_store_r1, vsb_addr_r1, lookup_line) ||
+        stage_hit(vsb_store_r2, vsb_addr_r2, lookup_line);
+    exp_chk_lookup_hit = stage_hit(vsb_chk_store_r1, vsb_chk_addr_r1, chk_lookup_line) ||
+        stage_hit(vsb_chk_store_r2, vsb_chk_addr_r2, chk_lookup_line);
+    for (int idx = 0; idx < RDD_VSB_ENTRIES; idx++) begin
+      if (vsb_valid[idx]) begin
+        if (vsb_split && idx >= RDD_VSB_HALF) begin
+          exp_chk_lookup_hit |= vsb_gran[idx][RDD_GRAN_W-1-:RDD_LINE_W] == chk_lookup_line;
+        end else begin
+          exp_lookup_hit |= vsb_gran[idx][RDD_GRAN_W-1-:RDD_LINE_W] == lookup_line;
+        end
+      end
+    end
+  end
+
+  a_lookup_now :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_hit == exp_lookup_hit)
+  else $error("rdd_top: main lookup hit %b, buffer now %b", lookup_hit, exp_lookup_hit);
+
+  a_chk_lookup_now :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_lookup_hit == exp_chk_lookup_hit)
+  else $error("rdd_top: checker lookup hit %b, buffer now %b", chk_lookup_hit, exp_chk_lookup_hit);
+
   // Unit reset stages
   // Every unit leaves reset in the same cycle, one clock after the synchronizer, and enters it
   // with the synchronizer. The stage flops can power up high in simulation, so the first edge
@@ -456,5 +525,20 @@ bind rdd_top rdd_top_chk u_rdd_top_chk (
       u_sig.rdd_sig_rst_n,
       u_cmp.rdd_cmp_rst_n,
       u_stg.rdd_stg_rst_n
-    })
+    }),
+    .lookup_line(stg_lookup_line),
+    .lookup_hit(u_stg.main_lookup_hit),
+    .chk_lookup_line(stg_chk_lookup_line),
+    .chk_lookup_hit(u_stg.chk_lookup_hit),
+    .vsb_split(u_vsb.rdd_vsb_split),
+    .vsb_valid(u_vsb.u_entries.rdd_vsb_valid_q),
+    .vsb_gran(u_vsb.u_entries.rdd_vsb_gran_q),
+    .vsb_store_r1(u_vsb.rdd_vsb_store_r1),
+    .vsb_addr_r1(u_vsb.rdd_vsb_addr_r1),
+    .vsb_store_r2(u_vsb.rdd_vsb_store_r2),
+    .vsb_addr_r2(u_vsb.rdd_vsb_addr_r2),
+    .vsb_chk_store_r1(u_vsb.rdd_vsb_chk_store_r1),
+    .vsb_chk_addr_r1(u_vsb.rdd_vsb_chk_addr_r1),
+    .vsb_chk_store_r2(u_vsb.rdd_vsb_chk_store_r2),
+    .vsb_chk_addr_r2(u_vsb.rdd_vsb_chk_addr_r2)
 );

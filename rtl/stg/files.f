@@ -1,6 +1,7 @@
 rtl/stg/rdd_stg_ret.v
 rtl/stg/rdd_stg_bundle.v
 rtl/stg/rdd_stg_hold.v
+rtl/stg/rdd_stg_lookup.v
 rtl/stg/rdd_stg_issue.v
 rtl/stg/rdd_stg_chk_issue.v
 rtl/stg/rdd_stg_inv.v

@@ -259,9 +259,13 @@ module rdd_stg (
     stg_fabric_idle,
     stg_core_idle,
     stg_lookup_line,
-    vsb_lookup_hit,
+    stg_lookup_next_line,
+    vsb_lookup_keep_hit,
+    vsb_lookup_next_hit,
     stg_chk_lookup_line,
-    vsb_chk_lookup_hit,
+    stg_chk_lookup_next_line,
+    vsb_chk_lookup_keep_hit,
+    vsb_chk_lookup_next_hit,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
@@ -574,9 +578,13 @@ module rdd_stg (
   output wire stg_fabric_idle;
   output wire stg_core_idle;
   output wire [RDD_LINE_W-1:0] stg_lookup_line;
-  input wire vsb_lookup_hit;
+  output wire [RDD_LINE_W-1:0] stg_lookup_next_line;
+  input wire vsb_lookup_keep_hit;
+  input wire vsb_lookup_next_hit;
   output wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
-  input wire vsb_chk_lookup_hit;
+  output wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  input wire vsb_chk_lookup_keep_hit;
+  input wire vsb_chk_lookup_next_hit;
   input wire vsb_rel_valid;
   input wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   input wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -933,6 +941,81 @@ module rdd_stg (
   wire ans_b_push;
   wire [B_W-1:0] ans_b_data;
 
+  // Line lookups of the head reads in the store buffer. The buffer takes the
+  // checker's records in split mode, one cycle after the mode changes, as its
+  // ring follows the mode one cycle late.
+  function buffered_store;
+    input valid;
+    input store;
+    input [RDD_FLAGS_W-1:0] flags;
+    begin
+      buffered_store = valid & store & ~flags[RDD_FLAG_ATOMIC] & ~flags[RDD_FLAG_EXCL];
+    end
+  endfunction
+
+  wire [1:0] main_rec_buffered;
+  wire [1:0] chk_rec_buffered;
+  wire [2*RDD_LINE_W-1:0] main_rec_line;
+  wire [2*RDD_LINE_W-1:0] chk_rec_line;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_rec_lane
+      assign main_rec_buffered[lane] = buffered_store(
+          stg_main_rec_r1[lane*RDD_REC_W+RDD_REC_VALID_BIT],
+          stg_main_rec_r1[lane*RDD_REC_W+RDD_REC_STORE_BIT],
+          stg_main_rec_r1[lane*RDD_REC_W+RDD_REC_FLAGS_LSB+:RDD_FLAGS_W]
+      );
+      assign chk_rec_buffered[lane] = buffered_store(
+          stg_chk_rec_r1[lane*RDD_REC_W+RDD_REC_VALID_BIT],
+          stg_chk_rec_r1[lane*RDD_REC_W+RDD_REC_STORE_BIT],
+          stg_chk_rec_r1[lane*RDD_REC_W+RDD_REC_FLAGS_LSB+:RDD_FLAGS_W]
+      );
+      assign main_rec_line[lane*RDD_LINE_W+:RDD_LINE_W] =
+          stg_main_rec_r1[lane*RDD_REC_W+RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+      assign chk_rec_line[lane*RDD_LINE_W+:RDD_LINE_W] =
+          stg_chk_rec_r1[lane*RDD_REC_W+RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+    end
+  endgenerate
+
+  reg  chk_rec_on_q;
+  wire main_lookup_load;
+  wire main_lookup_hit;
+  wire chk_lookup_load;
+  wire chk_lookup_hit;
+
+  always @(posedge clk or negedge rdd_stg_rst_n) begin
+    if (!rdd_stg_rst_n) begin
+      chk_rec_on_q <= 1'b0;
+    end else begin
+      chk_rec_on_q <= split_on;
+    end
+  end
+
+  rdd_stg_lookup u_main_lookup (
+      .clk(clk),
+      .rst_n(rdd_stg_rst_n),
+      .rec_buffered(main_rec_buffered),
+      .rec_line(main_rec_line),
+      .line_load(main_lookup_load),
+      .line(stg_lookup_line),
+      .vsb_keep_hit(vsb_lookup_keep_hit),
+      .vsb_next_hit(vsb_lookup_next_hit),
+      .hit(main_lookup_hit)
+  );
+
+  rdd_stg_lookup u_chk_lookup (
+      .clk(clk),
+      .rst_n(rdd_stg_rst_n),
+      .rec_buffered(chk_rec_buffered & {2{chk_rec_on_q}}),
+      .rec_line(chk_rec_line),
+      .line_load(chk_lookup_load),
+      .line(stg_chk_lookup_line),
+      .vsb_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_next_hit(vsb_chk_lookup_next_hit),
+      .hit(chk_lookup_hit)
+  );
+
   rdd_stg_issue u_issue (
       .clk(clk),
       .rst_n(rdd_stg_rst_n),
@@ -961,7 +1044,7 @@ module rdd_stg (
       .err_uncorr(err_uncorr),
       .err_resync_start(err_resync_start),
       .stc_st_active(stc_st_active),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .lookup_hit(main_lookup_hit),
       .vsb_fence_hold(vsb_fence_hold),
       .vsb_drained(vsb_drained),
       .ivl_special_ok(ivl_special_ok),
@@ -970,6 +1053,8 @@ module rdd_stg (
       .rpl_ans_match(rpl_ans_match),
       .rpl_ans_resp(rpl_ans_resp),
       .stg_lookup_line(stg_lookup_line),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .stg_lookup_load(main_lookup_load),
       .stg_read_held(stg_read_held),
       .stg_rpl_req_valid(stg_rpl_req_valid),
       .stg_rpl_req(stg_rpl_req),
@@ -1037,10 +1122,12 @@ module rdd_stg (
       .rbk_busy(rbk_busy),
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
-      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .lookup_hit(chk_lookup_hit),
       .vsb_chk_fence_hold(vsb_chk_fence_hold),
       .vsb_chk_drained(vsb_chk_drained),
       .stg_chk_lookup_line(stg_chk_lookup_line),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .stg_chk_lookup_load(chk_lookup_load),
       .chk_ar_valid(chk_ar_valid),
       .chk_ar_req(chk_send_ar_req),
       .chk_ar_ready(chk_ar_ready),

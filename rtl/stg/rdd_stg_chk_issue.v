@@ -21,10 +21,12 @@ module rdd_stg_chk_issue (
     rbk_busy,
     rbk_discard,
     err_uncorr,
-    vsb_chk_lookup_hit,
+    lookup_hit,
     vsb_chk_fence_hold,
     vsb_chk_drained,
     stg_chk_lookup_line,
+    stg_chk_lookup_next_line,
+    stg_chk_lookup_load,
     chk_ar_valid,
     chk_ar_req,
     chk_ar_ready,
@@ -71,10 +73,13 @@ module rdd_stg_chk_issue (
   input wire rbk_busy;
   input wire rbk_discard;
   input wire err_uncorr;
-  input wire vsb_chk_lookup_hit;
+  input wire lookup_hit;
   input wire vsb_chk_fence_hold;
   input wire vsb_chk_drained;
   output wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  // The line the slot loads when it takes the next queued read, and the load
+  output wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  output wire stg_chk_lookup_load;
   output wire chk_ar_valid;
   output wire [AR_REQ_W-1:0] chk_ar_req;
   input wire chk_ar_ready;
@@ -193,7 +198,7 @@ module rdd_stg_chk_issue (
 
   // Fabric requests
   wire normal_ok = slot_valid_q & !slot_special & !wp_ready & (sp_state_q == SP_IDLE) & !blocked &
-                   !flush & !vsb_chk_lookup_hit & !vsb_chk_fence_hold & chk_rd_room;
+                   !flush & !lookup_hit & !vsb_chk_fence_hold & chk_rd_room;
 
   assign chk_ar_valid = normal_ok | (sp_send_ok & !sp_wp_q);
   assign chk_ar_req = slot_q;
@@ -262,5 +267,7 @@ module rdd_stg_chk_issue (
   assign wready_d = accept_ok & !wp_w_valid_q & !w_fire;
 
   assign stg_chk_lookup_line = lookup_line_q;
+  assign stg_chk_lookup_next_line = rq_head[AR_ADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+  assign stg_chk_lookup_load = rq_pop;
 
 endmodule

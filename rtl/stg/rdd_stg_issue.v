@@ -31,7 +31,7 @@ module rdd_stg_issue (
     err_uncorr,
     err_resync_start,
     stc_st_active,
-    vsb_lookup_hit,
+    lookup_hit,
     vsb_fence_hold,
     vsb_drained,
     ivl_special_ok,
@@ -40,6 +40,8 @@ module rdd_stg_issue (
     rpl_ans_match,
     rpl_ans_resp,
     stg_lookup_line,
+    stg_lookup_next_line,
+    stg_lookup_load,
     stg_read_held,
     stg_rpl_req_valid,
     stg_rpl_req,
@@ -130,7 +132,7 @@ module rdd_stg_issue (
   input wire err_uncorr;
   input wire err_resync_start;
   input wire stc_st_active;
-  input wire vsb_lookup_hit;
+  input wire lookup_hit;
   input wire vsb_fence_hold;
   input wire vsb_drained;
   input wire ivl_special_ok;
@@ -139,6 +141,9 @@ module rdd_stg_issue (
   input wire rpl_ans_match;
   input wire [RDD_RPL_RESP_W-1:0] rpl_ans_resp;
   output wire [RDD_LINE_W-1:0] stg_lookup_line;
+  // The line the slot loads when it takes the next queued read, and the load
+  output wire [RDD_LINE_W-1:0] stg_lookup_next_line;
+  output wire stg_lookup_load;
   output wire stg_read_held;
   output wire stg_rpl_req_valid;
   output wire [RDD_RPL_REQ_W-1:0] stg_rpl_req;
@@ -389,7 +394,7 @@ module rdd_stg_issue (
 
   // Fabric requests
   wire normal_ok = slot_valid_q & !slot_special & !wp_ready & (sp_state_q == SP_IDLE) & !blocked &
-                   !flush & !vsb_lookup_hit & !vsb_fence_hold & rd_room;
+                   !flush & !lookup_hit & !vsb_fence_hold & rd_room;
 
   assign core_ar_valid = normal_ok | (sp_send_ok & !sp_wp_q);
   assign core_ar_req = slot_q;
@@ -421,7 +426,7 @@ module rdd_stg_issue (
         slot_q <= rq_head;
         lookup_line_q <= rq_head[AR_ADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
       end
-      read_held_q <= slot_valid_q & !slot_special & vsb_lookup_hit & !flush;
+      read_held_q <= slot_valid_q & !slot_special & lookup_hit & !flush;
     end
   end
 
@@ -463,6 +468,8 @@ module rdd_stg_issue (
   assign wready_d = accept_ok & (w_inflight == 4'd0);
 
   assign stg_lookup_line = lookup_line_q;
+  assign stg_lookup_next_line = rq_head[AR_ADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+  assign stg_lookup_load = rq_pop;
   assign stg_read_held = read_held_q;
   assign stg_rpl_req_valid = rpl_req_valid_q;
   assign stg_rpl_req = rpl_req_q;

@@ -550,6 +550,7 @@ module rdd_top (
   wire stg_read_held;
   wire stg_fabric_idle;
   wire [RDD_LINE_W-1:0] stg_lookup_line;
+  wire [RDD_LINE_W-1:0] stg_lookup_next_line;
 
   // Store release
   wire vsb_rel_valid;
@@ -560,7 +561,8 @@ module rdd_top (
   wire stg_rel_ready;
   wire stg_rel_bvalid;
   wire stg_rel_berr;
-  wire vsb_lookup_hit;
+  wire vsb_lookup_keep_hit;
+  wire vsb_lookup_next_hit;
   wire vsb_fence_hold;
   wire vsb_drained;
   wire vsb_space_ok;
@@ -734,7 +736,8 @@ module rdd_top (
   // Split-mode outputs of the store buffer
   wire vsb_all_drained;
   wire vsb_wr_err_core;
-  wire vsb_chk_lookup_hit;
+  wire vsb_chk_lookup_keep_hit;
+  wire vsb_chk_lookup_next_hit;
   wire vsb_rel_core;
   wire vsb_chk_fence_hold;
   wire vsb_chk_drained;
@@ -743,6 +746,7 @@ module rdd_top (
   // Split-mode outputs of the stagger unit
   wire stg_core_idle;
   wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
   wire stg_rel_bvalid_chk;
   wire stg_rel_berr_chk;
 
@@ -1010,9 +1014,13 @@ module rdd_top (
       .stg_fabric_idle(stg_fabric_idle),
       .stg_core_idle(stg_core_idle),
       .stg_lookup_line(stg_lookup_line),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .vsb_lookup_keep_hit(vsb_lookup_keep_hit),
+      .vsb_lookup_next_hit(vsb_lookup_next_hit),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .vsb_chk_lookup_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_chk_lookup_next_hit(vsb_chk_lookup_next_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
@@ -1220,9 +1228,13 @@ module rdd_top (
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .vsb_lookup_keep_hit(vsb_lookup_keep_hit),
+      .vsb_lookup_next_hit(vsb_lookup_next_hit),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .vsb_chk_lookup_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_chk_lookup_next_hit(vsb_chk_lookup_next_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),

@@ -21,9 +21,13 @@ module rdd_vsb (
     rbk_discard,
     err_uncorr,
     stg_lookup_line,
-    vsb_lookup_hit,
+    stg_lookup_next_line,
+    vsb_lookup_keep_hit,
+    vsb_lookup_next_hit,
     stg_chk_lookup_line,
-    vsb_chk_lookup_hit,
+    stg_chk_lookup_next_line,
+    vsb_chk_lookup_keep_hit,
+    vsb_chk_lookup_next_hit,
     vsb_rel_valid,
     vsb_rel_addr,
     vsb_rel_data,
@@ -71,10 +75,16 @@ module rdd_vsb (
   input wire [RDD_TAG_W-1:0] ivl_target_tag;
   input wire rbk_discard;
   input wire err_uncorr;
+  // Line lookups: the line each core's head-read slot holds and the line it
+  // loads next, answered in the next cycle (rdd_stg_lookup)
   input wire [RDD_LINE_W-1:0] stg_lookup_line;
-  output wire vsb_lookup_hit;
+  input wire [RDD_LINE_W-1:0] stg_lookup_next_line;
+  output wire vsb_lookup_keep_hit;
+  output wire vsb_lookup_next_hit;
   input wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
-  output wire vsb_chk_lookup_hit;
+  input wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  output wire vsb_chk_lookup_keep_hit;
+  output wire vsb_chk_lookup_next_hit;
   output wire vsb_rel_valid;
   output wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   output wire [DATA_W-1:0] vsb_rel_data;
@@ -113,6 +123,7 @@ module rdd_vsb (
   reg  rdd_vsb_busy_r1;
   reg  rdd_vsb_busy_r2;
   wire rdd_vsb_split = (RDD_CORES == 2) & rdd_vsb_split_q;
+  wire rdd_vsb_split_next = (RDD_CORES == 2) & rbk_split_q;
   wire rdd_vsb_rebase = (RDD_CORES == 2) & (rbk_split_q != rdd_vsb_split_q);
 
   always @(posedge clk or negedge rdd_vsb_rst_n) begin
@@ -226,7 +237,8 @@ module rdd_vsb (
   wire [STRB_W-1:0] rdd_vsb_rd_mask;
   wire rdd_vsb_rd_dev;
   wire [RDD_GRAN_W-1:0] rdd_vsb_head_gran;
-  wire rdd_vsb_entry_hit;
+  wire rdd_vsb_keep_hit_d;
+  wire rdd_vsb_next_hit_d;
   wire rdd_vsb_ram_wr_en;
   wire [IDX_W-1:0] rdd_vsb_ram_wr_addr;
   wire [DATA_W-1:0] rdd_vsb_ram_wr_data;
@@ -252,7 +264,8 @@ module rdd_vsb (
   wire [STRB_W-1:0] rdd_vsb_chk_rd_mask;
   wire rdd_vsb_chk_rd_dev;
   wire [RDD_GRAN_W-1:0] rdd_vsb_chk_head_gran;
-  wire rdd_vsb_chk_entry_hit;
+  wire rdd_vsb_chk_keep_hit_d;
+  wire rdd_vsb_chk_next_hit_d;
   wire rdd_vsb_chk_ram_wr_en;
   wire [IDX_W-1:0] rdd_vsb_chk_ram_wr_addr;
   wire [DATA_W-1:0] rdd_vsb_chk_ram_wr_data;
@@ -386,10 +399,15 @@ module rdd_vsb (
       .rdd_vsb_chk_rd_dev(rdd_vsb_chk_rd_dev),
       .rdd_vsb_head_gran(rdd_vsb_head_gran),
       .rdd_vsb_chk_head_gran(rdd_vsb_chk_head_gran),
+      .rdd_vsb_split_next(rdd_vsb_split_next),
       .stg_lookup_line(stg_lookup_line),
-      .rdd_vsb_entry_hit(rdd_vsb_entry_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .rdd_vsb_keep_hit_d(rdd_vsb_keep_hit_d),
+      .rdd_vsb_next_hit_d(rdd_vsb_next_hit_d),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .rdd_vsb_chk_entry_hit(rdd_vsb_chk_entry_hit),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .rdd_vsb_chk_keep_hit_d(rdd_vsb_chk_keep_hit_d),
+      .rdd_vsb_chk_next_hit_d(rdd_vsb_chk_next_hit_d),
       .rdd_vsb_head_q(rdd_vsb_head_q),
       .rdd_vsb_tail_q(rdd_vsb_tail_q),
       .rdd_vsb_count(rdd_vsb_count),
@@ -468,23 +486,60 @@ module rdd_vsb (
       .vsb_wr_err_core(vsb_wr_err_core)
   );
 
-  // Line lookups over each half and its record pipeline
-  assign vsb_lookup_hit = rdd_vsb_entry_hit |
-      (rdd_vsb_store_r1[0] & (rdd_vsb_addr_r1[RDD_LINE_LSB+:RDD_LINE_W] == stg_lookup_line)) |
-      (rdd_vsb_store_r1[1] &
-       (rdd_vsb_addr_r1[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W] == stg_lookup_line)) |
-      (rdd_vsb_store_r2[0] & (rdd_vsb_addr_r2[RDD_LINE_LSB+:RDD_LINE_W] == stg_lookup_line)) |
-      (rdd_vsb_store_r2[1] &
-       (rdd_vsb_addr_r2[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W] == stg_lookup_line));
-  assign vsb_chk_lookup_hit = rdd_vsb_chk_entry_hit |
-      (rdd_vsb_chk_store_r1[0] &
-       (rdd_vsb_chk_addr_r1[RDD_LINE_LSB+:RDD_LINE_W] == stg_chk_lookup_line)) |
-      (rdd_vsb_chk_store_r1[1] &
-       (rdd_vsb_chk_addr_r1[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W] == stg_chk_lookup_line)) |
-      (rdd_vsb_chk_store_r2[0] &
-       (rdd_vsb_chk_addr_r2[RDD_LINE_LSB+:RDD_LINE_W] == stg_chk_lookup_line)) |
-      (rdd_vsb_chk_store_r2[1] &
-       (rdd_vsb_chk_addr_r2[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W] == stg_chk_lookup_line));
+  // Line lookups, answered from registers for the next cycle: each line
+  // against the entries and the second record stage as they stand after
+  // this cycle. The first record stage of the next cycle is the asking unit's
+  // own record register, which it compares itself.
+  function rec_line_hit;
+    input [1:0] store;
+    input [2*RDD_LINE_W-1:0] lines;
+    input [RDD_LINE_W-1:0] line;
+    begin
+      rec_line_hit = (store[0] & (lines[0+:RDD_LINE_W] == line)) |
+          (store[1] & (lines[RDD_LINE_W+:RDD_LINE_W] == line));
+    end
+  endfunction
+
+  wire [2*RDD_LINE_W-1:0] rdd_vsb_lines_r1 = {
+    rdd_vsb_addr_r1[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W], rdd_vsb_addr_r1[RDD_LINE_LSB+:RDD_LINE_W]
+  };
+  wire [2*RDD_LINE_W-1:0] rdd_vsb_chk_lines_r1 = {
+    rdd_vsb_chk_addr_r1[RDD_PADDR_W+RDD_LINE_LSB+:RDD_LINE_W],
+    rdd_vsb_chk_addr_r1[RDD_LINE_LSB+:RDD_LINE_W]
+  };
+
+  wire [1:0] rdd_vsb_store_r2_next = rdd_vsb_store_r1 & ~{2{rbk_discard}};
+  reg rdd_vsb_keep_hit_q;
+  reg rdd_vsb_next_hit_q;
+  reg rdd_vsb_chk_keep_hit_q;
+  reg rdd_vsb_chk_next_hit_q;
+
+  always @(posedge clk or negedge rdd_vsb_rst_n) begin
+    if (!rdd_vsb_rst_n) begin
+      rdd_vsb_keep_hit_q <= 1'b0;
+      rdd_vsb_next_hit_q <= 1'b0;
+      rdd_vsb_chk_keep_hit_q <= 1'b0;
+      rdd_vsb_chk_next_hit_q <= 1'b0;
+    end else begin
+      rdd_vsb_keep_hit_q <= rdd_vsb_keep_hit_d | rec_line_hit(
+          rdd_vsb_store_r2_next, rdd_vsb_lines_r1, stg_lookup_line
+      );
+      rdd_vsb_next_hit_q <= rdd_vsb_next_hit_d | rec_line_hit(
+          rdd_vsb_store_r2_next, rdd_vsb_lines_r1, stg_lookup_next_line
+      );
+      rdd_vsb_chk_keep_hit_q <= rdd_vsb_chk_keep_hit_d | rec_line_hit(
+          rdd_vsb_chk_store_r1, rdd_vsb_chk_lines_r1, stg_chk_lookup_line
+      );
+      rdd_vsb_chk_next_hit_q <= rdd_vsb_chk_next_hit_d | rec_line_hit(
+          rdd_vsb_chk_store_r1, rdd_vsb_chk_lines_r1, stg_chk_lookup_next_line
+      );
+    end
+  end
+
+  assign vsb_lookup_keep_hit = rdd_vsb_keep_hit_q;
+  assign vsb_lookup_next_hit = rdd_vsb_next_hit_q;
+  assign vsb_chk_lookup_keep_hit = rdd_vsb_chk_keep_hit_q;
+  assign vsb_chk_lookup_next_hit = rdd_vsb_chk_next_hit_q;
 
   // Status of each half. A half whose staging side holds nothing and has
   // no store on its way leaves the RAM write port to the other.

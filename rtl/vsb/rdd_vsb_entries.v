@@ -41,10 +41,15 @@ module rdd_vsb_entries (
     rdd_vsb_chk_rd_dev,
     rdd_vsb_head_gran,
     rdd_vsb_chk_head_gran,
+    rdd_vsb_split_next,
     stg_lookup_line,
-    rdd_vsb_entry_hit,
+    stg_lookup_next_line,
+    rdd_vsb_keep_hit_d,
+    rdd_vsb_next_hit_d,
     stg_chk_lookup_line,
-    rdd_vsb_chk_entry_hit,
+    stg_chk_lookup_next_line,
+    rdd_vsb_chk_keep_hit_d,
+    rdd_vsb_chk_next_hit_d,
     rdd_vsb_head_q,
     rdd_vsb_tail_q,
     rdd_vsb_count,
@@ -102,10 +107,15 @@ module rdd_vsb_entries (
   output wire rdd_vsb_chk_rd_dev;
   output wire [RDD_GRAN_W-1:0] rdd_vsb_head_gran;
   output wire [RDD_GRAN_W-1:0] rdd_vsb_chk_head_gran;
+  input wire rdd_vsb_split_next;
   input wire [RDD_LINE_W-1:0] stg_lookup_line;
-  output reg rdd_vsb_entry_hit;
+  input wire [RDD_LINE_W-1:0] stg_lookup_next_line;
+  output reg rdd_vsb_keep_hit_d;
+  output reg rdd_vsb_next_hit_d;
   input wire [RDD_LINE_W-1:0] stg_chk_lookup_line;
-  output reg rdd_vsb_chk_entry_hit;
+  input wire [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  output reg rdd_vsb_chk_keep_hit_d;
+  output reg rdd_vsb_chk_next_hit_d;
   output reg [PTR_W-1:0] rdd_vsb_head_q;
   output reg [PTR_W-1:0] rdd_vsb_tail_q;
   output wire [PTR_W-1:0] rdd_vsb_count;
@@ -336,19 +346,58 @@ module rdd_vsb_entries (
     end
   end
 
-  // Line lookups, one comparator an entry. The upper half compares with the
-  // checker's line in split mode.
-  wire [RDD_LINE_W-1:0] rdd_vsb_up_line = rdd_vsb_split ? stg_chk_lookup_line : stg_lookup_line;
-  reg rdd_vsb_line_hit;
+  // Line lookups of the next cycle, two comparators an entry: the line each
+  // slot holds and the line it loads next, against the entry as it stands
+  // after this cycle. The upper half compares with the checker's lines in
+  // split mode. A store entering an entry is compared in its lane, once a
+  // half, and the entry picks that result late, because the allocation
+  // comes from the tail's merge decision on this cycle's tags.
+  wire [RDD_LINE_W-1:0] rdd_vsb_up_keep_line = rdd_vsb_split_next ? stg_chk_lookup_line :
+      stg_lookup_line;
+  wire [RDD_LINE_W-1:0] rdd_vsb_up_next_line = rdd_vsb_split_next ? stg_chk_lookup_next_line :
+      stg_lookup_next_line;
+
+  // Lane compares, lower half [1:0] and upper half [3:2]
+  wire [3:0] rdd_vsb_lane_keep = {
+    rdd_vsb_up_gran_r2[RDD_GRAN_W+LINE_OFS+:RDD_LINE_W] == rdd_vsb_up_keep_line,
+    rdd_vsb_up_gran_r2[LINE_OFS+:RDD_LINE_W] == rdd_vsb_up_keep_line,
+    rdd_vsb_gran_r2[RDD_GRAN_W+LINE_OFS+:RDD_LINE_W] == stg_lookup_line,
+    rdd_vsb_gran_r2[LINE_OFS+:RDD_LINE_W] == stg_lookup_line
+  };
+  wire [3:0] rdd_vsb_lane_next = {
+    rdd_vsb_up_gran_r2[RDD_GRAN_W+LINE_OFS+:RDD_LINE_W] == rdd_vsb_up_next_line,
+    rdd_vsb_up_gran_r2[LINE_OFS+:RDD_LINE_W] == rdd_vsb_up_next_line,
+    rdd_vsb_gran_r2[RDD_GRAN_W+LINE_OFS+:RDD_LINE_W] == stg_lookup_next_line,
+    rdd_vsb_gran_r2[LINE_OFS+:RDD_LINE_W] == stg_lookup_next_line
+  };
+  reg [1:0] rdd_vsb_keep_in;
+  reg [1:0] rdd_vsb_next_in;
+  reg rdd_vsb_keep_match;
+  reg rdd_vsb_next_match;
 
   always @* begin
-    rdd_vsb_entry_hit = 1'b0;
-    rdd_vsb_chk_entry_hit = 1'b0;
+    rdd_vsb_keep_hit_d = 1'b0;
+    rdd_vsb_next_hit_d = 1'b0;
+    rdd_vsb_chk_keep_hit_d = 1'b0;
+    rdd_vsb_chk_next_hit_d = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      rdd_vsb_line_hit = rdd_vsb_valid_q[i] & (rdd_vsb_gran_q[i][RDD_GRAN_W-1:LINE_OFS] ==
-          ((i < HALF) ? stg_lookup_line : rdd_vsb_up_line));
-      rdd_vsb_entry_hit = rdd_vsb_entry_hit | (rdd_vsb_line_hit & rdd_vsb_main_entry[i]);
-      rdd_vsb_chk_entry_hit = rdd_vsb_chk_entry_hit | (rdd_vsb_line_hit & ~rdd_vsb_main_entry[i]);
+      rdd_vsb_keep_in = (i < HALF) ? rdd_vsb_lane_keep[1:0] : rdd_vsb_lane_keep[3:2];
+      rdd_vsb_next_in = (i < HALF) ? rdd_vsb_lane_next[1:0] : rdd_vsb_lane_next[3:2];
+      rdd_vsb_keep_match = rdd_vsb_new0[i] ? rdd_vsb_keep_in[0] :
+          rdd_vsb_new1[i] ? rdd_vsb_keep_in[1] : (rdd_vsb_gran_q[i][RDD_GRAN_W-1:LINE_OFS] ==
+          ((i < HALF) ? stg_lookup_line : rdd_vsb_up_keep_line));
+      rdd_vsb_next_match = rdd_vsb_new0[i] ? rdd_vsb_next_in[0] :
+          rdd_vsb_new1[i] ? rdd_vsb_next_in[1] : (rdd_vsb_gran_q[i][RDD_GRAN_W-1:LINE_OFS] ==
+          ((i < HALF) ? stg_lookup_next_line : rdd_vsb_up_next_line));
+      if ((i < HALF) || !rdd_vsb_split_next) begin
+        rdd_vsb_keep_hit_d = rdd_vsb_keep_hit_d | (rdd_vsb_valid_next[i] & rdd_vsb_keep_match);
+        rdd_vsb_next_hit_d = rdd_vsb_next_hit_d | (rdd_vsb_valid_next[i] & rdd_vsb_next_match);
+      end else begin
+        rdd_vsb_chk_keep_hit_d = rdd_vsb_chk_keep_hit_d |
+            (rdd_vsb_valid_next[i] & rdd_vsb_keep_match);
+        rdd_vsb_chk_next_hit_d = rdd_vsb_chk_next_hit_d |
+            (rdd_vsb_valid_next[i] & rdd_vsb_next_match);
+      end
     end
   end
 

@@ -48,7 +48,6 @@ module tb_ivl_vsb;
   wire ivl_tag_room;
 
   // Store buffer outputs
-  wire vsb_lookup_hit;
   wire vsb_rel_valid;
   wire [RDD_GRAN_W-1:0] vsb_rel_addr;
   wire [RDD_AXI_DATA_W-1:0] vsb_rel_data;
@@ -122,9 +121,13 @@ module tb_ivl_vsb;
       .rbk_discard(1'b0),
       .err_uncorr(1'b0),
       .stg_lookup_line({RDD_LINE_W{1'b0}}),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line({RDD_LINE_W{1'b0}}),
+      .vsb_lookup_keep_hit(),
+      .vsb_lookup_next_hit(),
       .stg_chk_lookup_line({RDD_LINE_W{1'b0}}),
-      .vsb_chk_lookup_hit(),
+      .stg_chk_lookup_next_line({RDD_LINE_W{1'b0}}),
+      .vsb_chk_lookup_keep_hit(),
+      .vsb_chk_lookup_next_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),

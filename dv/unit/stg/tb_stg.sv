@@ -95,8 +95,8 @@ module tb_stg;
 
   wire [511:0] stg_main_rec_r1, stg_chk_rec_r1;
   wire [288:0] stg_cmp_main_h2, stg_cmp_chk;
-  wire  [6:0] cmp_mismatch_q;
-  wire  [6:0] cmp_main_out_q;
+  wire [  6:0] cmp_mismatch_q;
+  wire [  6:0] cmp_main_out_q;
   wire [511:0] stg_third_rec_r1;
   wire [288:0] stg_cmp_third;
   wire stg_third_halt_ack_q, stg_third_restore_ack_q;
@@ -107,6 +107,14 @@ module tb_stg;
   wire stg_main_halt_ack_q, stg_chk_halt_ack_q, stg_main_restore_ack_q, stg_chk_restore_ack_q;
   wire stg_read_held, stg_fabric_idle, stg_core_idle;
   wire [33:0] stg_lookup_line, stg_chk_lookup_line;
+  wire [33:0] stg_lookup_next_line, stg_chk_lookup_next_line;
+  // The buffer answers for the line each slot holds and for the line it loads
+  // next. The tb's hit is for the line the slot holds in this cycle, so it
+  // drives both, and the unit adds the stores of its record register.
+  wire vsb_lookup_keep_hit = vsb_lookup_hit;
+  wire vsb_lookup_next_hit = vsb_lookup_hit;
+  wire vsb_chk_lookup_keep_hit = vsb_chk_lookup_hit;
+  wire vsb_chk_lookup_next_hit = vsb_chk_lookup_hit;
   logic vsb_lookup_hit, vsb_rel_valid, vsb_rel_device;
   logic [ 35:0] vsb_rel_addr;
   logic [127:0] vsb_rel_data;
@@ -666,7 +674,7 @@ module tb_stg;
     if (!rst_n) begin
       vsb_rel_valid <= 1'b0;
       fab_inv_valid <= 1'b0;
-      fab_inv_core <= 2'b00;
+      fab_inv_core  <= 2'b00;
       rpl_ans_valid <= 1'b0;
       rpl_ans_match <= 1'b0;
     end else begin

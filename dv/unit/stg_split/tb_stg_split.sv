@@ -102,6 +102,14 @@ module tb_stg_split;
   wire stg_main_restore_ack_q, stg_chk_restore_ack_q, stg_third_restore_ack_q;
   wire stg_read_held, stg_fabric_idle, stg_core_idle;
   wire [33:0] stg_lookup_line, stg_chk_lookup_line;
+  wire [33:0] stg_lookup_next_line, stg_chk_lookup_next_line;
+  // The buffer answers for the line each slot holds and for the line it loads
+  // next. The tb's hit is for the line the slot holds in this cycle, so it
+  // drives both, and the unit adds the stores of its record register.
+  wire vsb_lookup_keep_hit = vsb_lookup_hit;
+  wire vsb_lookup_next_hit = vsb_lookup_hit;
+  wire vsb_chk_lookup_keep_hit = vsb_chk_lookup_hit;
+  wire vsb_chk_lookup_next_hit = vsb_chk_lookup_hit;
   logic vsb_lookup_hit, vsb_chk_lookup_hit;
   logic vsb_rel_valid, vsb_rel_device, vsb_rel_core;
   logic [35:0] vsb_rel_addr;

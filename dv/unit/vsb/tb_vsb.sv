@@ -46,6 +46,10 @@ module tb_vsb;
   logic rbk_discard;
   logic err_uncorr;
   logic [RDD_LINE_W-1:0] stg_lookup_line;
+  logic [RDD_LINE_W-1:0] stg_lookup_next_line;
+  logic lookup_load;
+  wire vsb_lookup_keep_hit;
+  wire vsb_lookup_next_hit;
   wire vsb_lookup_hit;
   wire vsb_rel_valid;
   wire [RDD_GRAN_W-1:0] vsb_rel_addr;
@@ -76,9 +80,13 @@ module tb_vsb;
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .vsb_lookup_keep_hit(vsb_lookup_keep_hit),
+      .vsb_lookup_next_hit(vsb_lookup_next_hit),
       .stg_chk_lookup_line('0),
-      .vsb_chk_lookup_hit(),
+      .stg_chk_lookup_next_line('0),
+      .vsb_chk_lookup_keep_hit(),
+      .vsb_chk_lookup_next_hit(),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
@@ -100,6 +108,31 @@ module tb_vsb;
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
       .vsb_wr_err_core()
+  );
+
+  // The staging unit's side of the lookup: it picks the buffer's answer for the
+  // line its slot took and compares the record register itself. The check
+  // below is on the pair, against the model's buffer in the same cycle.
+  logic [1:0] tb_rec_buffered;
+  logic [2*RDD_LINE_W-1:0] tb_rec_line;
+
+  for (genvar l = 0; l < 2; l++) begin : g_rec_lane
+    wire [RDD_REC_W-1:0] rec = stg_main_rec_r1[l*RDD_REC_W+:RDD_REC_W];
+    assign tb_rec_buffered[l] = rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
+        !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
+    assign tb_rec_line[l*RDD_LINE_W+:RDD_LINE_W] = rec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+  end
+
+  rdd_stg_lookup u_lookup (
+      .clk(clk),
+      .rst_n(dut.rdd_vsb_rst_n),
+      .rec_buffered(tb_rec_buffered),
+      .rec_line(tb_rec_line),
+      .line_load(lookup_load),
+      .line(stg_lookup_line),
+      .vsb_keep_hit(vsb_lookup_keep_hit),
+      .vsb_next_hit(vsb_lookup_next_hit),
+      .hit(vsb_lookup_hit)
   );
 
   always #1 clk = ~clk;
@@ -382,7 +415,16 @@ module tb_vsb;
       // Lookup over the buffer and pipeline
       exp_hit = model_lookup(stg_lookup_line, r1);
       if (vsb_lookup_hit !== exp_hit)
-        fail($sformatf("lookup hit %0b, model %0b", vsb_lookup_hit, exp_hit));
+        fail($sformatf(
+             "lookup hit %0b, model %0b (keep %0b next %0b load %0b rec %b line %h)",
+             vsb_lookup_hit,
+             exp_hit,
+             vsb_lookup_keep_hit,
+             vsb_lookup_next_hit,
+             u_lookup.line_load_q,
+             tb_rec_buffered,
+             stg_lookup_line
+             ));
       if (exp_hit) n_hits++;
 
       // Registered status
@@ -548,10 +590,16 @@ module tb_vsb;
       rec[RDD_REC_SDATA_LSB+:64] = 64'h0123_4567_89ab_cdef;
       rec[RDD_REC_MASK_LSB+:8] = 8'hff;
       port = {{RDD_REC_W{1'b0}}, rec};
+      // The buffer is still in reset, so the line is set directly
       stg_lookup_line <= 34'h00_8000_0040 >> 6;
+      stg_lookup_next_line <= pick_addr() >> RDD_LINE_LSB;
+      lookup_load <= 1'b0;
       first_access = 0;
     end else begin
-      stg_lookup_line <= pick_addr() >> RDD_LINE_LSB;
+      // The slot keeps its line or loads the next one, as rdd_stg's slot does
+      stg_lookup_line <= lookup_load ? stg_lookup_next_line : stg_lookup_line;
+      stg_lookup_next_line <= pick_addr() >> RDD_LINE_LSB;
+      lookup_load <= $urandom_range(1);
     end
     ready_q = vsb_space_ok && quiet == 0 && ($urandom_range(99) < 90);
 
@@ -659,6 +707,8 @@ module tb_vsb;
     first_access = 0;
     draining = 0;
     stg_lookup_line = '0;
+    stg_lookup_next_line = '0;
+    lookup_load = 1'b0;
     stg_rel_ready = 1'b0;
     model_reset();
     new_phase();

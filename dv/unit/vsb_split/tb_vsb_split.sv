@@ -73,6 +73,14 @@ module tb_vsb_split;
   logic err_uncorr;
   logic [RDD_LINE_W-1:0] stg_lookup_line;
   logic [RDD_LINE_W-1:0] stg_chk_lookup_line;
+  logic [RDD_LINE_W-1:0] stg_lookup_next_line;
+  logic [RDD_LINE_W-1:0] stg_chk_lookup_next_line;
+  logic lookup_load;
+  logic chk_lookup_load;
+  wire vsb_lookup_keep_hit;
+  wire vsb_lookup_next_hit;
+  wire vsb_chk_lookup_keep_hit;
+  wire vsb_chk_lookup_next_hit;
   wire vsb_lookup_hit;
   wire vsb_chk_lookup_hit;
   wire vsb_rel_valid;
@@ -112,9 +120,13 @@ module tb_vsb_split;
       .rbk_discard(rbk_discard),
       .err_uncorr(err_uncorr),
       .stg_lookup_line(stg_lookup_line),
-      .vsb_lookup_hit(vsb_lookup_hit),
+      .stg_lookup_next_line(stg_lookup_next_line),
+      .vsb_lookup_keep_hit(vsb_lookup_keep_hit),
+      .vsb_lookup_next_hit(vsb_lookup_next_hit),
       .stg_chk_lookup_line(stg_chk_lookup_line),
-      .vsb_chk_lookup_hit(vsb_chk_lookup_hit),
+      .stg_chk_lookup_next_line(stg_chk_lookup_next_line),
+      .vsb_chk_lookup_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_chk_lookup_next_hit(vsb_chk_lookup_next_hit),
       .vsb_rel_valid(vsb_rel_valid),
       .vsb_rel_addr(vsb_rel_addr),
       .vsb_rel_data(vsb_rel_data),
@@ -136,6 +148,58 @@ module tb_vsb_split;
       .vsb_wr_err_valid(vsb_wr_err_valid),
       .vsb_wr_err_addr(vsb_wr_err_addr),
       .vsb_wr_err_core(vsb_wr_err_core)
+  );
+
+  // The staging unit's side of each lookup: it picks the buffer's answer for
+  // the line its slot took and compares its record register itself, the
+  // checker's while the buffer takes the checker's records (the mode of the
+  // cycle before). The checks below are on the pair, against the model.
+  logic [1:0] tb_rec_buffered;
+  logic [2*RDD_LINE_W-1:0] tb_rec_line;
+  logic [1:0] tb_chk_rec_buffered;
+  logic [2*RDD_LINE_W-1:0] tb_chk_rec_line;
+  logic tb_chk_rec_on_q;
+
+  for (genvar l = 0; l < 2; l++) begin : g_rec_lane
+    wire [RDD_REC_W-1:0] rec = stg_main_rec_r1[l*RDD_REC_W+:RDD_REC_W];
+    wire [RDD_REC_W-1:0] crec = stg_chk_rec_r1[l*RDD_REC_W+:RDD_REC_W];
+    assign tb_rec_buffered[l] = rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
+        !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
+    assign tb_rec_line[l*RDD_LINE_W+:RDD_LINE_W] = rec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+    assign tb_chk_rec_buffered[l] = tb_chk_rec_on_q && crec[RDD_REC_VALID_BIT] &&
+        crec[RDD_REC_STORE_BIT] && !crec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] &&
+        !crec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
+    assign tb_chk_rec_line[l*RDD_LINE_W+:RDD_LINE_W] =
+        crec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
+  end
+
+  always @(posedge clk or negedge dut.rdd_vsb_rst_n) begin
+    if (!dut.rdd_vsb_rst_n) tb_chk_rec_on_q <= 1'b0;
+    else tb_chk_rec_on_q <= rbk_split_q;
+  end
+
+  rdd_stg_lookup u_lookup (
+      .clk(clk),
+      .rst_n(dut.rdd_vsb_rst_n),
+      .rec_buffered(tb_rec_buffered),
+      .rec_line(tb_rec_line),
+      .line_load(lookup_load),
+      .line(stg_lookup_line),
+      .vsb_keep_hit(vsb_lookup_keep_hit),
+      .vsb_next_hit(vsb_lookup_next_hit),
+      .hit(vsb_lookup_hit)
+  );
+
+  rdd_stg_lookup u_chk_lookup (
+      .clk(clk),
+      .rst_n(dut.rdd_vsb_rst_n),
+      .rec_buffered(tb_chk_rec_buffered),
+      .rec_line(tb_chk_rec_line),
+      .line_load(chk_lookup_load),
+      .line(stg_chk_lookup_line),
+      .vsb_keep_hit(vsb_chk_lookup_keep_hit),
+      .vsb_next_hit(vsb_chk_lookup_next_hit),
+      .hit(vsb_chk_lookup_hit)
   );
 
   always #1 clk = ~clk;
@@ -630,10 +694,11 @@ module tb_vsb_split;
       exp_hit = main_lookup(stg_lookup_line, r1);
       if (vsb_lookup_hit !== exp_hit)
         fail($sformatf(
-             "main lookup hit %0b, model %0b (entries %0b, split %0b/%0b, model size %0d count %0d)",
+             "main lookup hit %0b, model %0b (kept %0b, next %0b, split %0b/%0b, model size %0d count %0d)",
              vsb_lookup_hit,
              exp_hit,
-             dut.rdd_vsb_entry_hit,
+             vsb_lookup_keep_hit,
+             vsb_lookup_next_hit,
              dut.rdd_vsb_split_q,
              split_model,
              buffer.size(),
@@ -934,8 +999,13 @@ module tb_vsb_split;
     main_port_d1 = port;
     chk_ready_q  = vsb_chk_space_ok && ($urandom_range(99) < 90);
 
-    stg_lookup_line <= pick_addr(0) >> RDD_LINE_LSB;
-    stg_chk_lookup_line <= ($urandom_range(1) ? pick_addr(1) : pick_addr(0)) >> RDD_LINE_LSB;
+    // Each slot keeps its line or loads the next one, as rdd_stg's slots do
+    stg_lookup_line <= lookup_load ? stg_lookup_next_line : stg_lookup_line;
+    stg_chk_lookup_line <= chk_lookup_load ? stg_chk_lookup_next_line : stg_chk_lookup_line;
+    stg_lookup_next_line <= pick_addr(0) >> RDD_LINE_LSB;
+    stg_chk_lookup_next_line <= ($urandom_range(1) ? pick_addr(1) : pick_addr(0)) >> RDD_LINE_LSB;
+    lookup_load <= $urandom_range(1);
+    chk_lookup_load <= $urandom_range(1);
 
     // Interval model for the main records now in r1, with the store close of the mode
     r1_now = discard_now ? '0 : stg_main_rec_r1;
@@ -1268,6 +1338,10 @@ module tb_vsb_split;
     d_cycle = 0;
     stg_lookup_line = '0;
     stg_chk_lookup_line = '0;
+    stg_lookup_next_line = '0;
+    stg_chk_lookup_next_line = '0;
+    lookup_load = 1'b0;
+    chk_lookup_load = 1'b0;
     stg_rel_ready = 1'b0;
     model_reset();
     new_phase();
