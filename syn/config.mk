@@ -60,4 +60,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(RDD_DENSITY_$(RDD_TOP)),0.60)
 export PLACE_PINS_ARGS = $(RDD_PIN_ARGS_$(RDD_TOP))
+
+# Hold repair margin (ps) at clock-tree synthesis and global routing
+# Hold is repaired on the parasitics estimated from placement and global
+# routing, and rdd_stg's input-to-register hold paths lost up to 4.1 ps
+# against the extracted parasitics of the routed unit at the slow corner, so
+# its repair aims above zero.
+RDD_HOLD_MARGIN_rdd_stg = 20
+export HOLD_SLACK_MARGIN = $(or $(RDD_HOLD_MARGIN_$(RDD_TOP)),0)
 export MACRO_PLACE_HALO = 2 2
