@@ -1300,11 +1300,19 @@ layout runs, and the second run had more load beside it. The script allows
      - 538 s
      - 889 s
 
-Split mode added ``rbk_split_q`` to ``rdd_sig``. The harness ties it to 0,
-so the proof now shows that the unit with the mode held in lockstep equals
+Split mode added ``rbk_split_q`` to ``rdd_sig``. The harness tied it to 0,
+so the proof showed that the unit with the mode held in lockstep equals
 the source of fec891e. ``formal/sig_equiv.sh fec891e`` passed on that
 harness, the inverse check in under 1 s, ``dual`` in 267 s and ``triple``
 in 920 s, beside two layout runs and other simulations.
+
+The dual build has since dropped the held main signature that the harness
+read (``rdd_sig_main_sig_r4``), so the harness no longer elaborated. It now
+holds the reference's main signature in a register of its own, and drives
+``rbk_split_q`` of both copies from a free input. On this tree
+``formal/sig_equiv.sh HEAD`` passed the inverse check, and its ``dual``
+task ran into the 30-minute limit, beside two layouts, so the script
+failed there. No pass of the current harness is on record.
 
 To see that the flow can fail, we ran it on scratch copies outside the
 repository. No copy is committed.

@@ -11,7 +11,8 @@ module rdd_sig_equiv (
     stc_sig_test,
     stc_sig_test_core,
     err_mask_valid,
-    err_mask_core
+    err_mask_core,
+    rbk_split_q
 );
 
   `include "rdd_defs.vh"
@@ -28,6 +29,7 @@ module rdd_sig_equiv (
   input wire [RDD_CORE_W-1:0] stc_sig_test_core;
   input wire err_mask_valid;
   input wire [RDD_CORE_W-1:0] err_mask_core;
+  input wire rbk_split_q;
 
   // Reset in the first cycle, free after it
   reg  reset_done = 1'b0;
@@ -64,7 +66,7 @@ module rdd_sig_equiv (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
-      .rbk_split_q(1'b0),
+      .rbk_split_q(rbk_split_q),
       .sig_cmp_valid(sig_cmp_valid),
       .sig_cmp_mismatch(sig_cmp_mismatch),
       .sig_cmp_test(sig_cmp_test),
@@ -86,6 +88,7 @@ module rdd_sig_equiv (
       .stc_sig_test_core(stc_sig_test_core),
       .err_mask_valid(err_mask_valid),
       .err_mask_core(err_mask_core),
+      .rbk_split_q(rbk_split_q),
       .sig_cmp_valid(ref_cmp_valid),
       .sig_cmp_mismatch(ref_cmp_mismatch),
       .sig_cmp_test(ref_cmp_test),
@@ -109,9 +112,13 @@ module rdd_sig_equiv (
   reg main_saved_q = 1'b0;
   reg chk_saved_q = 1'b0;
 
+  // Main signature of the cycle before, which the registered difference was formed against
+  reg [RDD_SIG_W-1:0] main_sig_held_q = {RDD_SIG_W{1'b0}};
+
   always @(posedge clk) begin
     if (u_ref.rdd_sig_test_r1) main_saved_q <= 1'b1;
     if (u_ref.rdd_sig_test_r2) chk_saved_q <= 1'b1;
+    main_sig_held_q <= u_ref.u_main_acc.sig_q;
   end
 
   // Register correspondence of the dual build
@@ -147,7 +154,7 @@ module rdd_sig_equiv (
       // Registered difference against the held pair of the reference
       if (u_ref.rdd_sig_valid_r4) begin
         assert (u_sig.u_chk_acc.g_compare.differ_r[0] ==
-                (u_ref.rdd_sig_main_sig_r4 != u_ref.u_chk_acc.sig_q));
+                (main_sig_held_q != u_ref.u_chk_acc.sig_q));
       end
     end
   end
