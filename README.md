@@ -369,6 +369,18 @@ RTL faults that stood in its way, then to the triple-core build.
   the interface's windows (`reduced3/ack_deadline_*`,
   `top/split_back_atomic`, `top/split_back_device`,
   `top/split_diff_before_d`, `top/split_diff_at_d`).
+- The store buffer answers the line lookup of the head read from
+  registers. Before, the lookup ran from an `rdd_stg` register through
+  `rdd_vsb`'s comparators and back into `rdd_stg` in one cycle, and
+  `rdd_vsb` laid out alone missed setup on it by 131.8 ps. Now `rdd_stg`
+  also sends the line that the slot loads next, `rdd_vsb` answers both lines
+  for the next cycle, and `rdd_stg` picks one and adds its own record
+  register (microarchitecture, Core requests and the fabric master). This
+  changes the ports between the two units, not the block's ports or its
+  behaviour. The hold of a head read is the same cycle for cycle, and the
+  bound checker of `rdd_top` compares it with the buffer's state in every
+  top-level test (`a_lookup_now`). vsb and stg were laid out again (layout
+  table).
 
 ## Measured results
 
@@ -432,26 +444,28 @@ Sweep results).
 stock ORFS flow on ASAP7 and times the netlist with OpenSTA against
 `syn/constraints.sdc` at 450 MHz (2,220 ps). `make synth RDD_SIZE=triple`
 does the same for the full-size triple build (`rtl/triple.f`). The dual
-build ran on commit ade4321, whose RTL is that of this tree. The triple build ran
+build ran on commit 97ff4ce, whose RTL is that of this tree. The triple build ran
 on commit 960bbde, before split mode and the mask change of the outvoted
 core, and with the SDC's earlier minimum port delays (111 ps on inputs,
 -22.2 ps on outputs). Before placement nothing fails in either build:
 
-| figure, measured by `make synth` | dual build (ade4321) | triple build (960bbde) |
+| figure, measured by `make synth` | dual build (97ff4ce) | triple build (960bbde) |
 |---|---|---|
-| cells | 243,324 | 240,185 |
+| cells | 247,794 | 240,185 |
 | memory macros | 4 fakeram7_128x64, 2 fakeregfile_64x64 | the same |
-| area | 35,942.2 um2 | 35,888.7 um2 |
-| setup at the slow corner, worst slack | +148.5 ps (`psel` to `prdata`, input to output), +810.0 ps register to register, +574.5 ps input to register, +860.6 ps register to output, no failing endpoint of 43,309 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
+| area | 36,530.1 um2 | 35,888.7 um2 |
+| setup at the slow corner, worst slack | +148.6 ps (`psel` to `prdata`, input to output), +826.6 ps register to register, +623.4 ps input to register, +564.7 ps register to output, no failing endpoint of 43,317 | +148.2 ps (`psel` to `prdata`), +846.1 ps register to register, no failing endpoint of 40,515 |
 | hold at the fast corner, worst slack | +18.6 ps, no failing endpoint | +20.2 ps, no failing endpoint |
 
 In the triple build the worst register-to-register paths end in `rdd_sig`'s
 accumulators and registered differences (+846.1 ps), and in the dual
-build the worst runs from `rdd_stg`'s registered main retirement record to
-`rdd_ivl`'s head interval id (+810.0 ps). The APB read path from `psel` to `prdata` is combinational by
+build the worst runs inside `rdd_vsb`, from its registered target tag to
+the fence hold (+826.6 ps). The worst register-to-output paths run from
+`rdd_rbk`'s split-mode flop through the checker port's mode selects
+(+564.7 ps). The APB read path from `psel` to `prdata` is combinational by
 the protocol and is timed with the 40% budgets at both ends.
 
-`make gls` runs `program_copysum` on the dual netlist of commit ade4321,
+`make gls` runs `program_copysum` on the dual netlist of commit 97ff4ce,
 which passes, and checks in Icarus that the netlist, started from X, leaves
 reset with all 40 control outputs known for 500 cycles (both rails of
 `mode_split` among them) and 40 payload fields known while valid, which
@@ -480,31 +494,34 @@ FF library, outside any make target. The cores' and the fabric's flops are
 taken to be of the same library and on the same clock tree. The 3.8 ps
 between the budget and the fastest flop is the only allowance for skew
 between the clock trees of units laid out apart, which no run measures.
-The rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
-(reduced) of the dual build, and stc of the triple build, were laid out and
-signed off with these delays, on RTL that is that of this tree. Every other row was signed off with the earlier minimum delays (111 ps on inputs,
--22.2 ps on outputs), so its hold figures do not cover the 30 ps budget.
+Every dual row and the stc (triple) row were signed off with these delays.
+The other triple rows were signed off with the earlier minimum delays (111 ps
+on inputs, -22.2 ps on outputs), so their hold figures do not cover the 30 ps
+budget.
 
-Layout figures from `make pnr`, run one unit at a time (`RDD_UNITS`).
-"Routed" means the stock flow ran to its final report and the sign-off check
-found no unrouted net, no router DRC violation and the slack below from
-extracted parasitics at both corners. Rows marked earlier come from an earlier
-`make pnr` run whose unit RTL has not changed since.
+`make pnr` lays out the twelve units of the dual build one after the other:
+stg, cmp, sig, ivl, rcm, rpl, rbk, err, stc, cps (reduced), vsb (reduced)
+and cps_pool. It fails when a unit's flow stops or its sign-off check finds
+an unrouted net, a router DRC violation or a negative setup or hold slack
+at either corner, and then runs `make gls`. The whole run takes about nine
+and a half hours here on three cores, so the figures below come from
+`make pnr` runs of one or a few units each (`RDD_UNITS`). "Routed" means the
+flow ran to its final report and the check found none of those faults.
 
 | unit | RTL laid out | stage reached | setup WNS slow / fast (ps) | hold WNS slow / fast (ps) |
 |---|---|---|---|---|
-| ivl | 2d56b84 | routed | +192.9 / +810.0 | +11.3 / +17.7 |
-| err | 457a16e | routed (8,599 instances, 0 violations after the third detailed-routing pass) | +346.7 / +398.5 | +18.1 / +20.5 |
-| stc | 227c1cf | routed (6,487 instances, 0 violations after the fourth detailed-routing pass) | +115.0 / +290.7 | +12.6 / +19.1 |
-| cmp | d437698 | routed | +716.9 / +1055.8 | +9.0 / +16.9 |
-| rbk | 28fae54 | routed | +172.2 / +320.1 | +8.4 / +5.9 |
+| stg | 97ff4ce, with the config of abc8170 | routed (116,036 instances, 0 violations after the fourth detailed-routing pass) | +39.1 / +238.1 | +13.6 / +18.1 |
+| cmp | 97ff4ce | routed (6,853 instances) | +716.9 / +1055.8 | +9.0 / +16.9 |
+| sig | e2c632e | routed (87,460 instances, 0 violations after five detailed-routing passes) | +4.6 / +344.1 | +15.4 / +16.6 |
+| ivl | 97ff4ce | routed (5,256 instances) | +192.9 / +810.0 | +11.3 / +17.7 |
 | rcm | 323872c | routed (72,228 instances, 0 violations after the fourth detailed-routing pass) | +88.9 / +284.1 | +12.0 / +18.5 |
 | rpl | da25c98 | routed (78,937 instances, 0 violations after the fourth detailed-routing pass) | +153.3 / +803.0 | +4.2 / +16.8 |
-| cps_pool (4 macros) | 323872c | routed (67,551 instances, 0 violations after the fourth detailed-routing pass and its repair) | +202.5 / +784.8 | +15.7 / +10.8 |
-| sig | 368073a | second attempt stopped for time in the second detailed-routing pass (3,378 violations after the first, 3,776 in the release attempt, which reached 686 after three) | +8.2 slow after global routing | not measured |
-| vsb (reduced) | 368073a | second attempt stopped in the first detailed-routing pass to free memory | -75.9 slow after global routing, a reset recovery check (below) | not measured |
-| cps (reduced) | da25c98 | routed (44,465 instances, 0 violations after the fourth detailed-routing pass) | +551.2 / +967.6 | +3.9 / +12.0 |
-| stg | a957d29 | routed (113,860 instances, 0 violations after the fourth detailed-routing pass) | +18.7 / +196.0 | +13.4 / +11.1 |
+| rbk | 97ff4ce | routed (3,706 instances) | +172.2 / +320.1 | +8.4 / +5.9 |
+| err | 97ff4ce | routed (8,599 instances) | +346.7 / +398.5 | +18.1 / +20.5 |
+| stc | 97ff4ce | routed (6,487 instances) | +115.0 / +290.7 | +12.6 / +19.1 |
+| cps (reduced) | 97ff4ce | routed (44,465 instances, 0 violations after five detailed-routing passes) | +551.2 / +967.6 | +3.9 / +12.0 |
+| vsb (reduced) | 97ff4ce | routed (109,948 instances, 0 violations after five detailed-routing passes) | +92.0 / +360.0 | +7.6 / +14.1 |
+| cps_pool (4 macros) | e2c632e | routed (67,551 instances, 0 violations after the fourth detailed-routing pass and its repair) | +202.5 / +784.8 | +15.7 / +10.8 |
 | cmp (triple) | 2203be1 | routed | +794.0 / +1088.4 | +61.1 / +28.3 |
 | stc (triple) | 227c1cf | routed (7,251 instances, 0 violations after the fourth detailed-routing pass) | +131.7 / +297.6 | +10.3 / +17.8 |
 | err (triple) | 2203be1 | routed | +340.6 / +885.6 | +68.2 / +30.1 |
@@ -512,47 +529,38 @@ extracted parasitics at both corners. Rows marked earlier come from an earlier
 | rbk (triple) | 5a20435 | routed | +195.1 / +332.2 | +72.4 / +32.9 |
 | sig (triple) | 15bc36e | second attempt stopped in the first detailed-routing pass (1,864 violations at 50%), when the router was killed for memory at 13.4 GB; the first attempt, on 3de0a5a, was stopped for time in the same pass | -0.6 slow after global routing in both attempts, input `stg_chk_rec_r1` into the checker's CRC update | not measured |
 
-The dual rows of ivl, err, stc, cmp, rbk, stg, rcm, rpl, cps_pool and cps
-(reduced) are of the RTL of this tree (commits d437698, 2d56b84, 28fae54,
-a957d29, 323872c, da25c98, 457a16e and 227c1cf differ from it nowhere in those units). stg missed setup at the slow corner on its layout of
-2d56b84 by 52.8 ps, on 64 input-to-output paths from the mismatch flags
-through the vote hold and the choice between the two cores' AR registers to
-`fab_ar*`. Since a957d29 that choice comes from registers only and the flags
-gate the valid alone, and the unit meets setup and hold at both corners, its
-worst slow-corner setup path now running from `rbk_split_q` to
-`chk_rdata[33]`. Every other row is of the RTL before split mode (commit 15bc36e or
-earlier, as the table gives). Split mode changes the RTL of sig and vsb
-as well, and neither has been laid out since (Known issues).
-Before split mode the RTL of err, cmp and rbk had
-changed since 960bbde only where the layout of the dual build cannot see it
-(the triple build's mask, a renamed port, named constants), and
-`syn/rtl_equiv.sh 960bbde full err err_vote_mask_valid=`, `... full cmp
-err_mask_valid=err_vote_mask_valid`, `... full rbk` and `... triple rbk`
-prove each unit equivalent to that commit with Yosys, so their dual rows and
-the triple rbk row stand. The rows of ivl (triple) and rbk
-(triple) are laid out on 5a20435 and those of err and cmp (triple) on
-2203be1, with the same unit RTL as 15bc36e. The triple rows come from
-`rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
-The rows of sig and vsb give the best stage of earlier attempts, on older
-RTL.
-The triple sig row's second attempt ran on 15bc36e beside the first layout
-and the split-mode builds, and the router was killed when the machine ran
-out of memory. sig's second attempt ran at 28% utilization and 0.45 placement
-density (`syn/config.mk`) and vsb's at 30% and 0.48. The vsb failure is a
-recovery check of the synchronized reset, which a unit laid out alone took
-as an input with the 40% input budget, into `u_rel.vsb_wr_err_addr[24]`
-through three levels of placement buffers. Every unit now drives its reset
-tree from a reset stage of its own (microarchitecture, Reset), so a unit laid
-out alone takes `rst_n` into that one flop only, but vsb has not been laid
-out again since. rdd_stg carries 6,249 pins in the dual build and 7,459 in
-the triple build. At the default spacing of two tracks, pin placement
-needed a die of 14% utilization, where detailed routing passed 14 GB in its
-first pass and was stopped to keep the other layout alive, so `syn/config.mk`
-places its pins one track apart on a die of 30% utilization. The triple
-build's `rdd_stg` and `rdd_vsb` have no layout (a run of the triple `rdd_stg`
-stopped at pin placement, 7,459 pins for 6,424 positions at 18%, and a run
-of each on 15bc36e, with the one-track pin spacing, was stopped after a few
-minutes for time, before placement).
+Every dual row is of the RTL of this tree. The commits in the table differ
+from it nowhere in that unit's RTL or in the SDC, and in `syn/config.mk`
+only by stg's hold margin (below), with which the stg row was laid out.
+The runs on 97ff4ce gave cmp, ivl, rbk, err, stc and cps (reduced) the figures of their
+earlier runs on older commits with the same unit RTL to the tenth of a
+picosecond, and a whole `make pnr` on e2c632e gave cps_pool its figures
+again, so the flow repeats itself on the same input. rcm and rpl were not
+laid out again after 323872c and da25c98.
+sig runs at 28% utilization and 0.45 placement density and vsb at 30% and
+0.48 (`syn/config.mk`), because their XOR and compare trees did not route
+at the default density. sig's worst slow-corner path runs from the input
+`stg_chk_rec_r1` through the checker's CRC update into its signature
+register. vsb's runs from `rbk_discard` into its staging data. rdd_stg
+carries 6,249 pins in the dual build and 7,459 in the triple build. At the
+default spacing of two tracks its pins needed a die of 14% utilization,
+where detailed routing passed 14 GB, so `syn/config.mk` places them one
+track apart on a die of 30% utilization. Its hold repair aims at +20 ps
+instead of zero (`syn/config.mk`), because with a zero margin its input-to-register hold
+paths from `rbk_chk_resume_pc` lost up to 4.1 ps at the slow corner
+between the parasitics that the repair sees and those extracted from the
+routed unit.
+
+The triple rows come from `rtl/triple.f` (`RDD_UNITS="ivl:triple ..."`).
+stc (triple) is of the RTL of this tree. The other triple rows are of the
+RTL before split mode (15bc36e or earlier, as the table gives), which split
+mode has changed since: ivl (triple) and rbk (triple) were laid out on
+5a20435 and err and cmp (triple) on 2203be1, with the same unit RTL as
+15bc36e. The triple sig row's second attempt ran beside other layouts and was killed when the machine ran out of
+memory. The triple build's `rdd_stg` and `rdd_vsb` have no layout (a run
+of the triple `rdd_stg` stopped at pin placement, 7,459 pins for 6,424
+positions at 18%, and a run of each on 15bc36e, with the one-track pin
+spacing, was stopped after a few minutes for time, before placement).
 
 The test programs' commit logs come from Spike, taken from the PyPI package
 `spike`, which ships a Spike binary. They are generated by
@@ -597,19 +605,22 @@ nor the simulator.
   boundary records, and with them special requests and the replay log,
   uncorrectable paths and self-test, to stay under five minutes
   (`doc/protocol_models.rst`).
-- `make pnr` is not complete (layout table). Of the dual build's twelve unit
-  runs, all but sig and vsb are routed clean on the RTL of this tree with
-  the SDC's 30 ps minimum port delays. sig has had two attempts that did not converge in detailed routing
-  (best 686 violations after three passes in the release attempt, 3,378
-  after the first pass of the second) and has not been laid out since its
-  CRC restructure and registered compare. vsb at reduced size has had two
-  attempts (best: global routing with a -75.9 ps reset recovery check,
-  before the unit reset stage that is its fix).
-  Detailed routing of a unit of 24,000 to 80,000
-  instances needs 8 to 14 GB and one to two hours here. The paths between units are timed only
-  through the SDC's port budgets (40% of the period on each side for setup,
-  30 ps for hold), and the block as a whole only by `make synth` before
-  placement.
+- A whole `make pnr` has not run on this tree, because it takes about nine
+  and a half hours here (a run on e2c632e took 9.3 hours). Every unit it
+  lays out was run on its own on RTL that is this tree's (layout table), and
+  each one passes. rcm and rpl come from runs on older commits with the same
+  unit RTL, config and SDC, which were not repeated. sig meets setup at the
+  slow corner by 4.6 ps, on the input `stg_chk_rec_r1` through the checker's
+  CRC update into its signature register, which leaves little room for a
+  change of that path or of the flow. Detailed routing of stg, sig and vsb
+  needs 10 to 15 GB each, so two of them do not fit side by side on a 24 GB
+  machine. The paths between units are timed only through the SDC's port
+  budgets (40% of the period on each side for setup, 30 ps for hold), and
+  the block as a whole only by `make synth` before placement.
+- `formal/sig_equiv.sh` (outside CI) has no pass on this tree. Its harness
+  read a register that the dual `rdd_sig` no longer has and is fixed, and on
+  this tree its dual task ran into the 30-minute limit, beside two layouts
+  (`doc/formal.rst`, Signature compare equivalence).
 - Split mode is not finished. Its specification, the RTL of every unit it
   touches, the unit tests and the rumur model are in, and with split mode
   disabled (its reset state) every earlier test passes. Of the 34 split-mode
@@ -621,9 +632,8 @@ nor the simulator.
   (`doc/design_review.rst`). There is no proof of split mode yet (the store
   proofs and the rollback bound proof cover lockstep and hold with the mode
   tied to lockstep) and no mutant row over its lines. Of the units it
-  changed, cmp, err, stc, rbk, ivl and stg are laid out (layout table), and
-  the paths of sig and vsb are timed only by `make synth` before placement,
-  where none fails (Measured results). The split rumur model (`ivl_split`) leaves out a buffer of more
+  changed, cmp, err, stc, rbk, ivl, stg, sig and vsb are laid out (layout
+  table). The split rumur model (`ivl_split`) leaves out a buffer of more
   than two entries, plain reads, data and cycle timing
   (`doc/protocol_models.rst`). The checker's request path
   (`rdd_stg_chk_issue`) repeats parts of the main path's issue logic
@@ -716,7 +726,7 @@ nor the simulator.
 - The core must not trust `st_drained` for 3 cycles after it retires a
   buffered store (core contract rule 7). The testbench cores wait 8, so the
   edge of that window is not exercised.
-- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 57
+- Mutants (`make mutants`, in CI): `dv/mutants/mutants.tsv` holds 60
   deliberate one-line faults and no row is waived. Six survivors (m17, m20,
   m34, m50, m52, m56) are proved equivalent by SymbiYosys miters in mode prove,
   unbounded (verification plan, Mutants). Two of those proofs cover the
