@@ -412,21 +412,17 @@ error), and `make sweep` (outside CI) ran 2,500 runs with 50 seeds on the RTL
 from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
-On the current tree `.ci/run` ran on a clean clone of commit 364c51c, which
-differs from this tree only in this paragraph and in one function of
-`dv/tb/tb_top.sv` that replaces three copies of the raise-cycle check (after
-which `make lint` and the 24 `selftest_csr_run` lines of `top` and `top3`
-passed again), with an empty HOME on eight
-cores, and passed in 10 minutes 8 s (lint, elab, formal 6 min 25 s and test
-7 min 56 s side by side, and mutants 9 min 51 s from the start). `make
+On the current tree `.ci/run` ran on a clean clone of commit a675dde,
+which differs from this tree only in this paragraph, with an empty HOME on
+eight cores, and passed in 13 minutes 49 s, with no layout beside it. `make
 test` ran every unit test and the full, reduced, triple and reduced-triple
 top-level lines: 315 passed, none failed, and 2 are listed known failures
 (`top/merged` and `top/split_stall`, below). `make formal` ran 21 tasks,
-every one passed (`doc/formal.rst`). `make mutants` ran all 57 rows of
-`dv/mutants/mutants.tsv`: 51 killed, 6 proved equivalent by unbounded
+every one passed (`doc/formal.rst`). `make mutants` ran all 60 rows of
+`dv/mutants/mutants.tsv`: 54 killed, 6 proved equivalent by unbounded
 miters, none waived and none open (Known issues). `make coverage` measured
-99.8% of the RTL's lines (2,662 of 2,666), 99.6% of its branches (1,114 of
-1,118) and 94.8% of its expression terms (4,156 of 4,383) after the
+99.9% of the RTL's lines (2,712 of 2,716), 99.6% of its branches (1,136 of
+1,140) and 94.8% of its expression terms (4,164 of 4,391) after the
 exclusions of `dv/coverage/exclusions.txt`, every unit is above the 90% bars
 for lines and branches (98.5%, 98.2% and 91.9% for the whole RTL before the
 exclusions), and every cover point but the one waived is hit. `top/split_stall`
