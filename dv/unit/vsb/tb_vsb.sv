@@ -110,28 +110,17 @@ module tb_vsb;
       .vsb_wr_err_core()
   );
 
-  // The staging unit's side of the lookup: it picks the buffer's answer for the
-  // line its slot took and compares the record register itself. The check
-  // below is on the pair, against the model's buffer in the same cycle.
-  logic [1:0] tb_rec_buffered;
-  logic [2*RDD_LINE_W-1:0] tb_rec_line;
-
-  for (genvar l = 0; l < 2; l++) begin : g_rec_lane
-    wire [RDD_REC_W-1:0] rec = stg_main_rec_r1[l*RDD_REC_W+:RDD_REC_W];
-    assign tb_rec_buffered[l] = rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
-        !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
-    assign tb_rec_line[l*RDD_LINE_W+:RDD_LINE_W] = rec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
-  end
-
-  rdd_stg_lookup u_lookup (
+  // The staging unit's side of the lookup. The check below is on the pair,
+  // against the model's buffer in the same cycle.
+  tb_vsb_lookup u_lookup (
       .clk(clk),
       .rst_n(dut.rdd_vsb_rst_n),
-      .rec_buffered(tb_rec_buffered),
-      .rec_line(tb_rec_line),
+      .rec_on(1'b1),
+      .rec_r1(stg_main_rec_r1),
       .line_load(lookup_load),
       .line(stg_lookup_line),
-      .vsb_keep_hit(vsb_lookup_keep_hit),
-      .vsb_next_hit(vsb_lookup_next_hit),
+      .keep_hit(vsb_lookup_keep_hit),
+      .next_hit(vsb_lookup_next_hit),
       .hit(vsb_lookup_hit)
   );
 
@@ -421,8 +410,8 @@ module tb_vsb;
              exp_hit,
              vsb_lookup_keep_hit,
              vsb_lookup_next_hit,
-             u_lookup.line_load_q,
-             tb_rec_buffered,
+             u_lookup.u_lookup.line_load_q,
+             u_lookup.rec_buffered,
              stg_lookup_line
              ));
       if (exp_hit) n_hits++;

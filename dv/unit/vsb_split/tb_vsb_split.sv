@@ -150,55 +150,37 @@ module tb_vsb_split;
       .vsb_wr_err_core(vsb_wr_err_core)
   );
 
-  // The staging unit's side of each lookup: it picks the buffer's answer for
-  // the line its slot took and compares its record register itself, the
-  // checker's while the buffer takes the checker's records (the mode of the
-  // cycle before). The checks below are on the pair, against the model.
-  logic [1:0] tb_rec_buffered;
-  logic [2*RDD_LINE_W-1:0] tb_rec_line;
-  logic [1:0] tb_chk_rec_buffered;
-  logic [2*RDD_LINE_W-1:0] tb_chk_rec_line;
-  logic tb_chk_rec_on_q;
-
-  for (genvar l = 0; l < 2; l++) begin : g_rec_lane
-    wire [RDD_REC_W-1:0] rec = stg_main_rec_r1[l*RDD_REC_W+:RDD_REC_W];
-    wire [RDD_REC_W-1:0] crec = stg_chk_rec_r1[l*RDD_REC_W+:RDD_REC_W];
-    assign tb_rec_buffered[l] = rec[RDD_REC_VALID_BIT] && rec[RDD_REC_STORE_BIT] &&
-        !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] && !rec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
-    assign tb_rec_line[l*RDD_LINE_W+:RDD_LINE_W] = rec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
-    assign tb_chk_rec_buffered[l] = tb_chk_rec_on_q && crec[RDD_REC_VALID_BIT] &&
-        crec[RDD_REC_STORE_BIT] && !crec[RDD_REC_FLAGS_LSB+RDD_FLAG_ATOMIC] &&
-        !crec[RDD_REC_FLAGS_LSB+RDD_FLAG_EXCL];
-    assign tb_chk_rec_line[l*RDD_LINE_W+:RDD_LINE_W] =
-        crec[RDD_REC_SADDR_LSB+RDD_LINE_LSB+:RDD_LINE_W];
-  end
+  // The staging unit's side of each lookup. The checker's records count from
+  // the cycle after the mode turns to split, as the buffer takes them. The
+  // checks below are on the pair, against the model.
+  logic chk_rec_on_q;
 
   always @(posedge clk or negedge dut.rdd_vsb_rst_n) begin
-    if (!dut.rdd_vsb_rst_n) tb_chk_rec_on_q <= 1'b0;
-    else tb_chk_rec_on_q <= rbk_split_q;
+    if (!dut.rdd_vsb_rst_n) chk_rec_on_q <= 1'b0;
+    else chk_rec_on_q <= rbk_split_q;
   end
 
-  rdd_stg_lookup u_lookup (
+  tb_vsb_lookup u_lookup (
       .clk(clk),
       .rst_n(dut.rdd_vsb_rst_n),
-      .rec_buffered(tb_rec_buffered),
-      .rec_line(tb_rec_line),
+      .rec_on(1'b1),
+      .rec_r1(stg_main_rec_r1),
       .line_load(lookup_load),
       .line(stg_lookup_line),
-      .vsb_keep_hit(vsb_lookup_keep_hit),
-      .vsb_next_hit(vsb_lookup_next_hit),
+      .keep_hit(vsb_lookup_keep_hit),
+      .next_hit(vsb_lookup_next_hit),
       .hit(vsb_lookup_hit)
   );
 
-  rdd_stg_lookup u_chk_lookup (
+  tb_vsb_lookup u_chk_lookup (
       .clk(clk),
       .rst_n(dut.rdd_vsb_rst_n),
-      .rec_buffered(tb_chk_rec_buffered),
-      .rec_line(tb_chk_rec_line),
+      .rec_on(chk_rec_on_q),
+      .rec_r1(stg_chk_rec_r1),
       .line_load(chk_lookup_load),
       .line(stg_chk_lookup_line),
-      .vsb_keep_hit(vsb_chk_lookup_keep_hit),
-      .vsb_next_hit(vsb_chk_lookup_next_hit),
+      .keep_hit(vsb_chk_lookup_keep_hit),
+      .next_hit(vsb_chk_lookup_next_hit),
       .hit(vsb_chk_lookup_hit)
   );
 
