@@ -413,7 +413,10 @@ from before the release fixes without a failure, and 162 runs with 3 seeds
 on the release commit, none failed (`doc/verification.rst`).
 
 On the current tree `.ci/run` ran on a clean clone of commit a675dde,
-which differs from this tree only in this paragraph, with an empty HOME on
+which differs from this tree only in this paragraph and in the store
+buffer's unit testbenches, which now share `dv/unit/vsb/tb_vsb_lookup.sv`
+(`unit/vsb`, `unit/vsb_split` and `unit/vsb_split_reduced` passed again
+with the same lookup-hit counts), with an empty HOME on
 eight cores, and passed in 13 minutes 49 s, with no layout beside it. `make
 test` ran every unit test and the full, reduced, triple and reduced-triple
 top-level lines: 315 passed, none failed, and 2 are listed known failures
